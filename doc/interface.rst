@@ -1,0 +1,299 @@
+Lempa-BPOSD interface
+=====================
+
+The block has one clock, one synchronous active-low reset, a 64-bit time base,
+two AXI4-Stream ports (syndromes in, corrections out), an AXI4-Lite control
+port, a write-only AXI4 table port and a level interrupt. Sizes below use the
+build parameters N_MAX and M_MAX of the specification.
+
+Ports
+-----
+
+===================== ===== ====== ============================================
+signal                dir   width  meaning
+===================== ===== ====== ============================================
+i_clk                 in    1      clock
+i_rst_n               in    1      synchronous reset, active low
+i_time_base           in    64     time base, +1 per cycle
+i_syn_tvalid          in    1      syndrome stream
+o_syn_tready          out   1      high except in reset
+i_syn_tdata           in    64     header: capture time; then syndrome bits
+i_syn_tuser           in    16     header: job ID; ignored on syndrome beats
+i_syn_tlast           in    1      last beat of a frame
+o_cor_tvalid          out   1      correction stream
+i_cor_tready          in    1      must be high whenever a beat is offered
+o_cor_tdata           out   64     header or correction bits
+o_cor_tuser           out   4      beat index, 0 for the header
+o_cor_tlast           out   1      last beat of a packet
+i_ctl_*, o_ctl_*      ..    ..     AXI4-Lite, 12-bit address, 32-bit data
+i_tbl_*, o_tbl_*      ..    ..     AXI4 write channels, 20-bit address, 64-bit
+                                   data, 4-bit ID
+o_irq                 out   1      level interrupt
+===================== ===== ====== ============================================
+
+The AXI4-Lite port has AW, W, B, AR and R channels without PROT. The table port
+has AW (AWID, AWADDR, AWLEN, AWSIZE, AWBURST), W (WDATA, WSTRB, WLAST) and B
+(BID, BRESP). Responses are OKAY (0) or SLVERR (2).
+
+Syndrome frames
+---------------
+
+A frame is one header beat and ``ceil(M/64)`` syndrome beats of the bound bank.
+
+====== ============================ =========================================
+beat   TDATA                        TUSER
+====== ============================ =========================================
+0      capture time T_c             job ID
+1..    check 64(b-1)+i on bit i     ignored
+====== ============================ =========================================
+
+Bits of checks at or above M are ignored. The admission rules and reason
+codes are in the specification.
+
+Correction packets
+------------------
+
+A packet is a header beat in the cycle the time base equals R, then
+``NB = ceil(N/64)`` data beats on consecutive cycles. TUSER carries the beat
+index (0 for the header, 1 to NB for data) and TLAST is on beat NB. Data beat b
+carries column 64(b-1)+i on bit i, and bits of columns at or above N are 0.
+
+========= ====== ==========================================================
+bits      field  meaning
+========= ====== ==========================================================
+15:0      job    job ID of the frame
+19:16     status status code of the specification
+20        bank   bank the job was bound to
+21        --     0
+27:22     iter   iterations
+37:28     rank   rank
+47:38     scored candidates scored
+63:48     time   bits 15:0 of the capture time
+========= ====== ==========================================================
+
+**Departure from AXI4-Stream.** Every beat is presented for exactly one cycle,
+whatever TREADY is, so that a correction is never late. A beat offered while
+i_cor_tready is low is lost. The correction is counted once as an overflow and
+raises the overflow interrupt, and its remaining beats keep their schedule. A
+consumer recognises a damaged packet by a missing beat index, and must discard
+any packet whose indices are not 0, 1, .., NB in consecutive cycles. Index 0
+always starts a new packet.
+
+Error records
+-------------
+
+A record holds the reason code (4 bits), the job ID (16 bits) and a 64-bit
+time. A rejection carries the time of its decision beat, and a flush record the
+time of the flush cycle. The FIFO holds 16 records. When it is full, new
+records are dropped and the overflow flag is set. Records written in one cycle
+enter in the order: rejection, then slot 0 flush, then slot 1 flush.
+
+Control registers
+-----------------
+
+Unused bits read 0 and ignore writes. WSTRB is ignored (every write is a full
+32-bit write). An unmapped address reads 0 with OKAY, and a write to it has no
+effect and returns OKAY.
+
+======= =============== ==== ======== =========================================
+offset  name            type reset    fields
+======= =============== ==== ======== =========================================
+0x000   ID              RO   4C424F44 block identifier
+0x004   BUILD           RO   --       [15:0] N_MAX, [31:16] M_MAX
+0x008   CTRL            RW   0        [0] ENABLE; [1] FLUSH, write 1 to flush,
+                                      reads 0
+0x00C   DELAY           RW   3072     [15:0] D
+0x010   BANK_STATUS     RO   0        [0] ACTIVE, [1] VALID0, [2] VALID1,
+                                      [3] PENDING, [4] LOCK0, [5] LOCK1,
+                                      [6] FLOOR_VALID
+0x014   BANK_CTRL       WO   --       [0] SET_VALID0, [1] SET_VALID1,
+                                      [2] CLR_VALID0, [3] CLR_VALID1,
+                                      [4] SELECT, [5] SELECT_BANK
+0x018   SWITCH_LO       RW   0        boundary B, bits 31:0
+0x01C   SWITCH_HI       RW   0        boundary B, bits 63:32
+0x020   SWITCH_ARM      WO   --       [0] ARM
+0x024   FLOOR_LO        RO   0        floor boundary, bits 31:0
+0x028   FLOOR_HI        RO   0        floor boundary, bits 63:32
+0x030   IRQ_STATUS      W1C  0        see below
+0x034   IRQ_ENABLE      RW   0        same bits as IRQ_STATUS
+0x040   ERR_STATUS      RO   0        [4:0] COUNT, [8] OVERFLOW
+0x044   ERR_HEAD        RO   0        [15:0] job ID, [19:16] reason
+0x048   ERR_TIME_LO     RO   0        record time, bits 31:0
+0x04C   ERR_TIME_HI     RO   0        record time, bits 63:32
+0x050   ERR_POP         WO   --       any write removes the head record and
+                                      clears OVERFLOW when [8] is 1
+0x080   ACCEPTED        RO   0        admitted jobs
+0x084   REJECTED1..7    RO   0        one counter per reason 1 to 7, at
+                                      0x084 + 4 (reason - 1)
+0x0A0   RELEASED0..5    RO   0        one counter per status 0 to 5, at
+                                      0x0A0 + 4 status
+0x0C0   OVERFLOW        RO   0        corrections with a lost beat
+0x0C4   HE_ERROR        RO   0        H.e mismatches under status 0 to 3
+0x0C8   HE_FALLBACK     RO   0        H.e mismatches under status 4 and 5
+0x0CC   TIME_STEP       RO   0        time-base discontinuities
+0x0D0   FLUSHED         RO   0        flushed jobs
+======= =============== ==== ======== =========================================
+
+ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.
+Counters are 32 bits and wrap.
+
+IRQ_STATUS bits, each set by its event and cleared by writing 1:
+
+=== ============ ==========================================================
+bit name         event
+=== ============ ==========================================================
+0   REJECT       a frame was rejected
+1   OVERFLOW     a correction beat was lost
+2   HE_ERROR     an H.e mismatch under status 0 to 3
+3   TIME_STEP    a time-base discontinuity
+4   ERR_OVF      an error record was dropped
+5   SW_DONE      a bank switch retired or completed at a discontinuity
+6   SW_CANCEL    a pending switch was cancelled by a discontinuity
+7   FLUSH        a job was flushed
+=== ============ ==========================================================
+
+o_irq is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event
+and a clearing write to the same bit in one cycle leave the bit set.
+
+Writes that are refused return SLVERR and change nothing:
+
+* DELAY above 8,191, or while a switch is pending.
+* BANK_CTRL with SELECT while ENABLE is 1, a slot is busy or a switch is
+  pending. The other bits of the same write still take effect.
+* SWITCH_ARM while a switch is pending, while the inactive bank is not valid,
+  or with B not later than the time base in the cycle the arm is applied.
+
+D is sampled at each frame's decision beat, so a DELAY write changes only
+frames decided after it.
+
+Table port
+----------
+
+Each bank is 64 KiB of byte addresses. Address bit 16 selects the bank and
+bits 19:17 must be 0. Every table is an array of 64-bit words and is written in
+whole units.
+
+========= ============ =========================== ====================
+offset    table        words                       unit (words)
+========= ============ =========================== ====================
+0x0000    PARAM        1                           1
+0x1000    PRIOR        N_MAX / 8                   1
+0x2000    ADJ          N_MAX                       8
+0x3000    SCHED        12 x SCHED_SLOT_WORDS       4
+0x4000    DENSE        N_MAX x DENSE_UNIT          DENSE_UNIT
+========= ============ =========================== ====================
+
+with ``DENSE_UNIT = ceil(M_MAX/64)``, ``SW = ceil(S/64)`` where
+``S = (2 log2(M_MAX) - 1) M_MAX / 2`` is the number of network switches, and
+``SCHED_SLOT_WORDS`` equal to ``SW + N_MAX/64`` rounded up to a multiple of 4.
+
+===== ===== ==== ============ =================
+build S     SW   slot words   DENSE_UNIT
+===== ===== ==== ============ =================
+full  1920  30   40           4
+layout 352  6    8            1
+small 144   3    4            1
+===== ===== ==== ============ =================
+
+A burst is accepted when AWBURST is INCR, AWSIZE is 3, it starts on a unit
+boundary, covers whole units, stays inside one table and the bank is not
+locked. Otherwise every beat is accepted and dropped and BRESP is SLVERR. A
+unit in which any beat has a WSTRB other than all ones is not written, and the
+burst's BRESP is SLVERR, while its other units are written. One burst is taken
+at a time. The next AW is accepted after the B handshake.
+
+A bank whose lock starts while a burst into it is in progress still receives
+that burst, because the lock is checked at the AW handshake. Software must wait
+for every response before marking a bank valid or arming a switch, as the
+specification requires.
+
+PARAM
+~~~~~
+
+======== ============================================================
+bits     field
+======== ============================================================
+9:0      N, 1 to N_MAX
+25:16    M, 1 to M_MAX
+35:32    L, schedule length, 1 to 12
+44:40    alpha, 0 to 16
+53:48    I, iterations, 1 to 32
+60:56    lambda, 0 to 16
+======== ============================================================
+
+A PARAM word with a field out of range is not written and gets SLVERR.
+
+PRIOR
+~~~~~
+
+Word w carries the priors of columns 8w to 8w+7, column 8w+k in bits
+8k+7:8k, as 8-bit two's complement.
+
+ADJ
+~~~
+
+Word c describes column c: six 10-bit fields, field f in bits 10f+9:10f, each
+``{valid[9], row[8:0]}``. The valid fields list the checks of column c in any
+order. A unit is eight columns.
+
+DENSE
+~~~~~
+
+Column c occupies words ``c DENSE_UNIT`` to ``c DENSE_UNIT + DENSE_UNIT - 1``.
+Bit i of word d of the column is row 64d + i.
+
+SCHED
+~~~~~
+
+Slot s (0 to 11) occupies words ``s SCHED_SLOT_WORDS`` onward, read as one bit
+vector in which bit k is bit k mod 64 of word k / 64. Bits 0 to S - 1 are the
+switch settings, and from bit 64 SW the bank bits: bit ``64 SW + 2p`` is the
+valid bit of variable-node bank p and bit ``64 SW + 2p + 1`` its column select
+(0 for column 2p, 1 for column 2p + 1). The remaining bits are ignored.
+
+The network connects P = M_MAX bank ports to P lane ports (lane l is check l).
+It is a Beneš network B(P) of 2x2 switches, defined recursively:
+
+* B(2) is one switch. Its stage 0 holds it.
+* B(P) has a first stage of P/2 switches, then an upper B(P/2) and a lower
+  B(P/2), then a last stage of P/2 switches, ``2 log2(P) - 1`` stages in all.
+* First-stage switch i takes bank ports 2i (input 0) and 2i + 1 (input 1). Its
+  output 0 goes to input i of the upper subnetwork, and output 1 to input i of
+  the lower subnetwork.
+* Last-stage switch i takes output i of the upper subnetwork (input 0) and
+  output i of the lower subnetwork (input 1). Its output 0 drives lane port 2i
+  and output 1 lane port 2i + 1.
+* Stage t of B(P) for 0 < t < 2 log2(P) - 2 is stage t - 1 of the upper
+  subnetwork (switches 0 to P/4 - 1) followed by stage t - 1 of the lower
+  subnetwork (switches P/4 to P/2 - 1).
+* Switch i of stage t is setting bit ``k = t P/2 + i``. A setting of 0 passes
+  input 0 to output 0 and input 1 to output 1, and 1 crosses them.
+
+In the check pass a slot carries data from banks to lanes. In the variable pass
+the same settings carry data from lanes back to banks, which realizes the
+inverse permutation. A slot is correct when every valid bank p is routed to a
+lane l with an edge between check l and the selected column. The schedule of a
+bank is correct when its slots 0 to L - 1 hold every edge of H exactly once.
+Because a lane has at most 12 edges and a bank at most 12, every admissible H
+has a schedule of at most 12 slots.
+
+Requests that meet
+------------------
+
+========================================= =====================================
+case                                      outcome
+========================================= =====================================
+table write to a locked bank              SLVERR, nothing written
+lock starts during an accepted burst      the burst completes
+DELAY write while a switch is pending     SLVERR, no change
+DELAY write at a frame's decision beat    the frame uses the old D
+arm while a switch is pending             SLVERR
+counter read in the cycle it increments   returns the old value
+two records in one cycle                  both enter, in the fixed order
+IRQ event and W1C on one bit, one cycle   bit stays set
+release and flush in one cycle            flush wins, no header is sent
+flush after a header was sent             packet and check complete, no record
+two releases                              cannot meet, the collision check
+                                          keeps packets apart
+table write and a read of the same bank   cannot meet, a bank in use is locked
+========================================= =====================================

@@ -1,0 +1,337 @@
+Lempa-BPOSD specification
+=========================
+
+The block decodes one CSS sector of a quantum LDPC code. A syndrome frame
+arrives with a job ID and a 64-bit capture time, the block runs normalized
+min-sum belief propagation (BP) on it, and when BP does not converge it sorts
+the posteriors, eliminates over GF(2) and sweeps the order-2 combination
+candidates (OSD-CS). The correction leaves in the cycle in which the time base
+equals the capture time plus the programmed latency D. This document fixes the
+algorithm bit for bit and the cycle of every phase. Ports, registers and table
+formats are in the interface document.
+
+Build parameters
+----------------
+
+======== ====== ======= ===== ==========================================
+name     full   layout  small meaning
+======== ====== ======= ===== ==========================================
+N_MAX    512    128     64    variable columns
+M_MAX    256    64      32    checks, always N_MAX / 2
+======== ====== ======= ===== ==========================================
+
+A code loaded into a bank has N columns and M checks with 1 <= N <= N_MAX and
+1 <= M <= M_MAX. Row weight is at most 12 and column weight at most 6. Every
+formula below uses the bound bank's N, M, schedule length L (1 to 12),
+iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths) and
+lambda (0 to 16).
+
+Numbers
+-------
+
+* A prior LLR ``p[j]`` is 8-bit signed (-128 to 127). A positive LLR favours no
+  error on column j.
+* A message is 7-bit, saturated symmetrically to -63..63. ``sat(x)`` clamps x to
+  that range.
+* A posterior ``P[j]`` is exact in 10-bit signed arithmetic (the largest
+  magnitude is 128 + 6 x 63 = 506).
+* The hard decision of a posterior or prior x is 1 when x < 0.
+* Rows at or above M and columns at or above N are ignored wherever a table or
+  syndrome carries them, and correction bits at or above N are 0.
+
+Belief propagation
+------------------
+
+Let ``C(j)`` be the checks of column j and ``V(i)`` the columns of check i. Each
+check keeps a compressed state built in a check pass: ``min1``, ``min2``,
+``idx`` (the edge holding min1) and ``sgn`` (the product sign including the
+syndrome bit), plus the sign of each incoming message.
+
+One BP run goes as follows, with ``m[i][j] = 0`` for every edge before the
+first pass and ``P[j] = p[j]``.
+
+For k = 0, 1, ..., I:
+
+1. Check pass k. For every edge, ``q[i][j] = sat(P[j] - m[i][j])``. For every
+   check i, ``sgn[i] = s[i] xor (xor of (q[i][j] < 0) over V(i))``; ``min1`` is
+   the least ``|q|`` over V(i), ``idx`` is the edge with the lowest schedule
+   slot among those holding min1, and ``min2`` is the least ``|q|`` over the
+   other edges. ``min1`` and ``min2`` start at 63, so a check with one edge has
+   min2 = 63 and a check with no edge has min1 = min2 = 63. In the same pass
+   each check computes the parity of the hard decisions of ``P`` over V(i).
+2. Convergence. If every check's parity equals its syndrome bit, BP has
+   converged after k iterations, and the result is the hard decision of P
+   (for k = 0, the priors' hard decision).
+3. If k = I, BP ends unconverged with posteriors P.
+4. Variable pass k. Every check sends
+   ``m[i][j] = (-1)^(sgn[i] xor (q[i][j] < 0)) x floor(alpha x mag / 16)``
+   with ``mag = min2`` on edge idx and ``min1`` on the others. Every column
+   sums ``P[j] = p[j] + sum of m[i][j] over C(j)``. The hard decision of the
+   new P is the result of iteration k + 1.
+
+A message of magnitude 0 carries no sign. The sign of ``q = 0`` is positive.
+Ties for min1 give min2 = min1, so the choice of idx among tied edges changes no
+message. The result does not depend on the order of edges within the schedule.
+
+The syndrome ``s`` is the frame's syndrome, rows 0 to M - 1.
+
+Reliability sort
+----------------
+
+After BP ends unconverged, every column j < N gets a bin
+``b[j] = clamp(floor(P[j] / 4), -32, 31) + 32`` (0 to 63, floor rounds toward
+minus infinity). The sorted order ``perm[0..N-1]`` lists the columns by
+ascending bin, and columns with equal bins by ascending index. The least
+reliable columns come first because a negative posterior favours an error.
+
+Elimination and OSD-0
+---------------------
+
+Let ``h[c]`` be column c of H (rows 0 to M - 1). Going through ``k = 0 .. N-1``,
+sorted column ``perm[k]`` is a pivot column when ``h[perm[k]]`` is not in the
+span of the pivot columns chosen before it. The pivot set is therefore unique,
+and the rank r is its size. We call the others non-pivot columns and number
+them in sorted order ``u[0] .. u[K-1]`` with ``K = N - r``.
+
+* The syndrome is inconsistent when s is not in the span of the columns of H.
+  The job then ends OSD with status OSD inconsistent, and the BP hard decision
+  is sent.
+* Otherwise the OSD-0 solution ``e0`` is the unique vector that is zero on the
+  non-pivot columns and satisfies ``H e0 = s``.
+* Every non-pivot column has a unique expansion
+  ``h[u] = sum of h[c] over a set A(u) of pivot columns``.
+
+The choice of pivot row inside the hardware changes none of these results.
+
+Order-2 candidate sweep
+-----------------------
+
+Let ``lambda' = min(lambda, K)``. The candidates, in their fixed order, are:
+
+1. Candidate 0, OSD-0 itself.
+2. For a = 0 .. K-1, candidate 1 + a flips ``u[a]``.
+3. For every pair a < b < lambda' in lexicographic order, the next candidate
+   flips ``u[a]`` and ``u[b]``.
+
+The candidate count is ``C = 1 + K + lambda' (lambda' - 1) / 2``. A candidate
+with flip set F has the error vector ``e0 xor (sum over F of (e_u + sum of e_c
+over A(u)))``, where ``e_c`` is the unit vector of column c, which again
+satisfies ``H e = s``. Its cost is the sum of ``p[j]`` over its set bits, so a
+negative prior lowers the cost. The winner has the lowest cost, and among equal
+costs the earliest candidate.
+
+Hardware order of the sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep scores eight candidates per cycle in groups, and the order matters to
+the result of a cut-off sweep:
+
+* Weight-1 groups ``x = 0 .. ceil(K/8) - 1`` hold ``u[8x] .. u[8x+7]`` (slots
+  past K are empty).
+* Then 15 weight-2 groups ``y = 0 .. 14`` hold entries ``8y .. 8y+7`` of the
+  fixed list of the 120 pairs a < b < 16 in lexicographic order. An entry with
+  ``b >= lambda'`` is empty. Note that the weight-2 groups are always 15, for
+  every lambda.
+
+``G = ceil(K/8) + 15`` groups in all. OSD-0 is the best candidate before the
+first group. After each group the best candidate becomes the lowest-cost
+candidate of the group (earliest on a tie) if its cost is strictly below the
+current best. The number of candidates scored after group x is 1 plus the
+non-empty entries of groups 0 to x. After the last group the best candidate is
+the winner defined above.
+
+The inconsistent case has no sweep.
+
+Correction
+----------
+
+The correction vector has one bit per column in original column order:
+
+* BP converged: the hard decision at convergence.
+* OSD statuses: the best candidate's error vector when the job is released.
+* BP hard decision and OSD inconsistent: the hard decision of the last
+  completed iteration, or of the priors if no variable pass completed.
+
+Status codes
+------------
+
+==== =================== ===================================================
+code name                released with
+==== =================== ===================================================
+0    BP converged        the hard decision satisfied the syndrome
+1    OSD-CS complete     every group of the sweep was merged
+2    OSD-CS partial      at least one group, not all, was merged
+3    OSD-0               OSD-0 was ready, no group merged
+4    BP hard decision    OSD-0 not ready
+5    OSD inconsistent    s is not in the column space of H
+==== =================== ===================================================
+
+The correction header also carries iterations, rank and candidates scored:
+
+* iterations: k for BP converged, the number of completed variable passes for
+  BP hard decision, and I for the OSD statuses.
+* rank: r for statuses 1, 2, 3 and 5, else 0.
+* scored: 1 for OSD-0, 1 plus the non-empty entries merged for statuses 1 and
+  2, else 0.
+
+Time and jobs
+-------------
+
+Every cycle count below is in cycles of the one clock, and every time is a time
+base value. The time base advances by one per cycle, so a time names a cycle.
+An event "at t" takes effect at the end of cycle t and is visible from t + 1.
+
+Admission
+~~~~~~~~~
+
+A frame is a header beat followed by syndrome beats. The bank of the frame is
+bound from its capture time T_c at the header beat (see Bank switch). Its
+decision beat is the first beat that carries TLAST or, for a frame bound to a
+valid bank while enabled, the expected last beat (beat ``ceil(M/64)`` after the
+header), whichever comes first. Let T_L be the time of the decision beat. Beats
+after the decision beat up to and including the next TLAST belong to the same
+frame and are dropped silently.
+
+With ``R = T_c + D`` (D sampled at the decision beat), the admission checks run
+in this order, and the first that fails rejects the frame with its reason:
+
+==== ============= ===========================================================
+code reason        fails when
+==== ============= ===========================================================
+1    disabled      the block is disabled
+2    bank invalid  the bound bank is not valid
+3    framing       TLAST is on the header or on a beat before the expected
+                   last beat, or is missing from the expected last beat
+4    future        T_c > T_L
+5    busy          both slots are busy in the admission cycle
+6    late          R < T_L + 16, or a completed bank switch has a boundary B
+                   and T_c < B
+7    collision     R < R_prev + 1 + ceil(N_prev / 64), where R_prev and N_prev
+                   belong to the previous admitted job
+==== ============= ===========================================================
+
+The admission cycle is ``A = T_L + 2``. A rejection writes an error record
+(reason, job ID, T_L) and sends nothing on the correction port. An admitted job
+takes the lower-numbered free slot and holds it from A + 1. The collision
+reference is cleared by reset and by a flush. The ingress never stalls the
+stream except in reset.
+
+Engine grants
+~~~~~~~~~~~~~
+
+There is one BP engine and one OSD engine, each granted in admission order.
+With F_bp the first cycle in which the BP engine is free, the job's BP starts
+at ``S = max(A + 1, F_bp)``.
+
+BP timing
+~~~~~~~~~
+
+With ``T_CP = L + 8`` and ``T_IT = 2L + 16``:
+
+* Check pass k ends at ``C_k = S + k T_IT + T_CP - 1``. Convergence at C_k
+  gives status BP converged with k iterations, and the BP engine is free from
+  C_k + 1.
+* Variable pass k (k < I) ends at ``V_k = S + (k+1) T_IT - 1``. At V_k the
+  slot record takes the new hard decision and the iteration count k + 1.
+* If check pass I does not converge, BP is done at C_I and holds the engine
+  until the handover.
+
+The handover to OSD is at ``H = max(C_I + 1, F_osd)``, with F_osd the first
+cycle in which the OSD engine is free. The BP engine is free from H + 1.
+
+OSD timing
+~~~~~~~~~~
+
+OSD-0 is ready at ``E0 = H + 5 N_MAX / 4 + N + 39`` (sort N_MAX / 4 + 16,
+load N_MAX + 4, elimination N + 4, OSD-0 16). At E0 the record takes status
+OSD-0 with the rank, or OSD inconsistent. In the inconsistent case the OSD
+engine is free from E0 + 1.
+
+Sweep group x is merged at ``E0 + 12 + x``. The first merge sets status OSD-CS
+partial, and the last (x = G - 1) sets OSD-CS complete. The OSD engine is free
+from ``E0 + 12 + G``.
+
+Cutoff and release
+~~~~~~~~~~~~~~~~~~
+
+The cutoff of a job is the cycle ``c = R - 8``. It has priority over everything
+else in that cycle: an event of the job at c or later is dropped, a grant or
+handover at c does not happen, and an engine held by the job is free from
+c + 1. The job is released with the record as it stands after cycle c - 1.
+
+The header beat is on the correction port in cycle R, and the
+``NB = ceil(N/64)`` data beats follow in cycles R + 1 to R + NB. Each beat is
+presented for exactly one cycle.
+
+H.e check and slot release
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After release the egress checks H e against s, in release order. The check of
+a job starts at ``Q = max(R + NB + 1, E_prev + 1)``, where E_prev is the end of
+the previous job's check, and ends at ``E = Q + ceil(N/8) + 5``. The slot is
+free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
+mismatch under status 4 or 5 is counted as an expected fallback mismatch.
+
+Budget
+~~~~~~
+
+With both engines free, the sweep completes at
+``T_L + 2 + BP + 5 N_MAX / 4 + N + 39 + 12 + G`` with
+``BP = I (2L + 16) + L + 8``. At full size with I = 32, L = 12, N = 512 and
+K <= 512 this is T_L + 2,584, so with the cutoff lead of 8 every job completes
+when ``R >= T_L + 2,593``. D = 3,072 leaves 479 cycles for the time between
+capture and the decision beat.
+
+Flush and time-base discontinuity
+---------------------------------
+
+A discontinuity is a cycle t whose time base is not the previous cycle's plus
+one, checked from the second cycle after reset. A software flush takes effect
+in the cycle after its register write is accepted. In either cycle t:
+
+* no header is sent, and every job in a slot whose header was not sent before
+  t is flushed, with an error record (reason 8 for a discontinuity, 9 for a
+  software flush, the job ID and the time base of cycle t). Its slot is free
+  from t + 1 and the engines it held are free from t + 1.
+* A job whose header was already sent finishes its packet and check and gets no
+  record.
+* A frame whose admission cycle is t is decided normally and survives. The
+  collision reference after t is that job's, else it is cleared.
+
+A discontinuity also bumps its counter, raises its interrupt and resolves a
+pending bank switch (see below).
+
+Bank switch
+-----------
+
+Software writes the inactive bank, waits for every write response, marks it
+valid and arms a switch with a boundary B. The arm is refused when a switch is
+pending, the target bank is not valid, or B is not later than the time base in
+the arming cycle.
+
+* While the switch is pending, a frame with ``T_c >= B`` is bound to the new
+  bank and an earlier one to the old bank.
+* The active bank reported to software changes in the cycle the time base
+  equals B.
+* The switch retires in the cycle the time base equals B + D, with D as it was
+  when armed. D cannot be written while a switch is pending.
+* After retirement B stays as the floor: a frame with ``T_c < B`` is late,
+  whatever D is, until the next switch replaces the floor or a discontinuity
+  clears it.
+* A discontinuity while a switch is pending completes it at once when the time
+  base had reached B before the step, and cancels it otherwise. Either way the
+  floor is cleared.
+
+A bank is locked against table writes while it is the active bank, while a
+switch is pending (both banks), and while a job in a slot is bound to it.
+
+Reset
+-----
+
+The block has one clock and one synchronous active-low reset. Reset clears
+every job, slot, engine, counter, the error-record FIFO, the register file,
+the bank valid bits and the pending switch, and selects bank 0. Table contents
+are kept but both banks are invalid until software marks them valid. While
+reset is asserted no port accepts a transfer (every ready is low) and the
+correction and response channels are idle. The first cycle after reset accepts
+transfers on every port.

@@ -1,0 +1,7 @@
+// Build sizes of the layout build.
+package lbo_cfg_pkg;
+
+  localparam int N_MAX = 128;  // variable columns
+  localparam int M_MAX = 64;  // checks
+
+endpackage

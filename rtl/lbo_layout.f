@@ -1,0 +1,12 @@
+cfg/layout/lbo_cfg_pkg.sv
+lbo_pkg.sv
+lbo_ram_1p.sv
+lbo_ingress.sv
+lbo_job_seq.sv
+lbo_bp_engine.sv
+lbo_osd_cs.sv
+lbo_osd_engine.sv
+lbo_egress.sv
+lbo_code_store.sv
+lbo_regs.sv
+lbo_top.sv

@@ -1,0 +1,199 @@
+// Shared constants, types and codes of the decoder.
+package lbo_pkg;
+
+  // BUILD SIZES
+  localparam int N_MAX = lbo_cfg_pkg::N_MAX;
+  localparam int M_MAX = lbo_cfg_pkg::M_MAX;
+  localparam int COL_W = $clog2(N_MAX);  // column index
+  localparam int ROW_W = $clog2(M_MAX);  // row index
+  localparam int NCNT_W = COL_W + 1;  // column count, 0..N_MAX
+  localparam int MCNT_W = ROW_W + 1;  // row count, 0..M_MAX
+  localparam int VN_BANKS = N_MAX / 2;  // two columns per variable-node bank
+  localparam int NET_PORTS = M_MAX;  // Benes ports, equal to VN_BANKS
+  localparam int NET_LOG = $clog2(NET_PORTS);
+  localparam int NET_STAGES = 2 * NET_LOG - 1;
+  localparam int NET_SWITCHES = NET_PORTS / 2;  // switches per stage
+  localparam int NET_SWITCH_BITS = NET_STAGES * NET_SWITCHES;
+
+  // CODE LIMITS
+  localparam int ROW_WEIGHT_MAX = 12;
+  localparam int COL_WEIGHT_MAX = 6;
+  localparam int SCHED_SLOTS = 12;
+  localparam int SLOT_W = 4;  // schedule slot index and length
+  localparam int ITER_MAX = 32;
+  localparam int ITER_W = 6;  // 0..32
+  localparam int LAMBDA_MAX = 16;
+  localparam int LAMBDA_W = 5;  // 0..16
+  localparam int ALPHA_MAX = 16;
+  localparam int ALPHA_W = 5;  // 0..16 sixteenths
+  localparam int EVALUATORS = 8;
+
+  // NUMBER FORMATS
+  localparam int PRIOR_W = 8;
+  localparam int MSG_W = 7;
+  localparam int MSG_MAX = 63;
+  localparam int MAG_W = 6;
+  localparam int POST_W = 10;
+  localparam int SORT_BINS = 64;
+  localparam int BIN_W = 6;
+  localparam int SORT_SHIFT = 2;  // bin = clamp(post >>> 2, -32, 31) + 32
+  localparam int COST_W = 18;  // signed candidate cost
+  localparam int DELTA_W = PRIOR_W + 1;  // signed per-pivot-row cost delta
+  localparam int SCORED_W = 10;  // candidates scored, 0..633
+  localparam int W2_PAIRS = LAMBDA_MAX * (LAMBDA_MAX - 1) / 2;  // 120
+  localparam int W2_GROUPS = W2_PAIRS / EVALUATORS;  // 15
+
+  // TIME AND JOB LIMITS
+  localparam int TIME_W = 64;
+  localparam int JOB_ID_W = 16;
+  localparam int DELAY_W = 16;
+  localparam int DELAY_MAX = 8191;
+  localparam int CUTOFF_LEAD = 8;  // P, cutoff at R - P
+  localparam int LATE_MIN = 16;  // late when R < last beat time + LATE_MIN
+  localparam int SLOTS = 2;
+  localparam int SLOT_IDX_W = 1;
+  localparam int TAG_W = 4;  // job tag on engine writes
+
+  // PHASE TIMING, CYCLES
+  localparam int ADMIT_LAT = 2;  // last beat to admission decision
+  localparam int CP_FILL = 8;  // check pass = L + CP_FILL
+  localparam int VP_FILL = 8;  // variable pass = L + VP_FILL
+  localparam int SORT_CYCLES = N_MAX / 4 + 16;
+  localparam int LOAD_CYCLES = N_MAX + 4;
+  localparam int ELIM_FILL = 4;  // elimination = N + ELIM_FILL
+  localparam int OSD0_CYCLES = 16;
+  localparam int OSD_FIXED = SORT_CYCLES + LOAD_CYCLES + ELIM_FILL + OSD0_CYCLES;
+  localparam int CS_LAT = 12;  // sweep group issue to merge
+  localparam int HE_FILL = 6;  // H.e check = ceil(N/8) + HE_FILL
+
+  // PORT AND PACKET SHAPES
+  localparam int AXIS_W = 64;
+  localparam int SYN_BEATS_MAX = (M_MAX + AXIS_W - 1) / AXIS_W;
+  localparam int COR_BEATS_MAX = (N_MAX + AXIS_W - 1) / AXIS_W;
+  localparam int BEAT_IDX_W = 4;  // o_cor_tuser, 0 = header
+  localparam int CTL_ADDR_W = 12;
+  localparam int CTL_DATA_W = 32;
+  localparam int TBL_ADDR_W = 20;
+  localparam int TBL_DATA_W = 64;
+  localparam int TBL_ID_W = 4;
+
+  // TABLE PORT MAP, BYTE ADDRESSES WITHIN A BANK
+  localparam int TBL_BANK_BIT = 16;
+  localparam logic [15:0] TBL_PARAM_BASE = 16'h0000;
+  localparam logic [15:0] TBL_PRIOR_BASE = 16'h1000;
+  localparam logic [15:0] TBL_ADJ_BASE = 16'h2000;
+  localparam logic [15:0] TBL_SCHED_BASE = 16'h3000;
+  localparam logic [15:0] TBL_DENSE_BASE = 16'h4000;
+  localparam int PRIOR_WORDS = N_MAX / 8;
+  localparam int ADJ_WORDS = N_MAX;  // one word per column
+  localparam int ADJ_UNIT = 8;  // words per write unit
+  localparam int ADJ_FIELD_W = 10;  // {valid, row[8:0]}
+  localparam int ADJ_ENTRY_W = COL_WEIGHT_MAX * ADJ_FIELD_W;  // 60
+  localparam int DENSE_UNIT = (M_MAX + 63) / 64;  // words per column
+  localparam int DENSE_WORDS = N_MAX * DENSE_UNIT;
+  localparam int SCHED_SWITCH_WORDS = (NET_SWITCH_BITS + 63) / 64;
+  localparam int SCHED_BANK_BASE = SCHED_SWITCH_WORDS * 64;  // bit offset
+  localparam int SCHED_SLOT_WORDS = ((SCHED_SWITCH_WORDS + N_MAX / 64 + 3) / 4) * 4;
+  localparam int SCHED_BITS = SCHED_SLOT_WORDS * 64;
+  localparam int SCHED_UNIT = 4;
+  localparam int SCHED_WORDS = SCHED_SLOTS * SCHED_SLOT_WORDS;
+
+  // STATUS CODES
+  typedef enum logic [3:0] {
+    ST_BP_CONVERGED = 4'd0,
+    ST_OSD_CS_COMPLETE = 4'd1,
+    ST_OSD_CS_PARTIAL = 4'd2,
+    ST_OSD0 = 4'd3,
+    ST_BP_HD = 4'd4,
+    ST_OSD_INCONSISTENT = 4'd5
+  } status_e;
+  localparam int STATUS_CODES = 6;
+
+  // ERROR RECORD REASONS
+  typedef enum logic [3:0] {
+    RSN_NONE = 4'd0,
+    RSN_DISABLED = 4'd1,
+    RSN_BANK_INVALID = 4'd2,
+    RSN_FRAMING = 4'd3,
+    RSN_FUTURE = 4'd4,
+    RSN_BUSY = 4'd5,
+    RSN_LATE = 4'd6,
+    RSN_COLLISION = 4'd7,
+    RSN_FLUSH_TIME = 4'd8,
+    RSN_FLUSH_SW = 4'd9
+  } reason_e;
+  localparam int REJECT_REASONS = 7;  // codes 1..7 have counters
+
+  // BANK PARAMETERS, ONE TABLE WORD
+  typedef struct packed {
+    logic [LAMBDA_W-1:0] lambda;
+    logic [ITER_W-1:0]   iters;
+    logic [ALPHA_W-1:0]  alpha;
+    logic [SLOT_W-1:0]   sched_len;
+    logic [MCNT_W-1:0]   m;
+    logic [NCNT_W-1:0]   n;
+  } bank_param_t;
+
+  // ERROR RECORD
+  typedef struct packed {
+    reason_e               reason;
+    logic [JOB_ID_W-1:0]   job_id;
+    logic [TIME_W-1:0]     time_stamp;
+  } err_rec_t;
+
+  // COLUMN-TO-PIVOT-ROW MAP ENTRY
+  typedef struct packed {
+    logic             pivot;
+    logic [ROW_W-1:0] row;
+  } map_entry_t;
+
+  // COLUMN STORE ENTRY, A REDUCED NON-PIVOT COLUMN
+  typedef struct packed {
+    logic [M_MAX-1:0]   col;
+    logic [COL_W-1:0]   idx;
+    logic [PRIOR_W-1:0] weight;
+  } cstore_entry_t;
+
+  // ENGINE-TO-SLOT WRITE TAG
+  typedef struct packed {
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [TAG_W-1:0]      tag;
+  } job_tag_t;
+
+  // SLOT RECORD AS SEEN BY THE EGRESS
+  typedef struct packed {
+    logic                  busy;
+    logic                  released;  // header sent
+    logic [JOB_ID_W-1:0]   job_id;
+    logic                  bank;
+    logic [TIME_W-1:0]     release_time;
+    logic [TIME_W-1:0]     capture_time;
+    status_e               status;
+    logic [ITER_W-1:0]     iters;
+    logic [MCNT_W-1:0]     rank;
+    logic [SCORED_W-1:0]   scored;
+    logic [N_MAX-1:0]      hd;
+    logic [M_MAX-1:0]      sol;
+    logic [1:0]            flip_valid;
+    logic [1:0][COL_W-1:0] flip_col;
+    logic [M_MAX-1:0]      syndrome;
+  } slot_rec_t;
+
+  // CORRECTION HEADER FIELDS
+  localparam int HDR_JOB_LSB = 0;
+  localparam int HDR_STATUS_LSB = 16;
+  localparam int HDR_BANK_LSB = 20;
+  localparam int HDR_ITER_LSB = 22;
+  localparam int HDR_RANK_LSB = 28;
+  localparam int HDR_SCORED_LSB = 38;
+  localparam int HDR_CAPTURE_LSB = 48;
+
+  function automatic logic [BIN_W-1:0] sort_bin(input logic signed [POST_W-1:0] post);
+    logic signed [POST_W-1:0] shifted;
+    shifted = post >>> SORT_SHIFT;
+    if (shifted < -32) return '0;
+    if (shifted > 31) return BIN_W'(63);
+    return BIN_W'(shifted + 32);
+  endfunction
+
+endpackage
