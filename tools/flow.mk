@@ -1,0 +1,15 @@
+# Tool commands of the flow, included by the top Makefile.
+
+THREADS ?= 2
+
+# SIMULATION
+SIM_RUN = poppy sim --threads 1 --build-threads $(THREADS) --stop-after-errors 1
+SIM_DEFINES = +define+LBO_SIM
+
+# SYNTHESIS READ CHECK
+ELAB_CHECK = gatesyn lint --rules chip --no-latches --check-all
+
+# SYNTHESIS AND LAYOUT
+SYNTH = gatesyn
+PNR_EXE = /usr/local/bin/laypnr
+EQUIV = eqcheck

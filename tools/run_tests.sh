@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Runs simulator tests from a list and prints the pass and fail counts.
+# usage: run_tests.sh KIND LIST JOBS, KIND is top or unit, LIST holds "build name seed" lines.
+set -u
+kind=$1
+list=$2
+jobs=${3:-2}
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$root/build/test
+known=$root/dv/tests/known_failures.txt
+mkdir -p "$out"
+
+run_one() {
+  local build=$1 name=$2 seed=$3
+  local log=$out/${kind}_${build}_${name}_${seed}.log
+  local args=(-F "$root/rtl/lbo_${build}.f" -F "$root/rtl/lbo_sim_models.f")
+  if [ "$kind" = unit ]; then
+    args+=(-F "$root/dv/unit/$name/tb.f" --top "tb_lbo_$name")
+  else
+    args+=(-F "$root/dv/tb/lbo_tb.f" --top lbo_tb)
+  fi
+  local verdict=FAIL
+  if timeout 1800 poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
+      "${args[@]}" "$root/dv/model/lbo_model.c" --seed "$seed" +TEST="$name" \
+      +CASES="$root/dv/tests/cases/$build" +ROOT="$root" >"$log" 2>&1 &&
+      grep -q "^TEST $name PASS" "$log"; then
+    verdict=PASS
+  fi
+  if grep -qs "^$kind $build $name $seed " "$known"; then
+    [ $verdict = PASS ] && verdict=XPASS || verdict=XFAIL
+  fi
+  echo "$verdict $kind $build $name $seed $log"
+}
+export -f run_one
+export kind out root known
+
+grep -v '^\s*#' "$list" | grep -v '^\s*$' |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/summary_$kind.txt"
+passed=$(grep -c '^PASS\|^XPASS' "$out/summary_$kind.txt")
+failed=$(grep -c '^FAIL' "$out/summary_$kind.txt")
+xfail=$(grep -c '^XFAIL' "$out/summary_$kind.txt")
+echo "$xfail known failures, listed in dv/tests/known_failures.txt"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
