@@ -161,7 +161,8 @@ Writes that are refused return SLVERR and change nothing:
 * BANK_CTRL with SELECT while ENABLE is 1, a slot is busy or a switch is
   pending. The other bits of the same write still take effect.
 * SWITCH_ARM while a switch is pending, while the inactive bank is not valid,
-  or with B not later than the time base in the cycle the arm is applied.
+  or with B not later than the time base in the cycle the arm is applied. The
+  arm is applied in the cycle before BVALID of its write response rises.
 
 D is sampled at each frame's decision beat, so a DELAY write changes only
 frames decided after it.

@@ -4,6 +4,7 @@ lbo_ram_1p.sv
 lbo_ingress.sv
 lbo_job_seq.sv
 lbo_bp_engine.sv
+lbo_cs_eval.sv
 lbo_osd_cs.sv
 lbo_osd_engine.sv
 lbo_egress.sv

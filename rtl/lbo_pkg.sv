@@ -136,9 +136,9 @@ package lbo_pkg;
 
   // ERROR RECORD
   typedef struct packed {
-    reason_e               reason;
-    logic [JOB_ID_W-1:0]   job_id;
-    logic [TIME_W-1:0]     time_stamp;
+    reason_e             reason;
+    logic [JOB_ID_W-1:0] job_id;
+    logic [TIME_W-1:0]   time_stamp;
   } err_rec_t;
 
   // COLUMN-TO-PIVOT-ROW MAP ENTRY
@@ -163,7 +163,7 @@ package lbo_pkg;
   // SLOT RECORD AS SEEN BY THE EGRESS
   typedef struct packed {
     logic                  busy;
-    logic                  released;  // header sent
+    logic                  released;      // header sent
     logic [JOB_ID_W-1:0]   job_id;
     logic                  bank;
     logic [TIME_W-1:0]     release_time;

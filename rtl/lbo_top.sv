@@ -2,485 +2,485 @@
 module lbo_top
   import lbo_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic [TIME_W-1:0]     i_time_base,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time_base,
 
-  // SYNDROME STREAM
-  input  logic                  i_syn_tvalid,
-  output logic                  o_syn_tready,
-  input  logic [AXIS_W-1:0]     i_syn_tdata,
-  input  logic [JOB_ID_W-1:0]   i_syn_tuser,
-  input  logic                  i_syn_tlast,
+    // SYNDROME STREAM
+    input  logic                i_syn_tvalid,
+    output logic                o_syn_tready,
+    input  logic [  AXIS_W-1:0] i_syn_tdata,
+    input  logic [JOB_ID_W-1:0] i_syn_tuser,
+    input  logic                i_syn_tlast,
 
-  // CORRECTION STREAM
-  output logic                  o_cor_tvalid,
-  input  logic                  i_cor_tready,
-  output logic [AXIS_W-1:0]     o_cor_tdata,
-  output logic [BEAT_IDX_W-1:0] o_cor_tuser,
-  output logic                  o_cor_tlast,
+    // CORRECTION STREAM
+    output logic                  o_cor_tvalid,
+    input  logic                  i_cor_tready,
+    output logic [    AXIS_W-1:0] o_cor_tdata,
+    output logic [BEAT_IDX_W-1:0] o_cor_tuser,
+    output logic                  o_cor_tlast,
 
-  // CONTROL, AXI4-LITE
-  input  logic                  i_ctl_awvalid,
-  output logic                  o_ctl_awready,
-  input  logic [CTL_ADDR_W-1:0] i_ctl_awaddr,
-  input  logic                  i_ctl_wvalid,
-  output logic                  o_ctl_wready,
-  input  logic [CTL_DATA_W-1:0] i_ctl_wdata,
-  input  logic [3:0]            i_ctl_wstrb,
-  output logic                  o_ctl_bvalid,
-  input  logic                  i_ctl_bready,
-  output logic [1:0]            o_ctl_bresp,
-  input  logic                  i_ctl_arvalid,
-  output logic                  o_ctl_arready,
-  input  logic [CTL_ADDR_W-1:0] i_ctl_araddr,
-  output logic                  o_ctl_rvalid,
-  input  logic                  i_ctl_rready,
-  output logic [CTL_DATA_W-1:0] o_ctl_rdata,
-  output logic [1:0]            o_ctl_rresp,
+    // CONTROL, AXI4-LITE
+    input  logic                  i_ctl_awvalid,
+    output logic                  o_ctl_awready,
+    input  logic [CTL_ADDR_W-1:0] i_ctl_awaddr,
+    input  logic                  i_ctl_wvalid,
+    output logic                  o_ctl_wready,
+    input  logic [CTL_DATA_W-1:0] i_ctl_wdata,
+    input  logic [           3:0] i_ctl_wstrb,
+    output logic                  o_ctl_bvalid,
+    input  logic                  i_ctl_bready,
+    output logic [           1:0] o_ctl_bresp,
+    input  logic                  i_ctl_arvalid,
+    output logic                  o_ctl_arready,
+    input  logic [CTL_ADDR_W-1:0] i_ctl_araddr,
+    output logic                  o_ctl_rvalid,
+    input  logic                  i_ctl_rready,
+    output logic [CTL_DATA_W-1:0] o_ctl_rdata,
+    output logic [           1:0] o_ctl_rresp,
 
-  // TABLES, AXI4 WRITE ONLY
-  input  logic                  i_tbl_awvalid,
-  output logic                  o_tbl_awready,
-  input  logic [TBL_ID_W-1:0]   i_tbl_awid,
-  input  logic [TBL_ADDR_W-1:0] i_tbl_awaddr,
-  input  logic [7:0]            i_tbl_awlen,
-  input  logic [2:0]            i_tbl_awsize,
-  input  logic [1:0]            i_tbl_awburst,
-  input  logic                  i_tbl_wvalid,
-  output logic                  o_tbl_wready,
-  input  logic [TBL_DATA_W-1:0] i_tbl_wdata,
-  input  logic [7:0]            i_tbl_wstrb,
-  input  logic                  i_tbl_wlast,
-  output logic                  o_tbl_bvalid,
-  input  logic                  i_tbl_bready,
-  output logic [TBL_ID_W-1:0]   o_tbl_bid,
-  output logic [1:0]            o_tbl_bresp,
+    // TABLES, AXI4 WRITE ONLY
+    input  logic                  i_tbl_awvalid,
+    output logic                  o_tbl_awready,
+    input  logic [  TBL_ID_W-1:0] i_tbl_awid,
+    input  logic [TBL_ADDR_W-1:0] i_tbl_awaddr,
+    input  logic [           7:0] i_tbl_awlen,
+    input  logic [           2:0] i_tbl_awsize,
+    input  logic [           1:0] i_tbl_awburst,
+    input  logic                  i_tbl_wvalid,
+    output logic                  o_tbl_wready,
+    input  logic [TBL_DATA_W-1:0] i_tbl_wdata,
+    input  logic [           7:0] i_tbl_wstrb,
+    input  logic                  i_tbl_wlast,
+    output logic                  o_tbl_bvalid,
+    input  logic                  i_tbl_bready,
+    output logic [  TBL_ID_W-1:0] o_tbl_bid,
+    output logic [           1:0] o_tbl_bresp,
 
-  output logic                  o_irq
+    output logic o_irq
 );
 
   // CONFIGURATION
-  logic                               enable;
-  logic [DELAY_W-1:0]                 delay;
-  logic                               sw_flush;
-  logic [1:0]                         bank_valid_set;
-  logic [1:0]                         bank_valid_clr;
-  logic                               select_wr;
-  logic                               select_bank;
-  logic                               arm_req;
-  logic [TIME_W-1:0]                  arm_boundary;
-  logic                               arm_ack;
-  logic                               arm_ok;
-  bank_param_t [1:0]                  bank_param;
-  logic [1:0][N_MAX-1:0][PRIOR_W-1:0] bank_prior;
-  logic [1:0]                         bank_valid;
-  logic [1:0]                         bank_lock;
-  logic                               active_bank;
-  logic                               switch_pending;
-  logic                               bind_split;
-  logic                               bind_old;
-  logic                               bind_new;
-  logic [TIME_W-1:0]                  bind_boundary;
-  logic                               floor_valid;
-  logic [TIME_W-1:0]                  floor_boundary;
-  logic                               ev_switch_done;
-  logic                               ev_switch_cancel;
+  logic                                                       enable;
+  logic        [   DELAY_W-1:0]                               delay;
+  logic                                                       sw_flush;
+  logic        [           1:0]                               bank_valid_set;
+  logic        [           1:0]                               bank_valid_clr;
+  logic                                                       select_wr;
+  logic                                                       select_bank;
+  logic                                                       arm_req;
+  logic        [    TIME_W-1:0]                               arm_boundary;
+  logic                                                       arm_ack;
+  logic                                                       arm_ok;
+  bank_param_t [           1:0]                               bank_param;
+  logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] bank_prior;
+  logic        [           1:0]                               bank_valid;
+  logic        [           1:0]                               bank_lock;
+  logic                                                       active_bank;
+  logic                                                       switch_pending;
+  logic                                                       bind_split;
+  logic                                                       bind_old;
+  logic                                                       bind_new;
+  logic        [    TIME_W-1:0]                               bind_boundary;
+  logic                                                       floor_valid;
+  logic        [    TIME_W-1:0]                               floor_boundary;
+  logic                                                       ev_switch_done;
+  logic                                                       ev_switch_cancel;
 
   // ADMISSION AND SLOTS
-  logic                               adm_valid;
-  logic [JOB_ID_W-1:0]                adm_job_id;
-  logic                               adm_bank;
-  logic [TIME_W-1:0]                  adm_capture;
-  logic [TIME_W-1:0]                  adm_release;
-  logic [M_MAX-1:0]                   adm_syndrome;
-  logic                               rej_valid;
-  err_rec_t                           rej_rec;
-  logic [SLOTS-1:0]                   slot_busy;
-  logic [SLOTS-1:0]                   slot_bank;
-  logic                               flush;
-  logic                               time_step;
-  logic [SLOTS-1:0]                   flush_valid;
-  err_rec_t [SLOTS-1:0]               flush_rec;
+  logic                                                       adm_valid;
+  logic        [  JOB_ID_W-1:0]                               adm_job_id;
+  logic                                                       adm_bank;
+  logic        [    TIME_W-1:0]                               adm_capture;
+  logic        [    TIME_W-1:0]                               adm_release;
+  logic        [     M_MAX-1:0]                               adm_syndrome;
+  logic                                                       rej_valid;
+  err_rec_t                                                   rej_rec;
+  logic        [     SLOTS-1:0]                               slot_busy;
+  logic        [     SLOTS-1:0]                               slot_bank;
+  logic                                                       flush;
+  logic                                                       time_step;
+  logic        [     SLOTS-1:0]                               flush_valid;
+  err_rec_t    [     SLOTS-1:0]                               flush_rec;
 
   // BP ENGINE
-  logic                               bp_start;
-  job_tag_t                           bp_tag_in;
-  logic                               bp_bank;
-  logic [M_MAX-1:0]                   bp_syndrome;
-  logic                               bp_abort;
-  logic                               bp_release;
-  logic                               bp_busy;
-  job_tag_t                           bp_tag_out;
-  logic                               bp_hd_wr;
-  logic [N_MAX-1:0]                   bp_hd;
-  logic [ITER_W-1:0]                  bp_iters;
-  logic                               bp_conv;
-  logic                               bp_done;
-  logic [N_MAX-1:0][POST_W-1:0]       bp_post;
-  logic                               sched_rd_en;
-  logic [SLOT_W-1:0]                  sched_rd_addr;
-  logic [SCHED_BITS-1:0]              sched_rd_data;
+  logic                                                       bp_start;
+  job_tag_t                                                   bp_tag_in;
+  logic                                                       bp_bank;
+  logic        [     M_MAX-1:0]                               bp_syndrome;
+  logic                                                       bp_abort;
+  logic                                                       bp_release;
+  logic                                                       bp_busy;
+  job_tag_t                                                   bp_tag_out;
+  logic                                                       bp_hd_wr;
+  logic        [     N_MAX-1:0]                               bp_hd;
+  logic        [    ITER_W-1:0]                               bp_iters;
+  logic                                                       bp_conv;
+  logic                                                       bp_done;
+  logic        [     N_MAX-1:0][     POST_W-1:0]              bp_post;
+  logic                                                       sched_rd_en;
+  logic        [    SLOT_W-1:0]                               sched_rd_addr;
+  logic        [SCHED_BITS-1:0]                               sched_rd_data;
 
   // OSD ENGINE
-  logic                               osd_start;
-  job_tag_t                           osd_tag_in;
-  logic                               osd_bank;
-  logic [M_MAX-1:0]                   osd_syndrome;
-  logic                               osd_abort;
-  logic                               osd_busy;
-  job_tag_t                           osd_tag_out;
-  logic                               osd_map_wr;
-  logic [COL_W-1:0]                   osd_map_col;
-  map_entry_t                         osd_map_entry;
-  logic                               osd0_wr;
-  logic [MCNT_W-1:0]                  osd0_rank;
-  logic                               osd0_inconsistent;
-  logic [M_MAX-1:0]                   osd0_sol;
-  logic                               best_wr;
-  logic [M_MAX-1:0]                   best_sol;
-  logic [1:0]                         best_flip_valid;
-  logic [1:0][COL_W-1:0]              best_flip_col;
-  logic [SCORED_W-1:0]                best_scored;
-  logic                               best_complete;
-  logic                               osd_done;
-  logic                               dense_rd_en;
-  logic [COL_W-1:0]                   dense_rd_addr;
-  logic [M_MAX-1:0]                   dense_rd_data;
+  logic                                                       osd_start;
+  job_tag_t                                                   osd_tag_in;
+  logic                                                       osd_bank;
+  logic        [     M_MAX-1:0]                               osd_syndrome;
+  logic                                                       osd_abort;
+  logic                                                       osd_busy;
+  job_tag_t                                                   osd_tag_out;
+  logic                                                       osd_map_wr;
+  logic        [     COL_W-1:0]                               osd_map_col;
+  map_entry_t                                                 osd_map_entry;
+  logic                                                       osd0_wr;
+  logic        [    MCNT_W-1:0]                               osd0_rank;
+  logic                                                       osd0_inconsistent;
+  logic        [     M_MAX-1:0]                               osd0_sol;
+  logic                                                       best_wr;
+  logic        [     M_MAX-1:0]                               best_sol;
+  logic        [           1:0]                               best_flip_valid;
+  logic        [           1:0][      COL_W-1:0]              best_flip_col;
+  logic        [  SCORED_W-1:0]                               best_scored;
+  logic                                                       best_complete;
+  logic                                                       osd_done;
+  logic                                                       dense_rd_en;
+  logic        [     COL_W-1:0]                               dense_rd_addr;
+  logic        [     M_MAX-1:0]                               dense_rd_data;
 
   // EGRESS
-  logic                               cut_valid;
-  logic [SLOT_IDX_W-1:0]              cut_slot;
-  slot_rec_t [SLOTS-1:0]              rec;
-  map_entry_t [SLOTS-1:0][N_MAX-1:0]  rec_map;
-  logic                               released_valid;
-  logic [SLOT_IDX_W-1:0]              released_slot;
-  logic                               free_valid;
-  logic [SLOT_IDX_W-1:0]              free_slot;
-  logic                               adj_rd_en;
-  logic                               adj_rd_bank;
-  logic [COL_W-4:0]                   adj_rd_addr;
-  logic [7:0][ADJ_ENTRY_W-1:0]        adj_rd_data;
-  logic                               ev_released;
-  status_e                            ev_status;
-  logic                               ev_overflow;
-  logic                               ev_he_error;
-  logic                               ev_he_fallback;
+  logic                                                       cut_valid;
+  logic        [SLOT_IDX_W-1:0]                               cut_slot;
+  slot_rec_t   [     SLOTS-1:0]                               rec;
+  map_entry_t  [     SLOTS-1:0][      N_MAX-1:0]              rec_map;
+  logic                                                       released_valid;
+  logic        [SLOT_IDX_W-1:0]                               released_slot;
+  logic                                                       free_valid;
+  logic        [SLOT_IDX_W-1:0]                               free_slot;
+  logic                                                       adj_rd_en;
+  logic                                                       adj_rd_bank;
+  logic        [     COL_W-4:0]                               adj_rd_addr;
+  logic        [           7:0][ADJ_ENTRY_W-1:0]              adj_rd_data;
+  logic                                                       ev_released;
+  status_e                                                    ev_status;
+  logic                                                       ev_overflow;
+  logic                                                       ev_he_error;
+  logic                                                       ev_he_fallback;
 
   // ERROR RECORD SOURCES
-  logic [SLOTS:0]                     rec_valid;
-  err_rec_t [SLOTS:0]                 rec_word;
+  logic        [       SLOTS:0]                               rec_valid;
+  err_rec_t    [       SLOTS:0]                               rec_word;
 
   assign rec_valid = {flush_valid, rej_valid};
   assign rec_word  = {flush_rec, rej_rec};
 
   // SYNDROME INGRESS
   lbo_ingress u_ingress (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_time_base      (i_time_base),
-    .i_syn_tvalid     (i_syn_tvalid),
-    .o_syn_tready     (o_syn_tready),
-    .i_syn_tdata      (i_syn_tdata),
-    .i_syn_tuser      (i_syn_tuser),
-    .i_syn_tlast      (i_syn_tlast),
-    .i_enable         (enable),
-    .i_delay          (delay),
-    .i_bank_valid     (bank_valid),
-    .i_bank_param     (bank_param),
-    .i_bind_split     (bind_split),
-    .i_bind_old       (bind_old),
-    .i_bind_new       (bind_new),
-    .i_bind_boundary  (bind_boundary),
-    .i_floor_valid    (floor_valid),
-    .i_floor_boundary (floor_boundary),
-    .i_slot_busy      (slot_busy),
-    .i_flush          (flush),
-    .o_adm_valid      (adm_valid),
-    .o_adm_job_id     (adm_job_id),
-    .o_adm_bank       (adm_bank),
-    .o_adm_capture    (adm_capture),
-    .o_adm_release    (adm_release),
-    .o_adm_syndrome   (adm_syndrome),
-    .o_rej_valid      (rej_valid),
-    .o_rej_rec        (rej_rec)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_time_base     (i_time_base),
+      .i_syn_tvalid    (i_syn_tvalid),
+      .o_syn_tready    (o_syn_tready),
+      .i_syn_tdata     (i_syn_tdata),
+      .i_syn_tuser     (i_syn_tuser),
+      .i_syn_tlast     (i_syn_tlast),
+      .i_enable        (enable),
+      .i_delay         (delay),
+      .i_bank_valid    (bank_valid),
+      .i_bank_param    (bank_param),
+      .i_bind_split    (bind_split),
+      .i_bind_old      (bind_old),
+      .i_bind_new      (bind_new),
+      .i_bind_boundary (bind_boundary),
+      .i_floor_valid   (floor_valid),
+      .i_floor_boundary(floor_boundary),
+      .i_slot_busy     (slot_busy),
+      .i_flush         (flush),
+      .o_adm_valid     (adm_valid),
+      .o_adm_job_id    (adm_job_id),
+      .o_adm_bank      (adm_bank),
+      .o_adm_capture   (adm_capture),
+      .o_adm_release   (adm_release),
+      .o_adm_syndrome  (adm_syndrome),
+      .o_rej_valid     (rej_valid),
+      .o_rej_rec       (rej_rec)
   );
 
   // JOB SEQUENCER AND SLOT RECORDS
   lbo_job_seq u_job_seq (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_time_base        (i_time_base),
-    .i_adm_valid        (adm_valid),
-    .i_adm_job_id       (adm_job_id),
-    .i_adm_bank         (adm_bank),
-    .i_adm_capture      (adm_capture),
-    .i_adm_release      (adm_release),
-    .i_adm_syndrome     (adm_syndrome),
-    .i_bank_param       (bank_param),
-    .i_bank_prior       (bank_prior),
-    .i_sw_flush         (sw_flush),
-    .o_slot_busy        (slot_busy),
-    .o_slot_bank        (slot_bank),
-    .o_flush            (flush),
-    .o_time_step        (time_step),
-    .o_flush_valid      (flush_valid),
-    .o_flush_rec        (flush_rec),
-    .o_bp_start         (bp_start),
-    .o_bp_tag           (bp_tag_in),
-    .o_bp_bank          (bp_bank),
-    .o_bp_syndrome      (bp_syndrome),
-    .o_bp_abort         (bp_abort),
-    .o_bp_release       (bp_release),
-    .i_bp_tag           (bp_tag_out),
-    .i_bp_hd_wr         (bp_hd_wr),
-    .i_bp_hd            (bp_hd),
-    .i_bp_iters         (bp_iters),
-    .i_bp_conv          (bp_conv),
-    .i_bp_done          (bp_done),
-    .o_osd_start        (osd_start),
-    .o_osd_tag          (osd_tag_in),
-    .o_osd_bank         (osd_bank),
-    .o_osd_syndrome     (osd_syndrome),
-    .o_osd_abort        (osd_abort),
-    .i_osd_tag          (osd_tag_out),
-    .i_osd_map_wr       (osd_map_wr),
-    .i_osd_map_col      (osd_map_col),
-    .i_osd_map_entry    (osd_map_entry),
-    .i_osd0_wr          (osd0_wr),
-    .i_osd0_rank        (osd0_rank),
-    .i_osd0_inconsistent(osd0_inconsistent),
-    .i_osd0_sol         (osd0_sol),
-    .i_best_wr          (best_wr),
-    .i_best_sol         (best_sol),
-    .i_best_flip_valid  (best_flip_valid),
-    .i_best_flip_col    (best_flip_col),
-    .i_best_scored      (best_scored),
-    .i_best_complete    (best_complete),
-    .i_osd_done         (osd_done),
-    .o_cut_valid        (cut_valid),
-    .o_cut_slot         (cut_slot),
-    .o_rec              (rec),
-    .o_rec_map          (rec_map),
-    .i_released_valid   (released_valid),
-    .i_released_slot    (released_slot),
-    .i_free_valid       (free_valid),
-    .i_free_slot        (free_slot)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_time_base        (i_time_base),
+      .i_adm_valid        (adm_valid),
+      .i_adm_job_id       (adm_job_id),
+      .i_adm_bank         (adm_bank),
+      .i_adm_capture      (adm_capture),
+      .i_adm_release      (adm_release),
+      .i_adm_syndrome     (adm_syndrome),
+      .i_bank_param       (bank_param),
+      .i_bank_prior       (bank_prior),
+      .i_sw_flush         (sw_flush),
+      .o_slot_busy        (slot_busy),
+      .o_slot_bank        (slot_bank),
+      .o_flush            (flush),
+      .o_time_step        (time_step),
+      .o_flush_valid      (flush_valid),
+      .o_flush_rec        (flush_rec),
+      .o_bp_start         (bp_start),
+      .o_bp_tag           (bp_tag_in),
+      .o_bp_bank          (bp_bank),
+      .o_bp_syndrome      (bp_syndrome),
+      .o_bp_abort         (bp_abort),
+      .o_bp_release       (bp_release),
+      .i_bp_tag           (bp_tag_out),
+      .i_bp_hd_wr         (bp_hd_wr),
+      .i_bp_hd            (bp_hd),
+      .i_bp_iters         (bp_iters),
+      .i_bp_conv          (bp_conv),
+      .i_bp_done          (bp_done),
+      .o_osd_start        (osd_start),
+      .o_osd_tag          (osd_tag_in),
+      .o_osd_bank         (osd_bank),
+      .o_osd_syndrome     (osd_syndrome),
+      .o_osd_abort        (osd_abort),
+      .i_osd_tag          (osd_tag_out),
+      .i_osd_map_wr       (osd_map_wr),
+      .i_osd_map_col      (osd_map_col),
+      .i_osd_map_entry    (osd_map_entry),
+      .i_osd0_wr          (osd0_wr),
+      .i_osd0_rank        (osd0_rank),
+      .i_osd0_inconsistent(osd0_inconsistent),
+      .i_osd0_sol         (osd0_sol),
+      .i_best_wr          (best_wr),
+      .i_best_sol         (best_sol),
+      .i_best_flip_valid  (best_flip_valid),
+      .i_best_flip_col    (best_flip_col),
+      .i_best_scored      (best_scored),
+      .i_best_complete    (best_complete),
+      .i_osd_done         (osd_done),
+      .o_cut_valid        (cut_valid),
+      .o_cut_slot         (cut_slot),
+      .o_rec              (rec),
+      .o_rec_map          (rec_map),
+      .i_released_valid   (released_valid),
+      .i_released_slot    (released_slot),
+      .i_free_valid       (free_valid),
+      .i_free_slot        (free_slot)
   );
 
   // BP ENGINE
   lbo_bp_engine u_bp_engine (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_start        (bp_start),
-    .i_tag          (bp_tag_in),
-    .i_syndrome     (bp_syndrome),
-    .i_abort        (bp_abort),
-    .i_release      (bp_release),
-    .i_param        (bank_param[bp_bank]),
-    .i_prior        (bank_prior[bp_bank]),
-    .o_sched_rd_en  (sched_rd_en),
-    .o_sched_rd_addr(sched_rd_addr),
-    .i_sched_rd_data(sched_rd_data),
-    .o_busy         (bp_busy),
-    .o_tag          (bp_tag_out),
-    .o_hd_wr        (bp_hd_wr),
-    .o_hd           (bp_hd),
-    .o_iters        (bp_iters),
-    .o_conv         (bp_conv),
-    .o_done         (bp_done),
-    .o_post         (bp_post)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (bp_start),
+      .i_tag          (bp_tag_in),
+      .i_syndrome     (bp_syndrome),
+      .i_abort        (bp_abort),
+      .i_release      (bp_release),
+      .i_param        (bank_param[bp_bank]),
+      .i_prior        (bank_prior[bp_bank]),
+      .o_sched_rd_en  (sched_rd_en),
+      .o_sched_rd_addr(sched_rd_addr),
+      .i_sched_rd_data(sched_rd_data),
+      .o_busy         (bp_busy),
+      .o_tag          (bp_tag_out),
+      .o_hd_wr        (bp_hd_wr),
+      .o_hd           (bp_hd),
+      .o_iters        (bp_iters),
+      .o_conv         (bp_conv),
+      .o_done         (bp_done),
+      .o_post         (bp_post)
   );
 
   // OSD ENGINE
   lbo_osd_engine u_osd_engine (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_start           (osd_start),
-    .i_tag             (osd_tag_in),
-    .i_syndrome        (osd_syndrome),
-    .i_post            (bp_post),
-    .i_abort           (osd_abort),
-    .i_param           (bank_param[osd_bank]),
-    .i_prior           (bank_prior[osd_bank]),
-    .o_dense_rd_en     (dense_rd_en),
-    .o_dense_rd_addr   (dense_rd_addr),
-    .i_dense_rd_data   (dense_rd_data),
-    .o_busy            (osd_busy),
-    .o_tag             (osd_tag_out),
-    .o_map_wr          (osd_map_wr),
-    .o_map_col         (osd_map_col),
-    .o_map_entry       (osd_map_entry),
-    .o_osd0_wr         (osd0_wr),
-    .o_rank            (osd0_rank),
-    .o_inconsistent    (osd0_inconsistent),
-    .o_sol0            (osd0_sol),
-    .o_best_wr         (best_wr),
-    .o_best_sol        (best_sol),
-    .o_best_flip_valid (best_flip_valid),
-    .o_best_flip_col   (best_flip_col),
-    .o_best_scored     (best_scored),
-    .o_best_complete   (best_complete),
-    .o_done            (osd_done)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (osd_start),
+      .i_tag            (osd_tag_in),
+      .i_syndrome       (osd_syndrome),
+      .i_post           (bp_post),
+      .i_abort          (osd_abort),
+      .i_param          (bank_param[osd_bank]),
+      .i_prior          (bank_prior[osd_bank]),
+      .o_dense_rd_en    (dense_rd_en),
+      .o_dense_rd_addr  (dense_rd_addr),
+      .i_dense_rd_data  (dense_rd_data),
+      .o_busy           (osd_busy),
+      .o_tag            (osd_tag_out),
+      .o_map_wr         (osd_map_wr),
+      .o_map_col        (osd_map_col),
+      .o_map_entry      (osd_map_entry),
+      .o_osd0_wr        (osd0_wr),
+      .o_rank           (osd0_rank),
+      .o_inconsistent   (osd0_inconsistent),
+      .o_sol0           (osd0_sol),
+      .o_best_wr        (best_wr),
+      .o_best_sol       (best_sol),
+      .o_best_flip_valid(best_flip_valid),
+      .o_best_flip_col  (best_flip_col),
+      .o_best_scored    (best_scored),
+      .o_best_complete  (best_complete),
+      .o_done           (osd_done)
   );
 
   // CORRECTION EGRESS
   lbo_egress u_egress (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_time_base      (i_time_base),
-    .i_cut_valid      (cut_valid),
-    .i_cut_slot       (cut_slot),
-    .i_rec            (rec),
-    .i_rec_map        (rec_map),
-    .i_bank_param     (bank_param),
-    .i_flush          (flush),
-    .o_released_valid (released_valid),
-    .o_released_slot  (released_slot),
-    .o_free_valid     (free_valid),
-    .o_free_slot      (free_slot),
-    .o_adj_rd_en      (adj_rd_en),
-    .o_adj_rd_bank    (adj_rd_bank),
-    .o_adj_rd_addr    (adj_rd_addr),
-    .i_adj_rd_data    (adj_rd_data),
-    .o_cor_tvalid     (o_cor_tvalid),
-    .i_cor_tready     (i_cor_tready),
-    .o_cor_tdata      (o_cor_tdata),
-    .o_cor_tuser      (o_cor_tuser),
-    .o_cor_tlast      (o_cor_tlast),
-    .o_ev_released    (ev_released),
-    .o_ev_status      (ev_status),
-    .o_ev_overflow    (ev_overflow),
-    .o_ev_he_error    (ev_he_error),
-    .o_ev_he_fallback (ev_he_fallback)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_time_base     (i_time_base),
+      .i_cut_valid     (cut_valid),
+      .i_cut_slot      (cut_slot),
+      .i_rec           (rec),
+      .i_rec_map       (rec_map),
+      .i_bank_param    (bank_param),
+      .i_flush         (flush),
+      .o_released_valid(released_valid),
+      .o_released_slot (released_slot),
+      .o_free_valid    (free_valid),
+      .o_free_slot     (free_slot),
+      .o_adj_rd_en     (adj_rd_en),
+      .o_adj_rd_bank   (adj_rd_bank),
+      .o_adj_rd_addr   (adj_rd_addr),
+      .i_adj_rd_data   (adj_rd_data),
+      .o_cor_tvalid    (o_cor_tvalid),
+      .i_cor_tready    (i_cor_tready),
+      .o_cor_tdata     (o_cor_tdata),
+      .o_cor_tuser     (o_cor_tuser),
+      .o_cor_tlast     (o_cor_tlast),
+      .o_ev_released   (ev_released),
+      .o_ev_status     (ev_status),
+      .o_ev_overflow   (ev_overflow),
+      .o_ev_he_error   (ev_he_error),
+      .o_ev_he_fallback(ev_he_fallback)
   );
 
   // CODE STORE
   lbo_code_store u_code_store (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_time_base        (i_time_base),
-    .i_tbl_awvalid      (i_tbl_awvalid),
-    .o_tbl_awready      (o_tbl_awready),
-    .i_tbl_awid         (i_tbl_awid),
-    .i_tbl_awaddr       (i_tbl_awaddr),
-    .i_tbl_awlen        (i_tbl_awlen),
-    .i_tbl_awsize       (i_tbl_awsize),
-    .i_tbl_awburst      (i_tbl_awburst),
-    .i_tbl_wvalid       (i_tbl_wvalid),
-    .o_tbl_wready       (o_tbl_wready),
-    .i_tbl_wdata        (i_tbl_wdata),
-    .i_tbl_wstrb        (i_tbl_wstrb),
-    .i_tbl_wlast        (i_tbl_wlast),
-    .o_tbl_bvalid       (o_tbl_bvalid),
-    .i_tbl_bready       (i_tbl_bready),
-    .o_tbl_bid          (o_tbl_bid),
-    .o_tbl_bresp        (o_tbl_bresp),
-    .o_bank_param       (bank_param),
-    .o_bank_prior       (bank_prior),
-    .o_bank_valid       (bank_valid),
-    .o_bank_lock        (bank_lock),
-    .i_bank_valid_set   (bank_valid_set),
-    .i_bank_valid_clr   (bank_valid_clr),
-    .i_select_wr        (select_wr),
-    .i_select_bank      (select_bank),
-    .i_delay            (delay),
-    .i_arm_req          (arm_req),
-    .i_arm_boundary     (arm_boundary),
-    .o_arm_ack          (arm_ack),
-    .o_arm_ok           (arm_ok),
-    .i_time_step        (time_step),
-    .i_slot_busy        (slot_busy),
-    .i_slot_bank        (slot_bank),
-    .o_active_bank      (active_bank),
-    .o_switch_pending   (switch_pending),
-    .o_bind_split       (bind_split),
-    .o_bind_old         (bind_old),
-    .o_bind_new         (bind_new),
-    .o_bind_boundary    (bind_boundary),
-    .o_floor_valid      (floor_valid),
-    .o_floor_boundary   (floor_boundary),
-    .o_ev_switch_done   (ev_switch_done),
-    .o_ev_switch_cancel (ev_switch_cancel),
-    .i_sched_rd_en      (sched_rd_en),
-    .i_sched_rd_bank    (bp_bank),
-    .i_sched_rd_addr    (sched_rd_addr),
-    .o_sched_rd_data    (sched_rd_data),
-    .i_dense_rd_en      (dense_rd_en),
-    .i_dense_rd_bank    (osd_bank),
-    .i_dense_rd_addr    (dense_rd_addr),
-    .o_dense_rd_data    (dense_rd_data),
-    .i_adj_rd_en        (adj_rd_en),
-    .i_adj_rd_bank      (adj_rd_bank),
-    .i_adj_rd_addr      (adj_rd_addr),
-    .o_adj_rd_data      (adj_rd_data)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_time_base       (i_time_base),
+      .i_tbl_awvalid     (i_tbl_awvalid),
+      .o_tbl_awready     (o_tbl_awready),
+      .i_tbl_awid        (i_tbl_awid),
+      .i_tbl_awaddr      (i_tbl_awaddr),
+      .i_tbl_awlen       (i_tbl_awlen),
+      .i_tbl_awsize      (i_tbl_awsize),
+      .i_tbl_awburst     (i_tbl_awburst),
+      .i_tbl_wvalid      (i_tbl_wvalid),
+      .o_tbl_wready      (o_tbl_wready),
+      .i_tbl_wdata       (i_tbl_wdata),
+      .i_tbl_wstrb       (i_tbl_wstrb),
+      .i_tbl_wlast       (i_tbl_wlast),
+      .o_tbl_bvalid      (o_tbl_bvalid),
+      .i_tbl_bready      (i_tbl_bready),
+      .o_tbl_bid         (o_tbl_bid),
+      .o_tbl_bresp       (o_tbl_bresp),
+      .o_bank_param      (bank_param),
+      .o_bank_prior      (bank_prior),
+      .o_bank_valid      (bank_valid),
+      .o_bank_lock       (bank_lock),
+      .i_bank_valid_set  (bank_valid_set),
+      .i_bank_valid_clr  (bank_valid_clr),
+      .i_select_wr       (select_wr),
+      .i_select_bank     (select_bank),
+      .i_delay           (delay),
+      .i_arm_req         (arm_req),
+      .i_arm_boundary    (arm_boundary),
+      .o_arm_ack         (arm_ack),
+      .o_arm_ok          (arm_ok),
+      .i_time_step       (time_step),
+      .i_slot_busy       (slot_busy),
+      .i_slot_bank       (slot_bank),
+      .o_active_bank     (active_bank),
+      .o_switch_pending  (switch_pending),
+      .o_bind_split      (bind_split),
+      .o_bind_old        (bind_old),
+      .o_bind_new        (bind_new),
+      .o_bind_boundary   (bind_boundary),
+      .o_floor_valid     (floor_valid),
+      .o_floor_boundary  (floor_boundary),
+      .o_ev_switch_done  (ev_switch_done),
+      .o_ev_switch_cancel(ev_switch_cancel),
+      .i_sched_rd_en     (sched_rd_en),
+      .i_sched_rd_bank   (bp_bank),
+      .i_sched_rd_addr   (sched_rd_addr),
+      .o_sched_rd_data   (sched_rd_data),
+      .i_dense_rd_en     (dense_rd_en),
+      .i_dense_rd_bank   (osd_bank),
+      .i_dense_rd_addr   (dense_rd_addr),
+      .o_dense_rd_data   (dense_rd_data),
+      .i_adj_rd_en       (adj_rd_en),
+      .i_adj_rd_bank     (adj_rd_bank),
+      .i_adj_rd_addr     (adj_rd_addr),
+      .o_adj_rd_data     (adj_rd_data)
   );
 
   // REGISTERS, COUNTERS AND INTERRUPT
   lbo_regs u_regs (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_time_base        (i_time_base),
-    .i_ctl_awvalid      (i_ctl_awvalid),
-    .o_ctl_awready      (o_ctl_awready),
-    .i_ctl_awaddr       (i_ctl_awaddr),
-    .i_ctl_wvalid       (i_ctl_wvalid),
-    .o_ctl_wready       (o_ctl_wready),
-    .i_ctl_wdata        (i_ctl_wdata),
-    .i_ctl_wstrb        (i_ctl_wstrb),
-    .o_ctl_bvalid       (o_ctl_bvalid),
-    .i_ctl_bready       (i_ctl_bready),
-    .o_ctl_bresp        (o_ctl_bresp),
-    .i_ctl_arvalid      (i_ctl_arvalid),
-    .o_ctl_arready      (o_ctl_arready),
-    .i_ctl_araddr       (i_ctl_araddr),
-    .o_ctl_rvalid       (o_ctl_rvalid),
-    .i_ctl_rready       (i_ctl_rready),
-    .o_ctl_rdata        (o_ctl_rdata),
-    .o_ctl_rresp        (o_ctl_rresp),
-    .o_enable           (enable),
-    .o_delay            (delay),
-    .o_sw_flush         (sw_flush),
-    .o_bank_valid_set   (bank_valid_set),
-    .o_bank_valid_clr   (bank_valid_clr),
-    .o_select_wr        (select_wr),
-    .o_select_bank      (select_bank),
-    .o_arm_req          (arm_req),
-    .o_arm_boundary     (arm_boundary),
-    .i_arm_ack          (arm_ack),
-    .i_arm_ok           (arm_ok),
-    .i_active_bank      (active_bank),
-    .i_bank_valid       (bank_valid),
-    .i_bank_lock        (bank_lock),
-    .i_switch_pending   (switch_pending),
-    .i_floor_valid      (floor_valid),
-    .i_floor_boundary   (floor_boundary),
-    .i_slot_busy        (slot_busy),
-    .i_rec_valid        (rec_valid),
-    .i_rec              (rec_word),
-    .i_ev_accepted      (adm_valid),
-    .i_ev_released      (ev_released),
-    .i_ev_status        (ev_status),
-    .i_ev_overflow      (ev_overflow),
-    .i_ev_he_error      (ev_he_error),
-    .i_ev_he_fallback   (ev_he_fallback),
-    .i_ev_time_step     (time_step),
-    .i_ev_switch_done   (ev_switch_done),
-    .i_ev_switch_cancel (ev_switch_cancel),
-    .o_irq              (o_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_time_base       (i_time_base),
+      .i_ctl_awvalid     (i_ctl_awvalid),
+      .o_ctl_awready     (o_ctl_awready),
+      .i_ctl_awaddr      (i_ctl_awaddr),
+      .i_ctl_wvalid      (i_ctl_wvalid),
+      .o_ctl_wready      (o_ctl_wready),
+      .i_ctl_wdata       (i_ctl_wdata),
+      .i_ctl_wstrb       (i_ctl_wstrb),
+      .o_ctl_bvalid      (o_ctl_bvalid),
+      .i_ctl_bready      (i_ctl_bready),
+      .o_ctl_bresp       (o_ctl_bresp),
+      .i_ctl_arvalid     (i_ctl_arvalid),
+      .o_ctl_arready     (o_ctl_arready),
+      .i_ctl_araddr      (i_ctl_araddr),
+      .o_ctl_rvalid      (o_ctl_rvalid),
+      .i_ctl_rready      (i_ctl_rready),
+      .o_ctl_rdata       (o_ctl_rdata),
+      .o_ctl_rresp       (o_ctl_rresp),
+      .o_enable          (enable),
+      .o_delay           (delay),
+      .o_sw_flush        (sw_flush),
+      .o_bank_valid_set  (bank_valid_set),
+      .o_bank_valid_clr  (bank_valid_clr),
+      .o_select_wr       (select_wr),
+      .o_select_bank     (select_bank),
+      .o_arm_req         (arm_req),
+      .o_arm_boundary    (arm_boundary),
+      .i_arm_ack         (arm_ack),
+      .i_arm_ok          (arm_ok),
+      .i_active_bank     (active_bank),
+      .i_bank_valid      (bank_valid),
+      .i_bank_lock       (bank_lock),
+      .i_switch_pending  (switch_pending),
+      .i_floor_valid     (floor_valid),
+      .i_floor_boundary  (floor_boundary),
+      .i_slot_busy       (slot_busy),
+      .i_rec_valid       (rec_valid),
+      .i_rec             (rec_word),
+      .i_ev_accepted     (adm_valid),
+      .i_ev_released     (ev_released),
+      .i_ev_status       (ev_status),
+      .i_ev_overflow     (ev_overflow),
+      .i_ev_he_error     (ev_he_error),
+      .i_ev_he_fallback  (ev_he_fallback),
+      .i_ev_time_step    (time_step),
+      .i_ev_switch_done  (ev_switch_done),
+      .i_ev_switch_cancel(ev_switch_cancel),
+      .o_irq             (o_irq)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_engine_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(bp_start && bp_busy))
-    else $error("BP engine started while busy");
-  a_osd_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(osd_start && osd_busy))
-    else $error("OSD engine started while busy");
-  a_cor_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_cor_tvalid))
-    else $error("correction valid unknown");
+  a_one_engine_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bp_start && bp_busy))
+  else $error("BP engine started while busy");
+  a_osd_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(osd_start && osd_busy))
+  else $error("OSD engine started while busy");
+  a_cor_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_cor_tvalid))
+  else $error("correction valid unknown");
 `endif
 
 endmodule

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases through
+it and reported the faults they could show. A second reading of the plan
+against the requirements added the cases S1 to S5. Each row gives the failing
+case, its severity, the fix now in the specification, and the test or run that
+covers it (top-level tests are named as in dv/tests/tests.txt).
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - D = 3,072, job 1 captured at 0 and job 2 at 60 with a slot free. A
+       spacing rule of the previous R plus a long lead rejected job 2,
+       although only busy slots or a passed release may reject.
+     - serious
+     - The egress gathers beats in the last 8 cycles before R and checks H.e
+       after release, so the only spacing rule is the packet length
+       (collision).
+     - close_jobs
+   * - R2
+     - D = 100, below the worst case. A late threshold of the lead plus a
+       margin (136 cycles) rejected every frame instead of sending the best
+       result so far.
+     - serious
+     - The late threshold is R < T_L + 16.
+     - d_below_worst
+   * - R3
+     - The sort's permutation table went behind the RAM wrapper as a one-port
+       macro, so eight placements per cycle took about 588 cycles and the
+       latency passed 3,072.
+     - serious
+     - The permutation table is a flop register file with eight write ports.
+       The sort takes N_MAX/4 + 16 cycles (144 at full size).
+     - full_latency (E0 formula checked against the model)
+   * - R4
+     - The elimination loop (one-hot fan-out, pivot-bit select, XOR and a
+       256-row find-first) was about 22 gate levels, over 2.6 ns.
+     - serious
+     - The row operation lands a cycle later, only the next column is
+       forwarded, the find-first runs for both values of the pivot row's bit,
+       and the array fan-out uses its own copy of the one-hot register.
+     - make synth (full-size timing)
+   * - R5
+     - A bank switch at B = 100,000 with D = 3,072. The old bank unlocked,
+       software rewrote it and raised D, and a late frame captured before B
+       was admitted and decoded with a half-written bank.
+     - serious
+     - Arming fixes the retire time B + D. D cannot change and no second
+       switch can be armed before it. After it, B stays as a floor and any
+       earlier capture is late.
+     - bank_switch
+   * - R6
+     - The time base restarted at 0 with two jobs holding R near 10^12, so
+       both slots stayed busy for minutes. A huge D did the same.
+     - serious
+     - A time-base step flushes every unreleased job and clears the collision
+       reference. D is at most 8,191. A capture time in the future is
+       rejected (reason 4).
+     - time_step, reject_reasons
+   * - R7
+     - A job finished BP in its cutoff cycle with the OSD engine free. OSD
+       started on a job already handed to the egress, its writes landed in
+       the next job's slot and delayed the next OSD by about 1,300 cycles.
+     - serious
+     - The cutoff has priority over every grant, handover and event in its
+       cycle, engine writes carry a job tag, and stale writes are dropped.
+     - cutoff_race
+   * - R8
+     - A frame for a bank that was not valid was reported as a framing error.
+     - minor
+     - The bank-valid check comes before the framing check.
+     - reject_reasons
+   * - R9
+     - A 128-column code in the full build left sorted column 0 far from the
+       retire position.
+     - minor
+     - The load is padded to N_MAX cycles, and the OSD-0 time formula counts
+       it.
+     - smaller_code, gf2_elim unit test
+   * - R10
+     - Two jobs 137 cycles apart gave the second a latency of 3,907.
+     - minor
+     - The latency budget is stated for a job that finds both engines free.
+       A closer job waits and may be cut off, which is the specified
+       fallback.
+     - close_jobs
+   * - R11
+     - The 128 by 64 layout build is well over 40,000 cells.
+     - minor
+     - make pnr takes that build unit by unit from one config and SDC.
+     - make pnr
+   * - S1
+     - N = 512, a header lost to a low TREADY. The consumer read the first
+       correction word as a header and shifted the rest, and a lost TLAST
+       joined two packets.
+     - serious
+     - o_cor_tuser carries the beat index, 0 for the header. A consumer
+       discards any packet with a missing index.
+     - overflow
+   * - S2
+     - An arm for B = 10,000 applied at 10,030. A frame captured at 10,010 was
+       already bound to the old bank, and an arm after B + D never retired.
+     - serious
+     - An arm is refused unless B is later than the time base of the cycle it
+       is applied in.
+     - bank_switch
+   * - S3
+     - A time-base step while a switch was pending kept B and the retire
+       time, so new captures were bound to the old bank and D stayed locked
+       for a million cycles, or for ever after a forward jump.
+     - serious
+     - A step completes the switch when B had been reached and cancels it
+       otherwise, and clears the floor. Both outcomes raise an interrupt.
+     - time_step, bank_switch
+   * - S4
+     - A flush hit a job whose header had already been sent. The packet was
+       cut short, or a delivered correction was reported as flushed.
+     - serious
+     - A flush covers only jobs whose header is not sent. A releasing job
+       finishes its packet and check and gets no record.
+     - time_step, sw_flush
+   * - S5
+     - D raised after a switch retired. A delayed frame captured before B
+       passed the late check with the new D and was decoded with the wrong
+       code.
+     - serious
+     - B stays as a floor after retirement. Captures before it are late,
+       whatever D is, until the next switch or a time-base step.
+     - bank_switch
