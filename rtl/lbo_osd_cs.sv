@@ -2,25 +2,372 @@
 module lbo_osd_cs
   import lbo_pkg::*;
 (
-  input  logic                                       i_clk,
-  input  logic                                       i_rst_n,
-  input  logic                                       i_start,
-  input  logic                                       i_abort,
-  input  logic [NCNT_W-1:0]                          i_nonpivots,
-  input  logic [LAMBDA_W-1:0]                        i_lambda,
-  input  logic signed [COST_W-1:0]                   i_cost0,
-  input  logic [M_MAX-1:0][DELTA_W-1:0]              i_delta,
-  input  logic [M_MAX-1:0]                           i_sol0,
-  output logic                                       o_cstore_rd_en,
-  output logic [COL_W-4:0]                           o_cstore_rd_addr,
-  input  cstore_entry_t [EVALUATORS-1:0]             i_cstore_rd_data,
-  input  cstore_entry_t [LAMBDA_MAX-1:0]             i_lbuf,
-  output logic                                       o_busy,
-  output logic                                       o_best_wr,
-  output logic [M_MAX-1:0]                           o_best_sol,
-  output logic [1:0]                                 o_best_flip_valid,
-  output logic [1:0][COL_W-1:0]                      o_best_flip_col,
-  output logic [SCORED_W-1:0]                        o_best_scored,
-  output logic                                       o_best_complete
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_start,
+    input  logic                                        i_abort,
+    input  logic          [    NCNT_W-1:0]              i_nonpivots,
+    input  logic          [  LAMBDA_W-1:0]              i_lambda,
+    input  logic signed   [    COST_W-1:0]              i_cost0,
+    input  logic          [     M_MAX-1:0][DELTA_W-1:0] i_delta,
+    input  logic          [     M_MAX-1:0]              i_sol0,
+    output logic                                        o_cstore_rd_en,
+    output logic          [     COL_W-4:0]              o_cstore_rd_addr,
+    input  cstore_entry_t [EVALUATORS-1:0]              i_cstore_rd_data,
+    input  cstore_entry_t [LAMBDA_MAX-1:0]              i_lbuf,
+    output logic                                        o_busy,
+    output logic                                        o_best_wr,
+    output logic          [     M_MAX-1:0]              o_best_sol,
+    output logic          [           1:0]              o_best_flip_valid,
+    output logic          [           1:0][  COL_W-1:0] o_best_flip_col,
+    output logic          [  SCORED_W-1:0]              o_best_scored,
+    output logic                                        o_best_complete
 );
+
+  localparam int EVAL_LAT = 4;
+  localparam int SUM_W = DELTA_W + $clog2(M_MAX);
+  localparam int WEIGHT_W = PRIOR_W + 1;
+  localparam int GROUP_W = $clog2(N_MAX / EVALUATORS + W2_GROUPS);
+  localparam int LANE_W = $clog2(EVALUATORS);
+  localparam int PAIR_IDX_W = $clog2(LAMBDA_MAX);
+  localparam int COUNT_W = LANE_W + 1;
+  localparam int ISSUE_DELAY = 3;  // start to first column store read
+
+  // PAIR TABLE
+  // Pairs a < b < LAMBDA_MAX in lexicographic order; entry p of group y is lane p - 8y.
+  typedef logic [W2_PAIRS-1:0][PAIR_IDX_W-1:0] pair_table_t;
+
+  function automatic pair_table_t pair_table(input bit second);
+    pair_table_t table_value;
+    int index;
+    index = 0;
+    table_value = '0;
+    for (int a = 0; a < LAMBDA_MAX; a++) begin
+      for (int b = a + 1; b < LAMBDA_MAX; b++) begin
+        table_value[index] = second ? PAIR_IDX_W'(b) : PAIR_IDX_W'(a);
+        index++;
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam pair_table_t PAIR_A = pair_table(1'b0);
+  localparam pair_table_t PAIR_B = pair_table(1'b1);
+
+  // CANDIDATE LANE
+  typedef struct packed {
+    logic                  valid;
+    logic [1:0]            flip_valid;
+    logic [1:0][COL_W-1:0] flip_col;
+  } lane_tag_t;
+
+  // SWEEP STATE
+  logic                                     run_r;
+  logic                                     issue_r;
+  logic        [ISSUE_DELAY-1:0]            start_d_r;
+  logic        [    GROUP_W-1:0]            group_r;
+  logic        [    GROUP_W-1:0]            w1_groups_r;
+  logic        [    GROUP_W-1:0]            last_group_r;
+  logic        [     NCNT_W-1:0]            nonpivots_r;
+  logic        [   LAMBDA_W-1:0]            lambda_eff_r;
+  logic signed [     COST_W-1:0]            cost0_r;
+  logic        [      M_MAX-1:0]            sol0_r;
+  logic        [   LAMBDA_W-1:0]            lambda_eff;
+  logic        [    GROUP_W-1:0]            w1_groups;
+
+  // BEST RECORD
+  logic signed [     COST_W-1:0]            best_cost_r;
+  logic        [      M_MAX-1:0]            best_sol_r;
+  logic        [            1:0]            best_flip_valid_r;
+  logic        [            1:0][COL_W-1:0] best_flip_col_r;
+  logic        [   SCORED_W-1:0]            scored_r;
+
+  assign lambda_eff = (NCNT_W'(i_lambda) < i_nonpivots) ? i_lambda : LAMBDA_W'(i_nonpivots);
+  assign w1_groups  = GROUP_W'((i_nonpivots + NCNT_W'(EVALUATORS - 1)) >> LANE_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      run_r     <= 1'b0;
+      issue_r   <= 1'b0;
+      start_d_r <= '0;
+      group_r   <= '0;
+    end else begin
+      start_d_r <= {start_d_r[ISSUE_DELAY-2:0], i_start};
+      if (i_start) begin
+        run_r <= 1'b1;
+      end else if (o_best_complete) begin
+        run_r <= 1'b0;
+      end
+      if (start_d_r[ISSUE_DELAY-2]) begin
+        issue_r <= 1'b1;
+        group_r <= '0;
+      end else if (issue_r) begin
+        group_r <= group_r + 1'b1;
+        if (group_r == last_group_r) begin
+          issue_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      nonpivots_r  <= i_nonpivots;
+      lambda_eff_r <= lambda_eff;
+      cost0_r      <= i_cost0;
+      sol0_r       <= i_sol0;
+      w1_groups_r  <= w1_groups;
+      last_group_r <= w1_groups + GROUP_W'(W2_GROUPS - 1);
+    end
+  end
+
+  // COLUMN STORE READ
+  assign o_cstore_rd_en   = issue_r && (group_r < w1_groups_r);
+  assign o_cstore_rd_addr = (COL_W - 3)'(group_r);
+
+  // SELECT STAGE
+  logic                                    sel_valid_r;
+  logic                                    sel_w2_r;
+  logic                                    sel_last_r;
+  logic        [   GROUP_W-1:0]            sel_group_r;
+  logic        [EVALUATORS-1:0][M_MAX-1:0] lane_mask;
+  logic signed [  WEIGHT_W-1:0]            lane_weight [EVALUATORS];
+  lane_tag_t   [EVALUATORS-1:0]            lane_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      sel_valid_r <= 1'b0;
+    end else begin
+      sel_valid_r <= issue_r;
+    end
+    sel_w2_r    <= (group_r >= w1_groups_r);
+    sel_last_r  <= (group_r == last_group_r);
+    sel_group_r <= group_r;
+  end
+
+  for (genvar i = 0; i < EVALUATORS; i++) begin : g_lane_select
+    logic [         GROUP_W-1:0] pair_group;
+    logic [$clog2(W2_PAIRS)-1:0] pair_index;
+    logic [      PAIR_IDX_W-1:0] first;
+    logic [      PAIR_IDX_W-1:0] second;
+    logic [  GROUP_W+LANE_W-1:0] position;
+
+    assign pair_group = sel_group_r - w1_groups_r;
+    assign pair_index = (pair_group < GROUP_W'(W2_GROUPS)) ? $clog2(
+        W2_PAIRS
+    )'(pair_group * EVALUATORS + i) : '0;
+    assign first = PAIR_A[pair_index];
+    assign second = PAIR_B[pair_index];
+    assign position = {sel_group_r, LANE_W'(i)};
+
+    always_comb begin
+      if (sel_w2_r) begin
+        lane_mask[i] = i_lbuf[first].col ^ i_lbuf[second].col;
+        lane_weight[i]          = WEIGHT_W'(signed'(i_lbuf[first].weight))
+                                + WEIGHT_W'(signed'(i_lbuf[second].weight));
+        lane_tag[i].valid = sel_valid_r && (LAMBDA_W'(second) < lambda_eff_r);
+        lane_tag[i].flip_valid = 2'b11;
+        lane_tag[i].flip_col[0] = i_lbuf[first].idx;
+        lane_tag[i].flip_col[1] = i_lbuf[second].idx;
+      end else begin
+        lane_mask[i] = i_cstore_rd_data[i].col;
+        lane_weight[i] = WEIGHT_W'(signed'(i_cstore_rd_data[i].weight));
+        lane_tag[i].valid       = sel_valid_r && ((GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(nonpivots_r));
+        lane_tag[i].flip_valid = 2'b01;
+        lane_tag[i].flip_col[0] = i_cstore_rd_data[i].idx;
+        lane_tag[i].flip_col[1] = '0;
+      end
+    end
+  end
+
+  // LANE PIPELINE
+  // Stage 0 holds the selected candidates, the evaluators add EVAL_LAT
+  // stages, and one more stage forms the cost.
+  localparam int COST_STAGE = EVAL_LAT + 1;
+
+  logic        [COST_STAGE:0]                            pipe_valid_r;
+  logic        [COST_STAGE:0]                            pipe_last_r;
+  lane_tag_t   [COST_STAGE:0][EVALUATORS-1:0]            pipe_tag_r;
+  logic        [COST_STAGE:0][EVALUATORS-1:0][M_MAX-1:0] pipe_mask_r;
+  logic signed [WEIGHT_W-1:0]                            pipe_weight_r[EVAL_LAT+1] [EVALUATORS];
+  logic signed [   SUM_W-1:0]                            eval_sum     [EVALUATORS];
+  logic signed [  COST_W-1:0]                            cost_r       [EVALUATORS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[COST_STAGE-1:0], sel_valid_r};
+    end
+    pipe_last_r      <= {pipe_last_r[COST_STAGE-1:0], sel_last_r};
+    pipe_tag_r[0]    <= lane_tag;
+    pipe_mask_r[0]   <= lane_mask;
+    pipe_weight_r[0] <= lane_weight;
+    for (int s = 1; s <= COST_STAGE; s++) begin
+      pipe_tag_r[s]  <= pipe_tag_r[s-1];
+      pipe_mask_r[s] <= pipe_mask_r[s-1];
+    end
+    for (int s = 1; s <= EVAL_LAT; s++) begin
+      pipe_weight_r[s] <= pipe_weight_r[s-1];
+    end
+  end
+
+  for (genvar i = 0; i < EVALUATORS; i++) begin : g_eval
+    lbo_cs_eval #(
+        .LATENCY(EVAL_LAT)
+    ) u_eval (
+        .i_clk  (i_clk),
+        .i_mask (pipe_mask_r[0][i]),
+        .i_delta(i_delta),
+        .o_sum  (eval_sum[i])
+    );
+
+    always_ff @(posedge i_clk) begin
+      cost_r[i] <= cost0_r + COST_W'(pipe_weight_r[EVAL_LAT][i]) + COST_W'(eval_sum[i]);
+    end
+  end
+
+  // GROUP MINIMUM
+  // Two compare levels per stage. A lower lane is an earlier candidate, so it
+  // wins a tie.
+  localparam int HALF = EVALUATORS / 2;
+
+  logic                                 min_valid_r;
+  logic                                 min_last_r;
+  logic        [   HALF-1:0]            pair_ok_r;
+  logic signed [ COST_W-1:0]            pair_cost_r  [HALF];
+  lane_tag_t   [   HALF-1:0]            pair_tag_r;
+  logic        [   HALF-1:0][M_MAX-1:0] pair_mask_r;
+  logic        [COUNT_W-1:0]            pair_count_r;
+  logic                                 win_valid_r;
+  logic                                 win_last_r;
+  logic                                 win_ok_r;
+  logic signed [ COST_W-1:0]            win_cost_r;
+  lane_tag_t                            win_tag_r;
+  logic        [  M_MAX-1:0]            win_mask_r;
+  logic        [COUNT_W-1:0]            win_count_r;
+
+  function automatic logic pick_second(
+      input logic first_ok, input logic signed [COST_W-1:0] first_cost, input logic second_ok,
+      input logic signed [COST_W-1:0] second_cost);
+    return second_ok && (!first_ok || (second_cost < first_cost));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      min_valid_r <= 1'b0;
+      win_valid_r <= 1'b0;
+    end else begin
+      min_valid_r <= pipe_valid_r[COST_STAGE];
+      win_valid_r <= min_valid_r;
+    end
+  end
+
+  logic [   HALF-1:0] pair_pick_hi;
+  logic [   HALF-1:0] pair_ok;
+  logic [COUNT_W-1:0] lane_count;
+
+  always_comb begin
+    lane_count = '0;
+    for (int h = 0; h < HALF; h++) begin
+      pair_pick_hi[h] = pick_second(
+        pipe_tag_r[COST_STAGE][2*h].valid,
+        cost_r[2*h],
+        pipe_tag_r[COST_STAGE][2*h+1].valid,
+        cost_r[2*h+1]
+      );
+      pair_ok[h] = pipe_tag_r[COST_STAGE][2*h].valid || pipe_tag_r[COST_STAGE][2*h+1].valid;
+      lane_count      = lane_count + COUNT_W'(pipe_tag_r[COST_STAGE][2*h].valid)
+                      + COUNT_W'(pipe_tag_r[COST_STAGE][2*h+1].valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < HALF; h++) begin
+      pair_cost_r[h] <= cost_r[2*h+int'(pair_pick_hi[h])];
+      pair_tag_r[h]  <= pipe_tag_r[COST_STAGE][2*h+int'(pair_pick_hi[h])];
+      pair_mask_r[h] <= pipe_mask_r[COST_STAGE][2*h+int'(pair_pick_hi[h])];
+    end
+    pair_ok_r    <= pair_ok;
+    pair_count_r <= lane_count;
+    min_last_r   <= pipe_last_r[COST_STAGE];
+  end
+
+  logic        [       1:0]      quad_pick_hi;
+  logic        [       1:0]      quad_ok;
+  logic signed [COST_W-1:0]      quad_cost     [2];
+  logic        [       1:0][1:0] quad_index;
+  logic                          final_pick_hi;
+  logic        [       1:0]      winner;
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      quad_pick_hi[q] =
+          pick_second(pair_ok_r[2*q], pair_cost_r[2*q], pair_ok_r[2*q+1], pair_cost_r[2*q+1]);
+      quad_ok[q] = pair_ok_r[2*q] || pair_ok_r[2*q+1];
+      quad_index[q] = 2'(2 * q) + 2'(quad_pick_hi[q]);
+      quad_cost[q] = pair_cost_r[quad_index[q]];
+    end
+    final_pick_hi = pick_second(quad_ok[0], quad_cost[0], quad_ok[1], quad_cost[1]);
+    winner        = quad_index[final_pick_hi];
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_cost_r  <= pair_cost_r[winner];
+    win_tag_r   <= pair_tag_r[winner];
+    win_mask_r  <= pair_mask_r[winner];
+    win_ok_r    <= quad_ok[0] || quad_ok[1];
+    win_count_r <= pair_count_r;
+    win_last_r  <= min_last_r;
+  end
+
+  // MERGE
+  // Strictly lower cost only, so the best so far, an earlier candidate, keeps a tie.
+  logic improve;
+
+  assign improve           = win_valid_r && win_ok_r && (win_cost_r < best_cost_r);
+  assign o_best_wr         = win_valid_r && run_r && !i_abort;
+  assign o_best_complete   = o_best_wr && win_last_r;
+  assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
+  assign o_best_flip_valid = improve ? win_tag_r.flip_valid : best_flip_valid_r;
+  logic unused_win_valid;
+  assign unused_win_valid = win_tag_r.valid;
+  assign o_best_flip_col  = improve ? win_tag_r.flip_col : best_flip_col_r;
+  assign o_best_scored    = scored_r + SCORED_W'(win_count_r);
+  assign o_busy           = run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      best_cost_r       <= i_cost0;
+      best_sol_r        <= i_sol0;
+      best_flip_valid_r <= '0;
+      best_flip_col_r   <= '0;
+      scored_r          <= SCORED_W'(1);
+    end else if (o_best_wr) begin
+      scored_r <= o_best_scored;
+      if (improve) begin
+        best_cost_r       <= win_cost_r;
+        best_sol_r        <= o_best_sol;
+        best_flip_valid_r <= win_tag_r.flip_valid;
+        best_flip_col_r   <= win_tag_r.flip_col;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
+  else $error("sweep started while busy");
+  a_delta_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_r && !i_start) |-> $stable(i_delta))
+  else $error("cost deltas changed during the sweep");
+  a_lbuf_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_r && !i_start) |-> $stable(i_lbuf))
+  else $error("lambda buffer changed during the sweep");
+  a_merge_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_valid_r |-> run_r || $past(i_abort))
+  else $error("merge outside a sweep");
+`endif
+
 endmodule

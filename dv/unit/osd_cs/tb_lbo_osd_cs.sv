@@ -1,0 +1,237 @@
+// Unit testbench of the candidate sweep against a behavioural reference.
+module tb_lbo_osd_cs;
+  import lbo_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int TRIALS = 40;
+  localparam int CS_WORDS = N_MAX / EVALUATORS;
+
+  logic                                        clk = 1'b0;
+  logic                                        rst_n;
+  logic                                        start;
+  logic                                        abort;
+  logic          [    NCNT_W-1:0]              nonpivots;
+  logic          [  LAMBDA_W-1:0]              lambda;
+  logic signed   [    COST_W-1:0]              cost0;
+  logic          [     M_MAX-1:0][DELTA_W-1:0] delta;
+  logic          [     M_MAX-1:0]              sol0;
+  logic                                        rd_en;
+  logic          [     COL_W-4:0]              rd_addr;
+  cstore_entry_t [EVALUATORS-1:0]              rd_data;
+  cstore_entry_t [LAMBDA_MAX-1:0]              lbuf;
+  logic                                        busy;
+  logic                                        best_wr;
+  logic          [     M_MAX-1:0]              best_sol;
+  logic          [           1:0]              best_flip_valid;
+  logic          [           1:0][  COL_W-1:0] best_flip_col;
+  logic          [  SCORED_W-1:0]              best_scored;
+  logic                                        best_complete;
+
+  cstore_entry_t                               store           [N_MAX];
+  int                                          errors = 0;
+  longint                                      cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  lbo_osd_cs u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (start),
+      .i_abort          (abort),
+      .i_nonpivots      (nonpivots),
+      .i_lambda         (lambda),
+      .i_cost0          (cost0),
+      .i_delta          (delta),
+      .i_sol0           (sol0),
+      .o_cstore_rd_en   (rd_en),
+      .o_cstore_rd_addr (rd_addr),
+      .i_cstore_rd_data (rd_data),
+      .i_lbuf           (lbuf),
+      .o_busy           (busy),
+      .o_best_wr        (best_wr),
+      .o_best_sol       (best_sol),
+      .o_best_flip_valid(best_flip_valid),
+      .o_best_flip_col  (best_flip_col),
+      .o_best_scored    (best_scored),
+      .o_best_complete  (best_complete)
+  );
+
+  // COLUMN STORE MODEL
+  always @(posedge clk) begin
+    if (rd_en) begin
+      for (int i = 0; i < EVALUATORS; i++) rd_data[i] <= store[rd_addr*EVALUATORS+i];
+    end
+  end
+
+  // REFERENCE
+  function automatic longint cost_of(input logic [M_MAX-1:0] mask, input int weight);
+    longint sum;
+    sum = cost0 + weight;
+    for (int r = 0; r < M_MAX; r++) if (mask[r]) sum += signed'(delta[r]);
+    return sum;
+  endfunction
+
+  task automatic run_trial(input int trial);
+    int k;
+    int lam_eff;
+    int groups_w1;
+    int groups;
+    longint best;
+    logic [M_MAX-1:0] exp_sol;
+    logic [1:0] exp_fv;
+    logic [1:0][COL_W-1:0] exp_fc;
+    int exp_scored;
+    longint t0;
+    int cut;
+
+    k = (trial % 5 == 0) ? $urandom_range(0, 20) : $urandom_range(0, N_MAX - 1);
+    nonpivots = NCNT_W'(k);
+    lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
+    cost0 = COST_W'($signed($urandom_range(0, 4000)) - 2000);
+    for (int r = 0; r < M_MAX; r++) begin
+      delta[r] = DELTA_W'($signed($urandom_range(0, 256)) - 128);
+      sol0[r]  = 1'($urandom);
+      if (trial % 7 == 3) delta[r] = DELTA_W'(4);
+    end
+    for (int c = 0; c < N_MAX; c++) begin
+      store[c].col = '0;
+      for (int r = 0; r < M_MAX; r += 32) store[c].col[r+:32] = $urandom;
+      store[c].idx = COL_W'($urandom);
+      store[c].weight = (trial % 7 == 3) ? PRIOR_W'(0) : PRIOR_W'($urandom);
+    end
+    for (int l = 0; l < LAMBDA_MAX; l++) lbuf[l] = store[l];
+    cut = (trial % 6 == 5) ? $urandom_range(3, 40) : -1;
+
+    lam_eff = (lambda < k) ? lambda : k;
+    groups_w1 = (k + EVALUATORS - 1) / EVALUATORS;
+    groups = groups_w1 + W2_GROUPS;
+    best = cost0;
+    exp_sol = sol0;
+    exp_fv = '0;
+    exp_fc = '0;
+    exp_scored = 1;
+
+    @(negedge clk);
+    start = 1'b1;
+    t0 = cycle;
+    @(negedge clk);
+    start = 1'b0;
+
+    for (int x = 0; x < groups; x++) begin
+      longint gbest;
+      int glane;
+      int count;
+      logic [M_MAX-1:0] gmask[EVALUATORS];
+      logic [1:0][COL_W-1:0] gcol[EVALUATORS];
+      logic [1:0] gfv[EVALUATORS];
+      gbest = 0;
+      glane = -1;
+      count = 0;
+      for (int i = 0; i < EVALUATORS; i++) begin
+        longint c;
+        bit ok;
+        if (x < groups_w1) begin
+          ok = (x * EVALUATORS + i) < k;
+          gmask[i] = store[x*EVALUATORS+i].col;
+          gfv[i] = 2'b01;
+          gcol[i] = {COL_W'(0), store[x*EVALUATORS+i].idx};
+          c = cost_of(gmask[i], signed'(store[x*EVALUATORS+i].weight));
+        end else begin
+          int p;
+          int a;
+          int b;
+          int n;
+          p = (x - groups_w1) * EVALUATORS + i;
+          n = 0;
+          a = 0;
+          b = 0;
+          for (int aa = 0; aa < LAMBDA_MAX; aa++)
+          for (int bb = aa + 1; bb < LAMBDA_MAX; bb++) begin
+            if (n == p) begin
+              a = aa;
+              b = bb;
+            end
+            n++;
+          end
+          ok = b < lam_eff;
+          gmask[i] = lbuf[a].col ^ lbuf[b].col;
+          gfv[i] = 2'b11;
+          gcol[i] = {lbuf[b].idx, lbuf[a].idx};
+          c = cost_of(gmask[i], signed'(lbuf[a].weight) + signed'(lbuf[b].weight));
+        end
+        if (ok) begin
+          count++;
+          if (glane < 0 || c < gbest) begin
+            gbest = c;
+            glane = i;
+          end
+        end
+      end
+      exp_scored += count;
+      if (glane >= 0 && gbest < best) begin
+        best = gbest;
+        exp_sol = sol0 ^ gmask[glane];
+        exp_fv = gfv[glane];
+        exp_fc = gcol[glane];
+      end
+
+      // wait for the merge of group x at start + 12 + x
+      forever begin
+        abort = (cut >= 0) && (cycle == t0 + cut);
+        #0.1;
+        if (cycle == t0 + CS_LAT + x) break;
+        if (best_wr) begin
+          $display("ERROR trial %0d: merge at %0d, expected group %0d at %0d", trial, cycle - t0,
+                   x, CS_LAT + x);
+          errors++;
+        end
+        @(negedge clk);
+      end
+      if (cut >= 0 && cut <= CS_LAT + x) begin
+        if (best_wr) begin
+          $display("ERROR trial %0d: merge in or after the abort cycle", trial);
+          errors++;
+        end
+        @(negedge clk);
+        abort = 1'b0;
+        break;
+      end
+      if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
+          || best_flip_valid != exp_fv
+          || (exp_fv[0] && best_flip_col[0] != exp_fc[0])
+          || (exp_fv[1] && best_flip_col[1] != exp_fc[1])
+          || best_complete != (x == groups - 1)) begin
+        $display(
+            "ERROR trial %0d group %0d: wr %0b scored %0d/%0d flips %b/%b cols %0d,%0d/%0d,%0d sol %0s",
+            trial, x, best_wr, best_scored, exp_scored, best_flip_valid, exp_fv, best_flip_col[0],
+            best_flip_col[1], exp_fc[0], exp_fc[1], (best_sol == exp_sol) ? "ok" : "differs");
+        errors++;
+      end
+      @(negedge clk);
+      abort = 1'b0;
+    end
+    repeat (3) @(negedge clk);
+    if (busy) begin
+      $display("ERROR trial %0d: still busy", trial);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    start = 1'b0;
+    abort = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int t = 0; t < TRIALS; t++) run_trial(t);
+    if (errors == 0) $display("TEST osd_cs PASS");
+    else begin
+      $display("TEST osd_cs FAIL %0d errors", errors);
+      $fatal(1, "osd_cs failed");
+    end
+    $finish;
+  end
+
+endmodule
