@@ -222,7 +222,8 @@ bits     field
 60:56    lambda, 0 to 16
 ======== ============================================================
 
-A PARAM word with a field out of range is not written and gets SLVERR.
+A PARAM word with a field out of range is not written and gets SLVERR. Bits
+outside the fields are ignored.
 
 PRIOR
 ~~~~~
@@ -269,14 +270,20 @@ It is a Beneš network B(P) of 2x2 switches, defined recursively:
   subnetwork (switches P/4 to P/2 - 1).
 * Switch i of stage t is setting bit ``k = t P/2 + i``. A setting of 0 passes
   input 0 to output 0 and input 1 to output 1, and 1 crosses them.
+* Inside a subnetwork, its input k and output k take the place of bank port k
+  and lane port k in these rules.
 
 In the check pass a slot carries data from banks to lanes. In the variable pass
 the same settings carry data from lanes back to banks, which realizes the
-inverse permutation. A slot is correct when every valid bank p is routed to a
+inverse permutation. The valid bit travels through the network with the data.
+A lane that receives an invalid bank does nothing in that slot in either pass,
+and a bank whose valid bit is 0 ignores what comes back to it. A slot is
+correct when every valid bank p is routed to a
 lane l with an edge between check l and the selected column. The schedule of a
 bank is correct when its slots 0 to L - 1 hold every edge of H exactly once.
 Because a lane has at most 12 edges and a bank at most 12, every admissible H
-has a schedule of at most 12 slots.
+has a schedule of at most 12 slots. The block does not check the schedule, and
+a bank whose schedule is not correct gives undefined BP results.
 
 Requests that meet
 ------------------

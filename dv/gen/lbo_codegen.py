@@ -1,0 +1,465 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import lbo_tables  # noqa: E402
+
+try:
+    import galois
+except ImportError:
+    sys.exit("lbo_codegen: the galois package is required (pip install galois)")
+
+GF2 = galois.GF(2)
+
+DEFAULTS = {
+    "small": dict(alpha=12, iters=8, lam=8),
+    "layout": dict(alpha=12, iters=8, lam=8),
+    "full": dict(alpha=12, iters=32, lam=16),
+}
+P_RANGE = (0.01, 0.1)
+P_FLAT = 0.05
+OSD_SYNDROMES = 4
+
+
+class CodeError(Exception):
+    pass
+
+
+# CASE LIST
+
+CASES = {
+    "small/qc32": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, prior_seed=111),
+    "small/qc32_flat": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, p=P_FLAT),
+    "small/hgp": dict(kind="hgp", classical=(5, 6, 2), code_seed=12, prior_seed=112),
+    "small/tiny": dict(kind="surface", distance=4, prior_seed=113),
+    "layout/qc64": dict(kind="qc", circulant=64, weights=(4, 6), code_seed=21, prior_seed=121),
+    "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122),
+    "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131),
+    "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132),
+}
+
+
+# GF(2) HELPERS
+
+def row_ints(matrix):
+    return [int("".join(str(int(b)) for b in row[::-1]) or "0", 2) for row in matrix]
+
+
+def rank_gf2(matrix):
+    basis = {}
+    for row in row_ints(matrix):
+        while row:
+            lead = row.bit_length() - 1
+            if lead not in basis:
+                basis[lead] = row
+                break
+            row ^= basis[lead]
+    return len(basis)
+
+
+def four_cycles(matrix):
+    overlap = matrix.astype(np.int64) @ matrix.T.astype(np.int64)
+    np.fill_diagonal(overlap, 0)
+    return int((overlap * (overlap - 1) // 2).sum() // 2)
+
+
+# CLASSICAL CODES
+
+def random_ldpc(rng, rows, columns, col_weight, tries=200):
+    # Of the first valid draws, keep the one with the fewest 4-cycles.
+    best = None
+    for _ in range(tries * 50):
+        sockets = np.resize(np.arange(rows), columns * col_weight)
+        rng.shuffle(sockets)
+        h = np.zeros((rows, columns), dtype=np.uint8)
+        ok = True
+        for j in range(columns):
+            chosen = sockets[j * col_weight:(j + 1) * col_weight]
+            if len(set(chosen.tolist())) != col_weight:
+                ok = False
+                break
+            h[chosen, j] = 1
+        if not ok or h.sum(axis=1).min() == 0:
+            continue
+        if len({tuple(col) for col in h.T.tolist()}) != columns:
+            continue
+        cycles = four_cycles(h)
+        if best is None or cycles < best[0]:
+            best = (cycles, h)
+        tries -= 1
+        if tries == 0 or cycles == 0:
+            break
+    if best is None:
+        raise CodeError(f"no {rows}x{columns} code of column weight {col_weight} found")
+    return best[1]
+
+
+def repetition(length):
+    h = np.zeros((length - 1, length), dtype=np.uint8)
+    for i in range(length - 1):
+        h[i, i] = h[i, i + 1] = 1
+    return h
+
+
+# QUANTUM CODES
+
+def hypergraph_product(h1, h2):
+    m1, n1 = h1.shape
+    m2, n2 = h2.shape
+    hx = np.hstack([np.kron(h1, np.eye(n2, dtype=np.uint8)),
+                    np.kron(np.eye(m1, dtype=np.uint8), h2.T)])
+    hz = np.hstack([np.kron(np.eye(n1, dtype=np.uint8), h2),
+                    np.kron(h1.T, np.eye(m2, dtype=np.uint8))])
+    return hx % 2, hz % 2
+
+
+def circulant(size, exponents):
+    c = np.zeros((size, size), dtype=np.uint8)
+    for i in range(size):
+        for e in exponents:
+            c[i, (i + e) % size] ^= 1
+    return c
+
+
+def repeated_differences(size, first, second):
+    counts = {}
+    for poly in (first, second):
+        for x in poly:
+            for y in poly:
+                if x != y:
+                    d = (x - y) % size
+                    counts[d] = counts.get(d, 0) + 1
+    return sum(c - 1 for c in counts.values())
+
+
+def qc_polynomials(rng, size, weights, restarts=2000):
+    # A repeated difference between the exponents of A and B is a 4-cycle, so
+    # grow both sets greedily and restart on a dead end.
+    for _ in range(restarts):
+        polys = [[], []]
+        for which, weight in ((0, weights[0]), (1, weights[1])):
+            for _ in range(weight):
+                options = [e for e in range(size) if e not in polys[which]
+                           and repeated_differences(size, *(polys[:which] + [polys[which] + [e]]
+                                                            + polys[which + 1:])) == 0]
+                if not options:
+                    break
+                polys[which].append(int(rng.choice(options)))
+        if len(polys[0]) == weights[0] and len(polys[1]) == weights[1]:
+            return sorted(polys[0]), sorted(polys[1])
+
+    # Fall back to a plain draw with 4-cycles.
+    a = sorted(rng.choice(size, weights[0], replace=False).tolist())
+    b = sorted(rng.choice(size, weights[1], replace=False).tolist())
+    return a, b
+
+
+def quasi_cyclic(size, a, b):
+    big_a = circulant(size, a)
+    big_b = circulant(size, b)
+    hx = np.hstack([big_a, big_b])
+    hz = np.hstack([big_b.T, big_a.T])
+    return hx, hz
+
+
+def make_code(spec):
+    rng = np.random.default_rng(spec.get("code_seed", 0))
+    kind = spec["kind"]
+    if kind == "qc":
+        size = spec["circulant"]
+        a, b = qc_polynomials(rng, size, spec["weights"])
+        hx, hz = quasi_cyclic(size, a, b)
+        text = f"quasi-cyclic two-block, l = {size}, a(x) exponents {a}, b(x) exponents {b}"
+    elif kind == "hgp":
+        rows, columns, col_weight = spec["classical"]
+        h1 = random_ldpc(rng, rows, columns, col_weight)
+        h2 = random_ldpc(rng, rows, columns, col_weight)
+        hx, hz = hypergraph_product(h1, h2)
+        text = (f"hypergraph product of two random {rows}x{columns} codes of column weight "
+                f"{col_weight}, ranks {rank_gf2(h1)} and {rank_gf2(h2)}")
+    elif kind == "surface":
+        h = repetition(spec["distance"])
+        hx, hz = hypergraph_product(h, h)
+        text = f"hypergraph product of two length-{spec['distance']} repetition codes"
+    else:
+        raise CodeError(f"unknown code kind {kind}")
+    return hx.astype(np.uint8), hz.astype(np.uint8), text
+
+
+# PRIORS
+
+def llr(p):
+    value = math.floor(4.0 * math.log((1.0 - p) / p) + 0.5)
+    return max(lbo_tables.PRIOR_MIN, min(lbo_tables.PRIOR_MAX, value))
+
+
+def make_priors(spec, n):
+    if "p" in spec:
+        return [llr(spec["p"])] * n
+    rng = np.random.default_rng(spec["prior_seed"])
+    low, high = spec.get("p_range", P_RANGE)
+    return [llr(float(p)) for p in rng.uniform(low, high, n)]
+
+
+# OSD-0 CHECK
+
+def osd0_own(h, order, syndrome):
+    m, n = h.shape
+    rows = [sum(int(h[i, order[k]]) << k for k in range(n)) | int(syndrome[i]) << n
+            for i in range(m)]
+    pivot_row = {}
+    free = set(range(m))
+    for k in range(n):
+        candidates = [i for i in sorted(free) if (rows[i] >> k) & 1]
+        if not candidates:
+            continue
+        r = candidates[0]
+        free.discard(r)
+        pivot_row[k] = r
+        for i in range(m):
+            if i != r and (rows[i] >> k) & 1:
+                rows[i] ^= rows[r]
+    consistent = all(not (rows[i] >> n) & 1 for i in free)
+    e0 = np.zeros(n, dtype=np.uint8)
+    for k, r in pivot_row.items():
+        e0[order[k]] = (rows[r] >> n) & 1
+    return sorted(order[k] for k in pivot_row), consistent, e0
+
+
+def osd0_galois(h, order, syndrome):
+    m, n = h.shape
+    augmented = GF2(np.hstack([h[:, order], syndrome.reshape(-1, 1)]).astype(np.uint8))
+    reduced = np.asarray(augmented.row_reduce(), dtype=np.uint8)
+    pivots, consistent = [], True
+    e0 = np.zeros(n, dtype=np.uint8)
+    for row in reduced:
+        nonzero = np.flatnonzero(row)
+        if len(nonzero) == 0:
+            continue
+        lead = int(nonzero[0])
+        if lead == n:
+            consistent = False
+            continue
+        pivots.append(order[lead])
+        e0[order[lead]] = row[n]
+    return sorted(pivots), consistent, e0
+
+
+def check_osd0(h, rank, rng, name):
+    m, n = h.shape
+    trials = []
+    for _ in range(OSD_SYNDROMES):
+        error = (rng.random(n) < 0.05).astype(np.uint8)
+        trials.append(((h.astype(np.int64) @ error) % 2, True))
+    trials.append((rng.integers(0, 2, m).astype(np.uint8), None))
+
+    for syndrome, in_span in trials:
+        syndrome = syndrome.astype(np.uint8)
+        order = rng.permutation(n).tolist()
+        own = osd0_own(h, order, syndrome)
+        ref = osd0_galois(h, order, syndrome)
+        if own[0] != ref[0] or own[1] != ref[1]:
+            raise CodeError(f"{name}: pivot set or consistency differs from galois")
+        if len(own[0]) != rank:
+            raise CodeError(f"{name}: {len(own[0])} pivots for rank {rank}")
+        if in_span and not own[1]:
+            raise CodeError(f"{name}: syndrome of an error reported inconsistent")
+        if not own[1]:
+            continue
+        if not np.array_equal(own[2], ref[2]):
+            raise CodeError(f"{name}: OSD-0 solution differs from galois")
+        if np.any(own[2][[j for j in range(n) if j not in set(own[0])]]):
+            raise CodeError(f"{name}: OSD-0 solution is set on a non-pivot column")
+        pivots = own[0]
+        lhs = GF2(h[:, pivots]) @ GF2(own[2][pivots])
+        if not np.array_equal(np.asarray(lhs), syndrome):
+            raise CodeError(f"{name}: OSD-0 solution fails the pivot equations")
+
+
+# CODE CHECKS
+
+def check_code(name, hx, hz, build):
+    n_max, m_max = lbo_tables.BUILDS[build]
+    m, n = hx.shape
+    if hz.shape[1] != n:
+        raise CodeError(f"{name}: H_X and H_Z differ in length")
+    if np.any(GF2(hx) @ GF2(hz).T):
+        raise CodeError(f"{name}: H_X H_Z^T is not zero")
+
+    rank_x = int(np.linalg.matrix_rank(GF2(hx)))
+    rank_z = int(np.linalg.matrix_rank(GF2(hz)))
+    if rank_gf2(hx) != rank_x or rank_gf2(hz) != rank_z:
+        raise CodeError(f"{name}: own rank differs from galois")
+
+    row_weight = int(hx.sum(axis=1).max())
+    col_weight = int(hx.sum(axis=0).max())
+    if n > n_max or m > m_max:
+        raise CodeError(f"{name}: {n}x{m} exceeds the {build} build {n_max}x{m_max}")
+    if row_weight > lbo_tables.ROW_WEIGHT_MAX or col_weight > lbo_tables.COL_WEIGHT_MAX:
+        raise CodeError(f"{name}: weights {row_weight}/{col_weight} exceed the limits")
+    return rank_x, rank_z, row_weight, col_weight
+
+
+def schedule_length(hx):
+    lane = int(hx.sum(axis=1).max())
+    columns = hx.sum(axis=0)
+    if len(columns) % 2:
+        columns = np.append(columns, 0)
+    bank = int((columns[0::2] + columns[1::2]).max())
+    return max(1, lane, bank)
+
+
+# CASE OUTPUT
+
+def write_matrix(path, header, matrix):
+    with open(path, "w") as handle:
+        handle.write(header)
+        for row in matrix:
+            handle.write("".join("1" if b else "0" for b in row) + "\n")
+
+
+def write_case(folder, name, spec, build, command):
+    hx, hz, text = make_code(spec)
+    rank_x, rank_z, row_weight, col_weight = check_code(name, hx, hz, build)
+    check_osd0(hx, rank_x, np.random.default_rng(spec.get("code_seed", 0) + 7), name)
+
+    m, n = hx.shape
+    params = dict(DEFAULTS[build])
+    params.update({k: spec[k] for k in ("alpha", "iters", "lam") if k in spec})
+    sched_len = schedule_length(hx)
+    priors = make_priors(spec, n)
+    if "p" in spec:
+        prior_text = f"all columns p = {spec['p']}"
+    else:
+        low, high = spec.get("p_range", P_RANGE)
+        prior_text = f"p uniform in {low}..{high}, seed {spec['prior_seed']}"
+
+    os.makedirs(folder, exist_ok=True)
+    header = f"# generated by dv/gen/lbo_codegen.py, command: {command}\n"
+    with open(os.path.join(folder, "params.txt"), "w") as handle:
+        handle.write(header)
+        handle.write(f"# {text}\n")
+        handle.write(f"# rank {rank_x}, k = {n - rank_x - rank_z}, "
+                     f"row weight {row_weight}, column weight {col_weight}\n")
+        handle.write("# N M L ALPHA ITERS LAMBDA\n")
+        handle.write(f"{n} {m} {sched_len} {params['alpha']} {params['iters']} {params['lam']}\n")
+    write_matrix(os.path.join(folder, "h.txt"), header, hx)
+    write_matrix(os.path.join(folder, "hother.txt"), header, hz)
+    with open(os.path.join(folder, "priors.txt"), "w") as handle:
+        handle.write(header)
+        handle.write(f"# prior = round(4 ln((1 - p) / p)), {prior_text}\n")
+        for prior in priors:
+            handle.write(f"{prior}\n")
+
+    lbo_tables.write_tables(folder, lbo_tables.build_from_name(build), command)
+    return dict(name=name, n=n, m=m, rank=rank_x, rank_z=rank_z, k=n - rank_x - rank_z,
+                sched_len=sched_len, row_weight=row_weight, col_weight=col_weight,
+                cycles=four_cycles(hx), priors=(min(priors), max(priors)))
+
+
+def report(summary):
+    print(f"{'case':18} {'N':>4} {'M':>4} {'rank':>4} {'k':>3} {'L':>3} {'row':>3} "
+          f"{'col':>3} {'4cyc':>5} priors")
+    for s in summary:
+        print(f"{s['name']:18} {s['n']:4} {s['m']:4} {s['rank']:4} {s['k']:3} {s['sched_len']:3} "
+              f"{s['row_weight']:3} {s['col_weight']:3} {s['cycles']:5} "
+              f"{s['priors'][0]}..{s['priors'][1]}")
+
+
+# COMMAND LINE
+
+def parse():
+    parser = argparse.ArgumentParser(
+        description="Generate and check the test codes and compile their bank tables.")
+    parser.add_argument("--out", required=True,
+                        help="root of the case folders, or the folder of one extra case")
+    parser.add_argument("--case", help="start the extra case from a listed case, such as small/qc32")
+    parser.add_argument("--kind", choices=["qc", "hgp", "surface"], help="code family of an extra case")
+    parser.add_argument("--circulant", type=int, help="qc: circulant size l")
+    parser.add_argument("--weights", type=int, nargs=2, metavar=("A", "B"), help="qc: weights of a(x), b(x)")
+    parser.add_argument("--classical", type=int, nargs=3, metavar=("ROWS", "COLUMNS", "COLW"),
+                        help="hgp: shape and column weight of the two classical codes")
+    parser.add_argument("--distance", type=int, help="surface: repetition code length")
+    parser.add_argument("--build", choices=sorted(lbo_tables.BUILDS), help="build of an extra case")
+    parser.add_argument("--code-seed", type=int)
+    parser.add_argument("--prior-seed", type=int)
+    parser.add_argument("--p", type=float, help="one error probability for every column")
+    parser.add_argument("--p-range", type=float, nargs=2, metavar=("LOW", "HIGH"))
+    parser.add_argument("--alpha", type=int)
+    parser.add_argument("--iters", type=int)
+    parser.add_argument("--lambda", dest="lam", type=int)
+    return parser.parse_args()
+
+
+def extra_spec(args):
+    spec, build = {}, args.build
+    if args.case:
+        if args.case not in CASES:
+            raise CodeError(f"unknown case {args.case}, listed are {', '.join(CASES)}")
+        spec = dict(CASES[args.case])
+        build = build or args.case.split("/")[0]
+    elif not args.kind:
+        raise CodeError("an extra case needs --case or --kind")
+    if args.kind and args.kind != spec.get("kind"):
+        spec = {"kind": args.kind}
+    for key in ("circulant", "distance", "alpha", "iters", "lam"):
+        if getattr(args, key) is not None:
+            spec[key] = getattr(args, key)
+    if args.weights:
+        spec["weights"] = tuple(args.weights)
+    if args.classical:
+        spec["classical"] = tuple(args.classical)
+    if args.code_seed is not None:
+        spec["code_seed"] = args.code_seed
+    spec.setdefault("code_seed", 1)
+    if args.p is not None:
+        spec["p"] = args.p
+    elif args.p_range or args.prior_seed is not None:
+        spec.pop("p", None)
+        if args.p_range:
+            spec["p_range"] = tuple(args.p_range)
+    if args.prior_seed is not None:
+        spec["prior_seed"] = args.prior_seed
+    spec.setdefault("prior_seed", 1)
+    if "p" in spec and not 0.0 < spec["p"] < 1.0:
+        raise CodeError("p must lie strictly between 0 and 1")
+    if not build:
+        raise CodeError("an extra case needs --build")
+    needed = {"qc": ("circulant", "weights"), "hgp": ("classical",), "surface": ("distance",)}
+    for key in needed[spec["kind"]]:
+        if key not in spec:
+            raise CodeError(f"a {spec['kind']} case needs --{key}")
+    return spec, build
+
+
+def main():
+    args = parse()
+    words = sys.argv[1:]
+    for i in range(1, len(words)):
+        if words[i - 1] == "--out":
+            words[i] = lbo_tables.repo_relative(words[i])
+    command = " ".join(["python3 dv/gen/lbo_codegen.py"] + words)
+    single = any(getattr(args, key) is not None for key in (
+        "case", "kind", "circulant", "weights", "classical", "distance", "build", "code_seed",
+        "prior_seed", "p", "p_range", "alpha", "iters", "lam"))
+    try:
+        if single:
+            spec, build = extra_spec(args)
+            summary = [write_case(args.out, args.out, spec, build, command)]
+        else:
+            summary = []
+            for name, spec in CASES.items():
+                build = name.split("/")[0]
+                summary.append(write_case(os.path.join(args.out, name), name, spec, build, command))
+    except (CodeError, lbo_tables.TableError) as error:
+        sys.exit(f"lbo_codegen: {error}")
+    report(summary)
+
+
+if __name__ == "__main__":
+    main()
