@@ -2,62 +2,318 @@
 module lbo_code_store
   import lbo_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic [TIME_W-1:0]                  i_time_base,
-  input  logic                               i_tbl_awvalid,
-  output logic                               o_tbl_awready,
-  input  logic [TBL_ID_W-1:0]                i_tbl_awid,
-  input  logic [TBL_ADDR_W-1:0]              i_tbl_awaddr,
-  input  logic [7:0]                         i_tbl_awlen,
-  input  logic [2:0]                         i_tbl_awsize,
-  input  logic [1:0]                         i_tbl_awburst,
-  input  logic                               i_tbl_wvalid,
-  output logic                               o_tbl_wready,
-  input  logic [TBL_DATA_W-1:0]              i_tbl_wdata,
-  input  logic [7:0]                         i_tbl_wstrb,
-  input  logic                               i_tbl_wlast,
-  output logic                               o_tbl_bvalid,
-  input  logic                               i_tbl_bready,
-  output logic [TBL_ID_W-1:0]                o_tbl_bid,
-  output logic [1:0]                         o_tbl_bresp,
-  output bank_param_t [1:0]                  o_bank_param,
-  output logic [1:0][N_MAX-1:0][PRIOR_W-1:0] o_bank_prior,
-  output logic [1:0]                         o_bank_valid,
-  output logic [1:0]                         o_bank_lock,
-  input  logic [1:0]                         i_bank_valid_set,
-  input  logic [1:0]                         i_bank_valid_clr,
-  input  logic                               i_select_wr,
-  input  logic                               i_select_bank,
-  input  logic [DELAY_W-1:0]                 i_delay,
-  input  logic                               i_arm_req,
-  input  logic [TIME_W-1:0]                  i_arm_boundary,
-  output logic                               o_arm_ack,
-  output logic                               o_arm_ok,
-  input  logic                               i_time_step,
-  input  logic [SLOTS-1:0]                   i_slot_busy,
-  input  logic [SLOTS-1:0]                   i_slot_bank,
-  output logic                               o_active_bank,
-  output logic                               o_switch_pending,
-  output logic                               o_bind_split,
-  output logic                               o_bind_old,
-  output logic                               o_bind_new,
-  output logic [TIME_W-1:0]                  o_bind_boundary,
-  output logic                               o_floor_valid,
-  output logic [TIME_W-1:0]                  o_floor_boundary,
-  output logic                               o_ev_switch_done,
-  output logic                               o_ev_switch_cancel,
-  input  logic                               i_sched_rd_en,
-  input  logic                               i_sched_rd_bank,
-  input  logic [SLOT_W-1:0]                  i_sched_rd_addr,
-  output logic [SCHED_BITS-1:0]              o_sched_rd_data,
-  input  logic                               i_dense_rd_en,
-  input  logic                               i_dense_rd_bank,
-  input  logic [COL_W-1:0]                   i_dense_rd_addr,
-  output logic [M_MAX-1:0]                   o_dense_rd_data,
-  input  logic                               i_adj_rd_en,
-  input  logic                               i_adj_rd_bank,
-  input  logic [COL_W-4:0]                   i_adj_rd_addr,
-  output logic [7:0][ADJ_ENTRY_W-1:0]        o_adj_rd_data
+  input  logic                                                       i_clk,
+  input  logic                                                       i_rst_n,
+  input  logic        [    TIME_W-1:0]                               i_time_base,
+  input  logic                                                       i_tbl_awvalid,
+  output logic                                                       o_tbl_awready,
+  input  logic        [  TBL_ID_W-1:0]                               i_tbl_awid,
+  input  logic        [TBL_ADDR_W-1:0]                               i_tbl_awaddr,
+  input  logic        [           7:0]                               i_tbl_awlen,
+  input  logic        [           2:0]                               i_tbl_awsize,
+  input  logic        [           1:0]                               i_tbl_awburst,
+  input  logic                                                       i_tbl_wvalid,
+  output logic                                                       o_tbl_wready,
+  input  logic        [TBL_DATA_W-1:0]                               i_tbl_wdata,
+  input  logic        [           7:0]                               i_tbl_wstrb,
+  input  logic                                                       i_tbl_wlast,
+  output logic                                                       o_tbl_bvalid,
+  input  logic                                                       i_tbl_bready,
+  output logic        [  TBL_ID_W-1:0]                               o_tbl_bid,
+  output logic        [           1:0]                               o_tbl_bresp,
+  output bank_param_t [           1:0]                               o_bank_param,
+  output logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] o_bank_prior,
+  output logic        [           1:0]                               o_bank_valid,
+  output logic        [           1:0]                               o_bank_lock,
+  input  logic        [           1:0]                               i_bank_valid_set,
+  input  logic        [           1:0]                               i_bank_valid_clr,
+  input  logic                                                       i_select_wr,
+  input  logic                                                       i_select_bank,
+  input  logic        [   DELAY_W-1:0]                               i_delay,
+  input  logic                                                       i_arm_req,
+  input  logic        [    TIME_W-1:0]                               i_arm_boundary,
+  output logic                                                       o_arm_ack,
+  output logic                                                       o_arm_ok,
+  input  logic                                                       i_time_step,
+  input  logic        [     SLOTS-1:0]                               i_slot_busy,
+  input  logic        [     SLOTS-1:0]                               i_slot_bank,
+  output logic                                                       o_active_bank,
+  output logic                                                       o_switch_pending,
+  output logic                                                       o_bind_split,
+  output logic                                                       o_bind_old,
+  output logic                                                       o_bind_new,
+  output logic        [    TIME_W-1:0]                               o_bind_boundary,
+  output logic                                                       o_floor_valid,
+  output logic        [    TIME_W-1:0]                               o_floor_boundary,
+  output logic                                                       o_ev_switch_done,
+  output logic                                                       o_ev_switch_cancel,
+  input  logic                                                       i_sched_rd_en,
+  input  logic                                                       i_sched_rd_bank,
+  input  logic        [    SLOT_W-1:0]                               i_sched_rd_addr,
+  output logic        [SCHED_BITS-1:0]                               o_sched_rd_data,
+  input  logic                                                       i_dense_rd_en,
+  input  logic                                                       i_dense_rd_bank,
+  input  logic        [     COL_W-1:0]                               i_dense_rd_addr,
+  output logic        [     M_MAX-1:0]                               o_dense_rd_data,
+  input  logic                                                       i_adj_rd_en,
+  input  logic                                                       i_adj_rd_bank,
+  input  logic        [     COL_W-4:0]                               i_adj_rd_addr,
+  output logic        [           7:0][ADJ_ENTRY_W-1:0]              o_adj_rd_data
 );
+
+  localparam int SCHED_CHUNKS = SCHED_SLOT_WORDS / SCHED_UNIT;
+  localparam int CHUNK_W = (SCHED_CHUNKS > 1) ? $clog2(SCHED_CHUNKS) : 1;
+  localparam int CHUNK_BITS = SCHED_UNIT * TBL_DATA_W;
+  localparam int CHUNK_DEPTH = 64;  // 12 slots used, one fakeram7_64x256 each
+  localparam int CHUNK_ADDR_W = $clog2(CHUNK_DEPTH);
+  localparam int ADJ_DEPTH = N_MAX / ADJ_UNIT;
+  localparam int ADJ_ADDR_W = COL_W - 3;
+  localparam int ADJ_BITS = ADJ_UNIT * ADJ_ENTRY_W;
+  localparam logic [SLOT_W-1:0] SLOT_LIMIT = SLOT_W'(SCHED_SLOTS);
+
+  // TABLE WRITES
+  logic                                                    wr_param;
+  logic                                                    wr_prior;
+  logic                                                    wr_adj;
+  logic                                                    wr_sched;
+  logic                                                    wr_dense;
+  logic                                                    wr_bank;
+  logic        [   COL_W-1:0]                              wr_addr;
+  logic        [ CHUNK_W-1:0]                              wr_chunk;
+  logic        [ADJ_UNIT-1:0][TBL_DATA_W-1:0]              wr_data;
+  logic                                                    wr_drop;
+  logic        [         1:0]                              bank_lock;
+  bank_param_t                                             wr_param_word;
+
+  // READ PORTS
+  logic        [         1:0]                              sched_rd;
+  logic        [         1:0]                              dense_rd;
+  logic        [         1:0]                              adj_rd;
+  logic        [         1:0]                              sched_wr;
+  logic        [         1:0]                              dense_wr;
+  logic        [         1:0]                              adj_wr;
+  logic                                                    sched_bank_r;
+  logic                                                    dense_bank_r;
+  logic                                                    adj_bank_r;
+  logic        [         1:0][SCHED_BITS-1:0]              sched_rdata;
+  logic        [         1:0][     M_MAX-1:0]              dense_rdata;
+  logic        [         1:0][  ADJ_BITS-1:0]              adj_rdata;
+  logic        [ADJ_BITS-1:0]                              adj_wdata;
+
+  // BANK STORAGE
+  bank_param_t [         1:0]                              param_r;
+  logic        [         1:0][     N_MAX-1:0][PRIOR_W-1:0] prior_r;
+
+  // TABLE PORT
+  lbo_tbl_axi u_tbl_axi (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_tbl_awvalid(i_tbl_awvalid),
+    .o_tbl_awready(o_tbl_awready),
+    .i_tbl_awid   (i_tbl_awid),
+    .i_tbl_awaddr (i_tbl_awaddr),
+    .i_tbl_awlen  (i_tbl_awlen),
+    .i_tbl_awsize (i_tbl_awsize),
+    .i_tbl_awburst(i_tbl_awburst),
+    .i_tbl_wvalid (i_tbl_wvalid),
+    .o_tbl_wready (o_tbl_wready),
+    .i_tbl_wdata  (i_tbl_wdata),
+    .i_tbl_wstrb  (i_tbl_wstrb),
+    .i_tbl_wlast  (i_tbl_wlast),
+    .o_tbl_bvalid (o_tbl_bvalid),
+    .i_tbl_bready (i_tbl_bready),
+    .o_tbl_bid    (o_tbl_bid),
+    .o_tbl_bresp  (o_tbl_bresp),
+    .i_bank_lock  (bank_lock),
+    .o_wr_param   (wr_param),
+    .o_wr_prior   (wr_prior),
+    .o_wr_adj     (wr_adj),
+    .o_wr_sched   (wr_sched),
+    .o_wr_dense   (wr_dense),
+    .o_wr_bank    (wr_bank),
+    .o_wr_addr    (wr_addr),
+    .o_wr_chunk   (wr_chunk),
+    .o_wr_data    (wr_data),
+    .i_wr_drop    (wr_drop)
+  );
+
+  // BANK SWITCH AND LOCKS
+  lbo_bank_switch u_bank_switch (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_time_base       (i_time_base),
+    .i_bank_valid_set  (i_bank_valid_set),
+    .i_bank_valid_clr  (i_bank_valid_clr),
+    .i_select_wr       (i_select_wr),
+    .i_select_bank     (i_select_bank),
+    .i_delay           (i_delay),
+    .i_arm_req         (i_arm_req),
+    .i_arm_boundary    (i_arm_boundary),
+    .o_arm_ack         (o_arm_ack),
+    .o_arm_ok          (o_arm_ok),
+    .i_time_step       (i_time_step),
+    .i_slot_busy       (i_slot_busy),
+    .i_slot_bank       (i_slot_bank),
+    .o_bank_valid      (o_bank_valid),
+    .o_bank_lock       (bank_lock),
+    .o_active_bank     (o_active_bank),
+    .o_switch_pending  (o_switch_pending),
+    .o_bind_split      (o_bind_split),
+    .o_bind_old        (o_bind_old),
+    .o_bind_new        (o_bind_new),
+    .o_bind_boundary   (o_bind_boundary),
+    .o_floor_valid     (o_floor_valid),
+    .o_floor_boundary  (o_floor_boundary),
+    .o_ev_switch_done  (o_ev_switch_done),
+    .o_ev_switch_cancel(o_ev_switch_cancel)
+  );
+
+  assign o_bank_lock = bank_lock;
+
+  // PARAM AND PRIOR FLOPS
+  // Table contents survive reset, as the bank valid bits guard their use.
+  assign wr_param_word.n = NCNT_W'(wr_data[0][9:0]);
+  assign wr_param_word.m = MCNT_W'(wr_data[0][25:16]);
+  assign wr_param_word.sched_len = wr_data[0][35:32];
+  assign wr_param_word.alpha = wr_data[0][44:40];
+  assign wr_param_word.iters = wr_data[0][53:48];
+  assign wr_param_word.lambda = wr_data[0][60:56];
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (wr_param && (wr_bank == b[0])) begin
+        param_r[b] <= wr_param_word;
+      end
+      for (int w = 0; w < PRIOR_WORDS; w++) begin
+        if (wr_prior && (wr_bank == b[0]) && (wr_addr == w[COL_W-1:0])) begin
+          for (int k = 0; k < 8; k++) begin
+            prior_r[b][8*w+k] <= wr_data[0][8*k+:PRIOR_W];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_bank_param = param_r;
+  assign o_bank_prior = prior_r;
+
+  // RAM ACCESS
+  // A read has priority over a write into the same RAM. The bank being read
+  // is locked, so this only happens after a software fault, and the dropped
+  // unit makes the burst answer SLVERR.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      sched_rd[b] = i_sched_rd_en && (i_sched_rd_bank == b[0]);
+      dense_rd[b] = i_dense_rd_en && (i_dense_rd_bank == b[0]);
+      adj_rd[b]   = i_adj_rd_en && (i_adj_rd_bank == b[0]);
+      sched_wr[b] = wr_sched && (wr_bank == b[0]) && !sched_rd[b];
+      dense_wr[b] = wr_dense && (wr_bank == b[0]) && !dense_rd[b];
+      adj_wr[b]   = wr_adj && (wr_bank == b[0]) && !adj_rd[b];
+    end
+    for (int k = 0; k < ADJ_UNIT; k++) begin
+      adj_wdata[k*ADJ_ENTRY_W+:ADJ_ENTRY_W] = wr_data[k][ADJ_ENTRY_W-1:0];
+    end
+  end
+
+  assign wr_drop = (wr_sched && sched_rd[wr_bank])
+                || (wr_dense && dense_rd[wr_bank])
+                || (wr_adj && adj_rd[wr_bank]);
+
+  // BANK RAMS
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+
+    for (genvar c = 0; c < SCHED_CHUNKS; c++) begin : g_sched
+      logic chunk_wr;
+
+      assign chunk_wr = sched_wr[b] && (wr_chunk == c[CHUNK_W-1:0]);
+
+      lbo_ram_1p #(
+          .DEPTH(CHUNK_DEPTH),
+          .WIDTH(CHUNK_BITS)
+      ) u_sched (
+        .i_clk  (i_clk),
+        .i_ce   (sched_rd[b] || chunk_wr),
+        .i_we   (!sched_rd[b]),
+        .i_addr (sched_rd[b] ? CHUNK_ADDR_W'(i_sched_rd_addr) : CHUNK_ADDR_W'(wr_addr)),
+        .i_wdata(CHUNK_BITS'(wr_data[SCHED_UNIT-1:0])),
+        .o_rdata(sched_rdata[b][c*CHUNK_BITS+:CHUNK_BITS])
+      );
+    end
+
+    lbo_ram_1p #(
+        .DEPTH(N_MAX),
+        .WIDTH(M_MAX)
+    ) u_dense (
+      .i_clk  (i_clk),
+      .i_ce   (dense_rd[b] || dense_wr[b]),
+      .i_we   (!dense_rd[b]),
+      .i_addr (dense_rd[b] ? i_dense_rd_addr : wr_addr),
+      .i_wdata(M_MAX'(wr_data[DENSE_UNIT-1:0])),
+      .o_rdata(dense_rdata[b])
+    );
+
+    lbo_ram_1p #(
+        .DEPTH(ADJ_DEPTH),
+        .WIDTH(ADJ_BITS)
+    ) u_adj (
+      .i_clk  (i_clk),
+      .i_ce   (adj_rd[b] || adj_wr[b]),
+      .i_we   (!adj_rd[b]),
+      .i_addr (adj_rd[b] ? i_adj_rd_addr : ADJ_ADDR_W'(wr_addr)),
+      .i_wdata(adj_wdata),
+      .o_rdata(adj_rdata[b])
+    );
+  end
+
+  // READ DATA
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_bank_r <= 1'b0;
+      dense_bank_r <= 1'b0;
+      adj_bank_r   <= 1'b0;
+    end else begin
+      if (i_sched_rd_en) begin
+        sched_bank_r <= i_sched_rd_bank;
+      end
+      if (i_dense_rd_en) begin
+        dense_bank_r <= i_dense_rd_bank;
+      end
+      if (i_adj_rd_en) begin
+        adj_bank_r <= i_adj_rd_bank;
+      end
+    end
+  end
+
+  assign o_sched_rd_data = sched_rdata[sched_bank_r];
+  assign o_dense_rd_data = dense_rdata[dense_bank_r];
+  assign o_adj_rd_data   = adj_rdata[adj_bank_r];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_sched_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_sched && sched_rd[wr_bank]))
+  else $error("schedule RAM written and read in one cycle");
+  a_dense_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_dense && dense_rd[wr_bank]))
+  else $error("dense RAM written and read in one cycle");
+  a_adj_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_adj && adj_rd[wr_bank]))
+  else $error("adjacency RAM written and read in one cycle");
+  a_sched_read_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched_rd_en |-> bank_lock[i_sched_rd_bank])
+  else $error("schedule read from an unlocked bank");
+  a_dense_read_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dense_rd_en |-> bank_lock[i_dense_rd_bank])
+  else $error("dense read from an unlocked bank");
+  a_adj_read_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adj_rd_en |-> bank_lock[i_adj_rd_bank])
+  else $error("adjacency read from an unlocked bank");
+  a_sched_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched_rd_en |-> (i_sched_rd_addr < SLOT_LIMIT))
+  else $error("schedule slot out of range");
+`endif
+
 endmodule

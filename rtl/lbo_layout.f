@@ -8,6 +8,8 @@ lbo_cs_eval.sv
 lbo_osd_cs.sv
 lbo_osd_engine.sv
 lbo_egress.sv
+lbo_tbl_axi.sv
+lbo_bank_switch.sv
 lbo_code_store.sv
 lbo_regs.sv
 lbo_top.sv

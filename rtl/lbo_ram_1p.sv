@@ -1,14 +1,137 @@
 // One-port RAM: flops up to 4,096 bits, ASAP7 fakeram macros above.
 module lbo_ram_1p #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 256,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 256,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,
   input  logic              i_ce,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+  input  logic [ WIDTH-1:0] i_wdata,
+  output logic [ WIDTH-1:0] o_rdata
 );
+
+  // MACRO SELECTION
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_BITS_MAX;
+  localparam int MACRO_DEPTH = (DEPTH <= 64) ? 64 : (WIDTH <= 64) ? 128 : 256;
+  localparam int MACRO_WIDTH = (DEPTH <= 64) ? 256 : (WIDTH <= 64) ? 64 : 256;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int STACKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int STACK_W = (STACKS > 1) ? $clog2(STACKS) : 1;
+  localparam int PAD_W = SLICES * MACRO_WIDTH;
+  localparam logic [ADDR_W-1:0] ADDR_LAST = ADDR_W'(DEPTH - 1);
+
+  if (USE_FLOPS) begin : g_flops
+
+    // FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_ce && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+      if (i_ce && !i_we) begin
+        rdata_r <= mem[i_addr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
+  end else begin : g_macros
+
+    // ADDRESS SPLIT
+    logic [MACRO_ADDR_W-1:0]            macro_addr;
+    logic [     STACK_W-1:0]            stack;
+    logic [       PAD_W-1:0]            wdata_pad;
+    logic [      STACKS-1:0]            stack_ce;
+    logic [      STACKS-1:0][PAD_W-1:0] stack_rdata;
+    logic                               read_r;
+    logic [       WIDTH-1:0]            hold_r;
+    logic [       WIDTH-1:0]            read_data;
+
+    if (DEPTH > MACRO_DEPTH) begin : g_stack_addr
+      assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
+      assign stack = STACK_W'(i_addr[ADDR_W-1:MACRO_ADDR_W]);
+    end else begin : g_flat_addr
+      assign macro_addr = MACRO_ADDR_W'(i_addr);
+      assign stack = '0;
+    end
+
+    assign wdata_pad = PAD_W'(i_wdata);
+
+    for (genvar s = 0; s < STACKS; s++) begin : g_stack
+      assign stack_ce[s] = i_ce && (stack == s[STACK_W-1:0]);
+
+      for (genvar w = 0; w < SLICES; w++) begin : g_slice
+        if (MACRO_DEPTH == 64) begin : g_64x256
+          fakeram7_64x256 u_macro (
+            .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
+            .addr_in(macro_addr),
+            .we_in  (i_we),
+            .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
+            .clk    (i_clk),
+            .ce_in  (stack_ce[s])
+          );
+        end else if (MACRO_DEPTH == 128) begin : g_128x64
+          fakeram7_128x64 u_macro (
+            .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
+            .addr_in(macro_addr),
+            .we_in  (i_we),
+            .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
+            .clk    (i_clk),
+            .ce_in  (stack_ce[s])
+          );
+        end else begin : g_256x256
+          fakeram7_256x256 u_macro (
+            .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
+            .addr_in(macro_addr),
+            .we_in  (i_we),
+            .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
+            .clk    (i_clk),
+            .ce_in  (stack_ce[s])
+          );
+        end
+      end
+    end
+
+    // READ HOLD
+    // The macro output is only defined in the cycle after a read, so the
+    // wrapper keeps the last read word itself. read_r has no reset because it
+    // is rewritten from i_ce every cycle.
+    always_ff @(posedge i_clk) begin
+      read_r <= i_ce && !i_we;
+      hold_r <= o_rdata;
+    end
+
+    if (STACKS > 1) begin : g_stack_mux
+      logic [STACK_W-1:0] read_stack_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_ce && !i_we) begin
+          read_stack_r <= stack;
+        end
+      end
+
+      assign read_data = stack_rdata[read_stack_r][WIDTH-1:0];
+    end else begin : g_one_stack
+      assign read_data = stack_rdata[0][WIDTH-1:0];
+    end
+
+    assign o_rdata = read_r ? read_data : hold_r;
+
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (DEPTH < 2 ** ADDR_W) begin : g_addr_check
+    a_addr_range :
+    assert property (@(posedge i_clk) i_ce |-> (i_addr <= ADDR_LAST))
+    else $error("RAM address out of range");
+  end
+`endif
+
 endmodule

@@ -1,0 +1,406 @@
+// AXI4 write-only table port with unit buffering and burst checks.
+module lbo_tbl_axi
+  import lbo_pkg::*;
+#(
+    localparam int SCHED_CHUNKS = SCHED_SLOT_WORDS / SCHED_UNIT,
+    localparam int CHUNK_W = (SCHED_CHUNKS > 1) ? $clog2(SCHED_CHUNKS) : 1
+) (
+  input  logic                                  i_clk,
+  input  logic                                  i_rst_n,
+  input  logic                                  i_tbl_awvalid,
+  output logic                                  o_tbl_awready,
+  input  logic [  TBL_ID_W-1:0]                 i_tbl_awid,
+  input  logic [TBL_ADDR_W-1:0]                 i_tbl_awaddr,
+  input  logic [           7:0]                 i_tbl_awlen,
+  input  logic [           2:0]                 i_tbl_awsize,
+  input  logic [           1:0]                 i_tbl_awburst,
+  input  logic                                  i_tbl_wvalid,
+  output logic                                  o_tbl_wready,
+  input  logic [TBL_DATA_W-1:0]                 i_tbl_wdata,
+  input  logic [           7:0]                 i_tbl_wstrb,
+  input  logic                                  i_tbl_wlast,
+  output logic                                  o_tbl_bvalid,
+  input  logic                                  i_tbl_bready,
+  output logic [  TBL_ID_W-1:0]                 o_tbl_bid,
+  output logic [           1:0]                 o_tbl_bresp,
+  input  logic [           1:0]                 i_bank_lock,
+  output logic                                  o_wr_param,
+  output logic                                  o_wr_prior,
+  output logic                                  o_wr_adj,
+  output logic                                  o_wr_sched,
+  output logic                                  o_wr_dense,
+  output logic                                  o_wr_bank,
+  output logic [     COL_W-1:0]                 o_wr_addr,
+  output logic [   CHUNK_W-1:0]                 o_wr_chunk,
+  output logic [  ADJ_UNIT-1:0][TBL_DATA_W-1:0] o_wr_data,
+  input  logic                                  i_wr_drop
+);
+
+  // CONSTANTS
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] SIZE_64 = 3'd3;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int TABLES = 5;  // one write strobe per table
+  localparam int WORD_W = 14;  // word offset within a table, plus carry
+  localparam int BEAT_W = $clog2(ADJ_UNIT);
+  localparam logic [9:0] N_LIMIT = 10'(N_MAX);
+  localparam logic [9:0] M_LIMIT = 10'(M_MAX);
+  localparam logic [3:0] L_LIMIT = 4'(SCHED_SLOTS);
+  localparam logic [4:0] ALPHA_LIMIT = 5'(ALPHA_MAX);
+  localparam logic [5:0] ITER_LIMIT = 6'(ITER_MAX);
+  localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
+  localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
+
+  // first schedule unit of each slot
+  localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();
+
+  function automatic logic [SCHED_SLOTS-1:0][WORD_W-1:0] slot_starts();
+    for (int s = 0; s < SCHED_SLOTS; s++) begin
+      slot_starts[s] = WORD_W'(unsigned'(s * SCHED_CHUNKS));
+    end
+  endfunction
+
+  typedef enum logic [2:0] {
+    TB_PARAM,
+    TB_PRIOR,
+    TB_ADJ,
+    TB_SCHED,
+    TB_DENSE
+  } table_e;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_DATA,
+    ST_LAST,
+    ST_RESP
+  } state_e;
+
+  // STATE
+  state_e                                state_r;
+  state_e                                state_nxt;
+  logic                                  burst_ok_r;
+  logic                                  burst_ok_nxt;
+  logic                                  err_r;
+  logic                                  err_nxt;
+  logic   [TBL_ID_W-1:0]                 bid_r;
+  logic   [TBL_ID_W-1:0]                 bid_nxt;
+  table_e                                table_r;
+  table_e                                table_nxt;
+  logic                                  bank_r;
+  logic                                  bank_nxt;
+  logic   [         7:0]                 beats_left_r;
+  logic   [         7:0]                 beats_left_nxt;
+  logic   [  BEAT_W-1:0]                 beat_r;
+  logic   [  BEAT_W-1:0]                 beat_nxt;
+  logic   [  BEAT_W-1:0]                 unit_last_r;
+  logic   [  BEAT_W-1:0]                 unit_last_nxt;
+  logic                                  unit_strb_ok_r;
+  logic                                  unit_strb_ok_nxt;
+  logic   [   COL_W-1:0]                 unit_addr_r;
+  logic   [   COL_W-1:0]                 unit_addr_nxt;
+  logic   [ CHUNK_W-1:0]                 chunk_r;
+  logic   [ CHUNK_W-1:0]                 chunk_nxt;
+  logic   [ADJ_UNIT-1:0][TBL_DATA_W-1:0] buffer_r;
+  logic   [  TABLES-1:0]                 wr_r;
+  logic   [  TABLES-1:0]                 wr_nxt;
+  logic                                  wr_bank_r;
+  logic   [   COL_W-1:0]                 wr_addr_r;
+  logic   [ CHUNK_W-1:0]                 wr_chunk_r;
+
+  // BURST DECODE
+  logic                                  aw_hs;
+  logic                                  w_hs;
+  table_e                                aw_table;
+  logic   [  WORD_W-1:0]                 aw_word;
+  logic   [  WORD_W-1:0]                 aw_words;
+  logic   [  WORD_W-1:0]                 aw_end;
+  logic   [  BEAT_W-1:0]                 aw_unit_last;
+  logic   [   COL_W-1:0]                 aw_unit_addr;
+  logic   [ CHUNK_W-1:0]                 aw_chunk;
+  logic   [  WORD_W-1:0]                 sched_unit;
+  logic                                  aw_ok;
+  logic                                  unit_end;
+  logic                                  unit_good;
+  logic                                  param_ok;
+  logic                                  wr_any;
+
+  assign aw_hs = i_tbl_awvalid && o_tbl_awready;
+  assign w_hs  = i_tbl_wvalid && o_tbl_wready;
+
+  always_comb begin
+    aw_word  = '0;
+    aw_table = TB_DENSE;
+    if (i_tbl_awaddr[15:14] != 2'b00) begin
+      aw_word = {1'b0, i_tbl_awaddr[15:14] - 2'd1, i_tbl_awaddr[13:3]};
+    end else begin
+      aw_word = WORD_W'(i_tbl_awaddr[11:3]);
+      case (i_tbl_awaddr[13:12])
+        2'd0: aw_table = TB_PARAM;
+        2'd1: aw_table = TB_PRIOR;
+        2'd2: aw_table = TB_ADJ;
+        default: aw_table = TB_SCHED;
+      endcase
+    end
+  end
+
+  always_comb begin
+    aw_words = WORD_W'(1);
+    aw_unit_last = '0;
+    aw_unit_addr = '0;
+    sched_unit = aw_word >> 2;
+    case (aw_table)
+      TB_PARAM: begin
+      end
+      TB_PRIOR: begin
+        aw_words = WORD_W'(PRIOR_WORDS);
+        aw_unit_addr = COL_W'(aw_word);
+      end
+      TB_ADJ: begin
+        aw_words = WORD_W'(ADJ_WORDS);
+        aw_unit_last = BEAT_W'(ADJ_UNIT - 1);
+        aw_unit_addr = COL_W'(aw_word >> $clog2(ADJ_UNIT));
+      end
+      TB_SCHED: begin
+        aw_words = WORD_W'(SCHED_WORDS);
+        aw_unit_last = BEAT_W'(SCHED_UNIT - 1);
+      end
+      default: begin
+        aw_words = WORD_W'(DENSE_WORDS);
+        aw_unit_last = BEAT_W'(DENSE_UNIT - 1);
+        aw_unit_addr = COL_W'(aw_word >> $clog2(DENSE_UNIT));
+      end
+    endcase
+
+    // slot and chunk of the first schedule unit
+    aw_chunk = CHUNK_W'(sched_unit);
+    if (aw_table == TB_SCHED) begin
+      aw_unit_addr = '0;
+    end
+    for (int s = 1; s < SCHED_SLOTS; s++) begin
+      if (sched_unit >= SLOT_START[s]) begin
+        aw_chunk = CHUNK_W'(sched_unit - SLOT_START[s]);
+        if (aw_table == TB_SCHED) begin
+          aw_unit_addr = s[COL_W-1:0];
+        end
+      end
+    end
+    if (SCHED_CHUNKS == 1) begin
+      aw_chunk = '0;
+    end
+  end
+
+  assign aw_end = aw_word + WORD_W'(i_tbl_awlen);
+  assign aw_ok = (i_tbl_awaddr[19:17] == 3'b000)
+              && (i_tbl_awburst == BURST_INCR)
+              && (i_tbl_awsize == SIZE_64)
+              && (i_tbl_awaddr[2:0] == 3'b000)
+              && ((aw_word[BEAT_W-1:0] & aw_unit_last) == '0)
+              && ((i_tbl_awlen[BEAT_W-1:0] & aw_unit_last) == aw_unit_last)
+              && (aw_end < aw_words)
+              && !i_bank_lock[i_tbl_awaddr[TBL_BANK_BIT]];
+
+  // PARAM FIELD RANGES
+  always_comb begin
+    logic [9:0] n;
+    logic [9:0] m;
+    logic [3:0] len;
+    logic [4:0] alpha;
+    logic [5:0] iters;
+    logic [4:0] lambda;
+    n = i_tbl_wdata[9:0];
+    m = i_tbl_wdata[25:16];
+    len = i_tbl_wdata[35:32];
+    alpha = i_tbl_wdata[44:40];
+    iters = i_tbl_wdata[53:48];
+    lambda = i_tbl_wdata[60:56];
+    param_ok = (n != '0) && (n <= N_LIMIT)
+            && (m != '0) && (m <= M_LIMIT)
+            && (len != '0) && (len <= L_LIMIT)
+            && (alpha <= ALPHA_LIMIT)
+            && (iters != '0) && (iters <= ITER_LIMIT)
+            && (lambda <= LAMBDA_LIMIT);
+  end
+
+  // BURST CONTROL
+  assign unit_end = (beat_r == unit_last_r);
+  assign unit_good = burst_ok_r && unit_strb_ok_r && (i_tbl_wstrb == '1)
+                  && ((table_r != TB_PARAM) || param_ok);
+
+  always_comb begin
+    state_nxt = state_r;
+    burst_ok_nxt = burst_ok_r;
+    err_nxt = err_r;
+    bid_nxt = bid_r;
+    table_nxt = table_r;
+    bank_nxt = bank_r;
+    beats_left_nxt = beats_left_r;
+    beat_nxt = beat_r;
+    unit_last_nxt = unit_last_r;
+    unit_strb_ok_nxt = unit_strb_ok_r;
+    unit_addr_nxt = unit_addr_r;
+    chunk_nxt = chunk_r;
+    wr_nxt = '0;
+
+    // a dropped write is still reported on the burst in progress
+    if (wr_any && i_wr_drop) begin
+      err_nxt = 1'b1;
+    end
+
+    case (state_r)
+      ST_IDLE: begin
+        if (aw_hs) begin
+          state_nxt = ST_DATA;
+          burst_ok_nxt = aw_ok;
+          err_nxt = !aw_ok;
+          bid_nxt = i_tbl_awid;
+          table_nxt = aw_table;
+          bank_nxt = i_tbl_awaddr[TBL_BANK_BIT];
+          beats_left_nxt = i_tbl_awlen;
+          beat_nxt = '0;
+          unit_last_nxt = aw_ok ? aw_unit_last : '0;
+          unit_strb_ok_nxt = 1'b1;
+          unit_addr_nxt = aw_unit_addr;
+          chunk_nxt = aw_chunk;
+        end
+      end
+      ST_DATA: begin
+        if (w_hs) begin
+          beats_left_nxt = beats_left_r - 8'd1;
+          if (beats_left_r == '0) begin
+            state_nxt = ST_LAST;
+          end
+          if (unit_end) begin
+            beat_nxt = '0;
+            unit_strb_ok_nxt = 1'b1;
+            if (unit_good) begin
+              wr_nxt[table_r] = 1'b1;
+            end else if (burst_ok_r) begin
+              err_nxt = 1'b1;
+            end
+            if ((table_r == TB_SCHED) && (chunk_r != CHUNK_LAST)) begin
+              chunk_nxt = chunk_r + 1'b1;
+            end else begin
+              chunk_nxt = '0;
+              unit_addr_nxt = unit_addr_r + 1'b1;
+            end
+          end else begin
+            beat_nxt = beat_r + 1'b1;
+            unit_strb_ok_nxt = unit_strb_ok_r && (i_tbl_wstrb == '1);
+          end
+        end
+      end
+      ST_LAST: begin
+        state_nxt = ST_RESP;
+      end
+      default: begin
+        if (i_tbl_bready) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      burst_ok_r <= 1'b0;
+      err_r <= 1'b0;
+      bid_r <= '0;
+      table_r <= TB_PARAM;
+      bank_r <= 1'b0;
+      beats_left_r <= '0;
+      beat_r <= '0;
+      unit_last_r <= '0;
+      unit_strb_ok_r <= 1'b1;
+      unit_addr_r <= '0;
+      chunk_r <= '0;
+      wr_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      burst_ok_r <= burst_ok_nxt;
+      err_r <= err_nxt;
+      bid_r <= bid_nxt;
+      table_r <= table_nxt;
+      bank_r <= bank_nxt;
+      beats_left_r <= beats_left_nxt;
+      beat_r <= beat_nxt;
+      unit_last_r <= unit_last_nxt;
+      unit_strb_ok_r <= unit_strb_ok_nxt;
+      unit_addr_r <= unit_addr_nxt;
+      chunk_r <= chunk_nxt;
+      wr_r <= wr_nxt;
+    end
+  end
+
+  // UNIT BUFFER AND WRITE STAGE
+  always_ff @(posedge i_clk) begin
+    if (w_hs) begin
+      buffer_r[beat_r] <= i_tbl_wdata;
+    end
+    if (w_hs && unit_end) begin
+      wr_bank_r  <= bank_r;
+      wr_addr_r  <= unit_addr_r;
+      wr_chunk_r <= chunk_r;
+    end
+  end
+
+  assign wr_any = |wr_r;
+  assign o_wr_param = wr_r[TB_PARAM];
+  assign o_wr_prior = wr_r[TB_PRIOR];
+  assign o_wr_adj = wr_r[TB_ADJ];
+  assign o_wr_sched = wr_r[TB_SCHED];
+  assign o_wr_dense = wr_r[TB_DENSE];
+  assign o_wr_bank = wr_bank_r;
+  assign o_wr_addr = wr_addr_r;
+  assign o_wr_chunk = wr_chunk_r;
+  assign o_wr_data = buffer_r;
+
+  // AXI OUTPUTS
+  // Readies and the response are masked by the reset input so that no
+  // transfer is taken in reset while the first cycle after it still is.
+  assign o_tbl_awready = i_rst_n && (state_r == ST_IDLE);
+  assign o_tbl_wready = i_rst_n && (state_r == ST_DATA);
+  assign o_tbl_bvalid = i_rst_n && (state_r == ST_RESP);
+  assign o_tbl_bid = bid_r;
+  assign o_tbl_bresp = err_r ? RESP_SLVERR : RESP_OKAY;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tbl_awvalid && !o_tbl_awready |=> i_tbl_awvalid
+      && $stable(
+      {i_tbl_awid, i_tbl_awaddr, i_tbl_awlen, i_tbl_awsize, i_tbl_awburst}
+  ))
+  else $error("AW changed before its handshake");
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tbl_wvalid && !o_tbl_wready |=> i_tbl_wvalid
+      && $stable(
+      {i_tbl_wdata, i_tbl_wstrb, i_tbl_wlast}
+  ))
+  else $error("W changed before its handshake");
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tbl_bvalid && !i_tbl_bready |=> o_tbl_bvalid && $stable(
+      {o_tbl_bid, o_tbl_bresp}
+  ))
+  else $error("B changed before its handshake");
+  a_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_hs |-> (i_tbl_wlast == (beats_left_r == '0)))
+  else $error("WLAST does not match AWLEN");
+  a_write_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_any |-> burst_ok_r)
+  else $error("table write from a refused burst");
+  a_locked_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_hs && i_bank_lock[i_tbl_awaddr[TBL_BANK_BIT]] |=> !burst_ok_r)
+  else $error("burst into a locked bank accepted");
+  a_one_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_r))
+  else $error("two table writes in one cycle");
+`endif
+
+endmodule
