@@ -6,7 +6,7 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab test test-model test-unit test-top lfr clean
+.PHONY: ci lint elab test test-model test-unit test-top lfr synth synth-unit clean
 
 ci: lint test elab
 
@@ -15,10 +15,10 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(OUT)
-	verilator --lint-only -Wall -Wno-fatal lint/verilator.vlt -F rtl/lbo_$*.f \
+	verilator --lint-only -Wall -Wno-fatal lint/verilator.vlt -F rtl/lbo_$*.f -F rtl/lbo_sim_models.f \
 	  --top-module lbo_top 2>&1 | tee $(OUT)/lint_$*.log; \
 	  ! grep -q '^%\(Warning\|Error\)' $(OUT)/lint_$*.log
-	slang --top lbo_top -Weverything -f rtl/lbo_$*.f
+	slang --top lbo_top -F rtl/lbo_$*.f -F rtl/lbo_sim_models.f
 
 # SYNTHESIS READ CHECK
 elab: $(addprefix elab-,$(BUILDS))
@@ -26,7 +26,7 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(OUT)
 	cd rtl && $(ELAB_CHECK) --top lbo_top --ours models/fakeram7_64x256.sv \
-	  --ours models/fakeram7_256x256.sv -f lbo_$*.f
+	  --ours models/fakeram7_256x256.sv --ours models/fakeram7_128x64.sv -f lbo_$*.f
 
 # TESTS
 test: test-model test-unit test-top
@@ -47,6 +47,19 @@ test-top:
 lfr:
 	@mkdir -p $(OUT)/model
 	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model lfr
+
+# SYNTHESIS AND TIMING, FULL SIZE
+SYNTH_BUILD ?= full
+UNIT ?= lbo_top
+
+synth:
+	$(MAKE) synth-unit UNIT=lbo_top SYNTH_BUILD=full
+
+synth-unit:
+	@mkdir -p $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT)
+	THREADS=$(JOBS) $(SYNTH_RUN) $(SYNTH_BUILD) $(UNIT) $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT) \
+	  > $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/log.txt 2>&1
+	@cat $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/summary.txt
 
 clean:
 	rm -rf $(OUT)

@@ -188,20 +188,21 @@ with ``DENSE_UNIT = ceil(M_MAX/64)``, ``SW = ceil(S/64)`` where
 ``S = (2 log2(M_MAX) - 1) M_MAX / 2`` is the number of network switches, and
 ``SCHED_SLOT_WORDS`` equal to ``SW + N_MAX/64`` rounded up to a multiple of 4.
 
-===== ===== ==== ============ =================
-build S     SW   slot words   DENSE_UNIT
-===== ===== ==== ============ =================
-full  1920  30   40           4
-layout 352  6    8            1
-small 144   3    4            1
-===== ===== ==== ============ =================
+====== ===== ==== ============ =================
+build  S     SW   slot words   DENSE_UNIT
+====== ===== ==== ============ =================
+full   1920  30   40           4
+layout 352   6    8            1
+small  144   3    4            1
+====== ===== ==== ============ =================
 
 A burst is accepted when AWBURST is INCR, AWSIZE is 3, it starts on a unit
 boundary, covers whole units, stays inside one table and the bank is not
 locked. Otherwise every beat is accepted and dropped and BRESP is SLVERR. A
 unit in which any beat has a WSTRB other than all ones is not written, and the
 burst's BRESP is SLVERR, while its other units are written. One burst is taken
-at a time. The next AW is accepted after the B handshake.
+at a time. The next AW is accepted after the B handshake, and BVALID rises two
+cycles after the last beat, when every unit write has taken effect.
 
 A bank whose lock starts while a burst into it is in progress still receives
 that burst, because the lock is checked at the AW handshake. Software must wait
@@ -304,4 +305,6 @@ flush after a header was sent             packet and check complete, no record
 two releases                              cannot meet, the collision check
                                           keeps packets apart
 table write and a read of the same bank   cannot meet, a bank in use is locked
+SET_VALIDn and CLR_VALIDn in one write    clear wins, the bank is invalid
+arm applied in a discontinuity cycle      refused (SLVERR)
 ========================================= =====================================

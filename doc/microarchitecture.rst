@@ -22,7 +22,9 @@ lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
 lbo_ram_1p        one-port RAM wrapper, flops up to 4,096 bits, else ASAP7
-                  fakeram macros (fakeram7_64x256, fakeram7_256x256)
+                  fakeram macros: fakeram7_64x256 up to 64 words,
+                  fakeram7_128x64 for widths up to 64, else
+                  fakeram7_256x256, with a hold register on the read data
 ================= ==========================================================
 
 Conventions

@@ -319,7 +319,8 @@ the arming cycle.
   whatever D is, until the next switch replaces the floor or a discontinuity
   clears it.
 * A discontinuity while a switch is pending completes it at once when the time
-  base had reached B before the step, and cancels it otherwise. Either way the
+  base had reached B before the step (a step that lands on B has not reached
+  it), and cancels it otherwise. Either way the
   floor is cleared.
 
 A bank is locked against table writes while it is the active bank, while a
