@@ -1,0 +1,1106 @@
+#include "lbo_model.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* NUMBER TYPE OF THE BUILD */
+#ifdef LBO_MODEL_DOUBLE
+typedef double llr_t;
+#define CORE(name) lbo_dbl_##name
+/* Stand-in for the 63 at which min1 and min2 start, large enough never to win. */
+#define MIN_START 1.0e9
+#else
+typedef int llr_t;
+#define CORE(name) lbo_fx_##name
+#define MIN_START 63
+#endif
+
+#define SW ((LBO_N_LIMIT + 1 + 63) / 64)  /* words of a sorted row with the syndrome column */
+#define MSG_MAX 63
+#define GROUPS_MAX (LBO_N_LIMIT / 8 + 15)
+
+/* BIT VECTORS */
+static inline int bit_get(const uint64_t *v, int i) { return (int)((v[i >> 6] >> (i & 63)) & 1u); }
+static inline void bit_set(uint64_t *v, int i) { v[i >> 6] |= (uint64_t)1 << (i & 63); }
+static inline void bit_flip(uint64_t *v, int i) { v[i >> 6] ^= (uint64_t)1 << (i & 63); }
+
+/* DECODER STATE OF THE LAST RUN */
+typedef struct {
+  int conv;
+  int passes;                                    /* variable passes run */
+  llr_t post[LBO_N_LIMIT];                       /* posteriors after the last pass run */
+  uint64_t hd[LBO_ITER_LIMIT + 1][LBO_NW];       /* hard decision after k passes */
+  int perm[LBO_N_LIMIT];
+  int rank, k_nonpivot, inconsistent;
+  int pivot_col[LBO_M_LIMIT];
+  int nonpivot[LBO_N_LIMIT];                     /* u[a], original column */
+  uint64_t reduced[LBO_N_LIMIT][LBO_MW];         /* reduced u[a] over pivot rows */
+  uint64_t sol0[LBO_MW];                         /* OSD-0 on pivot rows */
+  llr_t cost0;
+  int groups;
+  int group_a[GROUPS_MAX], group_b[GROUPS_MAX];  /* best after each merge, -1 if none */
+  int group_scored[GROUPS_MAX];
+  llr_t group_cost[GROUPS_MAX];
+} decoder_t;
+
+static decoder_t dec;
+static uint64_t elim_rows[LBO_M_LIMIT][SW];
+
+/* BELIEF PROPAGATION */
+static llr_t sat_msg(llr_t x)
+{
+#ifdef LBO_MODEL_DOUBLE
+  return x;
+#else
+  return x > MSG_MAX ? MSG_MAX : (x < -MSG_MAX ? -MSG_MAX : x);
+#endif
+}
+
+static llr_t scale_mag(int alpha, llr_t mag)
+{
+#ifdef LBO_MODEL_DOUBLE
+  return (double)alpha * mag / 16.0;
+#else
+  return (alpha * mag) >> 4;
+#endif
+}
+
+/* Runs BP until convergence, the end of check pass I, or after pass_limit
+   variable passes, whichever is first. Returns the convergence pass or -1. */
+static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *syndrome,
+                  int pass_limit)
+{
+  static llr_t msg[LBO_M_LIMIT][LBO_ROW_WEIGHT];
+  static llr_t q[LBO_M_LIMIT][LBO_ROW_WEIGHT];
+  static llr_t min1[LBO_M_LIMIT], min2[LBO_M_LIMIT];
+  static int idx[LBO_M_LIMIT], sgn[LBO_M_LIMIT];
+  int n = code->n;
+  int m = code->m;
+  int iters = code->iters;
+
+  for (int j = 0; j < n; j++) dec.post[j] = prior[j];
+  for (int i = 0; i < m; i++)
+    for (int t = 0; t < code->row_deg[i]; t++) msg[i][t] = 0;
+  memset(dec.hd, 0, sizeof(dec.hd));
+  for (int j = 0; j < n; j++)
+    if (prior[j] < 0) bit_set(dec.hd[0], j);
+  dec.conv = -1;
+  dec.passes = 0;
+
+  for (int k = 0; k <= iters; k++) {
+    int ok = 1;
+
+    /* check pass */
+    for (int i = 0; i < m; i++) {
+      int s = bit_get(syndrome, i);
+      int parity = 0;
+      llr_t lo1 = MIN_START;
+      llr_t lo2 = MIN_START;
+      int lo_idx = -1;
+      for (int t = 0; t < code->row_deg[i]; t++) {
+        int j = code->row_col[i][t];
+        llr_t x = sat_msg(dec.post[j] - msg[i][t]);
+        llr_t mag = x < 0 ? -x : x;
+        q[i][t] = x;
+        s ^= x < 0;
+        if (mag < lo1) {
+          lo2 = lo1;
+          lo1 = mag;
+          lo_idx = t;
+        } else if (mag < lo2) {
+          lo2 = mag;
+        }
+        parity ^= dec.post[j] < 0;
+      }
+      sgn[i] = s;
+      min1[i] = lo1;
+      min2[i] = lo2;
+      idx[i] = lo_idx;
+      if (parity != bit_get(syndrome, i)) ok = 0;
+    }
+
+    if (ok) {
+      dec.conv = k;
+      return k;
+    }
+    if (k == iters || dec.passes >= pass_limit) return -1;
+
+    /* variable pass */
+    for (int j = 0; j < n; j++) dec.post[j] = prior[j];
+    for (int i = 0; i < m; i++) {
+      for (int t = 0; t < code->row_deg[i]; t++) {
+        llr_t v = scale_mag(code->alpha, t == idx[i] ? min2[i] : min1[i]);
+        if (sgn[i] ^ (q[i][t] < 0)) v = -v;
+        msg[i][t] = v;
+        dec.post[code->row_col[i][t]] += v;
+      }
+    }
+    dec.passes = k + 1;
+    for (int j = 0; j < n; j++)
+      if (dec.post[j] < 0) bit_set(dec.hd[k + 1], j);
+  }
+  return -1;
+}
+
+/* RELIABILITY SORT */
+#ifdef LBO_MODEL_DOUBLE
+static const double *sort_key;
+
+static int cmp_post(const void *pa, const void *pb)
+{
+  int a = *(const int *)pa;
+  int b = *(const int *)pb;
+  if (sort_key[a] < sort_key[b]) return -1;
+  if (sort_key[a] > sort_key[b]) return 1;
+  return a - b;
+}
+
+static void sort_columns(int n, const double *post)
+{
+  for (int j = 0; j < n; j++) dec.perm[j] = j;
+  sort_key = post;
+  qsort(dec.perm, (size_t)n, sizeof(int), cmp_post);
+}
+#else
+static int sort_bin(int post)
+{
+  int shifted = post >= 0 ? post / 4 : -((-post + 3) / 4);
+  if (shifted < -32) shifted = -32;
+  if (shifted > 31) shifted = 31;
+  return shifted + 32;
+}
+
+static void sort_columns(int n, const int *post)
+{
+  int start[65] = {0};
+  for (int j = 0; j < n; j++) start[sort_bin(post[j]) + 1]++;
+  for (int b = 0; b < 64; b++) start[b + 1] += start[b];
+  for (int j = 0; j < n; j++) dec.perm[start[sort_bin(post[j])]++] = j;
+}
+#endif
+
+/* ELIMINATION AND OSD-0 */
+static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
+{
+  static int order[LBO_M_LIMIT];
+  int n = code->n;
+  int m = code->m;
+  int words = (n + 1 + 63) / 64;
+  int rank = 0;
+  int k_count = 0;
+
+  memset(elim_rows, 0, sizeof(elim_rows));
+  for (int k = 0; k < n; k++) {
+    int c = dec.perm[k];
+    for (int t = 0; t < code->col_deg[c]; t++) bit_set(elim_rows[code->col_row[c][t]], k);
+  }
+  for (int i = 0; i < m; i++) {
+    if (bit_get(syndrome, i)) bit_set(elim_rows[i], n);
+    order[i] = i;
+  }
+
+  for (int k = 0; k < n; k++) {
+    int w = k >> 6;
+    uint64_t mask = (uint64_t)1 << (k & 63);
+    int found = -1;
+    for (int t = rank; t < m; t++)
+      if (elim_rows[order[t]][w] & mask) {
+        found = t;
+        break;
+      }
+    if (found < 0) {
+      dec.nonpivot[k_count++] = k;  /* sorted position for now */
+      continue;
+    }
+    int tmp = order[rank];
+    order[rank] = order[found];
+    order[found] = tmp;
+    const uint64_t *pivot = elim_rows[order[rank]];
+    for (int t = 0; t < m; t++) {
+      uint64_t *row = elim_rows[order[t]];
+      if (t == rank || !(row[w] & mask)) continue;
+      for (int x = w; x < words; x++) row[x] ^= pivot[x];
+    }
+    dec.pivot_col[rank] = dec.perm[k];
+    rank++;
+  }
+
+  dec.rank = rank;
+  dec.k_nonpivot = k_count;
+  dec.inconsistent = 0;
+  for (int t = rank; t < m; t++)
+    if (bit_get(elim_rows[order[t]], n)) dec.inconsistent = 1;
+
+  memset(dec.sol0, 0, sizeof(dec.sol0));
+  for (int t = 0; t < rank; t++)
+    if (bit_get(elim_rows[order[t]], n)) bit_set(dec.sol0, t);
+
+  for (int a = 0; a < k_count; a++) {
+    int k = dec.nonpivot[a];
+    memset(dec.reduced[a], 0, sizeof(dec.reduced[a]));
+    for (int t = 0; t < rank; t++)
+      if (bit_get(elim_rows[order[t]], k)) bit_set(dec.reduced[a], t);
+    dec.nonpivot[a] = dec.perm[k];
+  }
+}
+
+/* ORDER-2 SWEEP */
+static llr_t candidate_cost(const llr_t *prior, const llr_t *delta, int a, int b)
+{
+  uint64_t rows[LBO_MW];
+  llr_t cost = dec.cost0 + prior[dec.nonpivot[a]];
+  for (int x = 0; x < LBO_MW; x++) rows[x] = dec.reduced[a][x];
+  if (b >= 0) {
+    cost += prior[dec.nonpivot[b]];
+    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[b][x];
+  }
+  for (int x = 0; x < LBO_MW; x++) {
+    uint64_t v = rows[x];
+    while (v) {
+      int t = 64 * x + __builtin_ctzll(v);
+      cost += delta[t];
+      v &= v - 1;
+    }
+  }
+  return cost;
+}
+
+static void sweep(const lbo_code_t *code, const llr_t *prior)
+{
+  static llr_t delta[LBO_M_LIMIT];
+  int k_count = dec.k_nonpivot;
+  int lam = code->lambda < k_count ? code->lambda : k_count;
+  int best_a = -1;
+  int best_b = -1;
+  llr_t best = 0;
+  int scored = 1;
+  int g = 0;
+
+  dec.cost0 = 0;
+  for (int t = 0; t < dec.rank; t++) {
+    llr_t p = prior[dec.pivot_col[t]];
+    if (bit_get(dec.sol0, t)) {
+      dec.cost0 += p;
+      delta[t] = -p;
+    } else {
+      delta[t] = p;
+    }
+  }
+  best = dec.cost0;
+
+  /* weight-1 groups */
+  for (int x = 0; x < (k_count + 7) / 8; x++, g++) {
+    int ga = -1;
+    llr_t gc = 0;
+    for (int e = 0; e < 8; e++) {
+      int a = 8 * x + e;
+      if (a >= k_count) break;
+      llr_t cost = candidate_cost(prior, delta, a, -1);
+      if (ga < 0 || cost < gc) {
+        ga = a;
+        gc = cost;
+      }
+      scored++;
+    }
+    if (ga >= 0 && gc < best) {
+      best = gc;
+      best_a = ga;
+      best_b = -1;
+    }
+    dec.group_a[g] = best_a;
+    dec.group_b[g] = best_b;
+    dec.group_cost[g] = best;
+    dec.group_scored[g] = scored;
+  }
+
+  /* weight-2 groups, always 15 */
+  int pair = 0;
+  for (int y = 0; y < 15; y++, g++) {
+    int ga = -1;
+    int gb = -1;
+    llr_t gc = 0;
+    for (int e = 0; e < 8; e++, pair++) {
+      int a = 0;
+      int rest = pair;
+      while (rest >= 15 - a) {
+        rest -= 15 - a;
+        a++;
+      }
+      int b = a + 1 + rest;
+      if (b >= lam) continue;
+      llr_t cost = candidate_cost(prior, delta, a, b);
+      if (ga < 0 || cost < gc) {
+        ga = a;
+        gb = b;
+        gc = cost;
+      }
+      scored++;
+    }
+    if (ga >= 0 && gc < best) {
+      best = gc;
+      best_a = ga;
+      best_b = gb;
+    }
+    dec.group_a[g] = best_a;
+    dec.group_b[g] = best_b;
+    dec.group_cost[g] = best;
+    dec.group_scored[g] = scored;
+  }
+  dec.groups = g;
+}
+
+/* Error vector of the candidate flipping u[a] and u[b] (-1 for none). */
+static void candidate_vector(int a, int b, uint64_t *out)
+{
+  uint64_t rows[LBO_MW];
+  memcpy(rows, dec.sol0, sizeof(rows));
+  memset(out, 0, sizeof(uint64_t) * LBO_NW);
+  if (a >= 0) {
+    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[a][x];
+    bit_set(out, dec.nonpivot[a]);
+  }
+  if (b >= 0) {
+    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[b][x];
+    bit_set(out, dec.nonpivot[b]);
+  }
+  for (int t = 0; t < dec.rank; t++)
+    if (bit_get(rows, t)) bit_flip(out, dec.pivot_col[t]);
+}
+
+static double vector_cost(const lbo_code_t *code, const llr_t *prior, const uint64_t *v)
+{
+  double cost = 0;
+  for (int j = 0; j < code->n; j++)
+    if (bit_get(v, j)) cost += (double)prior[j];
+  return cost;
+}
+
+static void osd_run(const lbo_code_t *code, const llr_t *prior, const llr_t *post,
+                    const uint64_t *syndrome)
+{
+  sort_columns(code->n, post);
+  eliminate(code, syndrome);
+  dec.groups = 0;
+  if (!dec.inconsistent) sweep(code, prior);
+}
+
+static void fill_osd_result(const lbo_code_t *code, const llr_t *prior, lbo_result_t *result)
+{
+  int k_count = dec.k_nonpivot;
+  int lam = code->lambda < k_count ? code->lambda : k_count;
+  result->rank = dec.rank;
+  result->k_nonpivot = k_count;
+  result->candidates = 1 + k_count + lam * (lam - 1) / 2;
+  result->iters = code->iters;
+  if (dec.inconsistent) {
+    result->status = LBO_ST_OSD_INCONSISTENT;
+    result->scored = 0;
+    memcpy(result->cor, dec.hd[dec.passes], sizeof(result->cor));
+    result->cost = vector_cost(code, prior, result->cor);
+    result->cost_osd0 = result->cost;
+    return;
+  }
+  result->status = LBO_ST_OSD_CS_COMPLETE;
+  result->scored = dec.group_scored[dec.groups - 1];
+  candidate_vector(dec.group_a[dec.groups - 1], dec.group_b[dec.groups - 1], result->cor);
+  result->cost = (double)dec.group_cost[dec.groups - 1];
+  result->cost_osd0 = (double)dec.cost0;
+}
+
+void CORE(osd)(const lbo_code_t *code, const llr_t *prior, const llr_t *post,
+               const uint64_t *syndrome, lbo_result_t *result)
+{
+  memset(result, 0, sizeof(*result));
+  memset(dec.hd, 0, sizeof(dec.hd));
+  dec.passes = 0;
+  for (int j = 0; j < code->n; j++)
+    if (post[j] < 0) bit_set(dec.hd[0], j);
+  result->conv = -1;
+  osd_run(code, prior, post, syndrome);
+  fill_osd_result(code, prior, result);
+}
+
+void CORE(decode)(const lbo_code_t *code, const llr_t *prior, const uint64_t *syndrome,
+                  lbo_result_t *result)
+{
+  memset(result, 0, sizeof(*result));
+  result->conv = bp_run(code, prior, syndrome, LBO_ITER_LIMIT);
+  if (result->conv >= 0) {
+    result->status = LBO_ST_BP_CONVERGED;
+    result->iters = result->conv;
+    memcpy(result->cor, dec.hd[result->conv], sizeof(result->cor));
+    result->cost = vector_cost(code, prior, result->cor);
+    result->cost_osd0 = result->cost;
+    return;
+  }
+  osd_run(code, prior, dec.post, syndrome);
+  fill_osd_result(code, prior, result);
+}
+
+#ifndef LBO_MODEL_DOUBLE
+
+/* CASE FILES */
+static FILE *open_case_file(const char *dir, const char *name)
+{
+  char path[4096];
+  snprintf(path, sizeof(path), "%s/%s", dir, name);
+  FILE *f = fopen(path, "r");
+  if (!f) fprintf(stderr, "lbo_model: cannot open %s\n", path);
+  return f;
+}
+
+/* Next line that is neither a comment nor blank, without its line end. */
+static int next_line(FILE *f, char *buf, int size)
+{
+  while (fgets(buf, size, f)) {
+    size_t len = strcspn(buf, "\r\n");
+    buf[len] = 0;
+    if (buf[0] == '#' || len == 0) continue;
+    return 1;
+  }
+  return 0;
+}
+
+static int add_edge(lbo_code_t *code, int i, int j)
+{
+  if (code->row_deg[i] >= LBO_ROW_WEIGHT || code->col_deg[j] >= LBO_COL_WEIGHT) {
+    fprintf(stderr, "lbo_model: check %d or column %d is over the weight limit\n", i, j);
+    return 1;
+  }
+  code->row_col[i][code->row_deg[i]++] = j;
+  code->col_row[j][code->col_deg[j]++] = i;
+  bit_set(code->col_bits[j], i);
+  return 0;
+}
+
+int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
+{
+  int sched_len = code->sched_len, alpha = code->alpha, iters = code->iters,
+      lambda = code->lambda;
+  int prior[LBO_N_LIMIT];
+  memcpy(prior, code->prior, sizeof(prior));
+  memset(code, 0, sizeof(*code));
+  if (n < 1 || n > LBO_N_LIMIT || m < 1 || m > LBO_M_LIMIT) return 1;
+  code->n = n;
+  code->m = m;
+  code->sched_len = sched_len;
+  code->alpha = alpha;
+  code->iters = iters;
+  code->lambda = lambda;
+  memcpy(code->prior, prior, sizeof(prior));
+  for (int i = 0; i < m; i++) {
+    if ((int)strlen(rows[i]) < n) return 1;
+    for (int j = 0; j < n; j++)
+      if (rows[i][j] == '1' && add_edge(code, i, j)) return 1;
+  }
+  return 0;
+}
+
+int lbo_load_code(lbo_code_t *code, const char *case_dir)
+{
+  static char line[8192];
+  static const char *rows[LBO_M_LIMIT];
+  static char row_text[LBO_M_LIMIT][LBO_N_LIMIT + 1];
+  int n, m;
+  FILE *f;
+
+  memset(code, 0, sizeof(*code));
+  if (!(f = open_case_file(case_dir, "params.txt"))) return 1;
+  int got = next_line(f, line, sizeof(line)) &&
+            sscanf(line, "%d %d %d %d %d %d", &n, &m, &code->sched_len, &code->alpha,
+                   &code->iters, &code->lambda) == 6;
+  fclose(f);
+  if (!got || n < 1 || n > LBO_N_LIMIT || m < 1 || m > LBO_M_LIMIT || code->iters < 1 ||
+      code->iters > LBO_ITER_LIMIT || code->alpha < 0 || code->alpha > 16 ||
+      code->lambda < 0 || code->lambda > 16) {
+    fprintf(stderr, "lbo_model: bad params.txt in %s\n", case_dir);
+    return 1;
+  }
+
+  if (!(f = open_case_file(case_dir, "h.txt"))) return 1;
+  for (int i = 0; i < m; i++) {
+    if (!next_line(f, line, sizeof(line)) || (int)strlen(line) != n) {
+      fprintf(stderr, "lbo_model: h.txt row %d of %s is not %d characters\n", i, case_dir, n);
+      fclose(f);
+      return 1;
+    }
+    memcpy(row_text[i], line, (size_t)n + 1);
+    rows[i] = row_text[i];
+  }
+  fclose(f);
+
+  if (!(f = open_case_file(case_dir, "priors.txt"))) return 1;
+  for (int j = 0; j < n; j++) {
+    int p;
+    if (!next_line(f, line, sizeof(line)) || sscanf(line, "%d", &p) != 1 || p < -128 ||
+        p > 127) {
+      fprintf(stderr, "lbo_model: priors.txt line %d of %s is bad\n", j, case_dir);
+      fclose(f);
+      return 1;
+    }
+    code->prior[j] = p;
+  }
+  fclose(f);
+
+  if (lbo_code_from_rows(code, n, m, rows)) {
+    fprintf(stderr, "lbo_model: h.txt of %s is not admissible\n", case_dir);
+    return 1;
+  }
+  return 0;
+}
+
+/* DPI BIT VECTORS */
+static void from_sv(const svBitVecVal *sv, int bits, uint64_t *out)
+{
+  for (int w = 0; w < bits / 64; w++)
+    out[w] = (uint64_t)sv[2 * w] | ((uint64_t)sv[2 * w + 1] << 32);
+}
+
+static void to_sv(const uint64_t *v, int bits, svBitVecVal *sv)
+{
+  for (int w = 0; w < bits / 64; w++) {
+    sv[2 * w] = (svBitVecVal)(v[w] & 0xffffffffu);
+    sv[2 * w + 1] = (svBitVecVal)(v[w] >> 32);
+  }
+}
+
+/* MODEL STATE */
+#define JOBS_MAX 4096
+#define RECORDS_MAX 4096
+#define NEVER (~0ULL)
+
+typedef unsigned long long u64;
+
+typedef struct {
+  int id, slot, bank, n;
+  u64 capture, t_last, admit, release, cutoff;
+  uint64_t syndrome[LBO_MW];
+  u64 bp_in, osd_in, bp_out, osd_out;  /* engine free times before and after */
+  int flushed;
+  u64 flush_t;
+  int released;                       /* H.e check scheduled */
+  u64 check_end;
+  int status, iters, rank, scored;
+  uint64_t cor[LBO_NW];
+} job_t;
+
+typedef struct {
+  int reason, id;
+  u64 t;
+} record_t;
+
+typedef struct {
+  int loaded, valid;
+  lbo_code_t code;
+} bank_t;
+
+typedef struct {
+  int id;
+  u64 capture, t_header, t_last;
+  int pre_reason, bank;
+  u64 delay;
+  int floor_late;
+  uint64_t syndrome[LBO_MW];
+} frame_t;
+
+/* Timing state that a late flush call can roll back to. */
+typedef struct {
+  int job_count, record_count;
+  int slot_job[2];
+  u64 bp_free, osd_free;
+  int coll_valid;
+  u64 coll_release;
+  int coll_n;
+} timing_t;
+
+static struct {
+  int n_max, m_max;
+  bank_t bank[2];
+  int enable;
+  u64 delay;
+  int active;
+  int pending;
+  u64 sw_boundary, sw_retire;
+  int sw_target;
+  int floor_valid;
+  u64 floor;
+  u64 now;
+  u64 check_prev;                      /* end of the last H.e check */
+  timing_t tm;
+  job_t jobs[JOBS_MAX];
+  int job_head;                        /* next job for next_release */
+  int release_next;                    /* next job whose check is not scheduled */
+  record_t records[RECORDS_MAX];
+  int record_head;
+  int last_valid;                      /* the last frame can still be re-decided */
+  frame_t last;
+  timing_t last_saved;
+} g;
+
+static bank_t spare_banks[2];
+static int model_ready;
+
+static u64 max_u64(u64 a, u64 b) { return a > b ? a : b; }
+static u64 min_u64(u64 a, u64 b) { return a < b ? a : b; }
+
+/* Drops jobs and records that nothing can reach any more. */
+static void compact(void)
+{
+  int keep = g.job_head;
+  if (g.release_next < keep) keep = g.release_next;
+  for (int s = 0; s < 2; s++)
+    if (g.tm.slot_job[s] >= 0 && g.tm.slot_job[s] < keep) keep = g.tm.slot_job[s];
+  if (keep > 0 && g.tm.job_count > JOBS_MAX / 2) {
+    memmove(g.jobs, g.jobs + keep, sizeof(job_t) * (size_t)(g.tm.job_count - keep));
+    g.tm.job_count -= keep;
+    g.job_head -= keep;
+    g.release_next -= keep;
+    for (int s = 0; s < 2; s++)
+      if (g.tm.slot_job[s] >= 0) g.tm.slot_job[s] -= keep;
+    g.last_valid = 0;
+  }
+  if (g.record_head > 0 && g.tm.record_count > RECORDS_MAX / 2) {
+    memmove(g.records, g.records + g.record_head,
+            sizeof(record_t) * (size_t)(g.tm.record_count - g.record_head));
+    g.tm.record_count -= g.record_head;
+    g.record_head = 0;
+    g.last_valid = 0;
+  }
+}
+
+static void add_record(int reason, int id, u64 t)
+{
+  if (g.tm.record_count >= RECORDS_MAX) {
+    fprintf(stderr, "lbo_model: error records are not being popped\n");
+    return;
+  }
+  g.records[g.tm.record_count].reason = reason;
+  g.records[g.tm.record_count].id = id;
+  g.records[g.tm.record_count].t = t;
+  g.tm.record_count++;
+}
+
+/* Schedules the H.e check of every job released at or before t. */
+static void advance_releases(u64 t)
+{
+  while (g.release_next < g.tm.job_count) {
+    job_t *j = &g.jobs[g.release_next];
+    if (j->flushed) {
+      g.release_next++;
+      continue;
+    }
+    if (j->release > t) break;
+    u64 start = max_u64(j->release + (u64)(j->n + 63) / 64 + 1, g.check_prev + 1);
+    j->check_end = start + (u64)(j->n + 7) / 8 + 5;
+    j->released = 1;
+    g.check_prev = j->check_end;
+    g.release_next++;
+  }
+}
+
+static int slot_busy(int s, u64 t)
+{
+  int x = g.tm.slot_job[s];
+  if (x < 0) return 0;
+  job_t *j = &g.jobs[x];
+  if (j->flushed) return j->flush_t + 1 > t;
+  if (!j->released) return 1;
+  return j->check_end + 1 > t;
+}
+
+/* BANK SWITCH */
+static void switch_resolve(u64 t)
+{
+  if (g.pending && t >= g.sw_retire) {
+    g.active = g.sw_target;
+    g.pending = 0;
+    g.floor_valid = 1;
+    g.floor = g.sw_boundary;
+  }
+}
+
+/* JOB TIMELINE */
+static void schedule_job(job_t *j)
+{
+  const lbo_code_t *code = &g.bank[j->bank].code;
+  u64 cut = j->cutoff;
+  u64 cp = (u64)code->sched_len + 8;
+  u64 it = 2 * (u64)code->sched_len + 16;
+  int iters = code->iters;
+  u64 start = max_u64(j->admit + 1, j->bp_in);
+
+  int conv = bp_run(code, code->prior, j->syndrome, LBO_ITER_LIMIT);
+  if (conv < 0) osd_run(code, code->prior, dec.post, j->syndrome);
+
+  j->status = LBO_ST_BP_HD;
+  j->iters = 0;
+  j->rank = 0;
+  j->scored = 0;
+  j->bp_out = j->bp_in;
+  j->osd_out = j->osd_in;
+  memcpy(j->cor, dec.hd[0], sizeof(j->cor));
+  if (start >= cut) return;
+
+  /* BP */
+  int last = conv >= 0 ? conv : iters;
+  for (int k = 0; k < last; k++)
+    if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
+  memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
+  u64 check_end = start + (u64)last * it + cp - 1;
+  if (check_end >= cut) {
+    j->bp_out = cut + 1;
+    return;
+  }
+  if (conv >= 0) {
+    j->status = LBO_ST_BP_CONVERGED;
+    j->bp_out = check_end + 1;
+    return;
+  }
+  u64 handover = max_u64(check_end + 1, j->osd_in);
+  if (handover >= cut) {
+    j->bp_out = cut + 1;
+    return;
+  }
+  j->bp_out = handover + 1;
+
+  /* OSD */
+  u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 39;
+  if (osd0 >= cut) {
+    j->osd_out = cut + 1;
+    return;
+  }
+  j->rank = dec.rank;
+  if (dec.inconsistent) {
+    j->status = LBO_ST_OSD_INCONSISTENT;
+    j->osd_out = osd0 + 1;
+    return;
+  }
+  int merged = 0;
+  while (merged < dec.groups && osd0 + 12 + (u64)merged < cut) merged++;
+  if (merged == 0) {
+    j->status = LBO_ST_OSD0;
+    j->scored = 1;
+    candidate_vector(-1, -1, j->cor);
+  } else {
+    j->status = merged == dec.groups ? LBO_ST_OSD_CS_COMPLETE : LBO_ST_OSD_CS_PARTIAL;
+    j->scored = dec.group_scored[merged - 1];
+    candidate_vector(dec.group_a[merged - 1], dec.group_b[merged - 1], j->cor);
+  }
+  j->osd_out = min_u64(osd0 + 12 + (u64)dec.groups, cut + 1);
+}
+
+/* ADMISSION */
+static int decide(const frame_t *f)
+{
+  u64 admit = f->t_last + 2;
+  int reason = f->pre_reason;
+  int slot = -1;
+  u64 release = f->capture + f->delay;
+
+  if (!reason) {
+    for (int s = 1; s >= 0; s--)
+      if (!slot_busy(s, admit)) slot = s;
+    if (slot < 0) reason = LBO_RSN_BUSY;
+  }
+  if (!reason && (release < f->t_last + 16 || f->floor_late)) reason = LBO_RSN_LATE;
+  if (!reason && g.tm.coll_valid &&
+      release < g.tm.coll_release + 1 + (u64)(g.tm.coll_n + 63) / 64)
+    reason = LBO_RSN_COLLISION;
+  if (reason) {
+    add_record(reason, f->id, f->t_last);
+    return reason;
+  }
+  if (g.tm.job_count >= JOBS_MAX) {
+    fprintf(stderr, "lbo_model: correction packets are not being popped\n");
+    return 0;
+  }
+
+  job_t *j = &g.jobs[g.tm.job_count++];
+  memset(j, 0, sizeof(*j));
+  j->id = f->id;
+  j->slot = slot;
+  j->bank = f->bank;
+  j->n = g.bank[f->bank].code.n;
+  j->capture = f->capture;
+  j->t_last = f->t_last;
+  j->admit = admit;
+  j->release = release;
+  j->cutoff = release - 8;
+  memcpy(j->syndrome, f->syndrome, sizeof(j->syndrome));
+  j->bp_in = g.tm.bp_free;
+  j->osd_in = g.tm.osd_free;
+  schedule_job(j);
+  g.tm.bp_free = j->bp_out;
+  g.tm.osd_free = j->osd_out;
+  g.tm.slot_job[slot] = g.tm.job_count - 1;
+  g.tm.coll_valid = 1;
+  g.tm.coll_release = release;
+  g.tm.coll_n = j->n;
+  return 0;
+}
+
+/* FLUSH */
+static void flush_at(u64 t, int reason, long long shift)
+{
+  u64 cycle = t - (u64)shift;  /* cycle t on the old time base */
+  advance_releases(cycle - 1);
+  job_t *survivor = NULL;
+  if (g.tm.job_count > 0) {
+    job_t *j = &g.jobs[g.tm.job_count - 1];
+    if (!j->flushed && j->admit == cycle) survivor = j;
+  }
+
+  for (int s = 0; s < 2; s++) {
+    int x = g.tm.slot_job[s];
+    if (x < 0) continue;
+    job_t *j = &g.jobs[x];
+    if (j == survivor || j->flushed || !slot_busy(s, cycle) || j->release < cycle) continue;
+    j->flushed = 1;
+    j->flush_t = cycle;
+    add_record(reason, j->id, t);
+  }
+
+  /* move what survives onto the new time base */
+  if (shift) {
+    for (int x = 0; x < g.tm.job_count; x++) {
+      job_t *j = &g.jobs[x];
+      if (j->released && j->check_end >= cycle) j->check_end += (u64)shift;
+      if (j->flushed && j->flush_t == cycle) j->flush_t = t;
+    }
+    if (g.check_prev >= cycle) g.check_prev += (u64)shift;
+  }
+
+  if (survivor) {
+    survivor->admit = t;
+    survivor->bp_in = t + 1;
+    survivor->osd_in = t + 1;
+    schedule_job(survivor);
+    g.tm.bp_free = survivor->bp_out;
+    g.tm.osd_free = survivor->osd_out;
+  } else {
+    g.tm.bp_free = shift ? t + 1 : min_u64(g.tm.bp_free, t + 1);
+    g.tm.osd_free = shift ? t + 1 : min_u64(g.tm.osd_free, t + 1);
+    g.tm.coll_valid = 0;
+  }
+}
+
+static void flush_event(u64 t_prev, u64 t, int reason)
+{
+  long long shift = reason == LBO_RSN_FLUSH_TIME ? (long long)(t - (t_prev + 1)) : 0;
+
+  /* A flush before the admission cycle of the last frame re-decides that frame. */
+  if (g.last_valid && t - (u64)shift < g.last.t_last + 2) {
+    g.tm = g.last_saved;
+    flush_at(t, reason, shift);
+    g.last_saved = g.tm;
+    decide(&g.last);
+  } else {
+    flush_at(t, reason, shift);
+  }
+
+  if (reason == LBO_RSN_FLUSH_TIME) {
+    if (g.pending) {
+      if (t_prev >= g.sw_boundary) g.active = g.sw_target;
+      g.pending = 0;
+    }
+    g.floor_valid = 0;
+  }
+  g.now = max_u64(g.now, t);
+}
+
+/* TESTBENCH INTERFACE */
+void lbo_model_init(int n_max, int m_max)
+{
+  if (model_ready) memcpy(spare_banks, g.bank, sizeof(spare_banks));
+  memset(&g, 0, sizeof(g));
+  if (model_ready) memcpy(g.bank, spare_banks, sizeof(spare_banks));
+  model_ready = 1;
+  g.n_max = n_max;
+  g.m_max = m_max;
+  g.bank[0].valid = 0;
+  g.bank[1].valid = 0;
+  g.delay = 3072;
+  g.tm.slot_job[0] = -1;
+  g.tm.slot_job[1] = -1;
+}
+
+int lbo_model_load_bank(int bank, const char *case_dir)
+{
+  if (bank < 0 || bank > 1) return 1;
+  bank_t *b = &g.bank[bank];
+  if (lbo_load_code(&b->code, case_dir)) {
+    b->loaded = 0;
+    return 1;
+  }
+  if (b->code.n > g.n_max || b->code.m > g.m_max) {
+    fprintf(stderr, "lbo_model: %s does not fit the build\n", case_dir);
+    b->loaded = 0;
+    return 1;
+  }
+  b->loaded = 1;
+  return 0;
+}
+
+void lbo_model_set_params(int bank, int alpha, int iters, int lambda)
+{
+  if (bank < 0 || bank > 1) return;
+  g.bank[bank].code.alpha = alpha;
+  g.bank[bank].code.iters = iters;
+  g.bank[bank].code.lambda = lambda;
+}
+
+void lbo_model_set_enable(int enable) { g.enable = enable != 0; }
+
+void lbo_model_set_delay(int delay)
+{
+  switch_resolve(g.now);
+  if (g.pending || delay < 0 || delay > 8191) return;
+  g.delay = (u64)delay;
+}
+
+void lbo_model_set_bank_valid(int bank, int valid)
+{
+  if (bank >= 0 && bank <= 1) g.bank[bank].valid = valid != 0;
+}
+
+int lbo_model_select_bank(int bank)
+{
+  switch_resolve(g.now);
+  advance_releases(g.now);
+  if (g.enable || g.pending || slot_busy(0, g.now) || slot_busy(1, g.now)) return 1;
+  g.active = bank & 1;
+  return 0;
+}
+
+int lbo_model_arm(unsigned long long boundary, unsigned long long now)
+{
+  g.now = max_u64(g.now, now);
+  switch_resolve(now);
+  int target = 1 - g.active;
+  if (g.pending || !g.bank[target].valid || boundary <= now) return 1;
+  g.pending = 1;
+  g.sw_boundary = boundary;
+  g.sw_retire = boundary + g.delay;
+  g.sw_target = target;
+  return 0;
+}
+
+int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t_header,
+                    unsigned long long t_last, int framing_bad, const svBitVecVal *syndrome)
+{
+  frame_t *f = &g.last;
+  compact();
+  g.now = max_u64(g.now, t_last);
+  advance_releases(t_last);
+
+  memset(f, 0, sizeof(*f));
+  f->id = job_id & 0xffff;
+  f->capture = capture;
+  f->t_header = t_header;
+  f->t_last = t_last;
+  f->delay = g.delay;
+  from_sv(syndrome, LBO_M_LIMIT, f->syndrome);
+
+  switch_resolve(t_header);
+  f->bank = g.pending ? (capture >= g.sw_boundary ? g.sw_target : g.active) : g.active;
+  switch_resolve(t_last);
+  f->floor_late = g.floor_valid && capture < g.floor;
+
+  const bank_t *b = &g.bank[f->bank];
+  if (!g.enable)
+    f->pre_reason = LBO_RSN_DISABLED;
+  else if (!b->valid || !b->loaded)
+    f->pre_reason = LBO_RSN_BANK_INVALID;
+  else if (framing_bad)
+    f->pre_reason = LBO_RSN_FRAMING;
+  else if (capture > t_last)
+    f->pre_reason = LBO_RSN_FUTURE;
+  if (b->loaded)
+    for (int i = b->code.m; i < LBO_M_LIMIT; i++)
+      f->syndrome[i >> 6] &= ~((uint64_t)1 << (i & 63));
+
+  g.last_saved = g.tm;
+  g.last_valid = 1;
+  return decide(f);
+}
+
+void lbo_model_flush(unsigned long long t, int reason)
+{
+  flush_event(t - 1, t, reason);
+}
+
+void lbo_model_time_step(unsigned long long t_prev, unsigned long long t)
+{
+  flush_event(t_prev, t, LBO_RSN_FLUSH_TIME);
+}
+
+int lbo_model_next_release(int *job_id, unsigned long long *release, int *status, int *bank,
+                           int *iters, int *rank, int *scored, svBitVecVal *correction)
+{
+  while (g.job_head < g.tm.job_count && g.jobs[g.job_head].flushed) g.job_head++;
+  if (g.job_head >= g.tm.job_count) return 0;
+  job_t *j = &g.jobs[g.job_head++];
+  *job_id = j->id;
+  *release = j->release;
+  *status = j->status;
+  *bank = j->bank;
+  *iters = j->iters;
+  *rank = j->rank;
+  *scored = j->scored;
+  to_sv(j->cor, LBO_N_LIMIT, correction);
+  return 1;
+}
+
+int lbo_model_peek_release_time(unsigned long long *release)
+{
+  while (g.job_head < g.tm.job_count && g.jobs[g.job_head].flushed) g.job_head++;
+  if (g.job_head >= g.tm.job_count) return 0;
+  *release = g.jobs[g.job_head].release;
+  return 1;
+}
+
+int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t)
+{
+  if (g.record_head >= g.tm.record_count) return 0;
+  record_t *r = &g.records[g.record_head++];
+  *reason = r->reason;
+  *job_id = r->id;
+  *t = r->t;
+  return 1;
+}
+
+int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
+                       svBitVecVal *post)
+{
+  uint64_t syn[LBO_MW];
+  const lbo_code_t *code = &g.bank[bank & 1].code;
+  from_sv(syndrome, LBO_M_LIMIT, syn);
+  for (int i = code->m; i < LBO_M_LIMIT; i++) syn[i >> 6] &= ~((uint64_t)1 << (i & 63));
+
+  int conv = bp_run(code, code->prior, syn, LBO_ITER_LIMIT);
+  bp_run(code, code->prior, syn, k < 0 ? 0 : k);
+
+  uint64_t hd_bits[LBO_NW] = {0};
+  for (int j = 0; j < code->n; j++)
+    if (dec.post[j] < 0) bit_set(hd_bits, j);
+  to_sv(hd_bits, LBO_N_LIMIT, hd);
+  for (int w = 0; w < 10 * LBO_N_LIMIT / 32; w++) post[w] = 0;
+  for (int j = 0; j < code->n; j++) {
+    unsigned v = (unsigned)dec.post[j] & 0x3ffu;
+    for (int b = 0; b < 10; b++)
+      if (v >> b & 1u) post[(10 * j + b) >> 5] |= (svBitVecVal)1 << ((10 * j + b) & 31);
+  }
+  return conv;
+}
+
+int lbo_model_cost(int bank, const svBitVecVal *correction)
+{
+  uint64_t v[LBO_NW];
+  const lbo_code_t *code = &g.bank[bank & 1].code;
+  from_sv(correction, LBO_N_LIMIT, v);
+  return (int)vector_cost(code, code->prior, v);
+}
+
+#endif

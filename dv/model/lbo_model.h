@@ -1,0 +1,123 @@
+#ifndef LBO_MODEL_H
+#define LBO_MODEL_H
+
+#include <stdint.h>
+
+#ifdef LBO_MODEL_STANDALONE
+#ifndef LBO_SVBITVECVAL_DEFINED
+#define LBO_SVBITVECVAL_DEFINED
+typedef uint32_t svBitVecVal;
+#endif
+#else
+#include "svdpi.h"
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SIZES */
+#define LBO_N_LIMIT 512
+#define LBO_M_LIMIT 256
+#define LBO_ITER_LIMIT 32
+#define LBO_ROW_WEIGHT 12
+#define LBO_COL_WEIGHT 6
+#define LBO_NW (LBO_N_LIMIT / 64)  /* words of a column-indexed bit vector */
+#define LBO_MW (LBO_M_LIMIT / 64)  /* words of a check-indexed bit vector */
+
+/* STATUS AND REASON CODES */
+enum {
+  LBO_ST_BP_CONVERGED = 0,
+  LBO_ST_OSD_CS_COMPLETE = 1,
+  LBO_ST_OSD_CS_PARTIAL = 2,
+  LBO_ST_OSD0 = 3,
+  LBO_ST_BP_HD = 4,
+  LBO_ST_OSD_INCONSISTENT = 5
+};
+
+enum {
+  LBO_RSN_DISABLED = 1,
+  LBO_RSN_BANK_INVALID = 2,
+  LBO_RSN_FRAMING = 3,
+  LBO_RSN_FUTURE = 4,
+  LBO_RSN_BUSY = 5,
+  LBO_RSN_LATE = 6,
+  LBO_RSN_COLLISION = 7,
+  LBO_RSN_FLUSH_TIME = 8,
+  LBO_RSN_FLUSH_SW = 9
+};
+
+/* TESTBENCH INTERFACE */
+void lbo_model_init(int n_max, int m_max);
+int lbo_model_load_bank(int bank, const char *case_dir);
+void lbo_model_set_params(int bank, int alpha, int iters, int lambda);
+void lbo_model_set_enable(int enable);
+void lbo_model_set_delay(int delay);
+void lbo_model_set_bank_valid(int bank, int valid);
+int lbo_model_select_bank(int bank);
+int lbo_model_arm(unsigned long long boundary, unsigned long long now);
+int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t_header,
+                    unsigned long long t_last, int framing_bad, const svBitVecVal *syndrome);
+void lbo_model_flush(unsigned long long t, int reason);
+int lbo_model_next_release(int *job_id, unsigned long long *release, int *status, int *bank,
+                           int *iters, int *rank, int *scored, svBitVecVal *correction);
+int lbo_model_peek_release_time(unsigned long long *release);
+int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t);
+int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
+                       svBitVecVal *post);
+int lbo_model_cost(int bank, const svBitVecVal *correction);
+
+/* A time-base step in which cycle t carries time base t although the cycle
+   before it carried t_prev. It flushes like lbo_model_flush(t, 8) and also
+   moves the remaining packet and H.e check of jobs that survive the step onto
+   the new time base. lbo_model_flush(t, 8) alone takes t_prev as t - 1. */
+void lbo_model_time_step(unsigned long long t_prev, unsigned long long t);
+
+/* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
+typedef struct {
+  int n, m;
+  int sched_len, alpha, iters, lambda;
+  int prior[LBO_N_LIMIT];
+  int row_deg[LBO_M_LIMIT];
+  int row_col[LBO_M_LIMIT][LBO_ROW_WEIGHT];
+  int col_deg[LBO_N_LIMIT];
+  int col_row[LBO_N_LIMIT][LBO_COL_WEIGHT];
+  uint64_t col_bits[LBO_N_LIMIT][LBO_MW];  /* column c of H, bit i is check i */
+} lbo_code_t;
+
+typedef struct {
+  int status;      /* 0, 1 or 5 when decoded to completion */
+  int conv;        /* check pass of convergence, -1 if none */
+  int iters;
+  int rank;
+  int k_nonpivot;  /* K */
+  int candidates;  /* C */
+  int scored;
+  double cost;     /* cost of the correction */
+  double cost_osd0;
+  uint64_t cor[LBO_NW];
+} lbo_result_t;
+
+/* Returns 0 when the case folder holds a code the tables can carry. */
+int lbo_load_code(lbo_code_t *code, const char *case_dir);
+/* Sets row i of H from a string of '0' and '1', for codes built in place. */
+int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows);
+
+/* Fixed-point decode to completion. */
+void lbo_fx_decode(const lbo_code_t *code, const int *prior, const uint64_t *syndrome,
+                   lbo_result_t *result);
+/* OSD alone from given posteriors, ignoring BP. */
+void lbo_fx_osd(const lbo_code_t *code, const int *prior, const int *post,
+                const uint64_t *syndrome, lbo_result_t *result);
+
+/* Double-precision decode to completion, from the build with LBO_MODEL_DOUBLE. */
+void lbo_dbl_decode(const lbo_code_t *code, const double *prior, const uint64_t *syndrome,
+                    lbo_result_t *result);
+void lbo_dbl_osd(const lbo_code_t *code, const double *prior, const double *post,
+                 const uint64_t *syndrome, lbo_result_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

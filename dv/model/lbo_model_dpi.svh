@@ -1,0 +1,35 @@
+`ifndef LBO_MODEL_DPI_SVH
+`define LBO_MODEL_DPI_SVH
+
+import "DPI-C" function void lbo_model_init(input int n_max, input int m_max);
+import "DPI-C" function int lbo_model_load_bank(input int bank, input string case_dir);
+import "DPI-C" function void lbo_model_set_params(input int bank, input int alpha, input int iters,
+                                                 input int lambda);
+import "DPI-C" function void lbo_model_set_enable(input int enable);
+import "DPI-C" function void lbo_model_set_delay(input int delay);
+import "DPI-C" function void lbo_model_set_bank_valid(input int bank, input int valid);
+import "DPI-C" function int lbo_model_select_bank(input int bank);
+import "DPI-C" function int lbo_model_arm(input longint unsigned boundary,
+                                         input longint unsigned now);
+import "DPI-C" function int lbo_model_frame(input int job_id, input longint unsigned capture,
+                                           input longint unsigned t_header,
+                                           input longint unsigned t_last, input int framing_bad,
+                                           input bit [255:0] syndrome);
+import "DPI-C" function void lbo_model_flush(input longint unsigned t, input int reason);
+import "DPI-C" function void lbo_model_time_step(input longint unsigned t_prev,
+                                                input longint unsigned t);
+import "DPI-C" function int lbo_model_next_release(output int job_id,
+                                                  output longint unsigned release_time,
+                                                  output int status, output int bank,
+                                                  output int iters, output int rank,
+                                                  output int scored,
+                                                  output bit [511:0] correction);
+import "DPI-C" function int lbo_model_peek_release_time(output longint unsigned release_time);
+import "DPI-C" function int lbo_model_next_record(output int reason, output int job_id,
+                                                 output longint unsigned t);
+import "DPI-C" function int lbo_model_bp_trace(input int bank, input bit [255:0] syndrome,
+                                              input int k, output bit [511:0] hd,
+                                              output bit [5119:0] post);
+import "DPI-C" function int lbo_model_cost(input int bank, input bit [511:0] correction);
+
+`endif

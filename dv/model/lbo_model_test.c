@@ -1,0 +1,556 @@
+#include "lbo_model.h"
+
+#include <dirent.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <sys/stat.h>
+
+static int passed;
+static int failed;
+
+#define CHECK(cond, ...)                     \
+  do {                                       \
+    if (cond) {                              \
+      passed++;                              \
+    } else {                                 \
+      failed++;                              \
+      printf("FAIL %s:%d ", __FILE__, __LINE__); \
+      printf(__VA_ARGS__);                   \
+      printf("\n");                          \
+    }                                        \
+  } while (0)
+
+/* HELPERS */
+static lbo_code_t code;
+static lbo_result_t res;
+
+static void make_code(int n, int m, const char *const *rows, const int *prior, int alpha,
+                      int iters, int lambda)
+{
+  memset(&code, 0, sizeof(code));
+  code.sched_len = 1;
+  code.alpha = alpha;
+  code.iters = iters;
+  code.lambda = lambda;
+  for (int j = 0; j < n; j++) code.prior[j] = prior[j];
+  if (lbo_code_from_rows(&code, n, m, rows)) {
+    printf("FAIL cannot build a test code\n");
+    failed++;
+  }
+}
+
+static uint64_t bits_from(const char *s)
+{
+  uint64_t v = 0;
+  for (int j = 0; s[j]; j++)
+    if (s[j] == '1') v |= (uint64_t)1 << j;
+  return v;
+}
+
+static int cor_is(const uint64_t *cor, const char *s)
+{
+  if (cor[0] != bits_from(s)) return 0;
+  for (int w = 1; w < LBO_NW; w++)
+    if (cor[w]) return 0;
+  return 1;
+}
+
+static int sv_is(const svBitVecVal *sv, const char *s)
+{
+  uint64_t v = bits_from(s);
+  if (sv[0] != (svBitVecVal)(v & 0xffffffffu) || sv[1] != (svBitVecVal)(v >> 32)) return 0;
+  for (int w = 2; w < 16; w++)
+    if (sv[w]) return 0;
+  return 1;
+}
+
+/* BELIEF PROPAGATION */
+static void test_bp(void)
+{
+  static const char *const rep[] = {"110", "011"};
+  uint64_t syn[LBO_MW] = {0};
+
+  /* weak column 0 takes the error after one iteration */
+  make_code(3, 2, rep, (const int[]){5, 10, 10}, 16, 4, 0);
+  syn[0] = bits_from("10");
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.status == 0 && res.conv == 1 && res.iters == 1, "repetition: status %d conv %d",
+        res.status, res.conv);
+  CHECK(cor_is(res.cor, "100"), "repetition: correction");
+
+  /* zero syndrome with positive priors converges before any pass */
+  syn[0] = 0;
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.status == 0 && res.conv == 0 && res.iters == 0 && cor_is(res.cor, "000"),
+        "zero syndrome: status %d conv %d", res.status, res.conv);
+
+  /* zero syndrome with a negative prior is repaired in one pass */
+  make_code(3, 2, rep, (const int[]){-3, 10, 10}, 16, 4, 0);
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.status == 0 && res.conv == 1 && cor_is(res.cor, "000"),
+        "negative prior: status %d conv %d", res.status, res.conv);
+
+  /* alpha of 8 halves the message: P0 = 5 - 5 = 0 is not an error, converges later */
+  make_code(3, 2, rep, (const int[]){5, 10, 10}, 8, 1, 0);
+  syn[0] = bits_from("10");
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.conv == -1 && res.status != 0, "alpha 8, one iteration: conv %d", res.conv);
+  make_code(3, 2, rep, (const int[]){5, 10, 10}, 8, 2, 0);
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.conv == 2 && cor_is(res.cor, "100"), "alpha 8, two iterations: conv %d", res.conv);
+
+  /* saturation: a prior of 100 enters a check as 63 */
+  static const char *const one[] = {"11"};
+  make_code(2, 1, one, (const int[]){100, -1}, 16, 1, 0);
+  syn[0] = 0;
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.conv == 1 && cor_is(res.cor, "00"), "saturation: conv %d", res.conv);
+}
+
+/* OSD */
+static const char *const tri[] = {"110", "011", "101"};
+
+static void test_osd(void)
+{
+  uint64_t syn[LBO_MW] = {0};
+
+  /* inconsistent syndrome on redundant checks */
+  make_code(3, 3, tri, (const int[]){3, 5, 4}, 16, 3, 16);
+  syn[0] = bits_from("100");
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.status == 5 && res.rank == 2 && res.scored == 0 && res.iters == 3,
+        "inconsistent: status %d rank %d scored %d", res.status, res.rank, res.scored);
+
+  /* redundant checks, rank 2, OSD-0 wins */
+  syn[0] = bits_from("110");
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 1, 2}, syn, &res);
+  CHECK(res.status == 1 && res.rank == 2 && res.k_nonpivot == 1 && res.candidates == 2 &&
+            res.scored == 2 && res.cost == 5 && cor_is(res.cor, "010"),
+        "redundant: status %d rank %d scored %d cost %g", res.status, res.rank, res.scored,
+        res.cost);
+
+  /* the weight-1 flip wins */
+  make_code(3, 3, tri, (const int[]){1, 5, 2}, 16, 3, 16);
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 1, 2}, syn, &res);
+  CHECK(res.cost == 3 && res.cost_osd0 == 5 && cor_is(res.cor, "101"), "flip wins: cost %g",
+        res.cost);
+
+  /* equal cost keeps the earlier candidate */
+  make_code(3, 3, tri, (const int[]){2, 5, 3}, 16, 3, 16);
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 1, 2}, syn, &res);
+  CHECK(res.cost == 5 && cor_is(res.cor, "010"), "cost tie: cost %g", res.cost);
+
+  /* full rank, no non-pivot column */
+  static const char *const eye[] = {"10", "01"};
+  make_code(2, 2, eye, (const int[]){4, 4}, 16, 1, 16);
+  syn[0] = bits_from("11");
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 0}, syn, &res);
+  CHECK(res.status == 1 && res.rank == 2 && res.k_nonpivot == 0 && res.scored == 1 &&
+            cor_is(res.cor, "11"),
+        "full rank: status %d scored %d", res.status, res.scored);
+}
+
+/* SORT ORDER */
+static void test_sort(void)
+{
+  static const char *const parity[] = {"111"};
+  uint64_t syn[LBO_MW] = {1};
+  const struct {
+    int post[3];
+    const char *cor;
+    const char *what;
+  } cases[] = {
+      {{3, 0, 1}, "100", "equal bins keep column order"},
+      {{4, 0, 1}, "010", "bin 33 after bin 32"},
+      {{0, -1, 0}, "010", "floor toward minus infinity"},
+      {{-1, 0, 0}, "100", "floor of -1"},
+      {{-130, -200, 0}, "100", "clamp at bin 0"},
+      {{200, 124, 130}, "100", "clamp at bin 63"},
+  };
+
+  /* equal priors, so the first sorted column wins every cost tie */
+  make_code(3, 1, parity, (const int[]){5, 5, 5}, 16, 1, 0);
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    lbo_fx_osd(&code, code.prior, cases[c].post, syn, &res);
+    CHECK(cor_is(res.cor, cases[c].cor), "sort: %s", cases[c].what);
+  }
+
+  /* lambda above K */
+  make_code(3, 1, parity, (const int[]){5, 5, 5}, 16, 1, 16);
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 0, 0}, syn, &res);
+  CHECK(res.k_nonpivot == 2 && res.candidates == 4 && res.scored == 4,
+        "lambda above K: K %d C %d scored %d", res.k_nonpivot, res.candidates, res.scored);
+}
+
+/* CASE FOLDERS FOR THE TIMING TESTS */
+static char case_dir[4096];
+
+static int write_case(const char *dir, const char *params, const char *const *rows, int m,
+                      const int *prior, int n)
+{
+  char path[4200];
+  FILE *f;
+  mkdir(dir, 0777);
+  snprintf(path, sizeof(path), "%s/params.txt", dir);
+  if (!(f = fopen(path, "w"))) return 1;
+  fprintf(f, "# written by lbo_model_test\n%s\n", params);
+  fclose(f);
+  snprintf(path, sizeof(path), "%s/h.txt", dir);
+  if (!(f = fopen(path, "w"))) return 1;
+  fprintf(f, "# written by lbo_model_test\n");
+  for (int i = 0; i < m; i++) fprintf(f, "%s\n", rows[i]);
+  fclose(f);
+  snprintf(path, sizeof(path), "%s/priors.txt", dir);
+  if (!(f = fopen(path, "w"))) return 1;
+  fprintf(f, "# written by lbo_model_test\n");
+  for (int j = 0; j < n; j++) fprintf(f, "%d\n", prior[j]);
+  fclose(f);
+  return 0;
+}
+
+static svBitVecVal syn_sv[8];
+static svBitVecVal cor_sv[16];
+
+typedef struct {
+  int id, status, bank, iters, rank, scored;
+  unsigned long long release;
+} packet_t;
+
+static int pop(packet_t *p)
+{
+  return lbo_model_next_release(&p->id, &p->release, &p->status, &p->bank, &p->iters,
+                                &p->rank, &p->scored, cor_sv);
+}
+
+/* One row of twelve ones, alpha 0 so BP never converges, four negative priors. */
+static const char *const wide[] = {"111111111111"};
+static const int wide_prior[12] = {-10, -9, -8, -7, 20, 20, 20, 20, 20, 20, 20, 20};
+
+static void setup_wide(void)
+{
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, case_dir) == 0, "load bank 0");
+  lbo_model_set_bank_valid(0, 1);
+  lbo_model_set_enable(1);
+}
+
+static void test_cutoff(void)
+{
+  /* S = 1004, C_1 = 1030, H = 1031, E0 = 1162, merge x at 1174 + x, G = 17 */
+  const struct {
+    int delay, status, iters, rank, scored;
+    const char *cor;
+  } cases[] = {
+      {29, 4, 0, 0, 0, "111100000000"},   {30, 4, 1, 0, 0, "111100000000"},
+      {170, 4, 1, 0, 0, "111100000000"},  {182, 3, 1, 1, 1, "100000000000"},
+      {184, 2, 1, 1, 12, "100000000000"}, {185, 2, 1, 1, 15, "111000000000"},
+      {198, 2, 1, 1, 18, "111000000000"}, {199, 1, 1, 1, 18, "111000000000"},
+  };
+  packet_t p;
+
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    setup_wide();
+    lbo_model_set_delay(cases[c].delay);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    syn_sv[0] = 1;
+    int reason = lbo_model_frame(7, 1000, 1000, 1001, 0, syn_sv);
+    CHECK(reason == 0, "cutoff D %d: reason %d", cases[c].delay, reason);
+    CHECK(pop(&p) == 1, "cutoff D %d: no packet", cases[c].delay);
+    CHECK(p.id == 7 && p.release == 1000ULL + (unsigned)cases[c].delay &&
+              p.status == cases[c].status && p.iters == cases[c].iters &&
+              p.rank == cases[c].rank && p.scored == cases[c].scored && p.bank == 0,
+          "cutoff D %d: status %d iters %d rank %d scored %d", cases[c].delay, p.status,
+          p.iters, p.rank, p.scored);
+    CHECK(sv_is(cor_sv, cases[c].cor), "cutoff D %d: correction", cases[c].delay);
+  }
+
+  /* the cost of the complete result is below OSD-0 */
+  memset(cor_sv, 0, sizeof(cor_sv));
+  cor_sv[0] = 7;
+  CHECK(lbo_model_cost(0, cor_sv) == -27, "cost of 111");
+}
+
+/* The second job waits for both engines, which the first frees at its cutoff. */
+static void test_engines(void)
+{
+  packet_t p;
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+
+  /* B: S = 1032 after A's handover at 1031, H = 1191 when A's sweep ends */
+  setup_wide();
+  lbo_model_set_delay(400);
+  CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "engines: job A");
+  CHECK(lbo_model_frame(2, 1010, 1010, 1011, 0, syn_sv) == 0, "engines: job B");
+  CHECK(pop(&p) == 1 && p.id == 1 && p.status == 1 && p.scored == 18, "engines: A complete");
+  CHECK(pop(&p) == 1 && p.id == 2 && p.status == 1 && p.scored == 18, "engines: B complete");
+
+  /* A is cut at 1172 holding OSD, B gets OSD at 1173 and is cut at 1182 before E0 */
+  setup_wide();
+  lbo_model_set_delay(180);
+  CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "engines: job A, D 180");
+  CHECK(lbo_model_frame(2, 1010, 1010, 1011, 0, syn_sv) == 0, "engines: job B, D 180");
+  CHECK(pop(&p) == 1 && p.id == 1 && p.status == 3 && p.scored == 1, "engines: A OSD-0");
+  CHECK(pop(&p) == 1 && p.id == 2 && p.status == 4 && p.iters == 1 && p.rank == 0,
+        "engines: B hard decision, status %d", p.status);
+
+  /* with D 45 A is cut in OSD and B in its first pass */
+  setup_wide();
+  lbo_model_set_delay(45);
+  CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "engines: job A, D 45");
+  CHECK(lbo_model_frame(2, 1010, 1010, 1011, 0, syn_sv) == 0, "engines: job B, D 45");
+  /* A: cut at 1037 after H = 1031, BP free 1032; B: S = 1032, V_0 = 1049, cut at 1047 */
+  CHECK(pop(&p) == 1 && p.id == 1 && p.status == 4 && p.iters == 1, "engines: A in OSD");
+  CHECK(pop(&p) == 1 && p.id == 2 && p.status == 4 && p.iters == 0, "engines: B in BP");
+}
+
+static void test_admission(void)
+{
+  int reason, id;
+  unsigned long long t;
+  packet_t p;
+
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+
+  /* checks in their order */
+  setup_wide();
+  lbo_model_set_enable(0);
+  CHECK(lbo_model_frame(1, 100, 100, 101, 1, syn_sv) == 1, "disabled comes first");
+  lbo_model_set_enable(1);
+  lbo_model_set_bank_valid(0, 0);
+  CHECK(lbo_model_frame(2, 100, 100, 101, 1, syn_sv) == 2, "bank invalid before framing");
+  lbo_model_set_bank_valid(0, 1);
+  CHECK(lbo_model_frame(3, 100, 100, 101, 1, syn_sv) == 3, "framing");
+  CHECK(lbo_model_frame(4, 102, 100, 101, 0, syn_sv) == 4, "future");
+  lbo_model_set_delay(16);
+  CHECK(lbo_model_frame(5, 100, 100, 101, 0, syn_sv) == 6, "late below T_L + 16");
+  lbo_model_set_delay(17);
+  CHECK(lbo_model_frame(6, 100, 100, 101, 0, syn_sv) == 0, "R = T_L + 16 is in time");
+  for (int want = 1; want <= 6; want++) {
+    int got = lbo_model_next_record(&reason, &id, &t);
+    int expect = want <= 4 ? want : (want == 5 ? 6 : -1);
+    if (want == 6)
+      CHECK(got == 0, "no record for an admitted frame");
+    else
+      CHECK(got == 1 && reason == expect && id == want && t == 101, "record %d: reason %d",
+            want, reason);
+  }
+
+  /* busy and collision */
+  setup_wide();
+  lbo_model_set_delay(3000);
+  CHECK(lbo_model_frame(10, 1000, 1000, 1001, 0, syn_sv) == 0, "first job");
+  CHECK(lbo_model_frame(11, 1000, 1002, 1003, 0, syn_sv) == 7, "same R collides");
+  CHECK(lbo_model_frame(12, 1001, 1004, 1005, 0, syn_sv) == 7, "R one later collides");
+  CHECK(lbo_model_frame(13, 1002, 1006, 1007, 0, syn_sv) == 0, "R two later is apart");
+  CHECK(lbo_model_frame(14, 1100, 1100, 1101, 0, syn_sv) == 5, "both slots busy");
+  CHECK(pop(&p) == 1 && p.id == 10 && pop(&p) == 1 && p.id == 13 && pop(&p) == 0,
+        "two packets in order");
+
+  /* a slot frees after the H.e check: R + NB + 1 .. + ceil(12/8) + 5 */
+  setup_wide();
+  lbo_model_set_delay(200);
+  CHECK(lbo_model_frame(20, 1000, 1000, 1001, 0, syn_sv) == 0, "job A");
+  CHECK(lbo_model_frame(21, 1010, 1010, 1011, 0, syn_sv) == 0, "job B");
+  /* A: R 1200, check 1202 .. 1209, slot 0 free from 1210 */
+  CHECK(lbo_model_frame(22, 1206, 1206, 1207, 0, syn_sv) == 5, "slot 0 busy at 1209");
+  CHECK(lbo_model_frame(23, 1207, 1207, 1208, 0, syn_sv) == 0, "slot 0 free at 1210");
+
+  /* software flush takes both slots, records in slot order */
+  setup_wide();
+  lbo_model_set_delay(3000);
+  CHECK(lbo_model_frame(30, 1000, 1000, 1001, 0, syn_sv) == 0, "flush: job 30");
+  CHECK(lbo_model_frame(31, 1010, 1010, 1011, 0, syn_sv) == 0, "flush: job 31");
+  lbo_model_flush(2000, 9);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 30 && t == 2000,
+        "flush record slot 0");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 31 && t == 2000,
+        "flush record slot 1");
+  CHECK(pop(&p) == 0, "flushed jobs send nothing");
+  CHECK(lbo_model_frame(32, 1010, 2000, 2001, 0, syn_sv) == 0, "collision reference cleared");
+
+  /* a flush between the decision beat and admission frees the slots first */
+  setup_wide();
+  lbo_model_set_delay(3000);
+  CHECK(lbo_model_frame(40, 1000, 1000, 1001, 0, syn_sv) == 0, "job 40");
+  CHECK(lbo_model_frame(41, 1010, 1010, 1011, 0, syn_sv) == 0, "job 41");
+  CHECK(lbo_model_frame(42, 1020, 1020, 1021, 0, syn_sv) == 5, "job 42 busy for now");
+  lbo_model_flush(1022, 9);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 40,
+        "late flush: record 40 first");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 41,
+        "late flush: record 41");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "late flush: 42 not rejected");
+  CHECK(pop(&p) == 1 && p.id == 42 && pop(&p) == 0, "late flush: 42 admitted");
+
+  /* a job admitted in the flush cycle survives and starts at once */
+  setup_wide();
+  lbo_model_set_delay(199);
+  CHECK(lbo_model_frame(50, 1000, 1000, 1001, 0, syn_sv) == 0, "job 50");
+  lbo_model_flush(1003, 9);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "survivor has no record");
+  CHECK(pop(&p) == 1 && p.id == 50 && p.status == 1, "survivor completes: status %d",
+        p.status);
+}
+
+static void test_bank_switch(void)
+{
+  packet_t p;
+  int reason, id;
+  unsigned long long t;
+
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  setup_wide();
+  CHECK(lbo_model_load_bank(1, case_dir) == 0, "load bank 1");
+  lbo_model_set_delay(300);
+  CHECK(lbo_model_arm(5000, 900) == 1, "arm refused, bank 1 invalid");
+  lbo_model_set_bank_valid(1, 1);
+  CHECK(lbo_model_arm(900, 900) == 1, "arm refused, B not later");
+  CHECK(lbo_model_arm(5000, 900) == 0, "arm");
+  CHECK(lbo_model_arm(6000, 901) == 1, "second arm refused");
+  lbo_model_set_delay(100);
+  CHECK(lbo_model_select_bank(1) == 1, "select refused while enabled and pending");
+  CHECK(lbo_model_frame(60, 4990, 4990, 4991, 0, syn_sv) == 0, "old bank job");
+  CHECK(lbo_model_frame(61, 5000, 5000, 5001, 0, syn_sv) == 0, "new bank job");
+  CHECK(pop(&p) == 1 && p.id == 60 && p.bank == 0 && p.release == 5290, "job 60 on bank 0");
+  CHECK(pop(&p) == 1 && p.id == 61 && p.bank == 1 && p.release == 5300, "job 61 on bank 1");
+  /* retired at 5300 with the floor at 5000, so D can be written again */
+  CHECK(lbo_model_frame(63, 5600, 5600, 5601, 0, syn_sv) == 0, "after the retire time");
+  CHECK(pop(&p) == 1 && p.id == 63 && p.bank == 1 && p.release == 5900, "bank 1 active");
+  lbo_model_set_delay(1000);
+  CHECK(lbo_model_frame(62, 4999, 5700, 5701, 0, syn_sv) == 6, "below the floor is late");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 6 && id == 62 && t == 5701,
+        "floor record");
+
+  /* a discontinuity flushes job 63 and clears the floor */
+  lbo_model_time_step(5800, 100);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 8 && id == 63 && t == 100,
+        "time step record");
+  CHECK(lbo_model_frame(64, 90, 100, 101, 0, syn_sv) == 0, "floor cleared");
+  CHECK(pop(&p) == 1 && p.id == 64 && p.release == 1090, "job after the step");
+}
+
+/* BP TRACE */
+static void test_trace(void)
+{
+  static svBitVecVal hd[16], post[160];
+  static const char *const rep[] = {"110", "011"};
+  char dir[4200];
+  snprintf(dir, sizeof(dir), "%s_rep", case_dir);
+  CHECK(write_case(dir, "3 2 1 16 4 0", rep, 2, (const int[]){5, 10, 10}, 3) == 0,
+        "write trace case");
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "load trace case");
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  int conv = lbo_model_bp_trace(0, syn_sv, 0, hd, post);
+  CHECK(conv == 1 && hd[0] == 0 && post[0] == (5u | 10u << 10 | 10u << 20),
+        "trace k 0: conv %d", conv);
+  conv = lbo_model_bp_trace(0, syn_sv, 1, hd, post);
+  /* P = -5, 15, 20, so column 0 is 0x3fb */
+  CHECK(conv == 1 && hd[0] == 1 && post[0] == (0x3fbu | 15u << 10 | 20u << 20),
+        "trace k 1: post %08x", post[0]);
+}
+
+/* GENERATED CASES */
+static uint64_t rng_state = 0x243f6a8885a308d3ULL;
+
+static uint64_t rng_next(void)
+{
+  uint64_t z = (rng_state += 0x9e3779b97f4a7c15ULL);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
+  return z ^ (z >> 31);
+}
+
+static void check_case(const char *dir)
+{
+  uint64_t err[LBO_NW], syn[LBO_MW], check[LBO_MW];
+  if (lbo_load_code(&code, dir)) {
+    CHECK(0, "cannot load %s", dir);
+    return;
+  }
+  int bad = 0;
+  for (int sample = 0; sample < 200; sample++) {
+    memset(err, 0, sizeof(err));
+    memset(syn, 0, sizeof(syn));
+    for (int j = 0; j < code.n; j++)
+      if (rng_next() % 1000 < 60) {
+        err[j >> 6] |= (uint64_t)1 << (j & 63);
+        for (int t = 0; t < code.col_deg[j]; t++) syn[code.col_row[j][t] >> 6] ^=
+            (uint64_t)1 << (code.col_row[j][t] & 63);
+      }
+    lbo_fx_decode(&code, code.prior, syn, &res);
+    memset(check, 0, sizeof(check));
+    for (int j = 0; j < code.n; j++)
+      if (res.cor[j >> 6] >> (j & 63) & 1)
+        for (int t = 0; t < code.col_deg[j]; t++) check[code.col_row[j][t] >> 6] ^=
+            (uint64_t)1 << (code.col_row[j][t] & 63);
+    if (memcmp(check, syn, sizeof(syn)) || res.cost > res.cost_osd0 || res.status == 5 ||
+        res.rank > code.m)
+      bad++;
+  }
+  CHECK(bad == 0, "%s: %d of 200 samples break H e = s or the cost rule", dir, bad);
+}
+
+static int walk_cases(const char *root)
+{
+  int found = 0;
+  DIR *builds = opendir(root);
+  if (!builds) return 0;
+  struct dirent *b;
+  while ((b = readdir(builds))) {
+    if (b->d_name[0] == '.') continue;
+    char build_dir[4200];
+    snprintf(build_dir, sizeof(build_dir), "%s/%s", root, b->d_name);
+    DIR *codes = opendir(build_dir);
+    if (!codes) continue;
+    struct dirent *c;
+    while ((c = readdir(codes))) {
+      if (c->d_name[0] == '.') continue;
+      char dir[8400], params[8500];
+      struct stat st;
+      snprintf(dir, sizeof(dir), "%s/%s", build_dir, c->d_name);
+      snprintf(params, sizeof(params), "%s/params.txt", dir);
+      if (stat(params, &st) != 0) continue;
+      check_case(dir);
+      found++;
+    }
+    closedir(codes);
+  }
+  closedir(builds);
+  return found;
+}
+
+int main(int argc, char **argv)
+{
+  /* case folders go beside the program */
+  const char *slash = strrchr(argv[0], '/');
+  int len = slash ? (int)(slash - argv[0]) : 1;
+  snprintf(case_dir, sizeof(case_dir), "%.*s/selftest_wide", len, slash ? argv[0] : ".");
+  if (write_case(case_dir, "12 1 1 0 1 4", wide, 1, wide_prior, 12)) {
+    printf("cannot write %s\n", case_dir);
+    return 1;
+  }
+
+  test_bp();
+  test_osd();
+  test_sort();
+  test_trace();
+  test_cutoff();
+  test_engines();
+  test_admission();
+  test_bank_switch();
+
+  if (argc > 1) {
+    int found = walk_cases(argv[1]);
+    printf("%d generated cases checked in %s\n", found, argv[1]);
+    CHECK(found > 0, "no generated cases in %s", argv[1]);
+  }
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
