@@ -169,7 +169,7 @@ code name                released with
 The correction header also carries iterations, rank and candidates scored:
 
 * iterations: k for BP converged, the number of completed variable passes for
-  BP hard decision, and I for the OSD statuses.
+  BP hard decision, and I for statuses 1, 2, 3 and 5.
 * rank: r for statuses 1, 2, 3 and 5, else 0.
 * scored: 1 for OSD-0, 1 plus the non-empty entries merged for statuses 1 and
   2, else 0.
@@ -268,7 +268,7 @@ H.e check and slot release
 
 After release the egress checks H e against s, in release order. The check of
 a job starts at ``Q = max(R + NB + 1, E_prev + 1)``, where E_prev is the end of
-the previous job's check, and ends at ``E = Q + ceil(N/8) + 5``. The slot is
+the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 5``. The slot is
 free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
 mismatch under status 4 or 5 is counted as an expected fallback mismatch.
 
@@ -297,6 +297,9 @@ in the cycle after its register write is accepted. In either cycle t:
   record.
 * A frame whose admission cycle is t is decided normally and survives. The
   collision reference after t is that job's, else it is cleared.
+* A frame whose decision beat comes before a discontinuity and whose admission
+  cycle is at or after it is rejected as late (reason 6), because its R is on
+  the old time base. A software flush has no such effect.
 
 A discontinuity also bumps its counter, raises its interrupt and resolves a
 pending bank switch (see below).
@@ -316,8 +319,10 @@ the arming cycle.
 * The switch retires in the cycle the time base equals B + D, with D as it was
   when armed. D cannot be written while a switch is pending.
 * After retirement B stays as the floor: a frame with ``T_c < B`` is late,
-  whatever D is, until the next switch replaces the floor or a discontinuity
-  clears it.
+  whatever D is, until the next switch retires and replaces the floor or a
+  discontinuity clears it.
+* A frame is bound with the switch state of its header beat, and the floor is
+  checked as it stands at its decision beat.
 * A discontinuity while a switch is pending completes it at once when the time
   base had reached B before the step (a step that lands on B has not reached
   it), and cancels it otherwise. Either way the
