@@ -602,6 +602,7 @@ typedef struct {
   int pre_reason, bank;
   u64 delay;
   int floor_late;
+  int step_late;                       /* a time step between decision and admission */
   uint64_t syndrome[LBO_MW];
 } frame_t;
 
@@ -804,7 +805,7 @@ static int decide(const frame_t *f)
       if (!slot_busy(s, admit)) slot = s;
     if (slot < 0) reason = LBO_RSN_BUSY;
   }
-  if (!reason && (release < f->t_last + 16 || f->floor_late)) reason = LBO_RSN_LATE;
+  if (!reason && (release < f->t_last + 16 || f->floor_late || f->step_late)) reason = LBO_RSN_LATE;
   if (!reason && g.tm.coll_valid &&
       release < g.tm.coll_release + 1 + (u64)(g.tm.coll_n + 63) / 64)
     reason = LBO_RSN_COLLISION;
@@ -890,8 +891,26 @@ static void flush_event(u64 t_prev, u64 t, int reason)
 {
   long long shift = reason == LBO_RSN_FLUSH_TIME ? (long long)(t - (t_prev + 1)) : 0;
 
-  /* A flush before the admission cycle of the last frame re-decides that frame. */
-  if (g.last_valid && t - (u64)shift < g.last.t_last + 2) {
+  /* A time step after the decision beat of the last frame and no later than its
+     admission cycle makes it late, because its R is on the old time base. In
+     the admission cycle itself the rejection record goes before the flush
+     records. */
+  u64 cycle = t - (u64)shift;
+  if (reason == LBO_RSN_FLUSH_TIME && g.last_valid && cycle > g.last.t_last &&
+      cycle <= g.last.t_last + 2) {
+    g.tm = g.last_saved;
+    g.last.step_late = 1;
+    if (cycle == g.last.t_last + 2) {
+      decide(&g.last);
+      flush_at(t, reason, shift);
+    } else {
+      flush_at(t, reason, shift);
+      decide(&g.last);
+    }
+    g.last_saved = g.tm;
+    g.last_valid = 0;
+  } else if (g.last_valid && cycle < g.last.t_last + 2) {
+    /* A flush before the admission cycle of the last frame re-decides that frame. */
     g.tm = g.last_saved;
     flush_at(t, reason, shift);
     g.last_saved = g.tm;
