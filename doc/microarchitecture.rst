@@ -13,7 +13,8 @@ Units
 unit              job
 ================= ==========================================================
 lbo_ingress       stream framing, bank binding, admission checks, R
-lbo_job_seq       two slots and their records, engine grants, cutoff, flush
+lbo_job_seq       two slots and their records (lbo_slot_rec: record, map and
+                  cutoff time), engine grants, cutoff, flush
 lbo_bp_engine     BP engine top: lbo_bp_router, lbo_benes (two), M_MAX
                   lbo_cnp lanes, N_MAX/2 lbo_vnp banks
 lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
@@ -47,8 +48,8 @@ matches, and the slot has not been cut off, including in the cutoff cycle.
 
 BP engine:
 
-* i_start in cycle S with the tag and syndrome. o_busy is high from S until the
-  engine is free.
+* i_start in cycle S with the tag and syndrome. o_busy is high from S + 1 until
+  the engine is free, and low in the cycle of i_start.
 * o_conv at C_k, o_hd_wr with o_hd and o_iters at V_k, o_done at C_I, as the
   specification gives, each with o_tag.
 * After o_done the engine holds o_post until i_release (in cycle H, the same
@@ -57,7 +58,8 @@ BP engine:
 
 OSD engine:
 
-* i_start in cycle H samples i_post.
+* i_start in cycle H samples i_post. o_busy is high from H + 1 until the
+  engine is free.
 * o_map_wr writes map entries as sorted columns retire, before E0.
 * o_osd0_wr at E0 with o_rank, o_inconsistent and o_sol0 (the solution on the
   pivot rows).
@@ -99,7 +101,13 @@ Timing structure
 * The Beneš networks are registered every few stages. The check pass is
   L + 8 cycles from the first schedule read to the convergence decision, and
   the variable pass L + 8 cycles to the new hard decision.
-* The elimination pivot loop is one cycle per column. The full row operation
+* The loader shifts in all N_MAX sorted positions, and positions at or above N
+  enter as zero columns, so sorted column 0 reaches the retire position. The
+  sorter's histogram pass counts, for every key, the columns below it, so no
+  separate prefix pass is needed.
+* The elimination pivot loop is one cycle per column. A column retires one
+  cycle after its step, and rank, pivot rows and the reduced syndrome are final
+  two cycles after the last step. The full row operation
   lands a cycle later, only the next column's bits are forwarded, the pivot
   search for the next column runs for both values of the pivot row's bit, and
   the one-hot pivot that fans out to the array is a separate register from the

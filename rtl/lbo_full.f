@@ -2,10 +2,14 @@ cfg/full/lbo_cfg_pkg.sv
 lbo_pkg.sv
 lbo_ram_1p.sv
 lbo_ingress.sv
+lbo_slot_rec.sv
 lbo_job_seq.sv
 lbo_bp_engine.sv
 lbo_cs_eval.sv
 lbo_osd_cs.sv
+lbo_sorter.sv
+lbo_gf2_elim.sv
+lbo_osd0.sv
 lbo_osd_engine.sv
 lbo_egress.sv
 lbo_tbl_axi.sv

@@ -2,33 +2,393 @@
 module lbo_ingress
   import lbo_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  logic [TIME_W-1:0]    i_time_base,
-  input  logic                 i_syn_tvalid,
-  output logic                 o_syn_tready,
-  input  logic [AXIS_W-1:0]    i_syn_tdata,
-  input  logic [JOB_ID_W-1:0]  i_syn_tuser,
-  input  logic                 i_syn_tlast,
-  input  logic                 i_enable,
-  input  logic [DELAY_W-1:0]   i_delay,
-  input  logic [1:0]           i_bank_valid,
-  input  bank_param_t [1:0]    i_bank_param,
-  input  logic                 i_bind_split,
-  input  logic                 i_bind_old,
-  input  logic                 i_bind_new,
-  input  logic [TIME_W-1:0]    i_bind_boundary,
-  input  logic                 i_floor_valid,
-  input  logic [TIME_W-1:0]    i_floor_boundary,
-  input  logic [SLOTS-1:0]     i_slot_busy,
-  input  logic                 i_flush,
-  output logic                 o_adm_valid,
-  output logic [JOB_ID_W-1:0]  o_adm_job_id,
-  output logic                 o_adm_bank,
-  output logic [TIME_W-1:0]    o_adm_capture,
-  output logic [TIME_W-1:0]    o_adm_release,
-  output logic [M_MAX-1:0]     o_adm_syndrome,
-  output logic                 o_rej_valid,
-  output err_rec_t             o_rej_rec
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic        [  TIME_W-1:0] i_time_base,
+    input  logic                       i_syn_tvalid,
+    output logic                       o_syn_tready,
+    input  logic        [  AXIS_W-1:0] i_syn_tdata,
+    input  logic        [JOB_ID_W-1:0] i_syn_tuser,
+    input  logic                       i_syn_tlast,
+    input  logic                       i_enable,
+    input  logic        [ DELAY_W-1:0] i_delay,
+    input  logic        [         1:0] i_bank_valid,
+    input  bank_param_t [         1:0] i_bank_param,
+    input  logic                       i_bind_split,
+    input  logic                       i_bind_old,
+    input  logic                       i_bind_new,
+    input  logic        [  TIME_W-1:0] i_bind_boundary,
+    input  logic                       i_floor_valid,
+    input  logic        [  TIME_W-1:0] i_floor_boundary,
+    input  logic        [   SLOTS-1:0] i_slot_busy,
+    input  logic                       i_flush,
+    input  logic                       i_time_step,
+    output logic                       o_adm_valid,
+    output logic        [JOB_ID_W-1:0] o_adm_job_id,
+    output logic                       o_adm_bank,
+    output logic        [  TIME_W-1:0] o_adm_capture,
+    output logic        [  TIME_W-1:0] o_adm_release,
+    output logic        [   M_MAX-1:0] o_adm_syndrome,
+    output logic                       o_rej_valid,
+    output err_rec_t                   o_rej_rec
 );
+
+  localparam int HALF_W = TIME_W / 2;
+  localparam int BEAT_CNT_W = $clog2(SYN_BEATS_MAX + 2);
+  localparam int LATE_W = DELAY_W + 1;
+  localparam int PKT_W = $clog2(COR_BEATS_MAX + 2);
+  localparam int BEAT_SHIFT = $clog2(AXIS_W);
+  localparam int unsigned BEAT_ROUND = AXIS_W - 1;
+  localparam logic [BEAT_CNT_W-1:0] BEAT_SAT = BEAT_CNT_W'(SYN_BEATS_MAX + 1);
+  localparam logic [LATE_W-1:0] LATE_MARGIN = LATE_W'(LATE_MIN);
+
+  typedef enum logic [1:0] {
+    FR_HEADER,
+    FR_BODY,
+    FR_DROP
+  } frame_state_e;
+
+  // FRAME STATE
+  frame_state_e                  frame_state_r;
+  frame_state_e                  frame_state_nxt;
+  logic         [BEAT_CNT_W-1:0] beat_r;
+  logic         [BEAT_CNT_W-1:0] beat_nxt;
+  logic         [    TIME_W-1:0] capture_r;
+  logic         [  JOB_ID_W-1:0] job_id_r;
+  logic         [     M_MAX-1:0] syndrome_r;
+
+  // BANK BINDING, COMPARED IN HALVES AT THE HEADER BEAT
+  logic                          bind_split_r;
+  logic                          bind_old_r;
+  logic                          bind_new_r;
+  logic                          bind_hi_gt_r;
+  logic                          bind_hi_eq_r;
+  logic                          bind_lo_ge_r;
+  logic                          frame_bank;
+  logic         [    MCNT_W-1:0] frame_m;
+  logic         [BEAT_CNT_W-1:0] frame_beats;
+  logic                          frame_live;
+
+  // BEAT DECODE
+  logic                          beat_fire;
+  logic                          header_beat;
+  logic                          body_beat;
+  logic                          last_expected;
+  logic                          decide;
+  logic                          framing_err;
+
+  // STAGE 1, CYCLE AFTER THE DECISION BEAT
+  logic                          s1_valid_r;
+  logic                          s1_enable_r;
+  logic         [           1:0] s1_bank_valid_r;
+  logic                          s1_framing_r;
+  logic         [    TIME_W-1:0] s1_decision_time_r;
+  logic         [   DELAY_W-1:0] s1_delay_r;
+  logic         [    HALF_W-1:0] s1_release_lo_r;
+  logic                          s1_release_carry_r;
+  logic         [    HALF_W-1:0] s1_age_lo_r;
+  logic                          s1_age_borrow_r;
+  logic                          s1_floor_valid_r;
+  logic                          s1_floor_hi_lt_r;
+  logic                          s1_floor_hi_eq_r;
+  logic                          s1_floor_lo_lt_r;
+
+  logic         [      HALF_W:0] release_lo_sum;
+  logic         [      HALF_W:0] age_lo_diff;
+  logic         [    HALF_W-1:0] release_hi;
+  logic         [      HALF_W:0] age_hi_diff;
+  logic                          future;
+  logic                          late_time;
+  logic                          late_floor;
+  logic         [     PKT_W-1:0] packet_beats;
+  logic         [      HALF_W:0] end_lo_sum;
+  logic         [     M_MAX-1:0] row_mask;
+  reason_e                       pre_reason;
+
+  // STAGE 2, ADMISSION CYCLE
+  logic                          s2_valid_r;
+  reason_e                       s2_pre_reason_r;
+  logic                          s2_late_r;
+  logic                          s2_step_r;  // time step in the cycle after the decision beat
+  logic                          step_late;
+  logic                          s2_coll_hi_lt_r;
+  logic                          s2_coll_hi_eq_r;
+  logic                          s2_coll_lo_lt_r;
+  logic         [    TIME_W-1:0] s2_release_r;
+  logic         [    HALF_W-1:0] s2_end_lo_r;
+  logic                          s2_end_carry_r;
+  logic         [    TIME_W-1:0] s2_capture_r;
+  logic         [    TIME_W-1:0] s2_decision_time_r;
+  logic         [  JOB_ID_W-1:0] s2_job_id_r;
+  logic                          s2_bank_r;
+  logic         [     M_MAX-1:0] s2_row_mask_r;
+  logic                          collision;
+  reason_e                       reason;
+
+  // COLLISION REFERENCE, END OF THE PREVIOUS ADMITTED PACKET
+  logic                          ref_valid_r;
+  logic                          ref_valid_nxt;
+  logic         [    TIME_W-1:0] ref_end_r;
+
+  // READY
+  // Ready follows the reset input directly so that the first cycle after
+  // reset already accepts a beat.
+  assign o_syn_tready = i_rst_n;
+
+  // BEAT DECODE
+  assign beat_fire = i_syn_tvalid && o_syn_tready;
+  assign header_beat = beat_fire && (frame_state_r == FR_HEADER);
+  assign body_beat = beat_fire && (frame_state_r == FR_BODY);
+
+  assign frame_bank =
+      (bind_split_r && (bind_hi_gt_r || (bind_hi_eq_r && bind_lo_ge_r))) ? bind_new_r : bind_old_r;
+  assign frame_m = i_bank_param[frame_bank].m;
+  assign frame_beats = BEAT_CNT_W'((32'(frame_m) + BEAT_ROUND) >> BEAT_SHIFT);
+  assign frame_live = i_enable && i_bank_valid[frame_bank];
+
+  assign last_expected = body_beat && frame_live && ((beat_r + 1'b1) == frame_beats);
+  assign decide = (header_beat && i_syn_tlast) || (body_beat && (i_syn_tlast || last_expected));
+  assign framing_err = !(last_expected && i_syn_tlast);
+
+  always_comb begin
+    frame_state_nxt = frame_state_r;
+    beat_nxt = beat_r;
+    if (header_beat) begin
+      frame_state_nxt = i_syn_tlast ? FR_HEADER : FR_BODY;
+      beat_nxt = '0;
+    end else if (body_beat) begin
+      if (i_syn_tlast) begin
+        frame_state_nxt = FR_HEADER;
+      end else if (last_expected) begin
+        frame_state_nxt = FR_DROP;
+      end
+      if (beat_r != BEAT_SAT) begin
+        beat_nxt = beat_r + 1'b1;
+      end
+    end else if (beat_fire && (frame_state_r == FR_DROP) && i_syn_tlast) begin
+      frame_state_nxt = FR_HEADER;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_state_r <= FR_HEADER;
+      beat_r <= '0;
+    end else begin
+      frame_state_r <= frame_state_nxt;
+      beat_r <= beat_nxt;
+    end
+  end
+
+  // HEADER CAPTURE
+  always_ff @(posedge i_clk) begin
+    if (header_beat) begin
+      capture_r <= i_syn_tdata;
+      job_id_r <= i_syn_tuser;
+      bind_split_r <= i_bind_split;
+      bind_old_r <= i_bind_old;
+      bind_new_r <= i_bind_new;
+      bind_hi_gt_r <= i_syn_tdata[TIME_W-1:HALF_W] > i_bind_boundary[TIME_W-1:HALF_W];
+      bind_hi_eq_r <= i_syn_tdata[TIME_W-1:HALF_W] == i_bind_boundary[TIME_W-1:HALF_W];
+      bind_lo_ge_r <= i_syn_tdata[HALF_W-1:0] >= i_bind_boundary[HALF_W-1:0];
+    end
+  end
+
+  // SYNDROME WORDS
+  // The accumulator is not copied down the pipeline. The next frame's first
+  // syndrome beat lands at the earliest one cycle after admission.
+  for (genvar w = 0; w < SYN_BEATS_MAX; w++) begin : g_word
+    localparam int LSB = w * AXIS_W;
+    localparam int WORD_W = (M_MAX - LSB < AXIS_W) ? (M_MAX - LSB) : AXIS_W;
+    always_ff @(posedge i_clk) begin
+      if (body_beat && (int'(beat_r) == w)) begin
+        syndrome_r[LSB+:WORD_W] <= i_syn_tdata[WORD_W-1:0];
+      end
+    end
+  end
+
+  // STAGE 1
+  assign release_lo_sum = {1'b0, capture_r[HALF_W-1:0]} + (HALF_W + 1)'(i_delay);
+  assign age_lo_diff = {1'b0, i_time_base[HALF_W-1:0]} - {1'b0, capture_r[HALF_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= decide;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      s1_enable_r <= i_enable;
+      s1_bank_valid_r <= i_bank_valid;
+      s1_framing_r <= framing_err;
+      s1_decision_time_r <= i_time_base;
+      s1_delay_r <= i_delay;
+      s1_release_lo_r <= release_lo_sum[HALF_W-1:0];
+      s1_release_carry_r <= release_lo_sum[HALF_W];
+      s1_age_lo_r <= age_lo_diff[HALF_W-1:0];
+      s1_age_borrow_r <= age_lo_diff[HALF_W];
+      s1_floor_valid_r <= i_floor_valid;
+      s1_floor_hi_lt_r <= capture_r[TIME_W-1:HALF_W] < i_floor_boundary[TIME_W-1:HALF_W];
+      s1_floor_hi_eq_r <= capture_r[TIME_W-1:HALF_W] == i_floor_boundary[TIME_W-1:HALF_W];
+      s1_floor_lo_lt_r <= capture_r[HALF_W-1:0] < i_floor_boundary[HALF_W-1:0];
+    end
+  end
+
+  // STAGE 2
+  // A frame decided on its header beat has a stale capture time here, but it
+  // is always rejected for framing or an earlier reason.
+  assign release_hi = capture_r[TIME_W-1:HALF_W] + HALF_W'(s1_release_carry_r);
+  assign age_hi_diff = {1'b0, s1_decision_time_r[TIME_W-1:HALF_W]}
+      - {1'b0, capture_r[TIME_W-1:HALF_W]} - (HALF_W + 1)'(s1_age_borrow_r);
+  assign future = age_hi_diff[HALF_W];
+
+  // late when T_L - T_c + LATE_MIN > D
+  assign late_time = (age_hi_diff[HALF_W-1:0] != '0) || (s1_age_lo_r[HALF_W-1:DELAY_W] != '0)
+      || (({1'b0, s1_age_lo_r[DELAY_W-1:0]} + LATE_MARGIN) > {1'b0, s1_delay_r});
+  assign late_floor = s1_floor_valid_r
+      && (s1_floor_hi_lt_r || (s1_floor_hi_eq_r && s1_floor_lo_lt_r));
+
+  assign packet_beats =
+      PKT_W'(((32'(i_bank_param[frame_bank].n) + BEAT_ROUND) >> BEAT_SHIFT) + 1'b1);
+  assign end_lo_sum = {1'b0, s1_release_lo_r} + (HALF_W + 1)'(packet_beats);
+
+  always_comb begin
+    for (int i = 0; i < M_MAX; i++) begin
+      row_mask[i] = (i < int'(frame_m));
+    end
+  end
+
+  always_comb begin
+    if (!s1_enable_r) begin
+      pre_reason = RSN_DISABLED;
+    end else if (!s1_bank_valid_r[frame_bank]) begin
+      pre_reason = RSN_BANK_INVALID;
+    end else if (s1_framing_r) begin
+      pre_reason = RSN_FRAMING;
+    end else if (future) begin
+      pre_reason = RSN_FUTURE;
+    end else begin
+      pre_reason = RSN_NONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  // The collision halves use the reference as it stands one cycle before
+  // admission. No admission can fall in that cycle, because admissible
+  // frames are at least two beats long.
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_pre_reason_r <= pre_reason;
+      s2_late_r <= late_time || late_floor;
+      s2_step_r <= i_time_step;
+      s2_coll_hi_lt_r <= release_hi < ref_end_r[TIME_W-1:HALF_W];
+      s2_coll_hi_eq_r <= release_hi == ref_end_r[TIME_W-1:HALF_W];
+      s2_coll_lo_lt_r <= s1_release_lo_r < ref_end_r[HALF_W-1:0];
+      s2_release_r <= {release_hi, s1_release_lo_r};
+      s2_end_lo_r <= end_lo_sum[HALF_W-1:0];
+      s2_end_carry_r <= end_lo_sum[HALF_W];
+      s2_capture_r <= capture_r;
+      s2_decision_time_r <= s1_decision_time_r;
+      s2_job_id_r <= job_id_r;
+      s2_bank_r <= frame_bank;
+      s2_row_mask_r <= row_mask;
+    end
+  end
+
+  // ADMISSION DECISION
+  // A time step after the decision beat leaves R on the old time base, where
+  // the equality compares of cutoff and release might never match, so the
+  // frame is late.
+  assign step_late = s2_step_r || i_time_step;
+  assign collision = ref_valid_r && (s2_coll_hi_lt_r || (s2_coll_hi_eq_r && s2_coll_lo_lt_r));
+
+  always_comb begin
+    if (s2_pre_reason_r != RSN_NONE) begin
+      reason = s2_pre_reason_r;
+    end else if (&i_slot_busy) begin
+      reason = RSN_BUSY;
+    end else if (s2_late_r || step_late) begin
+      reason = RSN_LATE;
+    end else if (collision) begin
+      reason = RSN_COLLISION;
+    end else begin
+      reason = RSN_NONE;
+    end
+  end
+
+  assign o_adm_valid = s2_valid_r && (reason == RSN_NONE);
+  assign o_adm_job_id = s2_job_id_r;
+  assign o_adm_bank = s2_bank_r;
+  assign o_adm_capture = s2_capture_r;
+  assign o_adm_release = s2_release_r;
+  assign o_adm_syndrome = syndrome_r & s2_row_mask_r;
+
+  assign o_rej_valid = s2_valid_r && (reason != RSN_NONE);
+  assign o_rej_rec.reason = reason;
+  assign o_rej_rec.job_id = s2_job_id_r;
+  assign o_rej_rec.time_stamp = s2_decision_time_r;
+
+  // COLLISION REFERENCE
+  always_comb begin
+    ref_valid_nxt = ref_valid_r;
+    if (o_adm_valid) begin
+      ref_valid_nxt = 1'b1;
+    end else if (i_flush) begin
+      ref_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_valid_r <= 1'b0;
+    end else begin
+      ref_valid_r <= ref_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_adm_valid) begin
+      ref_end_r <= {s2_release_r[TIME_W-1:HALF_W] + HALF_W'(s2_end_carry_r), s2_end_lo_r};
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_adm_valid && o_rej_valid))
+  else $error("admission and rejection in one cycle");
+
+  a_outcome_at_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide |-> ##2 (o_adm_valid || o_rej_valid))
+  else $error("decision beat without an outcome two cycles later");
+
+  a_admit_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_valid |-> !(&i_slot_busy))
+  else $error("admission with both slots busy");
+
+  a_admit_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_valid |=> !o_adm_valid)
+  else $error("admissions in consecutive cycles");
+
+  a_reason_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rej_valid |-> ((reason >= RSN_DISABLED) && (reason <= RSN_COLLISION)))
+  else $error("rejection reason out of range");
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_syn_tready)
+  else $error("stream ready during reset");
+`endif
+
 endmodule

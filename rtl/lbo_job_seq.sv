@@ -2,63 +2,453 @@
 module lbo_job_seq
   import lbo_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic [TIME_W-1:0]                  i_time_base,
-  input  logic                               i_adm_valid,
-  input  logic [JOB_ID_W-1:0]                i_adm_job_id,
-  input  logic                               i_adm_bank,
-  input  logic [TIME_W-1:0]                  i_adm_capture,
-  input  logic [TIME_W-1:0]                  i_adm_release,
-  input  logic [M_MAX-1:0]                   i_adm_syndrome,
-  input  bank_param_t [1:0]                  i_bank_param,
-  input  logic [1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
-  input  logic                               i_sw_flush,
-  output logic [SLOTS-1:0]                   o_slot_busy,
-  output logic [SLOTS-1:0]                   o_slot_bank,
-  output logic                               o_flush,
-  output logic                               o_time_step,
-  output logic [SLOTS-1:0]                   o_flush_valid,
-  output err_rec_t [SLOTS-1:0]               o_flush_rec,
-  output logic                               o_bp_start,
-  output job_tag_t                           o_bp_tag,
-  output logic                               o_bp_bank,
-  output logic [M_MAX-1:0]                   o_bp_syndrome,
-  output logic                               o_bp_abort,
-  output logic                               o_bp_release,
-  input  job_tag_t                           i_bp_tag,
-  input  logic                               i_bp_hd_wr,
-  input  logic [N_MAX-1:0]                   i_bp_hd,
-  input  logic [ITER_W-1:0]                  i_bp_iters,
-  input  logic                               i_bp_conv,
-  input  logic                               i_bp_done,
-  output logic                               o_osd_start,
-  output job_tag_t                           o_osd_tag,
-  output logic                               o_osd_bank,
-  output logic [M_MAX-1:0]                   o_osd_syndrome,
-  output logic                               o_osd_abort,
-  input  job_tag_t                           i_osd_tag,
-  input  logic                               i_osd_map_wr,
-  input  logic [COL_W-1:0]                   i_osd_map_col,
-  input  map_entry_t                         i_osd_map_entry,
-  input  logic                               i_osd0_wr,
-  input  logic [MCNT_W-1:0]                  i_osd0_rank,
-  input  logic                               i_osd0_inconsistent,
-  input  logic [M_MAX-1:0]                   i_osd0_sol,
-  input  logic                               i_best_wr,
-  input  logic [M_MAX-1:0]                   i_best_sol,
-  input  logic [1:0]                         i_best_flip_valid,
-  input  logic [1:0][COL_W-1:0]              i_best_flip_col,
-  input  logic [SCORED_W-1:0]                i_best_scored,
-  input  logic                               i_best_complete,
-  input  logic                               i_osd_done,
-  output logic                               o_cut_valid,
-  output logic [SLOT_IDX_W-1:0]              o_cut_slot,
-  output slot_rec_t [SLOTS-1:0]              o_rec,
-  output map_entry_t [SLOTS-1:0][N_MAX-1:0]  o_rec_map,
-  input  logic                               i_released_valid,
-  input  logic [SLOT_IDX_W-1:0]              i_released_slot,
-  input  logic                               i_free_valid,
-  input  logic [SLOT_IDX_W-1:0]              i_free_slot
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic        [    TIME_W-1:0]                         i_time_base,
+    input  logic                                                 i_adm_valid,
+    input  logic        [  JOB_ID_W-1:0]                         i_adm_job_id,
+    input  logic                                                 i_adm_bank,
+    input  logic        [    TIME_W-1:0]                         i_adm_capture,
+    input  logic        [    TIME_W-1:0]                         i_adm_release,
+    input  logic        [     M_MAX-1:0]                         i_adm_syndrome,
+    input  bank_param_t [           1:0]                         i_bank_param,
+    input  logic        [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
+    input  logic                                                 i_sw_flush,
+    output logic        [     SLOTS-1:0]                         o_slot_busy,
+    output logic        [     SLOTS-1:0]                         o_slot_bank,
+    output logic                                                 o_flush,
+    output logic                                                 o_time_step,
+    output logic        [     SLOTS-1:0]                         o_flush_valid,
+    output err_rec_t    [     SLOTS-1:0]                         o_flush_rec,
+    output logic                                                 o_bp_start,
+    output job_tag_t                                             o_bp_tag,
+    output logic                                                 o_bp_bank,
+    output logic        [     M_MAX-1:0]                         o_bp_syndrome,
+    output logic                                                 o_bp_abort,
+    output logic                                                 o_bp_release,
+    input  job_tag_t                                             i_bp_tag,
+    input  logic                                                 i_bp_hd_wr,
+    input  logic        [     N_MAX-1:0]                         i_bp_hd,
+    input  logic        [    ITER_W-1:0]                         i_bp_iters,
+    input  logic                                                 i_bp_conv,
+    input  logic                                                 i_bp_done,
+    output logic                                                 o_osd_start,
+    output job_tag_t                                             o_osd_tag,
+    output logic                                                 o_osd_bank,
+    output logic        [     M_MAX-1:0]                         o_osd_syndrome,
+    output logic                                                 o_osd_abort,
+    input  job_tag_t                                             i_osd_tag,
+    input  logic                                                 i_osd_map_wr,
+    input  logic        [     COL_W-1:0]                         i_osd_map_col,
+    input  map_entry_t                                           i_osd_map_entry,
+    input  logic                                                 i_osd0_wr,
+    input  logic        [    MCNT_W-1:0]                         i_osd0_rank,
+    input  logic                                                 i_osd0_inconsistent,
+    input  logic        [     M_MAX-1:0]                         i_osd0_sol,
+    input  logic                                                 i_best_wr,
+    input  logic        [     M_MAX-1:0]                         i_best_sol,
+    input  logic        [           1:0]                         i_best_flip_valid,
+    input  logic        [           1:0][COL_W-1:0]              i_best_flip_col,
+    input  logic        [  SCORED_W-1:0]                         i_best_scored,
+    input  logic                                                 i_best_complete,
+    input  logic                                                 i_osd_done,
+    output logic                                                 o_cut_valid,
+    output logic        [SLOT_IDX_W-1:0]                         o_cut_slot,
+    output slot_rec_t   [     SLOTS-1:0]                         o_rec,
+    output map_entry_t  [     SLOTS-1:0][N_MAX-1:0]              o_rec_map,
+    input  logic                                                 i_released_valid,
+    input  logic        [SLOT_IDX_W-1:0]                         i_released_slot,
+    input  logic                                                 i_free_valid,
+    input  logic        [SLOT_IDX_W-1:0]                         i_free_slot
 );
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_WAIT_BP,
+    PH_BP,
+    PH_WAIT_OSD,
+    PH_OSD,
+    PH_DONE
+  } phase_e;
+
+  // SLOTS
+  slot_rec_t [ SLOTS-1:0]            rec;
+  logic      [ SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic      [ SLOTS-1:0]            busy;
+  logic      [ SLOTS-1:0]            released;
+  logic      [ SLOTS-1:0]            cut_done;
+  logic      [ SLOTS-1:0]            cut_hit;
+  phase_e    [ SLOTS-1:0]            phase_r;
+  phase_e    [ SLOTS-1:0]            phase_nxt;
+  logic                              older_r;  // slot admitted first while both are busy
+  logic                              older_nxt;
+  logic      [ TAG_W-1:0]            adm_count_r;
+
+  // ADMISSION
+  logic                              adm_slot;
+  logic      [ SLOTS-1:0]            admit;
+  logic      [ N_MAX-1:0]            prior_hd;
+  logic      [       1:0][N_MAX-1:0] col_mask;
+
+  // FLUSH AND CUTOFF
+  logic      [TIME_W-1:0]            time_next_r;
+  logic                              time_check_r;
+  logic      [ SLOTS-1:0]            flush_slot;
+  logic      [ SLOTS-1:0]            cut_now;
+  logic      [ SLOTS-1:0]            stop;
+  logic      [ SLOTS-1:0]            free;
+  reason_e                           flush_reason;
+
+  // ENGINES
+  logic                              bp_busy_r;
+  logic                              bp_busy_nxt;
+  logic                              bp_owner_r;
+  logic                              bp_owner_nxt;
+  logic                              osd_busy_r;
+  logic                              osd_busy_nxt;
+  logic                              osd_owner_r;
+  logic                              osd_owner_nxt;
+  logic      [ SLOTS-1:0]            bp_waiting;
+  logic      [ SLOTS-1:0]            osd_waiting;
+  logic                              bp_grant_slot;
+  logic                              osd_grant_slot;
+  logic                              bp_sel;
+  logic                              osd_sel;
+
+  // ENGINE EVENTS
+  logic                              bp_event_slot;
+  logic                              bp_event_ok;
+  logic                              osd_event_slot;
+  logic                              osd_event_ok;
+  logic                              bp_hd_take;
+  logic                              bp_conv_take;
+  logic                              bp_done_take;
+  logic                              osd_done_take;
+  logic      [ N_MAX-1:0]            bp_hd_masked;
+
+  // TIME STEP AND FLUSH
+  always_ff @(posedge i_clk) begin
+    time_next_r <= i_time_base + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_check_r <= 1'b0;
+    end else begin
+      time_check_r <= 1'b1;
+    end
+  end
+
+  assign o_time_step = time_check_r && (i_time_base != time_next_r);
+  assign o_flush = o_time_step || i_sw_flush;
+  assign flush_reason = o_time_step ? RSN_FLUSH_TIME : RSN_FLUSH_SW;
+
+  // A release pulse in a flush cycle is ignored, because the egress sends no
+  // header in that cycle.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      flush_slot[s] = o_flush && busy[s] && !released[s];
+      cut_now[s] = cut_hit[s] && !flush_slot[s];
+      stop[s] = cut_now[s] || flush_slot[s];
+      free[s] = flush_slot[s] || (i_free_valid && (int'(i_free_slot) == s));
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      o_flush_valid[s] = flush_slot[s];
+      o_flush_rec[s].reason = flush_reason;
+      o_flush_rec[s].job_id = rec[s].job_id;
+      o_flush_rec[s].time_stamp = i_time_base;
+    end
+  end
+
+  // CUTOFF
+  assign o_cut_valid = |cut_now;
+  assign o_cut_slot = cut_now[1];
+
+  // ADMISSION
+  assign adm_slot = busy[0];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      admit[s] = i_adm_valid && (int'(adm_slot) == s);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int j = 0; j < N_MAX; j++) begin
+        col_mask[b][j] = (j < int'(i_bank_param[b].n));
+      end
+    end
+    for (int j = 0; j < N_MAX; j++) begin
+      prior_hd[j] = i_bank_prior[i_adm_bank][j][PRIOR_W-1] && col_mask[i_adm_bank][j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_count_r <= '0;
+    end else if (i_adm_valid) begin
+      adm_count_r <= adm_count_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    older_nxt = older_r;
+    if (i_adm_valid) begin
+      older_nxt = (busy[!adm_slot] && !free[!adm_slot]) ? !adm_slot : adm_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= 1'b0;
+    end else begin
+      older_r <= older_nxt;
+    end
+  end
+
+  // BP GRANT AND OSD HANDOVER
+  // A job cut off or flushed in this cycle leaves the queue at once, so the
+  // other job can take a free engine in the same cycle.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      bp_waiting[s]  = busy[s] && (phase_r[s] == PH_WAIT_BP) && !stop[s];
+      osd_waiting[s] = busy[s] && (phase_r[s] == PH_WAIT_OSD) && !stop[s];
+    end
+  end
+
+  assign bp_grant_slot = bp_waiting[older_r] ? older_r : !older_r;
+  assign osd_grant_slot = osd_waiting[1];
+  assign o_bp_start = !bp_busy_r && (|bp_waiting);
+  assign o_osd_start = !osd_busy_r && (|osd_waiting);
+  assign o_bp_release = o_osd_start;
+
+  assign bp_sel = bp_busy_r ? bp_owner_r : bp_grant_slot;
+  assign osd_sel = osd_busy_r ? osd_owner_r : osd_grant_slot;
+
+  assign o_bp_tag.slot = bp_sel;
+  assign o_bp_tag.tag = slot_tag[bp_sel];
+  assign o_bp_bank = rec[bp_sel].bank;
+  assign o_bp_syndrome = rec[bp_sel].syndrome;
+
+  assign o_osd_tag.slot = osd_sel;
+  assign o_osd_tag.tag = slot_tag[osd_sel];
+  assign o_osd_bank = rec[osd_sel].bank;
+  assign o_osd_syndrome = rec[osd_sel].syndrome;
+
+  // ABORTS
+  assign o_bp_abort = bp_busy_r && stop[bp_owner_r];
+  assign o_osd_abort = osd_busy_r && stop[osd_owner_r];
+
+  // ENGINE EVENTS
+  // An event is taken only from the engine that holds the slot, with the
+  // slot's own tag, and never in or after the slot's cutoff cycle.
+  assign bp_event_slot = i_bp_tag.slot;
+  assign bp_event_ok = bp_busy_r && (bp_owner_r == bp_event_slot)
+      && (phase_r[bp_event_slot] == PH_BP) && busy[bp_event_slot]
+      && (slot_tag[bp_event_slot] == i_bp_tag.tag) && !cut_done[bp_event_slot]
+      && !stop[bp_event_slot];
+  assign bp_hd_take = i_bp_hd_wr && bp_event_ok;
+  assign bp_conv_take = i_bp_conv && bp_event_ok;
+  assign bp_done_take = i_bp_done && bp_event_ok;
+  assign bp_hd_masked = i_bp_hd & col_mask[rec[bp_event_slot].bank];
+
+  assign osd_event_slot = i_osd_tag.slot;
+  assign osd_event_ok = osd_busy_r && (osd_owner_r == osd_event_slot)
+      && (phase_r[osd_event_slot] == PH_OSD) && busy[osd_event_slot]
+      && (slot_tag[osd_event_slot] == i_osd_tag.tag) && !cut_done[osd_event_slot]
+      && !stop[osd_event_slot];
+  assign osd_done_take = i_osd_done && osd_event_ok;
+
+  // ENGINE OWNERSHIP
+  always_comb begin
+    bp_busy_nxt  = bp_busy_r;
+    bp_owner_nxt = bp_owner_r;
+    if (o_bp_start) begin
+      bp_busy_nxt  = 1'b1;
+      bp_owner_nxt = bp_grant_slot;
+    end else if (o_bp_abort || bp_conv_take || o_bp_release) begin
+      bp_busy_nxt = 1'b0;
+    end
+
+    osd_busy_nxt  = osd_busy_r;
+    osd_owner_nxt = osd_owner_r;
+    if (o_osd_start) begin
+      osd_busy_nxt  = 1'b1;
+      osd_owner_nxt = osd_grant_slot;
+    end else if (o_osd_abort || osd_done_take) begin
+      osd_busy_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bp_busy_r   <= 1'b0;
+      bp_owner_r  <= 1'b0;
+      osd_busy_r  <= 1'b0;
+      osd_owner_r <= 1'b0;
+    end else begin
+      bp_busy_r   <= bp_busy_nxt;
+      bp_owner_r  <= bp_owner_nxt;
+      osd_busy_r  <= osd_busy_nxt;
+      osd_owner_r <= osd_owner_nxt;
+    end
+  end
+
+  // SLOT PHASES
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      phase_nxt[s] = phase_r[s];
+      if (admit[s]) begin
+        phase_nxt[s] = PH_WAIT_BP;
+      end else if (free[s]) begin
+        phase_nxt[s] = PH_IDLE;
+      end else if (cut_now[s]) begin
+        phase_nxt[s] = PH_DONE;
+      end else if (o_bp_start && (int'(bp_grant_slot) == s)) begin
+        phase_nxt[s] = PH_BP;
+      end else if (o_osd_start && (int'(osd_grant_slot) == s)) begin
+        phase_nxt[s] = PH_OSD;
+      end else if (bp_conv_take && (int'(bp_event_slot) == s)) begin
+        phase_nxt[s] = PH_DONE;
+      end else if (bp_done_take && (int'(bp_event_slot) == s)) begin
+        phase_nxt[s] = PH_WAIT_OSD;
+      end else if (osd_done_take && (int'(osd_event_slot) == s)) begin
+        phase_nxt[s] = PH_DONE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        phase_r[s] <= PH_IDLE;
+      end
+    end else begin
+      phase_r <= phase_nxt;
+    end
+  end
+
+  // SLOT RECORDS
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic bp_here;
+    logic osd_here;
+
+    assign bp_here  = (int'(bp_event_slot) == s);
+    assign osd_here = osd_event_ok && (int'(osd_event_slot) == s);
+
+    lbo_slot_rec u_rec (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_time_base        (i_time_base),
+        .i_admit            (admit[s]),
+        .i_adm_job_id       (i_adm_job_id),
+        .i_adm_bank         (i_adm_bank),
+        .i_adm_capture      (i_adm_capture),
+        .i_adm_release      (i_adm_release),
+        .i_adm_syndrome     (i_adm_syndrome),
+        .i_adm_hd           (prior_hd),
+        .i_adm_tag          (adm_count_r),
+        .i_hd_wr            (bp_hd_take && bp_here),
+        .i_hd               (bp_hd_masked),
+        .i_iters            (i_bp_iters),
+        .i_conv             (bp_conv_take && bp_here),
+        .i_map_wr           (i_osd_map_wr && osd_here),
+        .i_map_col          (i_osd_map_col),
+        .i_map_entry        (i_osd_map_entry),
+        .i_osd0_wr          (i_osd0_wr && osd_here),
+        .i_osd0_rank        (i_osd0_rank),
+        .i_osd0_inconsistent(i_osd0_inconsistent),
+        .i_osd0_sol         (i_osd0_sol),
+        .i_best_wr          (i_best_wr && osd_here),
+        .i_best_sol         (i_best_sol),
+        .i_best_flip_valid  (i_best_flip_valid),
+        .i_best_flip_col    (i_best_flip_col),
+        .i_best_scored      (i_best_scored),
+        .i_best_complete    (i_best_complete),
+        .i_cut              (cut_now[s]),
+        .i_released         (i_released_valid && (int'(i_released_slot) == s) && !o_flush),
+        .i_free             (free[s]),
+        .o_rec              (rec[s]),
+        .o_map              (o_rec_map[s]),
+        .o_tag              (slot_tag[s]),
+        .o_cut_done         (cut_done[s]),
+        .o_cut_hit          (cut_hit[s])
+    );
+
+    assign busy[s] = rec[s].busy;
+    assign released[s] = rec[s].released;
+  end
+
+  assign o_rec = rec;
+  assign o_slot_busy = busy;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      o_slot_bank[s] = rec[s].bank;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_cutoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cut_now))
+  else $error("two cutoffs in one cycle");
+
+  a_bp_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_start |-> !bp_busy_r)
+  else $error("BP start while the engine is held");
+
+  a_osd_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_osd_start |-> (!osd_busy_r && bp_busy_r && (bp_owner_r == osd_grant_slot)))
+  else $error("OSD handover without the BP engine or with the OSD engine held");
+
+  a_admit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> !busy[adm_slot])
+  else $error("admission with both slots busy");
+
+  a_release_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_released_valid |-> (busy[i_released_slot] && cut_done[i_released_slot]
+                          && !released[i_released_slot]))
+  else $error("header of a slot that is free, not cut off or already sent");
+
+  a_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid |-> (busy[i_free_slot] && released[i_free_slot]))
+  else $error("slot freed twice or before its header");
+
+  a_one_osd_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(osd_waiting[0] && osd_waiting[1]))
+  else $error("two jobs waiting for the OSD engine");
+
+  a_bp_owner_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bp_busy_r |-> (phase_r[bp_owner_r] inside {PH_BP, PH_WAIT_OSD}))
+  else $error("BP engine held by a slot outside BP");
+
+  a_osd_owner_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    osd_busy_r |-> (phase_r[osd_owner_r] == PH_OSD))
+  else $error("OSD engine held by a slot outside OSD");
+
+  a_abort_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_abort |=> !bp_busy_r)
+  else $error("BP engine still held after its abort");
+
+  a_osd_abort_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_osd_abort |=> !osd_busy_r)
+  else $error("OSD engine still held after its abort");
+
+  a_flush_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_flush, o_cut_valid, o_bp_start, o_osd_start}
+  ))
+  else $error("sequencer control output unknown");
+`endif
+
 endmodule

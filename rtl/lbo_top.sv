@@ -196,6 +196,7 @@ module lbo_top
       .i_floor_boundary(floor_boundary),
       .i_slot_busy     (slot_busy),
       .i_flush         (flush),
+      .i_time_step     (time_step),
       .o_adm_valid     (adm_valid),
       .o_adm_job_id    (adm_job_id),
       .o_adm_bank      (adm_bank),

@@ -1,0 +1,255 @@
+// Record, pivot map and cutoff time of one job slot.
+module lbo_slot_rec
+  import lbo_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic       [  TIME_W-1:0]            i_time_base,
+    input  logic                                 i_admit,
+    input  logic       [JOB_ID_W-1:0]            i_adm_job_id,
+    input  logic                                 i_adm_bank,
+    input  logic       [  TIME_W-1:0]            i_adm_capture,
+    input  logic       [  TIME_W-1:0]            i_adm_release,
+    input  logic       [   M_MAX-1:0]            i_adm_syndrome,
+    input  logic       [   N_MAX-1:0]            i_adm_hd,
+    input  logic       [   TAG_W-1:0]            i_adm_tag,
+    input  logic                                 i_hd_wr,
+    input  logic       [   N_MAX-1:0]            i_hd,
+    input  logic       [  ITER_W-1:0]            i_iters,
+    input  logic                                 i_conv,
+    input  logic                                 i_map_wr,
+    input  logic       [   COL_W-1:0]            i_map_col,
+    input  map_entry_t                           i_map_entry,
+    input  logic                                 i_osd0_wr,
+    input  logic       [  MCNT_W-1:0]            i_osd0_rank,
+    input  logic                                 i_osd0_inconsistent,
+    input  logic       [   M_MAX-1:0]            i_osd0_sol,
+    input  logic                                 i_best_wr,
+    input  logic       [   M_MAX-1:0]            i_best_sol,
+    input  logic       [         1:0]            i_best_flip_valid,
+    input  logic       [         1:0][COL_W-1:0] i_best_flip_col,
+    input  logic       [SCORED_W-1:0]            i_best_scored,
+    input  logic                                 i_best_complete,
+    input  logic                                 i_cut,
+    input  logic                                 i_released,
+    input  logic                                 i_free,
+    output slot_rec_t                            o_rec,
+    output map_entry_t [   N_MAX-1:0]            o_map,
+    output logic       [   TAG_W-1:0]            o_tag,
+    output logic                                 o_cut_done,
+    output logic                                 o_cut_hit
+);
+
+  localparam int HALF_W = TIME_W / 2;
+  localparam logic [HALF_W:0] LEAD = (HALF_W + 1)'(CUTOFF_LEAD);
+
+  // CONTROL
+  logic                                 busy_r;
+  logic                                 busy_nxt;
+  logic                                 released_r;
+  logic                                 released_nxt;
+  logic                                 cut_r;
+  logic                                 cut_nxt;
+  logic                                 arm_pending_r;
+  logic                                 armed_r;
+
+  // RECORD FIELDS
+  logic       [JOB_ID_W-1:0]            job_id_r;
+  logic                                 bank_r;
+  logic       [  TIME_W-1:0]            release_r;
+  logic       [  TIME_W-1:0]            capture_r;
+  status_e                              status_r;
+  logic       [  ITER_W-1:0]            iters_r;
+  logic       [  MCNT_W-1:0]            rank_r;
+  logic       [SCORED_W-1:0]            scored_r;
+  logic       [   N_MAX-1:0]            hd_r;
+  logic       [   M_MAX-1:0]            sol_r;
+  logic       [         1:0]            flip_valid_r;
+  logic       [         1:0][COL_W-1:0] flip_col_r;
+  logic       [   M_MAX-1:0]            syndrome_r;
+  logic       [   TAG_W-1:0]            tag_r;
+  map_entry_t [   N_MAX-1:0]            map_r;
+
+  // CUTOFF TIME, R - CUTOFF_LEAD IN TWO HALVES
+  logic       [    HALF_W:0]            cut_lo_diff;
+  logic       [  HALF_W-1:0]            cut_lo_r;
+  logic                                 cut_borrow_r;
+  logic       [  HALF_W-1:0]            cut_hi_r;
+
+  // SLOT STATE
+  always_comb begin
+    busy_nxt = busy_r;
+    released_nxt = released_r;
+    cut_nxt = cut_r;
+    if (i_admit) begin
+      busy_nxt = 1'b1;
+      released_nxt = 1'b0;
+      cut_nxt = 1'b0;
+    end else if (i_free) begin
+      busy_nxt = 1'b0;
+    end else begin
+      if (i_cut) begin
+        cut_nxt = 1'b1;
+      end
+      if (i_released) begin
+        released_nxt = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      released_r <= 1'b0;
+      cut_r <= 1'b0;
+      arm_pending_r <= 1'b0;
+      armed_r <= 1'b0;
+    end else begin
+      busy_r <= busy_nxt;
+      released_r <= released_nxt;
+      cut_r <= cut_nxt;
+      arm_pending_r <= i_admit;
+      armed_r <= (armed_r && !i_admit) || arm_pending_r;
+    end
+  end
+
+  // CUTOFF TIME
+  assign cut_lo_diff = {1'b0, i_adm_release[HALF_W-1:0]} - LEAD;
+
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      cut_lo_r <= cut_lo_diff[HALF_W-1:0];
+      cut_borrow_r <= cut_lo_diff[HALF_W];
+    end
+    if (arm_pending_r) begin
+      cut_hi_r <= release_r[TIME_W-1:HALF_W] - HALF_W'(cut_borrow_r);
+    end
+  end
+
+  assign o_cut_hit  = busy_r && armed_r && !cut_r && (i_time_base == {cut_hi_r, cut_lo_r});
+  assign o_cut_done = cut_r;
+
+  // ADMISSION FIELDS
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      job_id_r <= i_adm_job_id;
+      bank_r <= i_adm_bank;
+      release_r <= i_adm_release;
+      capture_r <= i_adm_capture;
+      syndrome_r <= i_adm_syndrome;
+      tag_r <= i_adm_tag;
+    end
+  end
+
+  // BP RESULTS
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      hd_r <= i_adm_hd;
+    end else if (i_hd_wr) begin
+      hd_r <= i_hd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      iters_r <= '0;
+    end else if (i_hd_wr || i_conv) begin
+      iters_r <= i_iters;
+    end
+  end
+
+  // STATUS AND OSD RESULTS
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      status_r <= ST_BP_HD;
+      rank_r <= '0;
+      scored_r <= '0;
+      sol_r <= '0;
+      flip_valid_r <= '0;
+      flip_col_r <= '0;
+    end else if (i_conv) begin
+      status_r <= ST_BP_CONVERGED;
+    end else if (i_osd0_wr) begin
+      rank_r <= i_osd0_rank;
+      if (i_osd0_inconsistent) begin
+        status_r <= ST_OSD_INCONSISTENT;
+      end else begin
+        status_r <= ST_OSD0;
+        scored_r <= SCORED_W'(1);
+        sol_r <= i_osd0_sol;
+        flip_valid_r <= '0;
+      end
+    end else if (i_best_wr) begin
+      status_r <= i_best_complete ? ST_OSD_CS_COMPLETE : ST_OSD_CS_PARTIAL;
+      scored_r <= i_best_scored;
+      sol_r <= i_best_sol;
+      flip_valid_r <= i_best_flip_valid;
+      flip_col_r <= i_best_flip_col;
+    end
+  end
+
+  // PIVOT MAP
+  // Pivot flags are cleared at admission so that a map never shows a
+  // previous job's pivots.
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < N_MAX; j++) begin
+      if (i_admit) begin
+        map_r[j].pivot <= 1'b0;
+      end else if (i_map_wr && (int'(i_map_col) == j)) begin
+        map_r[j] <= i_map_entry;
+      end
+    end
+  end
+
+  // RECORD OUT
+  always_comb begin
+    o_rec.busy = busy_r;
+    o_rec.released = released_r;
+    o_rec.job_id = job_id_r;
+    o_rec.bank = bank_r;
+    o_rec.release_time = release_r;
+    o_rec.capture_time = capture_r;
+    o_rec.status = status_r;
+    o_rec.iters = iters_r;
+    o_rec.rank = rank_r;
+    o_rec.scored = scored_r;
+    o_rec.hd = hd_r;
+    o_rec.sol = sol_r;
+    o_rec.flip_valid = flip_valid_r;
+    o_rec.flip_col = flip_col_r;
+    o_rec.syndrome = syndrome_r;
+  end
+
+  assign o_map = map_r;
+  assign o_tag = tag_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_admit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> !busy_r)
+  else $error("admission into a busy slot");
+
+  a_cut_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut |-> (busy_r && !cut_r))
+  else $error("cutoff of a free or already cut slot");
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_released |-> (busy_r && cut_r && !released_r))
+  else $error("header sent twice or before the cutoff");
+
+  a_free_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> busy_r)
+  else $error("free slot released again");
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cut_r |-> !(i_hd_wr || i_conv || i_map_wr || i_osd0_wr || i_best_wr))
+  else $error("record written after its cutoff");
+
+  a_armed_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> ##2 armed_r)
+  else $error("cutoff time not ready two cycles after admission");
+`endif
+
+endmodule
