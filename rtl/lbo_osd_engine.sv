@@ -2,33 +2,373 @@
 module lbo_osd_engine
   import lbo_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  logic                            i_start,
-  input  job_tag_t                        i_tag,
-  input  logic [M_MAX-1:0]                i_syndrome,
-  input  logic [N_MAX-1:0][POST_W-1:0]    i_post,
-  input  logic                            i_abort,
-  input  bank_param_t                     i_param,
-  input  logic [N_MAX-1:0][PRIOR_W-1:0]   i_prior,
-  output logic                            o_dense_rd_en,
-  output logic [COL_W-1:0]                o_dense_rd_addr,
-  input  logic [M_MAX-1:0]                i_dense_rd_data,
-  output logic                            o_busy,
-  output job_tag_t                        o_tag,
-  output logic                            o_map_wr,
-  output logic [COL_W-1:0]                o_map_col,
-  output map_entry_t                      o_map_entry,
-  output logic                            o_osd0_wr,
-  output logic [MCNT_W-1:0]               o_rank,
-  output logic                            o_inconsistent,
-  output logic [M_MAX-1:0]                o_sol0,
-  output logic                            o_best_wr,
-  output logic [M_MAX-1:0]                o_best_sol,
-  output logic [1:0]                      o_best_flip_valid,
-  output logic [1:0][COL_W-1:0]           o_best_flip_col,
-  output logic [SCORED_W-1:0]             o_best_scored,
-  output logic                            o_best_complete,
-  output logic                            o_done
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_start,
+    input  job_tag_t                                i_tag,
+    input  logic        [   M_MAX-1:0]              i_syndrome,
+    input  logic        [   N_MAX-1:0][ POST_W-1:0] i_post,
+    input  logic                                    i_abort,
+    // The iteration limit, scaling and schedule length are the BP engine's.
+    // verilator lint_off UNUSEDSIGNAL
+    input  bank_param_t                             i_param,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [   N_MAX-1:0][PRIOR_W-1:0] i_prior,
+    output logic                                    o_dense_rd_en,
+    output logic        [   COL_W-1:0]              o_dense_rd_addr,
+    input  logic        [   M_MAX-1:0]              i_dense_rd_data,
+    output logic                                    o_busy,
+    output job_tag_t                                o_tag,
+    output logic                                    o_map_wr,
+    output logic        [   COL_W-1:0]              o_map_col,
+    output map_entry_t                              o_map_entry,
+    output logic                                    o_osd0_wr,
+    output logic        [  MCNT_W-1:0]              o_rank,
+    output logic                                    o_inconsistent,
+    output logic        [   M_MAX-1:0]              o_sol0,
+    output logic                                    o_best_wr,
+    output logic        [   M_MAX-1:0]              o_best_sol,
+    output logic        [         1:0]              o_best_flip_valid,
+    output logic        [         1:0][  COL_W-1:0] o_best_flip_col,
+    output logic        [SCORED_W-1:0]              o_best_scored,
+    output logic                                    o_best_complete,
+    output logic                                    o_done
 );
+
+  localparam int CNT_W = $clog2(LOAD_CYCLES + 1) + 1;
+  localparam logic [CNT_W-1:0] SORT_LAST = CNT_W'(SORT_CYCLES - 1);
+  localparam logic [CNT_W-1:0] LOAD_LAST = CNT_W'(LOAD_CYCLES - 1);
+  localparam logic [CNT_W-1:0] OSD0_LAST = CNT_W'(OSD0_CYCLES - 1);
+  localparam logic [CNT_W-1:0] ELIM_TAIL = CNT_W'(ELIM_FILL - 1);
+  localparam logic [CNT_W-1:0] LOAD_COLUMNS = CNT_W'(N_MAX);
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_SORT,
+    PH_LOAD,
+    PH_ELIM,
+    PH_OSD0
+  } phase_e;
+
+  // JOB STATE
+  phase_e                  phase_r;
+  logic     [   CNT_W-1:0] cnt_r;  // cycle within the phase
+  logic                    sweep_r;
+  job_tag_t                tag_r;
+  logic     [  NCNT_W-1:0] n_r;
+  logic     [LAMBDA_W-1:0] lambda_r;
+  logic     [   M_MAX-1:0] row_mask;
+  logic                    phase_end;
+  logic                    e0;
+
+  always_comb begin
+    phase_end = 1'b0;
+    case (phase_r)
+      PH_IDLE: phase_end = 1'b0;
+      PH_SORT: phase_end = cnt_r == SORT_LAST;
+      PH_LOAD: phase_end = cnt_r == LOAD_LAST;
+      PH_ELIM: phase_end = cnt_r == CNT_W'(n_r) + ELIM_TAIL;
+      PH_OSD0: phase_end = cnt_r == OSD0_LAST;
+      default: phase_end = 1'b0;
+    endcase
+  end
+
+  assign e0 = phase_r == PH_OSD0 && phase_end;
+
+  // The start cycle is the first sort cycle, so the sort phase counts from one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      phase_r <= PH_IDLE;
+      cnt_r   <= '0;
+    end else if (i_start) begin
+      phase_r <= PH_SORT;
+      cnt_r   <= CNT_W'(1'b1);
+    end else if (phase_end) begin
+      cnt_r <= '0;
+      case (phase_r)
+        PH_SORT: phase_r <= PH_LOAD;
+        PH_LOAD: phase_r <= PH_ELIM;
+        PH_ELIM: phase_r <= PH_OSD0;
+        PH_OSD0: phase_r <= PH_IDLE;
+        PH_IDLE: phase_r <= PH_IDLE;
+        default: phase_r <= PH_IDLE;
+      endcase
+    end else if (phase_r != PH_IDLE) begin
+      cnt_r <= cnt_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      tag_r    <= i_tag;
+      n_r      <= i_param.n;
+      lambda_r <= i_param.lambda;
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < M_MAX; row++) begin
+      row_mask[row] = MCNT_W'(unsigned'(row)) < i_param.m;
+    end
+  end
+
+  // SORTER
+  logic [N_MAX-1:0][COL_W-1:0] perm;
+  logic                        sort_done;
+
+  lbo_sorter u_sorter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_abort(i_abort),
+      .i_post (i_post),
+      .i_n    (i_param.n),
+      .o_perm (perm),
+      .o_done (sort_done)
+  );
+
+  // LOADER
+  // Every position of the permutation is loaded, and positions at or above N
+  // go in as zero columns. This pads the load so that sorted column 0 always
+  // reaches the retire position.
+  logic             load_issue;
+  logic             rd_en_r;
+  logic [COL_W-1:0] rd_addr_r;
+  logic             rd_keep_r;
+  logic             data_valid_r;
+  logic             data_keep_r;
+  logic             shift_r;
+  logic [M_MAX-1:0] shift_col_r;
+  logic [M_MAX-1:0] row_mask_r;
+
+  assign load_issue = phase_r == PH_LOAD && cnt_r < LOAD_COLUMNS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_start) begin
+      rd_en_r      <= 1'b0;
+      data_valid_r <= 1'b0;
+      shift_r      <= 1'b0;
+    end else begin
+      rd_en_r      <= load_issue;
+      data_valid_r <= rd_en_r;
+      shift_r      <= data_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) row_mask_r <= row_mask;
+    if (load_issue) begin
+      rd_addr_r <= perm[cnt_r[COL_W-1:0]];
+      rd_keep_r <= NCNT_W'(cnt_r) < n_r;
+    end
+    data_keep_r <= rd_keep_r;
+    shift_col_r <= data_keep_r ? (i_dense_rd_data & row_mask_r) : '0;
+  end
+
+  assign o_dense_rd_en   = rd_en_r;
+  assign o_dense_rd_addr = rd_addr_r;
+
+  // ELIMINATION
+  logic              elim_start;
+  logic              step;
+  logic              retire_valid;
+  logic              retire_pivot;
+  logic [ ROW_W-1:0] retire_row;
+  logic [ M_MAX-1:0] retire_row_oh;
+  logic [ M_MAX-1:0] retire_col;
+  logic [ M_MAX-1:0] pivot_rows;
+  logic [MCNT_W-1:0] elim_rank;
+  logic [ M_MAX-1:0] reduced_syndrome;
+
+  assign elim_start = i_start;
+  assign step       = phase_r == PH_ELIM && NCNT_W'(cnt_r) < n_r;
+
+  lbo_gf2_elim u_elim (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (elim_start),
+      .i_syndrome     (i_syndrome & row_mask),
+      .i_shift        (shift_r),
+      .i_col          (shift_col_r),
+      .i_step         (step),
+      .o_retire_valid (retire_valid),
+      .o_retire_pivot (retire_pivot),
+      .o_retire_row   (retire_row),
+      .o_retire_row_oh(retire_row_oh),
+      .o_retire_col   (retire_col),
+      .o_pivot_rows   (pivot_rows),
+      .o_rank         (elim_rank),
+      .o_syndrome     (reduced_syndrome)
+  );
+
+  // RETIRING COLUMN INDEX AND PRIOR
+  // The lookup of sorted column k starts a cycle before its step, so the index
+  // and the prior line up with the registered retire outputs.
+  logic               lookup;
+  logic [  COL_W-1:0] lookup_pos;
+  logic [  COL_W-1:0] lookup_idx_r;
+  logic [  COL_W-1:0] retire_idx_r;
+  logic [PRIOR_W-1:0] retire_prior_r;
+  logic               finish;
+
+  always_comb begin
+    lookup     = 1'b0;
+    lookup_pos = '0;
+    if (phase_r == PH_LOAD && phase_end) begin
+      lookup = 1'b1;
+    end else if (phase_r == PH_ELIM && NCNT_W'(cnt_r) + 1'b1 < n_r) begin
+      lookup     = 1'b1;
+      lookup_pos = COL_W'(cnt_r) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup) lookup_idx_r <= perm[lookup_pos];
+    if (step) begin
+      retire_idx_r   <= lookup_idx_r;
+      retire_prior_r <= i_prior[lookup_idx_r];
+    end
+  end
+
+  // The last row operation reaches the syndrome column two cycles after the
+  // last step.
+  assign finish = phase_r == PH_ELIM && cnt_r == CNT_W'(n_r) + 1'b1;
+
+  // OSD-0 AND COLUMN STORE
+  logic                                        osd0_ready;
+  logic          [    NCNT_W-1:0]              nonpivots;
+  logic signed   [    COST_W-1:0]              cost0;
+  logic          [     M_MAX-1:0][DELTA_W-1:0] delta;
+  logic                                        cstore_rd_en;
+  logic          [     COL_W-4:0]              cstore_rd_addr;
+  cstore_entry_t [EVALUATORS-1:0]              cstore_rd_data;
+  cstore_entry_t [LAMBDA_MAX-1:0]              lbuf;
+  logic                                        map_wr;
+
+  lbo_osd0 u_osd0 (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_start),
+      .i_abort         (i_abort),
+      .i_n             (n_r),
+      .i_retire_valid  (retire_valid),
+      .i_retire_pivot  (retire_pivot),
+      .i_retire_row    (retire_row),
+      .i_retire_row_oh (retire_row_oh),
+      .i_retire_col    (retire_col),
+      .i_retire_idx    (retire_idx_r),
+      .i_retire_prior  (retire_prior_r),
+      .i_finish        (finish),
+      .i_pivot_rows    (pivot_rows),
+      .i_rank          (elim_rank),
+      .i_syndrome      (reduced_syndrome),
+      .o_map_wr        (map_wr),
+      .o_map_col       (o_map_col),
+      .o_map_entry     (o_map_entry),
+      .o_ready         (osd0_ready),
+      .o_rank          (o_rank),
+      .o_inconsistent  (o_inconsistent),
+      .o_sol0          (o_sol0),
+      .o_nonpivots     (nonpivots),
+      .o_cost0         (cost0),
+      .o_delta         (delta),
+      .i_cstore_rd_en  (cstore_rd_en),
+      .i_cstore_rd_addr(cstore_rd_addr),
+      .o_cstore_rd_data(cstore_rd_data),
+      .o_lbuf          (lbuf)
+  );
+
+  assign o_map_wr  = map_wr && phase_r == PH_ELIM;
+  assign o_osd0_wr = e0;
+
+  // CANDIDATE SWEEP
+  logic cs_start;
+  logic cs_busy;
+  logic cs_best_wr;
+  logic cs_best_complete;
+
+  assign cs_start = e0 && !o_inconsistent;
+
+  lbo_osd_cs u_cs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (cs_start),
+      .i_abort          (i_abort),
+      .i_nonpivots      (nonpivots),
+      .i_lambda         (lambda_r),
+      .i_cost0          (cost0),
+      .i_delta          (delta),
+      .i_sol0           (o_sol0),
+      .o_cstore_rd_en   (cstore_rd_en),
+      .o_cstore_rd_addr (cstore_rd_addr),
+      .i_cstore_rd_data (cstore_rd_data),
+      .i_lbuf           (lbuf),
+      .o_busy           (cs_busy),
+      .o_best_wr        (cs_best_wr),
+      .o_best_sol       (o_best_sol),
+      .o_best_flip_valid(o_best_flip_valid),
+      .o_best_flip_col  (o_best_flip_col),
+      .o_best_scored    (o_best_scored),
+      .o_best_complete  (cs_best_complete)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_start) begin
+      sweep_r <= 1'b0;
+    end else if (cs_start) begin
+      sweep_r <= 1'b1;
+    end else if (cs_best_wr && cs_best_complete) begin
+      sweep_r <= 1'b0;
+    end
+  end
+
+  assign o_best_wr       = cs_best_wr && sweep_r;
+  assign o_best_complete = cs_best_complete && sweep_r;
+  assign o_done          = (e0 && o_inconsistent) || (cs_best_wr && cs_best_complete && sweep_r);
+  assign o_busy          = phase_r != PH_IDLE || sweep_r;
+  assign o_tag           = tag_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
+  else $error("OSD engine started while busy");
+
+  logic sorted_seen;
+  int   job_cycle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      sorted_seen <= 1'b0;
+      job_cycle   <= 1;
+    end else begin
+      if (sort_done) sorted_seen <= 1'b1;
+      job_cycle <= job_cycle + 1;
+    end
+  end
+
+  a_sort_before_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_LOAD |-> sorted_seen)
+  else $error("sort not finished when the load starts");
+
+  a_osd0_ready_at_e0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e0 |-> osd0_ready)
+  else $error("OSD-0 results not ready at E0");
+
+  a_e0_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    e0 |-> job_cycle == OSD_FIXED + int'(n_r) - 1)
+  else $error("E0 off its cycle");
+
+  a_sweep_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_r && !cs_start |-> !cs_busy)
+  else $error("sweep busy outside its phase");
+
+  a_map_in_elim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_wr |-> phase_r == PH_ELIM || $past(
+      i_abort
+  ))
+  else $error("map write outside the elimination phase");
+`endif
+
 endmodule

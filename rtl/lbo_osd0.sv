@@ -1,0 +1,260 @@
+// OSD-0 extraction, pivot map, column store and lambda buffer.
+module lbo_osd0
+  import lbo_pkg::*;
+(
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_start,
+    input  logic                                        i_abort,
+    input  logic          [    NCNT_W-1:0]              i_n,
+    input  logic                                        i_retire_valid,
+    input  logic                                        i_retire_pivot,
+    input  logic          [     ROW_W-1:0]              i_retire_row,
+    input  logic          [     M_MAX-1:0]              i_retire_row_oh,
+    input  logic          [     M_MAX-1:0]              i_retire_col,
+    input  logic          [     COL_W-1:0]              i_retire_idx,
+    input  logic          [   PRIOR_W-1:0]              i_retire_prior,
+    input  logic                                        i_finish,
+    input  logic          [     M_MAX-1:0]              i_pivot_rows,
+    input  logic          [    MCNT_W-1:0]              i_rank,
+    input  logic          [     M_MAX-1:0]              i_syndrome,
+    output logic                                        o_map_wr,
+    output logic          [     COL_W-1:0]              o_map_col,
+    output map_entry_t                                  o_map_entry,
+    output logic                                        o_ready,
+    output logic          [    MCNT_W-1:0]              o_rank,
+    output logic                                        o_inconsistent,
+    output logic          [     M_MAX-1:0]              o_sol0,
+    output logic          [    NCNT_W-1:0]              o_nonpivots,
+    output logic signed   [    COST_W-1:0]              o_cost0,
+    output logic          [     M_MAX-1:0][DELTA_W-1:0] o_delta,
+    input  logic                                        i_cstore_rd_en,
+    input  logic          [     COL_W-4:0]              i_cstore_rd_addr,
+    output cstore_entry_t [EVALUATORS-1:0]              o_cstore_rd_data,
+    output cstore_entry_t [LAMBDA_MAX-1:0]              o_lbuf
+);
+
+  localparam int WORD_ENTRIES = EVALUATORS;
+  localparam int ENTRY_SEL_W = $clog2(WORD_ENTRIES);
+  localparam int CSTORE_DEPTH = N_MAX / WORD_ENTRIES;
+  localparam int CSTORE_ADDR_W = COL_W - ENTRY_SEL_W;
+  localparam int CSTORE_WIDTH = WORD_ENTRIES * $bits(cstore_entry_t);
+  localparam int TREE_LEVELS = ROW_W;
+  localparam int TREE_STAGES = (TREE_LEVELS + 1) / 2;  // two adder levels per stage
+  localparam int READY_LAT = TREE_STAGES + 1;
+  localparam logic [NCNT_W-1:0] LBUF_END = NCNT_W'(LAMBDA_MAX);
+
+  typedef cstore_entry_t [WORD_ENTRIES-1:0] cstore_word_t;
+
+  // PIVOT MAP
+  assign o_map_wr          = i_retire_valid;
+  assign o_map_col         = i_retire_idx;
+  assign o_map_entry.pivot = i_retire_pivot;
+  assign o_map_entry.row   = i_retire_pivot ? i_retire_row : '0;
+
+  // NON-PIVOT COLUMNS
+  cstore_entry_t                     retire_entry;
+  logic                              take_nonpivot;
+  logic          [       NCNT_W-1:0] nonpivot_cnt_r;
+  cstore_word_t                      pack_r;
+  logic                              word_full_r;
+  logic          [CSTORE_ADDR_W-1:0] word_addr_r;
+  cstore_entry_t [   LAMBDA_MAX-1:0] lbuf_r;
+
+  assign retire_entry.col    = i_retire_col;
+  assign retire_entry.idx    = i_retire_idx;
+  assign retire_entry.weight = i_retire_prior;
+  assign take_nonpivot       = i_retire_valid && !i_retire_pivot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      nonpivot_cnt_r <= '0;
+    end else if (take_nonpivot) begin
+      nonpivot_cnt_r <= nonpivot_cnt_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_nonpivot) begin
+      pack_r[nonpivot_cnt_r[ENTRY_SEL_W-1:0]] <= retire_entry;
+      word_addr_r                             <= nonpivot_cnt_r[COL_W-1:ENTRY_SEL_W];
+    end
+  end
+
+  // A word is written in the cycle after its eighth entry, and a part word at
+  // the finish. A full word written at the finish leaves no part word behind,
+  // so the two writes never meet.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      word_full_r <= 1'b0;
+    end else begin
+      word_full_r <= take_nonpivot && &nonpivot_cnt_r[ENTRY_SEL_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      lbuf_r <= '0;
+    end else if (take_nonpivot && nonpivot_cnt_r < LBUF_END) begin
+      lbuf_r[nonpivot_cnt_r[$clog2(LAMBDA_MAX)-1:0]] <= retire_entry;
+    end
+  end
+
+  // COLUMN STORE
+  logic                     flush_part;
+  logic                     cstore_we;
+  logic                     cstore_ce;
+  logic [CSTORE_ADDR_W-1:0] cstore_addr;
+  logic [ CSTORE_WIDTH-1:0] cstore_rdata;
+
+  assign flush_part  = i_finish && nonpivot_cnt_r[ENTRY_SEL_W-1:0] != '0;
+  assign cstore_we   = word_full_r || flush_part;
+  assign cstore_ce   = cstore_we || i_cstore_rd_en;
+  assign cstore_addr = cstore_we ? word_addr_r : i_cstore_rd_addr;
+
+  lbo_ram_1p #(
+      .DEPTH(CSTORE_DEPTH),
+      .WIDTH(CSTORE_WIDTH)
+  ) u_cstore (
+      .i_clk  (i_clk),
+      .i_ce   (cstore_ce),
+      .i_we   (cstore_we),
+      .i_addr (cstore_addr),
+      .i_wdata(CSTORE_WIDTH'(pack_r)),
+      .o_rdata(cstore_rdata)
+  );
+
+  assign o_cstore_rd_data = cstore_word_t'(cstore_rdata);
+  assign o_lbuf           = lbuf_r;
+
+  // PRIOR OF EACH PIVOT ROW
+  logic [M_MAX-1:0][PRIOR_W-1:0] row_prior_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_valid && i_retire_pivot) begin
+      for (int row = 0; row < M_MAX; row++) begin
+        if (i_retire_row_oh[row]) row_prior_r[row] <= i_retire_prior;
+      end
+    end
+  end
+
+  // SOLUTION, CONSISTENCY AND DELTAS
+  logic        [READY_LAT-1:0]              ready_pipe_r;
+  logic                                     ready_r;
+  logic        [    M_MAX-1:0]              sol0_r;
+  logic                                     inconsistent_r;
+  logic        [   MCNT_W-1:0]              rank_r;
+  logic        [   NCNT_W-1:0]              nonpivots_r;
+  logic        [    M_MAX-1:0][DELTA_W-1:0] delta_r;
+  logic signed [   COST_W-1:0]              cost0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_finish) begin
+      sol0_r         <= i_syndrome & i_pivot_rows;
+      inconsistent_r <= |(i_syndrome & ~i_pivot_rows);
+      rank_r         <= i_rank;
+      nonpivots_r    <= i_n - NCNT_W'(i_rank);
+      for (int row = 0; row < M_MAX; row++) begin
+        if (!i_pivot_rows[row]) begin
+          delta_r[row] <= '0;
+        end else if (i_syndrome[row]) begin
+          delta_r[row] <= unsigned'(-DELTA_W'($signed(row_prior_r[row])));
+        end else begin
+          delta_r[row] <= unsigned'(DELTA_W'($signed(row_prior_r[row])));
+        end
+      end
+    end
+  end
+
+  // OSD-0 COST TREE
+  // Each stage adds two levels of the tree, except a last odd level.
+  logic signed [COST_W-1:0] term_r   [      M_MAX];
+  logic signed [COST_W-1:0] stage_in [TREE_STAGES] [M_MAX];
+  logic signed [COST_W-1:0] stage_sum[TREE_STAGES] [M_MAX];
+  logic signed [COST_W-1:0] stage_r  [TREE_STAGES] [M_MAX];
+
+  always_ff @(posedge i_clk) begin
+    if (i_finish) begin
+      for (int row = 0; row < M_MAX; row++) begin
+        if (i_pivot_rows[row] && i_syndrome[row]) begin
+          term_r[row] <= COST_W'($signed(row_prior_r[row]));
+        end else begin
+          term_r[row] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    stage_in[0] = term_r;
+    for (int stage = 1; stage < TREE_STAGES; stage++) begin
+      stage_in[stage] = stage_r[stage-1];
+    end
+    for (int stage = 0; stage < TREE_STAGES; stage++) begin
+      for (int node = 0; node < M_MAX; node++) begin
+        stage_sum[stage][node] = '0;
+        if (2 * stage + 2 <= TREE_LEVELS) begin
+          if (node < (M_MAX >> (2 * stage + 2))) begin
+            stage_sum[stage][node] = (stage_in[stage][4*node] + stage_in[stage][4*node+1])
+                                   + (stage_in[stage][4*node+2] + stage_in[stage][4*node+3]);
+          end
+        end else if (node < (M_MAX >> (2 * stage + 1))) begin
+          stage_sum[stage][node] = stage_in[stage][2*node] + stage_in[stage][2*node+1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_r <= stage_sum;
+  end
+
+  assign cost0 = stage_r[TREE_STAGES-1][0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      ready_pipe_r <= '0;
+      ready_r      <= 1'b0;
+    end else begin
+      ready_pipe_r <= {ready_pipe_r[READY_LAT-2:0], i_finish};
+      if (ready_pipe_r[READY_LAT-1]) ready_r <= 1'b1;
+    end
+  end
+
+  assign o_ready        = ready_r;
+  assign o_rank         = rank_r;
+  assign o_inconsistent = inconsistent_r;
+  assign o_sol0         = sol0_r;
+  assign o_nonpivots    = nonpivots_r;
+  assign o_cost0        = cost0;
+  assign o_delta        = delta_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_retire_row_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid && i_retire_pivot |-> $onehot(
+      i_retire_row_oh
+  ))
+  else $error("pivot retire without a one-hot row");
+
+  a_nonpivot_on_pivot_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_nonpivot |-> (i_retire_col & ~i_pivot_rows) == '0)
+  else $error("non-pivot column has a one off the pivot rows");
+
+  a_no_retire_at_finish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_finish |-> !i_retire_valid && !(word_full_r && flush_part))
+  else $error("column retired during the finish");
+
+  a_cstore_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cstore_we && i_cstore_rd_en))
+  else $error("column store read during a write");
+
+  a_nonpivot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_finish |-> nonpivot_cnt_r == i_n - NCNT_W'(i_rank))
+  else $error("non-pivot count differs from N minus rank");
+`endif
+
+endmodule
