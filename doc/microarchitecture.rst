@@ -52,6 +52,10 @@ BP engine:
   the engine is free, and low in the cycle of i_start.
 * o_conv at C_k, o_hd_wr with o_hd and o_iters at V_k, o_done at C_I, as the
   specification gives, each with o_tag.
+* i_param is sampled at i_start. i_prior must hold the bound bank's priors for
+  the whole job, because the banks reload them at every variable pass.
+* o_iters is I at o_done. o_hd bits of columns at or above N are 0, and o_post
+  of those columns is undefined.
 * After o_done the engine holds o_post until i_release (in cycle H, the same
   cycle as the OSD i_start) and is free from H + 1. After o_conv it is free
   from C_k + 1. i_abort in any cycle makes it free from the next cycle.

@@ -2,25 +2,221 @@
 module lbo_bp_engine
   import lbo_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  logic                            i_start,
-  input  job_tag_t                        i_tag,
-  input  logic [M_MAX-1:0]                i_syndrome,
-  input  logic                            i_abort,
-  input  logic                            i_release,
-  input  bank_param_t                     i_param,
-  input  logic [N_MAX-1:0][PRIOR_W-1:0]   i_prior,
-  output logic                            o_sched_rd_en,
-  output logic [SLOT_W-1:0]               o_sched_rd_addr,
-  input  logic [SCHED_BITS-1:0]           i_sched_rd_data,
-  output logic                            o_busy,
-  output job_tag_t                        o_tag,
-  output logic                            o_hd_wr,
-  output logic [N_MAX-1:0]                o_hd,
-  output logic [ITER_W-1:0]               o_iters,
-  output logic                            o_conv,
-  output logic                            o_done,
-  output logic [N_MAX-1:0][POST_W-1:0]    o_post
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_start,
+    input  job_tag_t                                  i_tag,
+    input  logic        [     M_MAX-1:0]              i_syndrome,
+    input  logic                                      i_abort,
+    input  logic                                      i_release,
+    input  bank_param_t                               i_param,
+    input  logic        [     N_MAX-1:0][PRIOR_W-1:0] i_prior,
+    output logic                                      o_sched_rd_en,
+    output logic        [    SLOT_W-1:0]              o_sched_rd_addr,
+    input  logic        [SCHED_BITS-1:0]              i_sched_rd_data,
+    output logic                                      o_busy,
+    output job_tag_t                                  o_tag,
+    output logic                                      o_hd_wr,
+    output logic        [     N_MAX-1:0]              o_hd,
+    output logic        [    ITER_W-1:0]              o_iters,
+    output logic                                      o_conv,
+    output logic                                      o_done,
+    output logic        [     N_MAX-1:0][ POST_W-1:0] o_post
 );
+
+  localparam int NET_LATENCY = 3;  // register ranks per network
+  localparam int ADD_DELAY = NET_LATENCY + 1;  // bank bits, read port to mirror output
+  localparam int OK_GROUP = 16;  // lanes per registered convergence group
+  localparam int OK_GROUPS = (M_MAX + OK_GROUP - 1) / OK_GROUP;
+  localparam int BANK_BITS = 2 * VN_BANKS;
+
+  // ROUTER
+  logic capture;
+  logic send;
+  logic [SLOT_W-1:0] msg_slot;
+  logic [SLOT_W-1:0] old_slot;
+  logic add;
+  logic update;
+  logic [SLOT_W-1:0] update_slot;
+  logic begin_pass;
+  logic first;
+  logic finish;
+  logic load;
+  logic [ALPHA_W-1:0] alpha;
+  logic [NCNT_W-1:0] n;
+  logic all_ok;
+
+  lbo_bp_router #(
+      .NET_LATENCY(NET_LATENCY)
+  ) u_router (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
+      .i_tag          (i_tag),
+      .i_abort        (i_abort),
+      .i_release      (i_release),
+      .i_param        (i_param),
+      .i_all_ok       (all_ok),
+      .o_sched_rd_en  (o_sched_rd_en),
+      .o_sched_rd_addr(o_sched_rd_addr),
+      .o_capture      (capture),
+      .o_send         (send),
+      .o_msg_slot     (msg_slot),
+      .o_old_slot     (old_slot),
+      .o_add          (add),
+      .o_update       (update),
+      .o_update_slot  (update_slot),
+      .o_begin        (begin_pass),
+      .o_first        (first),
+      .o_finish       (finish),
+      .o_load         (load),
+      .o_alpha        (alpha),
+      .o_n            (n),
+      .o_busy         (o_busy),
+      .o_tag          (o_tag),
+      .o_hd_wr        (o_hd_wr),
+      .o_iters        (o_iters),
+      .o_conv         (o_conv),
+      .o_done         (o_done)
+  );
+
+  // SCHEDULE ROW
+  logic [NET_SWITCH_BITS-1:0] switch_r;
+  logic [ADD_DELAY-1:0][BANK_BITS-1:0] bank_bits_r;
+  logic [BANK_BITS-1:0] bank_bits_now;
+  // The row pads the switch settings to whole words.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SCHED_BITS-1:0] row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign row = i_sched_rd_data;
+  assign bank_bits_now = row[SCHED_BANK_BASE+:BANK_BITS];
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      switch_r <= row[NET_SWITCH_BITS-1:0];
+    end
+    bank_bits_r[0] <= bank_bits_now;
+    for (int d = 1; d < ADD_DELAY; d++) begin
+      bank_bits_r[d] <= bank_bits_r[d-1];
+    end
+  end
+
+  // NETWORKS
+  logic [NET_PORTS-1:0][ POST_W:0] bank_send;
+  logic [NET_PORTS-1:0][ POST_W:0] lane_post;
+  logic [NET_PORTS-1:0][MSG_W-1:0] lane_msg;
+  logic [NET_PORTS-1:0][MSG_W-1:0] bank_msg;
+
+  lbo_benes #(
+      .PORTS  (NET_PORTS),
+      .WIDTH  (POST_W + 1),
+      .LATENCY(NET_LATENCY),
+      .MIRROR (1'b0)
+  ) u_forward (
+      .i_clk (i_clk),
+      .i_sel (switch_r),
+      .i_data(bank_send),
+      .o_data(lane_post)
+  );
+
+  lbo_benes #(
+      .PORTS  (NET_PORTS),
+      .WIDTH  (MSG_W),
+      .LATENCY(NET_LATENCY),
+      .MIRROR (1'b1)
+  ) u_mirror (
+      .i_clk (i_clk),
+      .i_sel (switch_r),
+      .i_data(lane_msg),
+      .o_data(bank_msg)
+  );
+
+  // CHECK-NODE LANES
+  logic [M_MAX-1:0] lane_ok;
+
+  for (genvar l = 0; l < M_MAX; l++) begin : g_lane
+    lbo_cnp u_cnp (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_start      (i_start),
+        .i_syndrome   (i_syndrome[l] && (l < int'(i_param.m))),
+        .i_begin      (begin_pass),
+        .i_first      (first),
+        .i_old_slot   (old_slot),
+        .i_post       (lane_post[l]),
+        .i_update     (update),
+        .i_update_slot(update_slot),
+        .i_finish     (finish),
+        .i_alpha      (alpha),
+        .i_msg_slot   (msg_slot),
+        .o_msg        (lane_msg[l]),
+        .o_ok         (lane_ok[l])
+    );
+  end
+
+  // CONVERGENCE
+  logic [OK_GROUPS-1:0] group_ok_r;
+  logic [OK_GROUPS*OK_GROUP-1:0] lane_ok_padded;
+
+  assign lane_ok_padded = {{(OK_GROUPS * OK_GROUP - M_MAX) {1'b1}}, lane_ok};
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < OK_GROUPS; g++) begin
+      group_ok_r[g] <= &lane_ok_padded[g*OK_GROUP+:OK_GROUP];
+    end
+  end
+
+  assign all_ok = &group_ok_r;
+
+  // VARIABLE-NODE BANKS
+  logic [VN_BANKS-1:0][1:0][POST_W-1:0] post;
+
+  for (genvar p = 0; p < VN_BANKS; p++) begin : g_bank
+    lbo_vnp u_vnp (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_load       (load),
+        .i_prior      (i_prior[2*p+:2]),
+        .i_send       (send),
+        .i_send_valid (bank_bits_now[2*p]),
+        .i_send_select(bank_bits_now[2*p+1]),
+        .o_send       (bank_send[p]),
+        .i_add        (add),
+        .i_add_valid  (bank_bits_r[ADD_DELAY-1][2*p]),
+        .i_add_select (bank_bits_r[ADD_DELAY-1][2*p+1]),
+        .i_msg        (bank_msg[p]),
+        .o_post       (post[p])
+    );
+  end
+
+  // RESULTS
+  for (genvar j = 0; j < N_MAX; j++) begin : g_col
+    assign o_post[j] = post[j>>1][j&1];
+    assign o_hd[j]   = post[j>>1][j&1][POST_W-1] && (j < int'(n));
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_events_tagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_conv || o_done || o_hd_wr) |-> !$isunknown(
+      o_tag
+  ) && !$isunknown(
+      o_iters
+  ))
+  else $error("BP event with unknown tag or iteration count");
+  a_hd_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_hd))
+  else $error("BP hard decision unknown");
+  a_done_post_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !$isunknown(o_post))
+  else $error("BP posteriors unknown at done");
+  a_row_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> !$isunknown(
+      i_sched_rd_data[NET_SWITCH_BITS-1:0]
+  ))
+  else $error("schedule row unknown");
+`endif
+
 endmodule

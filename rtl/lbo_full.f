@@ -4,6 +4,10 @@ lbo_ram_1p.sv
 lbo_ingress.sv
 lbo_slot_rec.sv
 lbo_job_seq.sv
+lbo_benes.sv
+lbo_cnp.sv
+lbo_vnp.sv
+lbo_bp_router.sv
 lbo_bp_engine.sv
 lbo_cs_eval.sv
 lbo_osd_cs.sv

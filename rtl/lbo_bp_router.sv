@@ -1,0 +1,269 @@
+// BP pass sequencing, schedule reads, convergence stop and job events.
+module lbo_bp_router
+  import lbo_pkg::*;
+#(
+    parameter int NET_LATENCY = 3
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  job_tag_t                  i_tag,
+    input  logic                      i_abort,
+    input  logic                      i_release,
+    input  bank_param_t               i_param,
+    input  logic                      i_all_ok,
+    output logic                      o_sched_rd_en,
+    output logic        [ SLOT_W-1:0] o_sched_rd_addr,
+    output logic                      o_capture,
+    output logic                      o_send,
+    output logic        [ SLOT_W-1:0] o_msg_slot,
+    output logic        [ SLOT_W-1:0] o_old_slot,
+    output logic                      o_add,
+    output logic                      o_update,
+    output logic        [ SLOT_W-1:0] o_update_slot,
+    output logic                      o_begin,
+    output logic                      o_first,
+    output logic                      o_finish,
+    output logic                      o_load,
+    output logic        [ALPHA_W-1:0] o_alpha,
+    output logic        [ NCNT_W-1:0] o_n,
+    output logic                      o_busy,
+    output job_tag_t                  o_tag,
+    output logic                      o_hd_wr,
+    output logic        [ ITER_W-1:0] o_iters,
+    output logic                      o_conv,
+    output logic                      o_done
+);
+
+  // Cycles from a schedule read to the stages that use it. A pass ends
+  // CP_FILL or VP_FILL cycles after its last read, which these must fit.
+  localparam int AT_CAPTURE = 1;  // row on the read port, banks send
+  localparam int AT_NET = AT_CAPTURE + 1 + NET_LATENCY;  // network output
+  localparam int AT_OLD = AT_NET - 1;  // lanes regenerate the old message
+  localparam int AT_ADD = AT_NET;  // banks add the messages
+  localparam int AT_UPDATE = AT_NET + 1;  // lanes update min1, min2, idx, signs
+  localparam int DEPTH = AT_UPDATE;
+  localparam int CYC_W = 5;
+  localparam logic [CYC_W-1:0] CP_DECIDE = CYC_W'(CP_FILL - 2);
+  localparam logic [CYC_W-1:0] CP_LAST = CYC_W'(CP_FILL - 1);
+  localparam logic [CYC_W-1:0] VP_DECIDE = CYC_W'(VP_FILL - 2);
+  localparam logic [CYC_W-1:0] VP_LAST = CYC_W'(VP_FILL - 1);
+
+  typedef enum logic [1:0] {
+    PH_IDLE,
+    PH_CHECK,
+    PH_VAR,
+    PH_HOLD
+  } phase_e;
+
+  phase_e phase_r;
+  phase_e phase_nxt;
+  logic [CYC_W-1:0] cyc_r;
+  logic [CYC_W-1:0] cyc_nxt;
+  logic [ITER_W-1:0] iter_r;
+  logic [ITER_W-1:0] iter_nxt;
+  logic [SLOT_W-1:0] len_r;
+  logic [ITER_W-1:0] iters_r;
+  logic [ALPHA_W-1:0] alpha_r;
+  logic [NCNT_W-1:0] n_r;
+  job_tag_t tag_r;
+  logic [DEPTH:1] issue_r;
+  logic [DEPTH:1][SLOT_W-1:0] issue_slot_r;
+  logic conv_r;
+  logic done_r;
+  logic hd_wr_r;
+
+  // Only the BP fields of the parameter word are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_param_t param;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic kill;
+  logic issue;
+  logic [SLOT_W-1:0] issue_slot;
+  logic [CYC_W-1:0] cp_decide;
+  logic [CYC_W-1:0] cp_last;
+  logic [CYC_W-1:0] vp_decide;
+  logic [CYC_W-1:0] vp_last;
+
+  assign param = i_param;
+  assign kill = i_abort && (phase_r != PH_IDLE);
+  assign cp_decide = CYC_W'(len_r) + CP_DECIDE;
+  assign cp_last = CYC_W'(len_r) + CP_LAST;
+  assign vp_decide = CYC_W'(len_r) + VP_DECIDE;
+  assign vp_last = CYC_W'(len_r) + VP_LAST;
+
+  // SCHEDULE READS
+  // The first row is read in the start cycle, from the parameters on the port.
+  assign issue = i_start ||
+      (((phase_r == PH_CHECK) || (phase_r == PH_VAR)) && (cyc_r < CYC_W'(len_r)) && !kill);
+  assign issue_slot = i_start ? '0 : cyc_r[SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      issue_r <= '0;
+    end else begin
+      issue_r <= {issue_r[DEPTH-1:1], issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_slot_r[1] <= issue_slot;
+    for (int d = 2; d <= DEPTH; d++) begin
+      issue_slot_r[d] <= issue_slot_r[d-1];
+    end
+  end
+
+  // PHASE AND ITERATION
+  always_comb begin
+    phase_nxt = phase_r;
+    cyc_nxt   = cyc_r + 1'b1;
+    iter_nxt  = iter_r;
+    case (phase_r)
+      PH_IDLE: begin
+        cyc_nxt = '0;
+        if (i_start) begin
+          phase_nxt = PH_CHECK;
+          cyc_nxt   = CYC_W'(1);
+          iter_nxt  = '0;
+        end
+      end
+      PH_CHECK: begin
+        if (cyc_r == cp_last) begin
+          cyc_nxt = '0;
+          if (conv_r) begin
+            phase_nxt = PH_IDLE;
+          end else if (done_r) begin
+            phase_nxt = PH_HOLD;
+          end else begin
+            phase_nxt = PH_VAR;
+          end
+        end
+      end
+      PH_VAR: begin
+        if (cyc_r == vp_decide) begin
+          iter_nxt = iter_r + 1'b1;
+        end
+        if (cyc_r == vp_last) begin
+          cyc_nxt   = '0;
+          phase_nxt = PH_CHECK;
+        end
+      end
+      PH_HOLD: begin
+        cyc_nxt = '0;
+        if (i_release) begin
+          phase_nxt = PH_IDLE;
+        end
+      end
+      default: begin
+        phase_nxt = PH_IDLE;
+        cyc_nxt   = '0;
+      end
+    endcase
+    if (kill) begin
+      phase_nxt = PH_IDLE;
+      cyc_nxt   = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PH_IDLE;
+      cyc_r   <= '0;
+      iter_r  <= '0;
+    end else begin
+      phase_r <= phase_nxt;
+      cyc_r   <= cyc_nxt;
+      iter_r  <= iter_nxt;
+    end
+  end
+
+  // JOB PARAMETERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      len_r <= '0;
+      iters_r <= '0;
+      alpha_r <= '0;
+      n_r <= '0;
+      tag_r <= '0;
+    end else if (i_start) begin
+      len_r <= param.sched_len;
+      iters_r <= param.iters;
+      alpha_r <= param.alpha;
+      n_r <= param.n;
+      tag_r <= i_tag;
+    end
+  end
+
+  // EVENTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      conv_r  <= 1'b0;
+      done_r  <= 1'b0;
+      hd_wr_r <= 1'b0;
+    end else begin
+      conv_r  <= (phase_r == PH_CHECK) && (cyc_r == cp_decide) && i_all_ok;
+      done_r  <= (phase_r == PH_CHECK) && (cyc_r == cp_decide) && !i_all_ok && (iter_r == iters_r);
+      hd_wr_r <= (phase_r == PH_VAR) && (cyc_r == vp_decide);
+    end
+  end
+
+  // LANE AND BANK CONTROL
+  assign o_sched_rd_en = issue;
+  assign o_sched_rd_addr = issue_slot;
+  assign o_capture = issue_r[AT_CAPTURE];
+  assign o_send = issue_r[AT_CAPTURE] && (phase_r == PH_CHECK);
+  assign o_msg_slot = issue_slot_r[AT_CAPTURE];
+  assign o_old_slot = issue_slot_r[AT_OLD];
+  assign o_add = issue_r[AT_ADD] && (phase_r == PH_VAR);
+  assign o_update = issue_r[AT_UPDATE] && (phase_r == PH_CHECK);
+  assign o_update_slot = issue_slot_r[AT_UPDATE];
+  assign o_begin = i_start || ((phase_r == PH_CHECK) && (cyc_r == '0));
+  assign o_first = (iter_r == '0);
+  assign o_finish = (phase_r == PH_CHECK) && (cyc_r == cp_decide);
+  assign o_load = i_start || ((phase_r == PH_VAR) && (cyc_r == '0));
+  assign o_alpha = alpha_r;
+  assign o_n = n_r;
+
+  assign o_busy = (phase_r != PH_IDLE);
+  assign o_tag = tag_r;
+  assign o_hd_wr = hd_wr_r;
+  assign o_iters = iter_r;
+  assign o_conv = conv_r;
+  assign o_done = done_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (AT_UPDATE + 2 > CP_FILL || AT_ADD + 2 > VP_FILL) begin : g_bad_fill
+    $error("lbo_bp_router: the pass pipeline does not fit the pass length");
+  end
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (phase_r == PH_IDLE))
+  else $error("BP start while busy");
+  a_start_param :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> (int'(i_param.sched_len) inside {[1 : SCHED_SLOTS]}) &&
+        (int'(i_param.iters) inside {[1 : ITER_MAX]}))
+  else $error("BP start with parameters out of range");
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({conv_r, done_r, hd_wr_r}))
+  else $error("BP events overlap");
+  a_events_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (conv_r || done_r || hd_wr_r) |-> o_busy)
+  else $error("BP event while idle");
+  a_read_in_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_sched_rd_en && !i_start) |-> (o_sched_rd_addr < len_r))
+  else $error("schedule read past the schedule length");
+  a_hold_post :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (phase_r == PH_HOLD) |-> !(issue || o_add || o_load))
+  else $error("posteriors change while held");
+  a_tag_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_busy && !i_start) |=> (!o_busy || $stable(
+      tag_r
+  )))
+  else $error("tag changed during a job");
+`endif
+
+endmodule

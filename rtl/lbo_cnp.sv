@@ -1,0 +1,168 @@
+// Check-node lane: compressed min-sum state and messages of one check.
+module lbo_cnp
+  import lbo_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_start,
+    input  logic               i_syndrome,
+    input  logic               i_begin,
+    input  logic               i_first,
+    input  logic [ SLOT_W-1:0] i_old_slot,
+    input  logic [   POST_W:0] i_post,         // {valid, posterior}
+    input  logic               i_update,
+    input  logic [ SLOT_W-1:0] i_update_slot,
+    input  logic               i_finish,
+    input  logic [ALPHA_W-1:0] i_alpha,
+    input  logic [ SLOT_W-1:0] i_msg_slot,
+    output logic [  MSG_W-1:0] o_msg,
+    output logic               o_ok
+);
+
+  localparam int DIFF_W = POST_W + 1;
+  localparam int PROD_W = ALPHA_W + MAG_W;
+
+  function automatic logic [MSG_W-1:0] message(
+      input logic [MAG_W-1:0] min1, input logic [MAG_W-1:0] min2, input logic [SLOT_W-1:0] idx,
+      input logic sgn, input logic [SCHED_SLOTS-1:0] signs, input logic [SLOT_W-1:0] slot);
+    logic [MSG_W-1:0] mag;
+    logic [(1<<SLOT_W)-1:0] slot_signs;
+    slot_signs = (1 << SLOT_W)'(signs);
+    mag = {1'b0, (idx == slot) ? min2 : min1};
+    return (sgn ^ slot_signs[slot]) ? -mag : mag;
+  endfunction
+
+  function automatic logic [MAG_W-1:0] scale(input logic [MAG_W-1:0] mag,
+                                             input logic [ALPHA_W-1:0] alpha);
+    return MAG_W'((PROD_W'(alpha) * PROD_W'(mag)) >> 4);
+  endfunction
+
+  // CURRENT PASS STATE
+  logic [MAG_W-1:0] min1_r;
+  logic [MAG_W-1:0] min2_r;
+  logic [SLOT_W-1:0] idx_r;
+  logic sgn_r;
+  logic [SCHED_SLOTS-1:0] sign_r;
+  logic parity_r;
+  logic syn_r;
+
+  // PREVIOUS PASS STATE
+  logic [MAG_W-1:0] old_min1_r;
+  logic [MAG_W-1:0] old_min2_r;
+  logic [SLOT_W-1:0] old_idx_r;
+  logic old_sgn_r;
+  logic [SCHED_SLOTS-1:0] old_sign_r;
+
+  // PIPELINE
+  logic [MSG_W-1:0] old_msg_r;
+  logic [MSG_W-1:0] q_r;
+  logic q_valid_r;
+  logic q_hd_r;
+  logic [MSG_W-1:0] msg_r;
+
+  logic [MAG_W-1:0] min1_nxt;
+  logic [MAG_W-1:0] min2_nxt;
+  logic [SLOT_W-1:0] idx_nxt;
+  logic sgn_nxt;
+  logic [SCHED_SLOTS-1:0] sign_nxt;
+  logic parity_nxt;
+  logic signed [DIFF_W-1:0] diff;
+  logic [MSG_W-1:0] q_nxt;
+  logic [MAG_W-1:0] q_mag;
+
+  // EXTRINSIC INPUT
+  always_comb begin
+    diff = DIFF_W'($signed(i_post[POST_W-1:0])) - DIFF_W'($signed(old_msg_r));
+    if (diff > DIFF_W'(MSG_MAX)) begin
+      q_nxt = MSG_W'(MSG_MAX);
+    end else if (diff < -DIFF_W'(MSG_MAX)) begin
+      q_nxt = -MSG_W'(MSG_MAX);
+    end else begin
+      q_nxt = diff[MSG_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    old_msg_r <= i_first ? '0 : message(
+        old_min1_r, old_min2_r, old_idx_r, old_sgn_r, old_sign_r, i_old_slot
+    );
+    q_r <= q_nxt;
+    q_valid_r <= i_post[POST_W];
+    q_hd_r <= i_post[POST_W-1];
+    msg_r <= message(min1_r, min2_r, idx_r, sgn_r, sign_r, i_msg_slot);
+  end
+
+  // STATE UPDATE
+  assign q_mag = q_r[MSG_W-1] ? MAG_W'(-q_r) : q_r[MAG_W-1:0];
+
+  always_comb begin
+    min1_nxt = min1_r;
+    min2_nxt = min2_r;
+    idx_nxt = idx_r;
+    sgn_nxt = sgn_r;
+    sign_nxt = sign_r;
+    parity_nxt = parity_r;
+    if (i_begin) begin
+      min1_nxt = MAG_W'(MSG_MAX);
+      min2_nxt = MAG_W'(MSG_MAX);
+      idx_nxt = '0;
+      sgn_nxt = 1'b0;
+      sign_nxt = '0;
+      parity_nxt = 1'b0;
+    end else if (i_update && q_valid_r) begin
+      sign_nxt[i_update_slot] = q_r[MSG_W-1];
+      sgn_nxt = sgn_r ^ q_r[MSG_W-1];
+      parity_nxt = parity_r ^ q_hd_r;
+      if (q_mag < min1_r) begin
+        min1_nxt = q_mag;
+        min2_nxt = min1_r;
+        idx_nxt  = i_update_slot;
+      end else if (q_mag < min2_r) begin
+        min2_nxt = q_mag;
+      end
+    end else if (i_finish) begin
+      min1_nxt = scale(min1_r, i_alpha);
+      min2_nxt = scale(min2_r, i_alpha);
+      sgn_nxt  = sgn_r ^ syn_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    min1_r <= min1_nxt;
+    min2_r <= min2_nxt;
+    idx_r <= idx_nxt;
+    sgn_r <= sgn_nxt;
+    sign_r <= sign_nxt;
+    parity_r <= parity_nxt;
+    if (i_start) begin
+      syn_r <= i_syndrome;
+    end
+    if (i_begin) begin
+      old_min1_r <= min1_r;
+      old_min2_r <= min2_r;
+      old_idx_r  <= idx_r;
+      old_sgn_r  <= sgn_r;
+      old_sign_r <= sign_r;
+    end
+  end
+
+  assign o_msg = msg_r;
+  assign o_ok  = (parity_nxt == syn_r);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_update_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |-> !$isunknown(
+      {q_valid_r, q_hd_r, q_r}
+  ))
+  else $error("lane update with unknown input");
+  a_update_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_update |-> int'(i_update_slot) < SCHED_SLOTS)
+  else $error("lane update slot out of range");
+  a_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_begin, i_update, i_finish}))
+  else $error("lane begin, update and finish overlap");
+`endif
+
+endmodule
