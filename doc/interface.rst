@@ -73,8 +73,8 @@ bits      field  meaning
 
 **Departure from AXI4-Stream.** Every beat is presented for exactly one cycle,
 whatever TREADY is, so that a correction is never late. A beat offered while
-i_cor_tready is low is lost. The correction is counted once as an overflow and
-raises the overflow interrupt, and its remaining beats keep their schedule. A
+i_cor_tready is low is lost. The correction is counted once as an overflow, in the
+cycle after its first lost beat, and raises the overflow interrupt, and its remaining beats keep their schedule. A
 consumer recognises a damaged packet by a missing beat index, and must discard
 any packet whose indices are not 0, 1, .., NB in consecutive cycles. Index 0
 always starts a new packet.
@@ -93,7 +93,10 @@ Control registers
 
 Unused bits read 0 and ignore writes. WSTRB is ignored (every write is a full
 32-bit write). An unmapped address reads 0 with OKAY, and a write to it has no
-effect and returns OKAY.
+effect and returns OKAY, as does a write to a read-only register or to
+SWITCH_ARM with ARM at 0. A write takes effect in the cycle after both its AW
+and W handshakes have completed, and FLUSH pulses in that cycle. A read
+samples the register in its AR handshake cycle.
 
 ======= =============== ==== ======== =========================================
 offset  name            type reset    fields
@@ -302,6 +305,9 @@ two records in one cycle                  both enter, in the fixed order
 IRQ event and W1C on one bit, one cycle   bit stays set
 release and flush in one cycle            flush wins, no header is sent
 flush after a header was sent             packet and check complete, no record
+ERR_POP and a record, FIFO full           the pop frees an entry, the record
+                                          enters, nothing is dropped
+read in the cycle a write takes effect    returns the value before the write
 two releases                              cannot meet, the collision check
                                           keeps packets apart
 table write and a read of the same bank   cannot meet, a bank in use is locked

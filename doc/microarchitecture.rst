@@ -81,7 +81,8 @@ the buffer of the first 16 non-pivot columns.
 Egress:
 
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
-* The egress gathers the NB beats into a per-slot buffer in c + 1 to c + NB,
+* The egress samples the frozen record for the NB beats in c + 1 to c + NB
+  into a per-slot buffer,
   sends the header at R, pulses o_released_valid at R, runs the H.e check and
   pulses o_free_valid at E. The sequencer frees the slot at the end of E.
 * i_flush in cycle t cancels every cut job whose header is not sent, and the

@@ -2,32 +2,560 @@
 module lbo_egress
   import lbo_pkg::*;
 (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  logic [TIME_W-1:0]                 i_time_base,
-  input  logic                              i_cut_valid,
-  input  logic [SLOT_IDX_W-1:0]             i_cut_slot,
-  input  slot_rec_t [SLOTS-1:0]             i_rec,
-  input  map_entry_t [SLOTS-1:0][N_MAX-1:0] i_rec_map,
-  input  bank_param_t [1:0]                 i_bank_param,
-  input  logic                              i_flush,
-  output logic                              o_released_valid,
-  output logic [SLOT_IDX_W-1:0]             o_released_slot,
-  output logic                              o_free_valid,
-  output logic [SLOT_IDX_W-1:0]             o_free_slot,
-  output logic                              o_adj_rd_en,
-  output logic                              o_adj_rd_bank,
-  output logic [COL_W-4:0]                  o_adj_rd_addr,
-  input  logic [7:0][ADJ_ENTRY_W-1:0]       i_adj_rd_data,
-  output logic                              o_cor_tvalid,
-  input  logic                              i_cor_tready,
-  output logic [AXIS_W-1:0]                 o_cor_tdata,
-  output logic [BEAT_IDX_W-1:0]             o_cor_tuser,
-  output logic                              o_cor_tlast,
-  output logic                              o_ev_released,
-  output status_e                           o_ev_status,
-  output logic                              o_ev_overflow,
-  output logic                              o_ev_he_error,
-  output logic                              o_ev_he_fallback
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic        [    TIME_W-1:0]                  i_time_base,
+    input  logic                                          i_cut_valid,
+    input  logic        [SLOT_IDX_W-1:0]                  i_cut_slot,
+    input  slot_rec_t   [     SLOTS-1:0]                  i_rec,
+    input  map_entry_t  [     SLOTS-1:0][      N_MAX-1:0] i_rec_map,
+    input  bank_param_t [           1:0]                  i_bank_param,
+    input  logic                                          i_flush,
+    output logic                                          o_released_valid,
+    output logic        [SLOT_IDX_W-1:0]                  o_released_slot,
+    output logic                                          o_free_valid,
+    output logic        [SLOT_IDX_W-1:0]                  o_free_slot,
+    output logic                                          o_adj_rd_en,
+    output logic                                          o_adj_rd_bank,
+    output logic        [     COL_W-4:0]                  o_adj_rd_addr,
+    input  logic        [           7:0][ADJ_ENTRY_W-1:0] i_adj_rd_data,
+    output logic                                          o_cor_tvalid,
+    input  logic                                          i_cor_tready,
+    output logic        [    AXIS_W-1:0]                  o_cor_tdata,
+    output logic        [BEAT_IDX_W-1:0]                  o_cor_tuser,
+    output logic                                          o_cor_tlast,
+    output logic                                          o_ev_released,
+    output status_e                                       o_ev_status,
+    output logic                                          o_ev_overflow,
+    output logic                                          o_ev_he_error,
+    output logic                                          o_ev_he_fallback
 );
+
+  // LOCAL SIZES
+  localparam int BEAT_SEL_W = (COR_BEATS_MAX > 1) ? $clog2(COR_BEATS_MAX) : 1;
+  localparam int BEAT_CNT_W = $clog2(COR_BEATS_MAX + 1);
+  localparam int BUF_BEATS = 2 ** BEAT_SEL_W;
+  localparam int BUF_BITS = BUF_BEATS * AXIS_W;
+  localparam int BEAT_SHIFT = $clog2(AXIS_W);
+  localparam int CHECK_COLS = 8;  // columns per ADJ read
+  localparam int CHECK_SHIFT = $clog2(CHECK_COLS);
+  localparam int CHECK_WORD_W = COL_W - CHECK_SHIFT;
+  localparam int CHECK_WORDS_MAX = N_MAX / CHECK_COLS;
+  localparam int CHECK_CNT_W = $clog2(CHECK_WORDS_MAX + HE_FILL + 1);
+  localparam int ADJ_ROW_W = ADJ_FIELD_W - 1;
+  localparam int DIFF_GROUP_W = 16;
+  localparam int DIFF_GROUPS = M_MAX / DIFF_GROUP_W;
+  localparam int CHECK_QUEUE = 2;
+
+  // Check pipeline, counted from the cycle after Q: read data, decode,
+  // accumulate, group compare, final compare, end.
+  localparam int CHECK_TAIL_CMP = 3;
+  localparam int CHECK_TAIL_OR = 4;
+  localparam int CHECK_TAIL_END = HE_FILL - 1;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [ADJ_ROW_W-1:0] row;
+  } adj_field_t;
+
+  function automatic logic [BEAT_CNT_W-1:0] beat_count(input logic [NCNT_W-1:0] n);
+    logic [NCNT_W:0] padded;
+    padded = {1'b0, n} + (NCNT_W + 1)'(AXIS_W - 1);
+    return BEAT_CNT_W'(padded >> BEAT_SHIFT);
+  endfunction
+
+  function automatic logic [CHECK_WORD_W:0] word_count(input logic [NCNT_W-1:0] n);
+    logic [NCNT_W:0] padded;
+    padded = {1'b0, n} + (NCNT_W + 1)'(CHECK_COLS - 1);
+    return (CHECK_WORD_W + 1)'(padded >> CHECK_SHIFT);
+  endfunction
+
+  function automatic logic is_osd_status(input status_e status);
+    return (status == ST_OSD_CS_COMPLETE) || (status == ST_OSD_CS_PARTIAL) || (status == ST_OSD0);
+  endfunction
+
+  // GATHER SAMPLE STAGE
+  logic                        gather_active_r;
+  logic                        gather_active_nxt;
+  logic       [SLOT_IDX_W-1:0] gather_slot_r;
+  logic       [SLOT_IDX_W-1:0] gather_slot_nxt;
+  logic       [BEAT_SEL_W-1:0] gather_beat_r;
+  logic       [BEAT_SEL_W-1:0] gather_beat_nxt;
+  // The egress reads only some fields of the slot record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_rec_t                   gather_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [    NCNT_W-1:0] gather_n;
+  logic       [BEAT_CNT_W-1:0] gather_nb;
+  logic                        gather_last;
+  map_entry_t [    AXIS_W-1:0] sample_map;
+  logic       [    AXIS_W-1:0] sample_hd;
+  logic       [    AXIS_W-1:0] sample_flip;
+  logic       [    AXIS_W-1:0] sample_in_range;
+
+  always_comb begin
+    gather_rec  = i_rec[gather_slot_r];
+    gather_n    = i_bank_param[gather_rec.bank].n;
+    gather_nb   = beat_count(gather_n);
+    gather_last = (BEAT_CNT_W'(gather_beat_r) == gather_nb - 1'b1);
+
+    for (int i = 0; i < AXIS_W; i++) begin
+      logic [COL_W-1:0] col;
+      col                = COL_W'((int'(gather_beat_r) << BEAT_SHIFT) + i);
+      sample_map[i]      = i_rec_map[gather_slot_r][col];
+      sample_hd[i]       = gather_rec.hd[col];
+      sample_in_range[i] = ({1'b0, col} < gather_n);
+      sample_flip[i]     = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (gather_rec.flip_valid[k] && (gather_rec.flip_col[k] == col)) sample_flip[i] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    gather_active_nxt = gather_active_r;
+    gather_slot_nxt   = gather_slot_r;
+    gather_beat_nxt   = gather_beat_r;
+    if (gather_active_r) begin
+      gather_beat_nxt = gather_beat_r + 1'b1;
+      if (gather_last) gather_active_nxt = 1'b0;
+    end
+    if (i_cut_valid) begin
+      gather_active_nxt = 1'b1;
+      gather_slot_nxt   = i_cut_slot;
+      gather_beat_nxt   = '0;
+    end
+    if (i_flush) gather_active_nxt = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gather_active_r <= 1'b0;
+      gather_slot_r   <= '0;
+      gather_beat_r   <= '0;
+    end else begin
+      gather_active_r <= gather_active_nxt;
+      gather_slot_r   <= gather_slot_nxt;
+      gather_beat_r   <= gather_beat_nxt;
+    end
+  end
+
+  // GATHER WRITE STAGE
+  logic                        write_valid_r;
+  logic       [SLOT_IDX_W-1:0] write_slot_r;
+  logic       [BEAT_SEL_W-1:0] write_beat_r;
+  logic                        write_osd_r;
+  map_entry_t [    AXIS_W-1:0] write_map_r;
+  logic       [    AXIS_W-1:0] write_hd_r;
+  logic       [    AXIS_W-1:0] write_flip_r;
+  logic       [    AXIS_W-1:0] write_in_range_r;
+  logic       [    AXIS_W-1:0] write_word;
+  logic       [     M_MAX-1:0] write_sol;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= gather_active_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_slot_r     <= gather_slot_r;
+    write_beat_r     <= gather_beat_r;
+    write_osd_r      <= is_osd_status(gather_rec.status);
+    write_map_r      <= sample_map;
+    write_hd_r       <= sample_hd;
+    write_flip_r     <= sample_flip;
+    write_in_range_r <= sample_in_range;
+  end
+
+  always_comb begin
+    write_sol = i_rec[write_slot_r].sol;
+    for (int i = 0; i < AXIS_W; i++) begin
+      if (!write_in_range_r[i]) begin
+        write_word[i] = 1'b0;
+      end else if (!write_osd_r) begin
+        write_word[i] = write_hd_r[i];
+      end else if (write_map_r[i].pivot) begin
+        write_word[i] = write_sol[write_map_r[i].row];
+      end else begin
+        write_word[i] = write_flip_r[i];
+      end
+    end
+  end
+
+  // CORRECTION BUFFERS
+  logic [SLOTS-1:0][BUF_BITS-1:0] buffer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (write_valid_r) buffer_r[write_slot_r][write_beat_r*AXIS_W+:AXIS_W] <= write_word;
+  end
+
+  // HEADER AND RELEASE TIME
+  logic [ SLOTS-1:0]                 armed_r;
+  logic [ SLOTS-1:0]                 armed_nxt;
+  logic [ SLOTS-1:0][    AXIS_W-1:0] header_r;
+  logic [ SLOTS-1:0][    TIME_W-1:0] release_time_r;
+  logic [ SLOTS-1:0][BEAT_CNT_W-1:0] beats_r;
+  logic                              header_load;
+  logic [AXIS_W-1:0]                 header_word;
+
+  assign header_load = gather_active_r && (gather_beat_r == '0) && !i_flush;
+
+  always_comb begin
+    header_word = '0;
+    header_word[HDR_JOB_LSB+:JOB_ID_W] = gather_rec.job_id;
+    header_word[HDR_STATUS_LSB+:4] = gather_rec.status;
+    header_word[HDR_BANK_LSB] = gather_rec.bank;
+    header_word[HDR_ITER_LSB+:ITER_W] = gather_rec.iters;
+    header_word[HDR_RANK_LSB+:MCNT_W] = gather_rec.rank;
+    header_word[HDR_SCORED_LSB+:SCORED_W] = gather_rec.scored;
+    header_word[HDR_CAPTURE_LSB+:16] = gather_rec.capture_time[15:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (header_load) begin
+      header_r[gather_slot_r]       <= header_word;
+      release_time_r[gather_slot_r] <= gather_rec.release_time;
+      beats_r[gather_slot_r]        <= gather_nb;
+    end
+  end
+
+  // RELEASE MATCH
+  logic [     SLOTS-1:0] release_match;
+  logic                  release_fire;
+  logic [SLOT_IDX_W-1:0] release_slot;
+
+  always_comb begin
+    release_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      release_match[s] = armed_r[s] && (i_time_base == release_time_r[s]);
+      if (release_match[s]) release_slot = SLOT_IDX_W'(s);
+    end
+    release_fire = (|release_match) && !i_flush && i_rst_n;
+  end
+
+  always_comb begin
+    armed_nxt = armed_r;
+    if (header_load) armed_nxt[gather_slot_r] = 1'b1;
+    if (release_fire) armed_nxt[release_slot] = 1'b0;
+    if (i_flush) armed_nxt = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= '0;
+    end else begin
+      armed_r <= armed_nxt;
+    end
+  end
+
+  // DATA BEATS
+  logic                  send_active_r;
+  logic                  send_active_nxt;
+  logic [SLOT_IDX_W-1:0] send_slot_r;
+  logic [SLOT_IDX_W-1:0] send_slot_nxt;
+  logic [BEAT_IDX_W-1:0] send_beat_r;
+  logic [BEAT_IDX_W-1:0] send_beat_nxt;
+  logic                  send_last_r;
+  logic                  send_last_nxt;
+  logic [    AXIS_W-1:0] send_data_r;
+  logic [    AXIS_W-1:0] send_data_nxt;
+  logic                  send_done;
+  logic [SLOT_IDX_W-1:0] next_slot;
+  logic [BEAT_SEL_W-1:0] next_beat;
+
+  assign send_done = send_active_r && send_last_r;
+
+  always_comb begin
+    send_active_nxt = send_active_r;
+    send_slot_nxt   = send_slot_r;
+    send_beat_nxt   = send_beat_r;
+    send_last_nxt   = send_last_r;
+    next_slot       = send_slot_r;
+    next_beat       = BEAT_SEL_W'(send_beat_r);
+
+    if (send_active_r) begin
+      send_beat_nxt = send_beat_r + 1'b1;
+      send_last_nxt = (send_beat_r == BEAT_IDX_W'(beats_r[send_slot_r]) - 1'b1);
+      if (send_last_r) send_active_nxt = 1'b0;
+    end
+
+    if (release_fire) begin
+      send_active_nxt = 1'b1;
+      send_slot_nxt   = release_slot;
+      send_beat_nxt   = BEAT_IDX_W'(1);
+      send_last_nxt   = (beats_r[release_slot] == BEAT_CNT_W'(1));
+      next_slot       = release_slot;
+      next_beat       = '0;
+    end
+
+    send_data_nxt = buffer_r[next_slot][next_beat*AXIS_W+:AXIS_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_active_r <= 1'b0;
+      send_slot_r   <= '0;
+      send_beat_r   <= '0;
+      send_last_r   <= 1'b0;
+      send_data_r   <= '0;
+    end else begin
+      send_active_r <= send_active_nxt;
+      send_slot_r   <= send_slot_nxt;
+      send_beat_r   <= send_beat_nxt;
+      send_last_r   <= send_last_nxt;
+      send_data_r   <= send_data_nxt;
+    end
+  end
+
+  // CORRECTION PORT
+  // Data and beat index skip the flush and reset gating, which only TVALID
+  // needs, to keep the time-base compare to output path short.
+  logic header_select;
+  assign header_select = |release_match;
+
+  always_comb begin
+    o_cor_tvalid = release_fire || (send_active_r && i_rst_n);
+    o_cor_tdata  = header_select ? header_r[release_slot] : send_data_r;
+    o_cor_tuser  = header_select ? '0 : send_beat_r;
+    o_cor_tlast  = !release_fire && send_active_r && send_last_r;
+  end
+
+  assign o_released_valid = release_fire;
+  assign o_released_slot  = release_slot;
+  assign o_ev_released    = release_fire;
+  assign o_ev_status      = status_e'(header_r[release_slot][HDR_STATUS_LSB+:4]);
+
+  // OVERFLOW
+  logic beat_lost;
+  logic packet_lost_r;
+  logic packet_lost;
+  logic overflow_r;
+
+  assign beat_lost   = o_cor_tvalid && !i_cor_tready;
+  assign packet_lost = !release_fire && packet_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packet_lost_r <= 1'b0;
+      overflow_r    <= 1'b0;
+    end else begin
+      packet_lost_r <= packet_lost || beat_lost;
+      overflow_r    <= beat_lost && !packet_lost;
+    end
+  end
+
+  assign o_ev_overflow = overflow_r;
+
+  // CHECK QUEUE
+  logic [CHECK_QUEUE-1:0]                 queue_valid_r;
+  logic [CHECK_QUEUE-1:0]                 queue_valid_nxt;
+  logic [CHECK_QUEUE-1:0][SLOT_IDX_W-1:0] queue_slot_r;
+  logic [CHECK_QUEUE-1:0][SLOT_IDX_W-1:0] queue_slot_nxt;
+  logic                                   check_start;
+
+  always_comb begin
+    queue_valid_nxt = queue_valid_r;
+    queue_slot_nxt  = queue_slot_r;
+
+    if (check_start) begin
+      queue_valid_nxt = {1'b0, queue_valid_r[CHECK_QUEUE-1:1]};
+      queue_slot_nxt  = {queue_slot_r[CHECK_QUEUE-1], queue_slot_r[CHECK_QUEUE-1:1]};
+    end
+
+    if (send_done) begin
+      if (!queue_valid_nxt[0]) begin
+        queue_valid_nxt[0] = 1'b1;
+        queue_slot_nxt[0]  = send_slot_r;
+      end else begin
+        queue_valid_nxt[1] = 1'b1;
+        queue_slot_nxt[1]  = send_slot_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+      queue_slot_r  <= '0;
+    end else begin
+      queue_valid_r <= queue_valid_nxt;
+      queue_slot_r  <= queue_slot_nxt;
+    end
+  end
+
+  // CHECK SEQUENCE
+  logic                         check_active_r;
+  logic                         check_active_nxt;
+  logic      [  SLOT_IDX_W-1:0] check_slot_r;
+  logic      [  SLOT_IDX_W-1:0] check_slot;
+  logic      [ CHECK_CNT_W-1:0] check_cnt_r;
+  logic      [ CHECK_CNT_W-1:0] check_cnt_nxt;
+  logic      [ CHECK_CNT_W-1:0] check_words_r;
+  logic      [ CHECK_CNT_W-1:0] check_words;
+  logic      [       M_MAX-1:0] check_rows_r;
+  logic      [       M_MAX-1:0] check_rows;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_rec_t                    check_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         check_issue;
+  logic      [CHECK_WORD_W-1:0] check_word;
+  logic                         check_cmp;
+  logic                         check_or;
+  logic                         check_end;
+
+  assign check_start = !check_active_r && queue_valid_r[0];
+  assign check_slot  = check_start ? queue_slot_r[0] : check_slot_r;
+  assign check_rec   = i_rec[check_slot];
+
+  always_comb begin
+    logic [MCNT_W-1:0] m;
+    check_words = CHECK_CNT_W'(word_count(i_bank_param[check_rec.bank].n));
+    m           = i_bank_param[check_rec.bank].m;
+    for (int r = 0; r < M_MAX; r++) check_rows[r] = (MCNT_W'(r) < m);
+  end
+
+  always_comb begin
+    check_issue = check_start || (check_active_r && (check_cnt_r < check_words_r));
+    check_word = check_start ? '0 : CHECK_WORD_W'(check_cnt_r);
+    check_cmp = check_active_r && (check_cnt_r == check_words_r + CHECK_CNT_W'(CHECK_TAIL_CMP));
+    check_or = check_active_r && (check_cnt_r == check_words_r + CHECK_CNT_W'(CHECK_TAIL_OR));
+    check_end = check_active_r && (check_cnt_r == check_words_r + CHECK_CNT_W'(CHECK_TAIL_END));
+
+    check_active_nxt = check_active_r;
+    check_cnt_nxt = check_cnt_r + 1'b1;
+    if (check_start) begin
+      check_active_nxt = 1'b1;
+      check_cnt_nxt    = CHECK_CNT_W'(1);
+    end else if (check_end) begin
+      check_active_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_active_r <= 1'b0;
+      check_slot_r   <= '0;
+      check_cnt_r    <= '0;
+      check_words_r  <= '0;
+    end else begin
+      check_active_r <= check_active_nxt;
+      check_cnt_r    <= check_cnt_nxt;
+      if (check_start) begin
+        check_slot_r  <= queue_slot_r[0];
+        check_words_r <= check_words;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_start) check_rows_r <= check_rows;
+  end
+
+  assign o_adj_rd_en   = check_issue;
+  assign o_adj_rd_bank = check_rec.bank;
+  assign o_adj_rd_addr = check_word;
+
+  // CHECK DATAPATH
+  logic                                    read_valid_r;
+  logic [ CHECK_COLS-1:0]                  read_bits_r;
+  logic                                    decode_valid_r;
+  logic [ CHECK_COLS-1:0]                  decode_bits_r;
+  logic [ CHECK_COLS-1:0][ADJ_ENTRY_W-1:0] decode_adj_r;
+  logic                                    accum_valid_r;
+  logic [      M_MAX-1:0]                  accum_rows_r;
+  logic [      M_MAX-1:0]                  decode_rows;
+  logic [      M_MAX-1:0]                  partial_rows_r;
+  logic [      M_MAX-1:0]                  syndrome_r;
+  logic [      M_MAX-1:0]                  difference;
+  logic [DIFF_GROUPS-1:0]                  diff_group_r;
+  logic                                    mismatch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r   <= 1'b0;
+      decode_valid_r <= 1'b0;
+      accum_valid_r  <= 1'b0;
+    end else begin
+      read_valid_r   <= check_issue;
+      decode_valid_r <= read_valid_r;
+      accum_valid_r  <= decode_valid_r;
+    end
+  end
+
+  always_comb begin
+    decode_rows = '0;
+    for (int j = 0; j < CHECK_COLS; j++) begin
+      for (int f = 0; f < COL_WEIGHT_MAX; f++) begin
+        adj_field_t field;
+        field = decode_adj_r[j][f*ADJ_FIELD_W+:ADJ_FIELD_W];
+        for (int r = 0; r < M_MAX; r++) begin
+          if (decode_bits_r[j] && field.valid && (field.row == ADJ_ROW_W'(r))) begin
+            decode_rows[r] = !decode_rows[r];
+          end
+        end
+      end
+    end
+  end
+
+  assign difference = (accum_rows_r ^ syndrome_r) & check_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (check_issue) read_bits_r <= buffer_r[check_slot][check_word*CHECK_COLS+:CHECK_COLS];
+    if (read_valid_r) begin
+      decode_bits_r <= read_bits_r;
+      decode_adj_r  <= i_adj_rd_data;
+    end
+    if (decode_valid_r) partial_rows_r <= decode_rows;
+    if (check_start) begin
+      accum_rows_r <= '0;
+      syndrome_r   <= check_rec.syndrome;
+    end else if (accum_valid_r) begin
+      accum_rows_r <= accum_rows_r ^ partial_rows_r;
+    end
+    if (check_cmp) begin
+      for (int g = 0; g < DIFF_GROUPS; g++) begin
+        diff_group_r[g] <= |difference[g*DIFF_GROUP_W+:DIFF_GROUP_W];
+      end
+    end
+    if (check_or) mismatch_r <= |diff_group_r;
+  end
+
+  // CHECK RESULT
+  assign o_free_valid     = check_end;
+  assign o_free_slot      = check_slot_r;
+  assign o_ev_he_error    = check_end && mismatch_r && (check_rec.status < ST_BP_HD);
+  assign o_ev_he_fallback = check_end && mismatch_r && (check_rec.status >= ST_BP_HD);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_cut_while_gathering :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cut_valid |-> !gather_active_r || i_flush)
+  else $error("cutoff while the previous gather runs");
+  a_header_during_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_fire |-> !send_active_r)
+  else $error("header released inside another packet");
+  a_one_release_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_match))
+  else $error("two slots release in one cycle");
+  a_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_done |-> !(&queue_valid_r) || check_start)
+  else $error("check queue overflow");
+  a_free_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |=> !o_free_valid)
+  else $error("free longer than one cycle");
+  a_beats_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_cor_tvalid, o_cor_tlast, o_cor_tuser, o_released_valid, o_free_valid}
+  ))
+  else $error("egress control output unknown");
+  a_tvalid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_cor_tvalid)
+  else $error("correction beat during reset");
+`endif
+
 endmodule

@@ -19,5 +19,6 @@ lbo_egress.sv
 lbo_tbl_axi.sv
 lbo_bank_switch.sv
 lbo_code_store.sv
+lbo_err_fifo.sv
 lbo_regs.sv
 lbo_top.sv
