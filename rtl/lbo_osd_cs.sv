@@ -35,7 +35,7 @@ module lbo_osd_cs
 
   // PAIR TABLE
   // Pairs a < b < LAMBDA_MAX in lexicographic order; entry p of group y is lane p - 8y.
-  typedef logic [W2_PAIRS-1:0][PAIR_IDX_W-1:0] pair_table_t;
+  typedef logic [2**$clog2(W2_PAIRS)-1:0][PAIR_IDX_W-1:0] pair_table_t;  // padded to a power of two
 
   function automatic pair_table_t pair_table(input bit second);
     pair_table_t table_value;
