@@ -6,7 +6,7 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab test test-model test-unit test-top lfr synth synth-unit clean
+.PHONY: ci lint elab test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
 
 ci: lint test elab
 
@@ -29,7 +29,7 @@ elab-%:
 	  --ours models/fakeram7_256x256.sv --ours models/fakeram7_128x64.sv -f lbo_$*.f
 
 # TESTS
-test: test-model test-unit test-top
+test: test-model test-lfr test-unit test-top
 
 test-model:
 	@mkdir -p $(OUT)/model
@@ -44,6 +44,8 @@ test-top:
 	bash tools/run_tests.sh top dv/tests/tests.txt $(JOBS)
 
 # LOGICAL FAILURE RATE AGAINST THE DOUBLE-PRECISION BUILD
+test-lfr: lfr
+
 lfr:
 	@mkdir -p $(OUT)/model
 	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model lfr
@@ -51,15 +53,38 @@ lfr:
 # SYNTHESIS AND TIMING, FULL SIZE
 SYNTH_BUILD ?= full
 UNIT ?= lbo_top
+FLOW_OUT := $(OUT)/flow
+FLOW_THREADS ?= 3
 
 synth:
 	$(MAKE) synth-unit UNIT=lbo_top SYNTH_BUILD=full
 
 synth-unit:
-	@mkdir -p $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT)
-	THREADS=$(JOBS) $(SYNTH_RUN) $(SYNTH_BUILD) $(UNIT) $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT) \
-	  > $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/log.txt 2>&1
-	@cat $(OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/summary.txt
+	@mkdir -p $(FLOW_OUT)/synth/$(SYNTH_BUILD)_$(UNIT)
+	THREADS=$(FLOW_THREADS) $(SYNTH_RUN) $(SYNTH_BUILD) $(UNIT) $(FLOW_OUT)/synth/$(SYNTH_BUILD)_$(UNIT) \
+	  > $(FLOW_OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/log.txt 2>&1
+	@cat $(FLOW_OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/summary.txt
+
+# LAYOUT OF THE 128 x 64 BUILD, UNIT BY UNIT
+# The whole build is over 40,000 cells, so every unit is laid out on its own
+# from one config and one SDC, and its routed netlist is proved against its RTL.
+PNR_UNITS ?= lbo_ingress lbo_job_seq lbo_egress lbo_regs lbo_code_store lbo_bp_engine \
+  lbo_sorter lbo_gf2_elim lbo_osd0 lbo_osd_cs
+
+pnr:
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  echo "== $$unit"; cat $(FLOW_OUT)/pnr/$$unit/summary.txt 2>/dev/null || echo "not run"; \
+	done; \
+	exit $$fail
+
+pnr-unit:
+	THREADS=$(FLOW_THREADS) $(PNR_RUN) $(UNIT) $(FLOW_OUT)/pnr/$(UNIT)
+
+equiv:
+	THREADS=$(FLOW_THREADS) $(PNR_RUN) $(UNIT) $(FLOW_OUT)/pnr/$(UNIT) equiv
 
 clean:
 	rm -rf $(OUT)
