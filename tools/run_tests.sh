@@ -1,26 +1,29 @@
 #!/usr/bin/env bash
 # Runs simulator tests from a list and prints the pass and fail counts.
 # usage: run_tests.sh KIND LIST JOBS, KIND is top or unit, LIST holds "build name seed" lines.
+# RTL_DIR, TEST_OUT and TEST_TIMEOUT override the RTL folder, the log folder and the time limit.
 set -u
 kind=$1
 list=$2
 jobs=${3:-2}
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/test
+rtl=${RTL_DIR:-$root/rtl}
+out=${TEST_OUT:-$root/build/test}
+limit=${TEST_TIMEOUT:-1800}
 known=$root/dv/tests/known_failures.txt
 mkdir -p "$out"
 
 run_one() {
   local build=$1 name=$2 seed=$3
   local log=$out/${kind}_${build}_${name}_${seed}.log
-  local args=(-F "$root/rtl/lbo_${build}.f" -F "$root/rtl/lbo_sim_models.f")
+  local args=(-F "$rtl/lbo_${build}.f" -F "$rtl/lbo_sim_models.f")
   if [ "$kind" = unit ]; then
     args+=(-F "$root/dv/unit/$name/tb.f" --top "tb_lbo_$name")
   else
     args+=(-F "$root/dv/tb/lbo_tb.f" --top lbo_tb)
   fi
   local verdict=FAIL
-  if timeout 1800 poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
+  if timeout "$limit" poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
       "${args[@]}" "$root/dv/model/lbo_model.c" --seed "$seed" +TEST="$name" \
       +CASES="$root/dv/tests/cases/$build" +ROOT="$root" >"$log" 2>&1 &&
       grep -q "^TEST $name PASS" "$log"; then
@@ -32,7 +35,7 @@ run_one() {
   echo "$verdict $kind $build $name $seed $log"
 }
 export -f run_one
-export kind out root known
+export kind rtl out limit root known
 
 grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/summary_$kind.txt"
