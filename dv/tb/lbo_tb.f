@@ -1,0 +1,10 @@
++incdir+.
++incdir+../model
+lbo_tb_sys_if.sv
+lbo_tb_syn_if.sv
+lbo_tb_cor_if.sv
+lbo_tb_ctl_if.sv
+lbo_tb_tbl_if.sv
+lbo_tb_mon_if.sv
+lbo_tb_pkg.sv
+lbo_tb.sv

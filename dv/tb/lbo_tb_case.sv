@@ -1,0 +1,297 @@
+// One test code read from its case folder, with the testbench's own GF(2) helpers.
+class lbo_tb_case;
+
+  string           dir;
+  int              n;
+  int              m;
+  int              sched_len;
+  int              alpha;
+  int              iters;
+  int              lambda;
+  bit [511:0]      h_row[256];
+  bit [255:0]      h_col[512];
+  int              prior[512];
+  int              rank;
+  int unsigned     tbl_offset[$];
+  bit [63:0]       tbl_word[$];
+
+  // READ THE CASE FILES
+  function string read_error(string name, string why);
+    return $sformatf("%s/%s: %s", dir, name, why);
+  endfunction
+
+  function bit next_line(int fd, output string line);
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) return 0;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function string load(string case_dir);
+    int    fd;
+    string line;
+    int    row;
+    int    value;
+    int unsigned offset;
+    bit [63:0] word;
+
+    dir = case_dir;
+
+    fd  = $fopen({dir, "/params.txt"}, "r");
+    if (fd == 0) return read_error("params.txt", "cannot open");
+    if (!next_line(fd, line)) return read_error("params.txt", "no parameter line");
+    if ($sscanf(line, "%d %d %d %d %d %d", n, m, sched_len, alpha, iters, lambda) != 6)
+      return read_error("params.txt", "unparsed line");
+    $fclose(fd);
+    if (n < 1 || n > 512 || m < 1 || m > 256) return read_error("params.txt", "size out of range");
+
+    fd = $fopen({dir, "/h.txt"}, "r");
+    if (fd == 0) return read_error("h.txt", "cannot open");
+    for (int i = 0; i < 256; i++) h_row[i] = '0;
+    for (int j = 0; j < 512; j++) h_col[j] = '0;
+    row = 0;
+    while (next_line(
+        fd, line
+    )) begin
+      if (row >= m) return read_error("h.txt", "too many rows");
+      for (int j = 0; j < n; j++) begin
+        if (j >= line.len()) return read_error("h.txt", $sformatf("row %0d is short", row));
+        if (line[j] == "1") begin
+          h_row[row][j] = 1'b1;
+          h_col[j][row] = 1'b1;
+        end else if (line[j] != "0") begin
+          return read_error("h.txt", $sformatf("row %0d has a bad character", row));
+        end
+      end
+      row++;
+    end
+    $fclose(fd);
+    if (row != m) return read_error("h.txt", $sformatf("%0d rows, expected %0d", row, m));
+
+    fd = $fopen({dir, "/priors.txt"}, "r");
+    if (fd == 0) return read_error("priors.txt", "cannot open");
+    row = 0;
+    while (next_line(
+        fd, line
+    )) begin
+      if (row >= n || $sscanf(line, "%d", value) != 1)
+        return read_error("priors.txt", "unparsed line");
+      prior[row] = value;
+      row++;
+    end
+    $fclose(fd);
+    if (row != n) return read_error("priors.txt", "wrong number of priors");
+
+    fd = $fopen({dir, "/tables.txt"}, "r");
+    if (fd == 0) return read_error("tables.txt", "cannot open");
+    tbl_offset.delete();
+    tbl_word.delete();
+    while (next_line(
+        fd, line
+    )) begin
+      if ($sscanf(line, "%h %h", offset, word) != 2)
+        return read_error("tables.txt", "unparsed line");
+      if (tbl_offset.size() > 0 && offset <= tbl_offset[$])
+        return read_error("tables.txt", "offsets not ascending");
+      tbl_offset.push_back(offset);
+      tbl_word.push_back(word);
+    end
+    $fclose(fd);
+    if (tbl_offset.size() == 0 || tbl_offset[0] != 0)
+      return read_error("tables.txt", "no PARAM word");
+
+    rank = rank_of_h();
+    return "";
+  endfunction
+
+  // PARAMETER OVERRIDE
+  function void set_params(int new_alpha, int new_iters, int new_lambda);
+    alpha = new_alpha;
+    iters = new_iters;
+    lambda = new_lambda;
+    tbl_word[0][44:40] = 5'(alpha);
+    tbl_word[0][53:48] = 6'(iters);
+    tbl_word[0][60:56] = 5'(lambda);
+  endfunction
+
+  // SYNDROME AND COST
+  function bit [255:0] syndrome_of(bit [511:0] e);
+    bit [255:0] s;
+    s = '0;
+    for (int i = 0; i < m; i++) s[i] = ^(h_row[i] & e);
+    return s;
+  endfunction
+
+  function int cost(bit [511:0] e);
+    int sum;
+    sum = 0;
+    for (int j = 0; j < n; j++) if (e[j]) sum += prior[j];
+    return sum;
+  endfunction
+
+  function bit [511:0] random_error(int weight);
+    bit [511:0] e;
+    e = '0;
+    for (int w = 0; w < weight && w < n; w++) begin
+      int j;
+      do j = $urandom_range(n - 1); while (e[j]);
+      e[j] = 1'b1;
+    end
+    return e;
+  endfunction
+
+  function bit [255:0] random_syndrome();
+    bit [255:0] s;
+    s = '0;
+    for (int i = 0; i < m; i++) s[i] = 1'($urandom_range(1));
+    return s;
+  endfunction
+
+  function int syndrome_beats();
+    return (m + 63) / 64;
+  endfunction
+
+  function int correction_beats();
+    return (n + 63) / 64;
+  endfunction
+
+  // RANK OF H
+  function int rank_of_h();
+    bit [255:0] basis [256];
+    int         lead  [256];
+    int         count;
+    bit [255:0] v;
+    count = 0;
+    for (int j = 0; j < n; j++) begin
+      v = h_col[j];
+      for (int b = 0; b < count; b++) if (v[lead[b]]) v ^= basis[b];
+      if (v != '0) begin
+        for (int i = 0; i < m; i++) begin
+          if (v[i]) begin
+            lead[count] = i;
+            break;
+          end
+        end
+        basis[count] = v;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // OSD-0 FROM POSTERIORS
+  // Sorts by bin with ties by index and eliminates over the sorted columns. Returns 0 when the
+  // syndrome is inconsistent.
+  function bit osd0(int post[512], bit [255:0] s, output bit [511:0] e0, output int r);
+    int         order    [  $];
+    int         bin      [512];
+    bit [255:0] basis    [256];
+    int         lead     [256];
+    int         pivot_col[256];
+    bit [255:0] v;
+    int         count;
+
+    for (int j = 0; j < n; j++) begin
+      int q;
+      q = (post[j] >= 0) ? post[j] / 4 : -((-post[j] + 3) / 4);
+      if (q < -32) q = -32;
+      if (q > 31) q = 31;
+      bin[j] = q + 32;
+    end
+    for (int b = 0; b < 64; b++) for (int j = 0; j < n; j++) if (bin[j] == b) order.push_back(j);
+
+    // Pivot columns in sorted order
+    count = 0;
+    foreach (order[k]) begin
+      int j;
+      j = order[k];
+      v = h_col[j];
+      for (int b = 0; b < count; b++) begin
+        if (v[lead[b]]) begin
+          v ^= basis[b];
+        end
+      end
+      if (v != '0) begin
+        for (int i = 0; i < m; i++) begin
+          if (v[i]) begin
+            lead[count] = i;
+            break;
+          end
+        end
+        basis[count]     = v;
+        pivot_col[count] = j;
+        count++;
+      end
+    end
+    r = count;
+
+    // Consistency of s against the reduced basis, then the solution on the pivots
+    v = s;
+    for (int b = 0; b < count; b++) if (v[lead[b]]) v ^= basis[b];
+    if (v != '0) begin
+      e0 = '0;
+      return 0;
+    end
+    e0 = solve_on_pivots(s, pivot_col, count);
+    return 1;
+  endfunction
+
+  // Solves H e = s with e zero outside the given pivot columns.
+  function bit [511:0] solve_on_pivots(bit [255:0] s, int pivot_col[256], int count);
+    bit [255:0] col [256];
+    bit [511:0] e;
+    int         row;
+    for (int b = 0; b < count; b++) col[b] = h_col[pivot_col[b]];
+
+    // Row reduction of the m x count system
+    e = '0;
+    begin
+      bit [255:0] a    [256];  // a[i] is row i over the pivot index b
+      bit         y    [256];
+      int         where[256];
+      for (int i = 0; i < m; i++) begin
+        a[i] = '0;
+        for (int b = 0; b < count; b++) a[i][b] = col[b][i];
+        y[i] = s[i];
+      end
+      row = 0;
+      for (int b = 0; b < count; b++) begin
+        int p;
+        p = -1;
+        for (int i = row; i < m; i++) begin
+          if (a[i][b]) begin
+            p = i;
+            break;
+          end
+        end
+        where[b] = row;
+        if (p < 0) continue;
+        if (p != row) begin
+          bit [255:0] t;
+          bit         ty;
+          t = a[p];
+          a[p] = a[row];
+          a[row] = t;
+          ty = y[p];
+          y[p] = y[row];
+          y[row] = ty;
+        end
+        for (int i = 0; i < m; i++) begin
+          if (i != row && a[i][b]) begin
+            a[i] ^= a[row];
+            y[i] ^= y[row];
+          end
+        end
+        row++;
+      end
+      for (int b = 0; b < count; b++) if (y[where[b]]) e[pivot_col[b]] = 1'b1;
+    end
+    return e;
+  endfunction
+
+endclass

@@ -1,0 +1,618 @@
+// Scoreboard that watches every port, keeps the reference model in step and checks each packet.
+class lbo_tb_scoreboard;
+
+  typedef struct {
+    int unsigned     job_id;
+    longint unsigned capture;
+    longint unsigned release_time;
+    bit [255:0]      syndrome;
+    int              bank;
+    longint unsigned admit_cycle;
+    bit              flushed;
+  } job_t;
+
+  virtual lbo_tb_mon_if vif;
+  lbo_tb_case           code[2];
+
+  // RESULTS
+  int                   errors;
+  string                first_error;
+  int                   error_print_limit = 40;
+
+  // TALLIES SINCE RESET
+  int                   accepted;
+  int                   rejected[10];
+  int                   released[6];
+  int                   overflows;
+  int                   he_fallback;
+  int                   flushed;
+  int                   time_steps;
+  int                   packets;
+  int                   damaged_seen;  // packets the consumer had to discard
+  int                   status_seen[6];
+  int                   max_release_error;
+  int                   cost_checks;
+
+  // REGISTER SHADOW
+  bit                   enable;
+  int                   delay;
+  bit                   bank_valid[2];
+  int                   active_bank;
+  bit                   pending;
+  int                   pending_bank;
+  longint unsigned      boundary;
+  longint unsigned      retire_time;
+  longint unsigned      switch_reg;
+
+  // CONTROL PORT TRACKING
+  bit                   aw_done;
+  bit                   w_done;
+  logic [11:0]          wr_addr;
+  logic [31:0]          wr_data;
+  logic [11:0]          applied_addr[$];
+  logic [31:0]          applied_data[$];
+  bit                   bvalid_prev;
+
+  // SYNDROME FRAMING
+  bit                   in_frame;
+  bit                   dropping;
+  longint unsigned      fr_capture;
+  int unsigned          fr_job;
+  longint unsigned      fr_header;
+  int                   fr_count;
+  int                   fr_expect;
+  int                   fr_bank;
+  bit [255:0]           fr_syndrome;
+
+  // PACKET IN FLIGHT
+  bit                   pkt_active;
+  int                   pkt_beats;
+  int                   pkt_next;
+  bit                   pkt_lost;
+  int                   pkt_job;
+  int                   pkt_status;
+  int                   pkt_bank;
+  int                   pkt_iters;
+  int                   pkt_rank;
+  int                   pkt_scored;
+  bit [511:0]           pkt_expect;
+  bit [511:0]           pkt_seen;
+  job_t                 pkt_entry;
+  int                   consumer_next;
+
+  // JOBS AND TIME
+  job_t                 jobs[$];
+  longint unsigned      cycle;
+  longint unsigned      prev_time;
+  bit                   prev_valid;
+  bit                   in_reset;
+  int                   idle_cycles;
+  int                   watchdog_limit = 30000;
+  bit                   watchdog_fired;
+  bit                   cost_check = 1;
+  bit                   verbose;
+
+  function new(virtual lbo_tb_mon_if vif);
+    this.vif = vif;
+    verbose  = $test$plusargs("VERBOSE");
+  endfunction
+
+  // REPORTING
+  function void fail(string msg);
+    errors++;
+    if (first_error == "") first_error = msg;
+    if (errors <= error_print_limit)
+      $display("ERROR cycle %0d time %0d: %s", cycle, vif.cb.time_base, msg);
+  endfunction
+
+  function void note(string msg);
+    $display("NOTE  cycle %0d time %0d: %s", cycle, vif.cb.time_base, msg);
+  endfunction
+
+  // MODEL SET-UP
+  function void bind_case(int bank, lbo_tb_case c);
+    code[bank] = c;
+    if (lbo_model_load_bank(bank, c.dir) != 0) fail($sformatf("model cannot load %s", c.dir));
+    lbo_model_set_params(bank, c.alpha, c.iters, c.lambda);
+  endfunction
+
+  function void clear_state();
+    lbo_model_init(lbo_pkg::N_MAX, lbo_pkg::M_MAX);
+    for (int b = 0; b < 2; b++) if (code[b] != null) bind_case(b, code[b]);
+    accepted    = 0;
+    rejected    = '{default: 0};
+    released    = '{default: 0};
+    overflows   = 0;
+    he_fallback = 0;
+    flushed     = 0;
+    time_steps  = 0;
+    enable      = 0;
+    delay       = 3072;
+    bank_valid  = '{0, 0};
+    active_bank = 0;
+    pending     = 0;
+    switch_reg  = 0;
+    aw_done     = 0;
+    w_done      = 0;
+    bvalid_prev = 0;
+    applied_addr.delete();
+    applied_data.delete();
+    in_frame      = 0;
+    dropping      = 0;
+    pkt_active    = 0;
+    consumer_next = -1;
+    jobs.delete();
+    prev_valid = 0;
+  endfunction
+
+  // BANK BINDING
+  function int bound_bank(longint unsigned capture);
+    if (pending && capture >= boundary) return pending_bank;
+    return active_bank;
+  endfunction
+
+  function int beats_of(int bank);
+    if (code[bank] == null) return 1;
+    return code[bank].syndrome_beats();
+  endfunction
+
+  // REGISTER WRITE TAKES EFFECT
+  function void apply_write(logic [11:0] addr, logic [31:0] data, logic [1:0] resp,
+                            longint unsigned t);
+    logic [1:0] expect_resp;
+    int         refused;
+    expect_resp = 2'd0;
+    case (addr)
+      12'h008: begin
+        enable = data[0];
+        lbo_model_set_enable(enable);
+      end
+      12'h00C: begin
+        if (data[15:0] > 8191 || pending) begin
+          expect_resp = 2'd2;
+        end else begin
+          delay = data[15:0];
+          lbo_model_set_delay(delay);
+        end
+      end
+      12'h014: begin
+        for (int b = 0; b < 2; b++) begin
+          if (data[b]) begin
+            bank_valid[b] = 1;
+            lbo_model_set_bank_valid(b, 1);
+          end
+          if (data[2+b]) begin
+            bank_valid[b] = 0;
+            lbo_model_set_bank_valid(b, 0);
+          end
+        end
+        if (data[4]) begin
+          refused = lbo_model_select_bank(int'(data[5]));
+          if (refused == 0) active_bank = int'(data[5]);
+          else expect_resp = 2'd2;
+        end
+      end
+      12'h018: switch_reg[31:0] = data;
+      12'h01C: switch_reg[63:32] = data;
+      12'h020: begin
+        if (data[0]) begin
+          refused = lbo_model_arm(switch_reg, t);
+          if (refused == 0) begin
+            pending      = 1;
+            pending_bank = 1 - active_bank;
+            boundary     = switch_reg;
+            retire_time  = switch_reg + longint'(delay);
+          end else begin
+            expect_resp = 2'd2;
+          end
+        end
+      end
+      default: ;
+    endcase
+    if (resp != expect_resp)
+      fail($sformatf("write %h data %h: BRESP %0d, expected %0d", addr, data, resp, expect_resp));
+  endfunction
+
+  // FLUSH OF EVERY JOB WITHOUT A HEADER
+  function void flush_jobs(longint unsigned t, int reason, longint unsigned flush_cycle);
+    if (reason == 8) lbo_model_time_step(prev_time, t);
+    else lbo_model_flush(t, reason);
+    foreach (jobs[k]) begin
+      if (!jobs[k].flushed && jobs[k].admit_cycle < flush_cycle) begin
+        jobs[k].flushed = 1;
+        flushed++;
+      end
+    end
+  endfunction
+
+  // FRAME AT ITS DECISION BEAT
+  function void decide(longint unsigned t, bit framing_bad);
+    int   reason;
+    job_t job;
+    reason =
+        lbo_model_frame(int'(fr_job), fr_capture, fr_header, t, int'(framing_bad), fr_syndrome);
+    if (verbose)
+      note($sformatf(
+           "frame job %0d capture %0d bank %0d framing_bad %0d D %0d: reason %0d",
+           fr_job,
+           fr_capture,
+           fr_bank,
+           framing_bad,
+           delay,
+           reason
+           ));
+    if (reason == 0) begin
+      accepted++;
+      job.job_id       = fr_job;
+      job.capture      = fr_capture;
+      job.release_time = fr_capture + longint'(delay);
+      job.syndrome     = fr_syndrome;
+      job.bank         = fr_bank;
+      job.admit_cycle  = cycle + 2;
+      job.flushed      = 0;
+      jobs.push_back(job);
+    end else if (reason >= 1 && reason <= 7) begin
+      rejected[reason]++;
+    end else begin
+      fail($sformatf("model returned reason %0d for job %0d", reason, fr_job));
+    end
+  endfunction
+
+  function void watch_syndrome(longint unsigned t);
+    if (!(vif.cb.syn_tvalid && vif.cb.syn_tready)) return;
+    if (dropping) begin
+      if (vif.cb.syn_tlast) dropping = 0;
+      return;
+    end
+    if (!in_frame) begin
+      fr_capture  = vif.cb.syn_tdata;
+      fr_job      = vif.cb.syn_tuser;
+      fr_header   = t;
+      fr_count    = 0;
+      fr_syndrome = '0;
+      fr_bank     = bound_bank(fr_capture);
+      fr_expect   = (enable && bank_valid[fr_bank]) ? beats_of(fr_bank) : -1;
+      if (vif.cb.syn_tlast) decide(t, 1);
+      else in_frame = 1;
+      return;
+    end
+    fr_count++;
+    if (fr_count <= 4) fr_syndrome[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
+    if (vif.cb.syn_tlast) begin
+      in_frame = 0;
+      decide(t, (fr_expect >= 0) && (fr_count != fr_expect));
+    end else if (fr_expect >= 0 && fr_count == fr_expect) begin
+      in_frame = 0;
+      dropping = 1;
+      decide(t, 1);
+    end
+  endfunction
+
+  // CONTROL PORT
+  function void watch_control(longint unsigned t);
+    // A response rising applies the write in the cycle before it.
+    if (vif.cb.ctl_bvalid && !bvalid_prev) begin
+      if (applied_addr.size() == 0) begin
+        fail("write response without a write");
+      end else begin
+        apply_write(applied_addr.pop_front(), applied_data.pop_front(), vif.cb.ctl_bresp,
+                    prev_time);
+      end
+    end
+    bvalid_prev = vif.cb.ctl_bvalid && !vif.cb.ctl_bready;
+  endfunction
+
+  function bit watch_write_accept();
+    bit flush_now;
+    flush_now = 0;
+    if (vif.cb.ctl_awvalid && vif.cb.ctl_awready) begin
+      aw_done = 1;
+      wr_addr = vif.cb.ctl_awaddr;
+    end
+    if (vif.cb.ctl_wvalid && vif.cb.ctl_wready) begin
+      w_done  = 1;
+      wr_data = vif.cb.ctl_wdata;
+    end
+    if (aw_done && w_done) begin
+      aw_done = 0;
+      w_done  = 0;
+      applied_addr.push_back(wr_addr);
+      applied_data.push_back(wr_data);
+      flush_now = (wr_addr == 12'h008) && wr_data[1];
+    end
+    return flush_now;
+  endfunction
+
+  // CORRECTION PORT
+  function void start_packet(longint unsigned t);
+    int                     got;
+    int                     job_id;
+    longint unsigned        release_time;
+    logic            [63:0] hdr;
+    bit                     found;
+
+    hdr = vif.cb.cor_tdata;
+    got = lbo_model_next_release(job_id, release_time, pkt_status, pkt_bank, pkt_iters, pkt_rank,
+                                 pkt_scored, pkt_expect);
+    if (got == 0) begin
+      fail($sformatf("header of job %0d with no packet predicted", hdr[15:0]));
+      return;
+    end
+    pkt_job = job_id;
+    if (verbose)
+      note($sformatf(
+           "packet job %0d status %0d iter %0d rank %0d scored %0d bank %0d",
+           job_id,
+           pkt_status,
+           pkt_iters,
+           pkt_rank,
+           pkt_scored,
+           pkt_bank
+           ));
+    if (release_time != t)
+      fail($sformatf("job %0d released at %0d, model %0d", job_id, t, release_time));
+
+    // In order and exactly once
+    found = 0;
+    while (jobs.size() > 0) begin
+      pkt_entry = jobs.pop_front();
+      if (pkt_entry.flushed) continue;
+      found = 1;
+      break;
+    end
+    if (!found) begin
+      fail($sformatf("header of job %0d with no admitted job left", hdr[15:0]));
+      pkt_entry.job_id = hdr[15:0];
+      pkt_entry.bank = pkt_bank;
+      pkt_entry.capture = 0;
+      pkt_entry.release_time = t;
+    end else begin
+      if (hdr[15:0] != 16'(pkt_entry.job_id))
+        fail($sformatf("job %0d released where job %0d was next", hdr[15:0], pkt_entry.job_id));
+      if (pkt_entry.release_time != t)
+        fail($sformatf(
+             "job %0d released at %0d, capture + D is %0d",
+             pkt_entry.job_id,
+             t,
+             pkt_entry.release_time
+             ));
+    end
+    if (t > pkt_entry.release_time && t - pkt_entry.release_time > max_release_error)
+      max_release_error = int'(t - pkt_entry.release_time);
+    if (t < pkt_entry.release_time && pkt_entry.release_time - t > max_release_error)
+      max_release_error = int'(pkt_entry.release_time - t);
+
+    // Header fields against the model
+    if (hdr[15:0] != 16'(job_id) || hdr[19:16] != 4'(pkt_status) || hdr[20] != 1'(pkt_bank) ||
+        hdr[21] != 1'b0 || hdr[27:22] != 6'(pkt_iters) || hdr[37:28] != 10'(pkt_rank) ||
+        hdr[47:38] != 10'(pkt_scored) || hdr[63:48] != pkt_entry.capture[15:0])
+      fail($sformatf(
+           {
+             "header job %0d: seen status %0d bank %0d iter %0d rank %0d scored %0d",
+             " time %h, expected status %0d bank %0d iter %0d rank %0d scored %0d time %h"
+           },
+           hdr[15:0],
+           hdr[19:16],
+           hdr[20],
+           hdr[27:22],
+           hdr[37:28],
+           hdr[47:38],
+           hdr[63:48],
+           pkt_status,
+           pkt_bank,
+           pkt_iters,
+           pkt_rank,
+           pkt_scored,
+           pkt_entry.capture[15:0]
+           ));
+    pkt_beats = (code[pkt_bank] != null) ? code[pkt_bank].correction_beats() : 1;
+    if (vif.cb.cor_tlast) fail($sformatf("job %0d: TLAST on the header", job_id));
+    pkt_active = 1;
+    pkt_next   = 1;
+    pkt_lost   = !vif.cb.cor_tready;
+    pkt_seen   = '0;
+  endfunction
+
+  function void data_beat();
+    logic [63:0] expect_word;
+    expect_word = pkt_expect[64*(pkt_next-1)+:64];
+    if (vif.cb.cor_tdata != expect_word)
+      fail(
+          $sformatf(
+          "job %0d beat %0d: data %h, expected %h", pkt_job, pkt_next, vif.cb.cor_tdata, expect_word
+          ));
+    if (vif.cb.cor_tlast != (pkt_next == pkt_beats))
+      fail($sformatf("job %0d beat %0d: TLAST %0d", pkt_job, pkt_next, vif.cb.cor_tlast));
+    if (!vif.cb.cor_tready) pkt_lost = 1;
+    pkt_seen[64*(pkt_next-1)+:64] = vif.cb.cor_tdata;
+    if (pkt_next == pkt_beats) end_packet();
+    else pkt_next++;
+  endfunction
+
+  function void end_packet();
+    lbo_tb_case c;
+    bit [255:0] s_mask;
+    bit [255:0] s_seen;
+    pkt_active = 0;
+    packets++;
+    if (pkt_status >= 0 && pkt_status < 6) begin
+      released[pkt_status]++;
+      status_seen[pkt_status]++;
+    end
+    if (pkt_lost) overflows++;
+    c = code[pkt_entry.bank];
+    if (c == null) return;
+
+    for (int j = c.n; j < 512; j++)
+    if (pkt_seen[j]) begin
+      fail($sformatf("job %0d: correction bit %0d at or above N", pkt_job, j));
+      break;
+    end
+
+    // H e = s where the status claims it
+    s_mask = '0;
+    for (int i = 0; i < c.m; i++) s_mask[i] = pkt_entry.syndrome[i];
+    s_seen = c.syndrome_of(pkt_seen);
+    if (s_seen != s_mask) begin
+      if (pkt_status <= 3)
+        fail($sformatf("job %0d status %0d: H e differs from s", pkt_job, pkt_status));
+      else he_fallback++;
+    end
+
+    // Cost against OSD-0
+    if (cost_check && pkt_status >= 1 && pkt_status <= 3) check_osd0(c);
+  endfunction
+
+  function void check_osd0(lbo_tb_case c);
+    int         post      [512];
+    bit [511:0] e0;
+    int         r;
+    int         cost_seen;
+    int         cost0;
+    if (!posteriors(pkt_entry.bank, pkt_entry.syndrome, c.iters, post)) return;
+    if (!c.osd0(post, pkt_entry.syndrome, e0, r)) begin
+      fail($sformatf("job %0d status %0d: the testbench finds s inconsistent", pkt_job, pkt_status
+           ));
+      return;
+    end
+    if (r != pkt_rank)
+      fail($sformatf("job %0d: rank %0d, the testbench finds %0d", pkt_job, pkt_rank, r));
+    cost_checks++;
+    cost_seen = c.cost(pkt_seen);
+    cost0     = c.cost(e0);
+    if (lbo_model_cost(pkt_entry.bank, pkt_seen) != cost_seen)
+      fail($sformatf(
+           "job %0d: model cost %0d, testbench cost %0d",
+           pkt_job,
+           lbo_model_cost(
+               pkt_entry.bank, pkt_seen
+           ),
+           cost_seen
+           ));
+    if (cost_seen > cost0)
+      fail($sformatf(
+           "job %0d status %0d: cost %0d above the OSD-0 cost %0d",
+           pkt_job,
+           pkt_status,
+           cost_seen,
+           cost0
+           ));
+    if (pkt_status == 3 && pkt_seen != e0)
+      fail($sformatf("job %0d: status OSD-0 but the correction is not the OSD-0 vector", pkt_job));
+  endfunction
+
+  // Posteriors after the last variable pass, from the model's trace.
+  function bit posteriors(int bank, bit [255:0] s, int k, output int post[512]);
+    bit [ 511:0] hd;
+    bit [5119:0] packed_post;
+    void'(lbo_model_bp_trace(bank, s, k, hd, packed_post));
+    for (int j = 0; j < 512; j++) post[j] = int'($signed(packed_post[10*j+:10]));
+    return 1;
+  endfunction
+
+  // Consumer view: a packet counts only with indices 0 to NB in consecutive cycles. The state
+  // is -1 between packets, -2 while a damaged packet is discarded, else the next index.
+  function void consumer_beat();
+    if (!(vif.cb.cor_tvalid && vif.cb.cor_tready)) begin
+      if (consumer_next > 0) begin
+        damaged_seen++;
+        consumer_next = -2;
+      end
+      return;
+    end
+    if (vif.cb.cor_tuser == 0) begin
+      if (consumer_next > 0) damaged_seen++;
+      consumer_next = 1;
+    end else if (consumer_next > 0 && consumer_next == int'(vif.cb.cor_tuser)) begin
+      consumer_next++;
+      if (vif.cb.cor_tlast) consumer_next = -1;
+    end else begin
+      if (consumer_next != -2) damaged_seen++;
+      consumer_next = vif.cb.cor_tlast ? -1 : -2;
+    end
+  endfunction
+
+  function void watch_correction(longint unsigned t);
+    longint unsigned next_time;
+    if (pkt_active) begin
+      if (!vif.cb.cor_tvalid) begin
+        fail($sformatf("job %0d: beat %0d missing", pkt_job, pkt_next));
+        pkt_active = 0;
+      end else if (int'(vif.cb.cor_tuser) != pkt_next) begin
+        fail($sformatf("job %0d: beat index %0d, expected %0d", pkt_job, vif.cb.cor_tuser, pkt_next
+             ));
+        pkt_active = 0;
+      end else begin
+        data_beat();
+      end
+    end else if (vif.cb.cor_tvalid) begin
+      if (vif.cb.cor_tuser == 0) start_packet(t);
+      else fail($sformatf("data beat %0d outside a packet", vif.cb.cor_tuser));
+    end
+    consumer_beat();
+
+    // Nothing predicted may pass unsent
+    while (lbo_model_peek_release_time(
+        next_time
+    ) && next_time <= t) begin
+      int              job_id;
+      longint unsigned release_time;
+      int status, bank, iters, rank, scored;
+      bit [511:0] corr;
+      void'(lbo_model_next_release(job_id, release_time, status, bank, iters, rank, scored, corr));
+      fail($sformatf("job %0d: no header at %0d", job_id, release_time));
+    end
+  endfunction
+
+  // MAIN LOOP
+  task run();
+    clear_state();
+    forever begin
+      longint unsigned t;
+      bit              flush_next;
+      bit              progress;
+      @(vif.cb);
+      cycle++;
+      t = vif.cb.time_base;
+
+      if (!vif.cb.rst_n) begin
+        if (!in_reset) clear_state();
+        in_reset    = 1;
+        idle_cycles = 0;
+        continue;
+      end
+      in_reset = 0;
+
+      watch_control(t);
+      if (pending && prev_valid && prev_time == retire_time) begin
+        active_bank = pending_bank;
+        pending     = 0;
+      end
+      flush_next = watch_write_accept();
+      watch_syndrome(t);
+      if (prev_valid && t != prev_time + 1) begin
+        time_steps++;
+        if (pending) begin
+          if (prev_time >= boundary) active_bank = pending_bank;
+          pending = 0;
+        end
+        flush_jobs(t, 8, cycle);
+      end
+      watch_correction(t);
+      if (flush_next) flush_jobs(t + 1, 9, cycle + 1);
+      prev_time = t;
+      prev_valid = 1;
+
+      // Watchdog
+      progress = (vif.cb.syn_tvalid && vif.cb.syn_tready) || vif.cb.cor_tvalid ||
+        (vif.cb.ctl_bvalid && vif.cb.ctl_bready) || (vif.cb.ctl_rvalid && vif.cb.ctl_rready) ||
+        (vif.cb.tbl_wvalid && vif.cb.tbl_wready) || (vif.cb.tbl_bvalid && vif.cb.tbl_bready);
+      idle_cycles = progress ? 0 : idle_cycles + 1;
+      if (idle_cycles > watchdog_limit && !watchdog_fired) begin
+        watchdog_fired = 1;
+        fail($sformatf("watchdog: no transfer on any port for %0d cycles", watchdog_limit));
+      end
+    end
+  endtask
+
+endclass

@@ -1,0 +1,111 @@
+// AXI4-Stream syndrome source.
+class lbo_tb_syn_source;
+
+  virtual lbo_tb_syn_if       vif;
+  mailbox #(lbo_tb_frame)     queue;
+  int                         pending;
+
+  function new(virtual lbo_tb_syn_if vif);
+    this.vif = vif;
+    queue    = new();
+  endfunction
+
+  task idle();
+    vif.cb.tvalid <= 1'b0;
+    vif.cb.tlast  <= 1'b0;
+    vif.cb.tdata  <= '0;
+    vif.cb.tuser  <= '0;
+  endtask
+
+  function void send(lbo_tb_frame frame);
+    pending++;
+    void'(queue.try_put(frame));
+  endfunction
+
+  task run();
+    lbo_tb_frame frame;
+    idle();
+    forever begin
+      queue.get(frame);
+      drive(frame);
+      pending--;
+    end
+  endtask
+
+  // One beat; returns 0 when a reset ended it.
+  task automatic beat(logic [63:0] data, logic [15:0] user, logic last, output bit ok);
+    vif.cb.tvalid <= 1'b1;
+    vif.cb.tdata  <= data;
+    vif.cb.tuser  <= user;
+    vif.cb.tlast  <= last;
+    @(vif.cb);
+    while (!vif.cb.tready && vif.cb.rst_n) @(vif.cb);
+    ok = vif.cb.rst_n && vif.cb.tready;
+  endtask
+
+  task automatic drive(lbo_tb_frame frame);
+    int          total;
+    int          last_at;
+    bit          ok;
+    logic [63:0] data;
+
+    repeat (frame.gap) @(vif.cb);
+    while (!vif.cb.rst_n) @(vif.cb);
+
+    // Beats after the header, and the one that carries TLAST
+    total   = frame.beats;
+    last_at = frame.beats;
+    case (frame.fault)
+      lbo_tb_frame::TLAST_ON_HEADER: begin
+        total   = 0;
+        last_at = 0;
+      end
+      lbo_tb_frame::TLAST_EARLY: begin
+        total   = (frame.beats > 1) ? frame.beats - 1 : 0;
+        last_at = total;
+      end
+      lbo_tb_frame::TLAST_MISSING: begin
+        total   = frame.beats + 1;
+        last_at = total;
+      end
+      default: ;
+    endcase
+
+    // Header
+    if (!frame.capture_fixed) frame.capture = vif.cb.time_base + 1 - longint'(frame.lag);
+    beat(frame.capture, 16'(frame.job_id), last_at == 0, ok);
+    frame.t_header = vif.cb.time_base;
+    if (!ok) begin
+      abort(frame);
+      return;
+    end
+
+    // Syndrome beats
+    for (int b = 1; b <= total; b++) begin
+      if (frame.beat_gap_max > 0) begin
+        int wait_cycles;
+        wait_cycles = $urandom_range(frame.beat_gap_max);
+        if (wait_cycles > 0) begin
+          idle();
+          repeat (wait_cycles) @(vif.cb);
+        end
+      end
+      data = (b <= 4) ? frame.syndrome[64*(b-1)+:64] : $urandom();
+      beat(data, 16'($urandom()), b == last_at, ok);
+      if (!ok) begin
+        abort(frame);
+        return;
+      end
+    end
+    frame.t_last = vif.cb.time_base;
+    frame.sent   = 1'b1;
+    idle();
+  endtask
+
+  task abort(lbo_tb_frame frame);
+    frame.aborted = 1'b1;
+    frame.sent    = 1'b1;
+    idle();
+  endtask
+
+endclass

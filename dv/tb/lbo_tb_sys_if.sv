@@ -1,0 +1,32 @@
+// Clock, reset, time base and interrupt of the testbench.
+interface lbo_tb_sys_if (
+    input logic clk
+);
+
+  logic                   rst_n;
+  logic            [63:0] time_base;
+  logic                   irq;
+  logic            [ 5:0] first_ready;  // readies in the first cycle after reset
+
+  // TIME BASE STEP
+  bit                     step_armed;
+  longint unsigned        step_after;  // last time base before the step
+  longint unsigned        step_to;
+
+  clocking cb @(posedge clk);
+    default input #1step output #0;
+    input time_base;
+    input irq;
+  endclocking
+
+  // The step is keyed on the time base so that a test never races the clock edge.
+  always @(posedge clk) begin
+    if (step_armed && time_base == step_after) begin
+      time_base  <= step_to;
+      step_armed <= 1'b0;
+    end else begin
+      time_base <= time_base + 64'd1;
+    end
+  end
+
+endinterface

@@ -1,0 +1,132 @@
+// AXI4 write master for the table port, with random gaps and response delays.
+class lbo_tb_tbl_master;
+
+  virtual lbo_tb_tbl_if vif;
+  semaphore             port;
+  int                   delay_max;
+  int                   beat_gap_max;
+  int                   burst_units_max = 64;
+  int unsigned          next_id;
+  bit                   reset_cut;  // a reset ended the last burst
+
+  function new(virtual lbo_tb_tbl_if vif);
+    this.vif = vif;
+    port     = new(1);
+  endfunction
+
+  task idle();
+    vif.cb.awvalid <= 1'b0;
+    vif.cb.awid    <= '0;
+    vif.cb.awaddr  <= '0;
+    vif.cb.awlen   <= '0;
+    vif.cb.awsize  <= '0;
+    vif.cb.awburst <= '0;
+    vif.cb.wvalid  <= 1'b0;
+    vif.cb.wdata   <= '0;
+    vif.cb.wstrb   <= '0;
+    vif.cb.wlast   <= 1'b0;
+    vif.cb.bready  <= 1'b0;
+  endtask
+
+  task pause(int limit);
+    if (limit > 0) repeat ($urandom_range(limit)) @(vif.cb);
+  endtask
+
+  // ONE BURST
+  // Returns BRESP, or 3 when a reset cut it short or BID came back wrong.
+  task automatic burst(logic [19:0] addr, bit [63:0] words[$], output logic [1:0] resp,
+                       input logic [1:0] kind = 2'd1, input logic [2:0] size = 3'd3,
+                       input int bad_strb_beat = -1);
+    logic [3:0] id;
+    port.get();
+    resp      = 2'd3;
+    reset_cut = 0;
+    id        = 4'(next_id++);
+    fork
+      begin
+        pause(delay_max);
+        vif.cb.awvalid <= 1'b1;
+        vif.cb.awid    <= id;
+        vif.cb.awaddr  <= addr;
+        vif.cb.awlen   <= 8'(words.size() - 1);
+        vif.cb.awsize  <= size;
+        vif.cb.awburst <= kind;
+        @(vif.cb);
+        while (!vif.cb.awready && vif.cb.rst_n) @(vif.cb);
+        vif.cb.awvalid <= 1'b0;
+      end
+      begin
+        foreach (words[b]) begin
+          if (reset_cut) break;
+          if (beat_gap_max > 0) begin
+            vif.cb.wvalid <= 1'b0;
+            pause(beat_gap_max);
+          end
+          vif.cb.wvalid <= 1'b1;
+          vif.cb.wdata  <= words[b];
+          vif.cb.wstrb  <= (b == bad_strb_beat) ? 8'h0f : 8'hff;
+          vif.cb.wlast  <= (b == words.size() - 1);
+          @(vif.cb);
+          while (!vif.cb.wready && vif.cb.rst_n) @(vif.cb);
+          if (!vif.cb.rst_n) reset_cut = 1;
+        end
+        vif.cb.wvalid <= 1'b0;
+        vif.cb.wlast  <= 1'b0;
+      end
+    join
+    if (vif.cb.rst_n) begin
+      pause(delay_max);
+      vif.cb.bready <= 1'b1;
+      @(vif.cb);
+      while (!vif.cb.bvalid && vif.cb.rst_n) @(vif.cb);
+      if (vif.cb.rst_n) resp = (vif.cb.bid == id) ? vif.cb.bresp : 2'd3;
+      vif.cb.bready <= 1'b0;
+    end
+    if (!vif.cb.rst_n) begin
+      reset_cut = 1;
+      idle();
+    end
+    port.put();
+  endtask
+
+  // WHOLE CASE INTO ONE BANK
+  // Bursts cover a random number of whole units and stay inside one 4 KiB page, which also keeps
+  // them inside one table.
+  task automatic load(lbo_tb_case code, int bank, output int errors);
+    int unsigned dense_unit;
+    int          k;
+    errors     = 0;
+    dense_unit = (lbo_pkg::M_MAX + 63) / 64;
+    k          = 0;
+    while (k < code.tbl_offset.size()) begin
+      int unsigned        table_base;
+      int unsigned        unit;
+      int                 unit_count;
+      bit          [63:0] words      [$];
+      logic        [ 1:0] resp;
+      table_base = (code.tbl_offset[k] >= 32'h4000) ? 32'h4000 : code.tbl_offset[k] & 32'hf000;
+      case (table_base)
+        32'h2000: unit = 8;
+        32'h3000: unit = 4;
+        32'h4000: unit = dense_unit;
+        default:  unit = 1;
+      endcase
+      unit_count = $urandom_range(1, burst_units_max);
+      if (unit_count * unit > 256) unit_count = 256 / unit;
+      words.delete();
+      words.push_back(code.tbl_word[k]);
+      while (words.size() < unit_count * unit && k + words.size() < code.tbl_offset.size() &&
+             code.tbl_offset[k+words.size()] == code.tbl_offset[k] + 8 * words.size() &&
+             (code.tbl_offset[k+words.size()] & 32'hf000) == (code.tbl_offset[k] & 32'hf000))
+      words.push_back(code.tbl_word[k+words.size()]);
+      burst(20'(code.tbl_offset[k]) | (20'(bank) << 16), words, resp);
+      if (reset_cut) break;
+      if (resp != 2'd0) begin
+        $display("TABLE bank %0d offset %h: BRESP %0d", bank, code.tbl_offset[k], resp);
+        errors++;
+      end
+      k += words.size();
+    end
+  endtask
+
+endclass

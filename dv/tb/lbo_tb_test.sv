@@ -1,0 +1,1237 @@
+// Test sequences, one task per test.
+class lbo_tb_test;
+
+  // REGISTER MAP
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_DELAY = 12'h00C;
+  localparam logic [11:0] REG_BANK_STATUS = 12'h010;
+  localparam logic [11:0] REG_BANK_CTRL = 12'h014;
+  localparam logic [11:0] REG_SWITCH_LO = 12'h018;
+  localparam logic [11:0] REG_SWITCH_HI = 12'h01C;
+  localparam logic [11:0] REG_SWITCH_ARM = 12'h020;
+  localparam logic [11:0] REG_FLOOR_LO = 12'h024;
+  localparam logic [11:0] REG_FLOOR_HI = 12'h028;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h040;
+  localparam logic [11:0] REG_ERR_HEAD = 12'h044;
+  localparam logic [11:0] REG_ERR_TIME_LO = 12'h048;
+  localparam logic [11:0] REG_ERR_TIME_HI = 12'h04C;
+  localparam logic [11:0] REG_ERR_POP = 12'h050;
+  localparam logic [11:0] REG_ACCEPTED = 12'h080;
+  localparam logic [11:0] REG_REJECTED = 12'h084;
+  localparam logic [11:0] REG_RELEASED = 12'h0A0;
+  localparam logic [11:0] REG_OVERFLOW = 12'h0C0;
+  localparam logic [11:0] REG_HE_ERROR = 12'h0C4;
+  localparam logic [11:0] REG_HE_FALLBACK = 12'h0C8;
+  localparam logic [11:0] REG_TIME_STEP = 12'h0CC;
+  localparam logic [11:0] REG_FLUSHED = 12'h0D0;
+
+  localparam int OKAY = 0;
+  localparam int SLVERR = 2;
+
+  virtual lbo_tb_sys_if sys;
+  lbo_tb_syn_source     src;
+  lbo_tb_cor_sink       sink;
+  lbo_tb_ctl_master     ctl;
+  lbo_tb_tbl_master     tbl;
+  lbo_tb_scoreboard     sb;
+  string                cases_dir;
+  string                name;
+  int unsigned          next_job = 1;
+  bit                   aborted;
+  bit                   background_stop;
+
+  function new(virtual lbo_tb_sys_if sys, lbo_tb_syn_source src, lbo_tb_cor_sink sink,
+               lbo_tb_ctl_master ctl, lbo_tb_tbl_master tbl, lbo_tb_scoreboard sb);
+    this.sys  = sys;
+    this.src  = src;
+    this.sink = sink;
+    this.ctl  = ctl;
+    this.tbl  = tbl;
+    this.sb   = sb;
+  endfunction
+
+  // BASIC STEPS
+  task cycles(int count);
+    repeat (count) @(sys.cb);
+  endtask
+
+  function longint unsigned now();
+    return sys.cb.time_base;
+  endfunction
+
+  function void measure(string what, int value);
+    $display("MEASURE %s %s %0d", name, what, value);
+  endfunction
+
+  task wr(logic [11:0] addr, logic [31:0] data, int expect_resp = -1);
+    logic [1:0] resp;
+    ctl.write(addr, data, resp);
+    if (expect_resp >= 0 && resp != 2'(expect_resp))
+      sb.fail(
+          $sformatf(
+          "write %h data %h: BRESP %0d, the specification gives %0d", addr, data, resp, expect_resp
+          ));
+  endtask
+
+  task rd(logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    ctl.read(addr, data, resp);
+    if (resp != OKAY) sb.fail($sformatf("read %h: RRESP %0d", addr, resp));
+  endtask
+
+  task expect_reg(logic [11:0] addr, logic [31:0] value, logic [31:0] mask = '1);
+    logic [31:0] data;
+    rd(addr, data);
+    if ((data & mask) != (value & mask))
+      sb.fail($sformatf("register %h reads %h, expected %h (mask %h)", addr, data, value, mask));
+  endtask
+
+  // CASES AND BRING-UP
+  task load_case(int bank, string case_name, output lbo_tb_case code, input int iters = -1,
+                 input int lambda = -1, input bit to_table = 1);
+    string err;
+    int    errors;
+    code = new();
+    err  = code.load({cases_dir, "/", case_name});
+    if (err != "") begin
+      sb.fail({"case not readable: ", err});
+      aborted = 1;
+      return;
+    end
+    if (iters >= 0 || lambda >= 0)
+      code.set_params(code.alpha, (iters >= 0) ? iters : code.iters,
+                      (lambda >= 0) ? lambda : code.lambda);
+    $display("CASE %s in bank %0d: N %0d M %0d rank %0d L %0d alpha %0d I %0d lambda %0d",
+             case_name, bank, code.n, code.m, code.rank, code.sched_len, code.alpha, code.iters,
+             code.lambda);
+    sb.bind_case(bank, code);
+    if (!to_table) return;
+    tbl.load(code, bank, errors);
+    if (errors > 0)
+      sb.fail($sformatf("%0d table bursts refused loading %s into bank %0d", errors, case_name, bank
+              ));
+  endtask
+
+  // Loads a case into bank 1, makes it valid and active, and enables the block.
+  task bring_up(string case_name, output lbo_tb_case code, input int delay, input int iters = -1,
+                input int lambda = -1);
+    load_case(1, case_name, code, iters, lambda);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h0000_0032, OKAY);  // valid 1, select bank 1
+    wr(REG_DELAY, delay, OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+  endtask
+
+  // PHASE TIMES RELATIVE TO THE DECISION BEAT, BOTH ENGINES FREE
+
+  function int rel_check_pass(lbo_tb_case c, int k);
+    return 3 + k * (2 * c.sched_len + 16) + c.sched_len + 8 - 1;
+  endfunction
+
+  function int rel_osd0(lbo_tb_case c);
+    return rel_check_pass(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 39;
+  endfunction
+
+  function int groups(lbo_tb_case c);
+    return (c.n - c.rank + 7) / 8 + 15;
+  endfunction
+
+  function int rel_complete(lbo_tb_case c);
+    return rel_osd0(c) + 11 + groups(c);
+  endfunction
+
+  // D that puts the cutoff R - 8 at the given time after the decision beat
+  function int delay_for_cutoff(lbo_tb_case c, int rel_cutoff, int lag = 4);
+    return rel_cutoff + 8 + lag + c.syndrome_beats();
+  endfunction
+
+  function int delay_full(lbo_tb_case c);
+    return delay_for_cutoff(c, rel_complete(c) + 1) + 16;
+  endfunction
+
+  // FRAMES
+  function lbo_tb_frame make_frame(lbo_tb_case c, bit [255:0] syndrome);
+    lbo_tb_frame f;
+    f = new(next_job, syndrome, c.syndrome_beats());
+    next_job = (next_job + 1) & 16'hffff;
+    return f;
+  endfunction
+
+  task send(lbo_tb_frame f, bit wait_sent = 1);
+    src.send(f);
+    if (wait_sent) wait (f.sent);
+  endtask
+
+  // Sends a frame with its own D, chosen so that the cutoff falls rel_cutoff after the
+  // decision beat.
+  task send_cut(lbo_tb_case c, bit [255:0] syndrome, int rel_cutoff);
+    longint unsigned release_time;
+    send_cut_at(c, syndrome, rel_cutoff, release_time);
+  endtask
+
+  task send_cut_at(lbo_tb_case c, bit [255:0] syndrome, int rel_cutoff,
+                   output longint unsigned release_time);
+    lbo_tb_frame f;
+    int          delay;
+    delay = delay_for_cutoff(c, rel_cutoff);
+    wr(REG_DELAY, delay, OKAY);
+    f = make_frame(c, syndrome);
+    send(f);
+    release_time = f.capture + delay;
+  endtask
+
+  // Waits until every predicted packet has left and its H.e check is done.
+  task drain();
+    longint unsigned next_time;
+    while (!sb.watchdog_fired && (src.pending > 0 || sb.pkt_active || lbo_model_peek_release_time(
+        next_time
+    )))
+      cycles(1);
+    cycles(lbo_pkg::N_MAX / 8 + 40);
+  endtask
+
+  // BP SEARCH THROUGH THE MODEL
+  // First check pass at which the model's BP converges, or -1.
+  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s);
+    bit [ 511:0] hd;
+    bit [5119:0] post;
+    for (int k = 0; k <= c.iters; k++) begin
+      void'(lbo_model_bp_trace(bank, s, k, hd, post));
+      if (c.syndrome_of(hd) == s) return k;
+    end
+    return -1;
+  endfunction
+
+  // A consistent syndrome on which BP does not converge.
+  function bit [255:0] hard_syndrome(int bank, lbo_tb_case c);
+    bit [255:0] s;
+    for (int tries = 0; tries < 400; tries++) begin
+      s = c.syndrome_of(c.random_error(2 + tries % (c.n / 4 + 1)));
+      if (s != '0 && conv_iter(bank, c, s) < 0) return s;
+    end
+    sb.fail("no syndrome found on which BP fails to converge");
+    return s;
+  endfunction
+
+  // A syndrome outside the column space, or zero when there is none.
+  function bit [255:0] inconsistent_syndrome(lbo_tb_case c);
+    bit [255:0] s;
+    int         post[512];
+    bit [511:0] e0;
+    int         r;
+    for (int j = 0; j < 512; j++) post[j] = 0;
+    for (int tries = 0; tries < 200; tries++) begin
+      s = c.random_syndrome();
+      if (!c.osd0(post, s, e0, r)) return s;
+    end
+    return '0;
+  endfunction
+
+  // RECORDS AND COUNTERS
+  task check_records();
+    logic            [31:0] status;
+    logic            [31:0] head;
+    logic            [31:0] lo;
+    logic            [31:0] hi;
+    int                     reason;
+    int                     job_id;
+    longint unsigned        t;
+    rd(REG_ERR_STATUS, status);
+    for (int k = 0; k < int'(status[4:0]); k++) begin
+      rd(REG_ERR_HEAD, head);
+      rd(REG_ERR_TIME_LO, lo);
+      rd(REG_ERR_TIME_HI, hi);
+      wr(REG_ERR_POP, 0, OKAY);
+      if (!lbo_model_next_record(reason, job_id, t)) begin
+        sb.fail(
+            $sformatf(
+            "record reason %0d job %0d time %0d not predicted", head[19:16], head[15:0], {hi, lo}));
+      end else if (head[19:16] != 4'(reason) || head[15:0] != 16'(job_id) || {hi, lo} != t) begin
+        sb.fail($sformatf(
+                "record reason %0d job %0d time %0d, expected reason %0d job %0d time %0d",
+                head[19:16],
+                head[15:0],
+                {
+                  hi, lo
+                },
+                reason,
+                job_id,
+                t
+                ));
+      end
+    end
+  endtask
+
+  task check_no_records_left();
+    int              reason;
+    int              job_id;
+    longint unsigned t;
+    while (lbo_model_next_record(
+        reason, job_id, t
+    ))
+      sb.fail($sformatf("record reason %0d job %0d time %0d missing", reason, job_id, t));
+  endtask
+
+  task check_counter(logic [11:0] addr, int value, string label);
+    logic [31:0] data;
+    rd(addr, data);
+    if (data != 32'(value))
+      sb.fail($sformatf("counter %s reads %0d, expected %0d", label, data, value));
+  endtask
+
+  task check_counters();
+    check_counter(REG_ACCEPTED, sb.accepted, "ACCEPTED");
+    for (int r = 1; r <= 7; r++)
+      check_counter(REG_REJECTED + 12'(4 * (r - 1)), sb.rejected[r], $sformatf("REJECTED%0d", r));
+    for (int s = 0; s < 6; s++)
+      check_counter(REG_RELEASED + 12'(4 * s), sb.released[s], $sformatf("RELEASED%0d", s));
+    check_counter(REG_OVERFLOW, sb.overflows, "OVERFLOW");
+    check_counter(REG_HE_ERROR, 0, "HE_ERROR");
+    check_counter(REG_HE_FALLBACK, sb.he_fallback, "HE_FALLBACK");
+    check_counter(REG_TIME_STEP, sb.time_steps, "TIME_STEP");
+    check_counter(REG_FLUSHED, sb.flushed, "FLUSHED");
+  endtask
+
+  task finish();
+    int rejections;
+    drain();
+    check_records();
+    check_no_records_left();
+    check_counters();
+    rejections = 0;
+    for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
+    measure("packets", sb.packets);
+    measure("accepted", sb.accepted);
+    measure("rejections", rejections);
+    measure("release_error_max_cycles", sb.max_release_error);
+    measure("cost_checks_against_osd0", sb.cost_checks);
+    for (int s = 0; s < 6; s++) measure($sformatf("status%0d", s), sb.status_seen[s]);
+  endtask
+
+  // RESET
+  task reset(int length = 8);
+    sys.rst_n <= 1'b0;
+    cycles(length);
+    sys.rst_n <= 1'b1;
+    cycles(1);
+  endtask
+
+  // TEST SELECTION
+  task run(string test_name);
+    name = test_name;
+    case (test_name)
+      "smoke":            test_smoke();
+      "random":           test_random();
+      "reject_reasons":   test_reject_reasons();
+      "overflow":         test_overflow();
+      "d_below_worst":    test_d_below_worst();
+      "zero_syndrome":    test_zero_syndrome();
+      "redundant_checks": test_redundant_checks();
+      "flat_priors":      test_flat_priors();
+      "last_iteration":   test_last_iteration();
+      "lambda_above_k":   test_lambda_above_k();
+      "close_jobs":       test_close_jobs();
+      "cutoff_race":      test_cutoff_race();
+      "time_step":        test_time_step();
+      "sw_flush":         test_sw_flush();
+      "bank_switch":      test_bank_switch();
+      "reset_midtraffic": test_reset_midtraffic();
+      "smaller_code":     test_smaller_code();
+      "full_latency":     test_full_latency();
+      "rate_2048":        test_rate_2048();
+      "table_errors":     test_table_errors();
+      default: begin
+        sb.fail({"unknown test ", test_name});
+        aborted = 1;
+      end
+    endcase
+    if (!aborted && !sb.watchdog_fired) finish();
+  endtask
+
+  // TESTS
+  // CASE OF THE BUILD
+  function string default_case();
+    string name_arg;
+    if ($value$plusargs("CASE=%s", name_arg)) return name_arg;
+    case (lbo_pkg::N_MAX)
+      64:      return "qc32";
+      128:     return "qc64";
+      default: return "qc256";
+    endcase
+  endfunction
+
+  task send_d(lbo_tb_case c, bit [255:0] s, int delay);
+    lbo_tb_frame f;
+    wr(REG_DELAY, delay, OKAY);
+    f = make_frame(c, s);
+    send(f);
+  endtask
+
+  task expect_count(string what, int seen, int expected);
+    if (seen != expected) sb.fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
+  endtask
+
+  task step_time(longint unsigned after, longint unsigned to);
+    sys.step_after = after;
+    sys.step_to    = to;
+    sys.step_armed = 1'b1;
+    while (sys.step_armed && !sb.watchdog_fired) cycles(1);
+    cycles(1);
+  endtask
+
+  task wait_until(longint unsigned t);
+    while (now() < t && !sb.watchdog_fired) cycles(1);
+  endtask
+
+  // Background table writes into a bank until stopped.
+  task background_tables(lbo_tb_case c, int bank, ref bit done);
+    int errors;
+    done = 0;
+    while (!background_stop) begin
+      tbl.load(c, bank, errors);
+      if (errors > 0)
+        sb.fail($sformatf("%0d table bursts refused in background writes to bank %0d", errors, bank
+                ));
+    end
+    done = 1;
+  endtask
+
+  // Background register reads with backpressure until stopped.
+  task background_reads(ref bit done);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    done = 0;
+    while (!background_stop) begin
+      // A reset may cut the read short, which returns 3
+      ctl.read(REG_ACCEPTED + 12'(4 * $urandom_range(20)), data, resp);
+      if (resp != OKAY && resp != 2'd3) sb.fail($sformatf("background read: RRESP %0d", resp));
+      cycles($urandom_range(50));
+    end
+    done = 1;
+  endtask
+
+  task test_smoke();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    bit         [255:0] odd;
+    int                 full;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    expect_reg(REG_ID, 32'h4C42_4F44);
+    expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    hard = hard_syndrome(1, c);
+    odd  = inconsistent_syndrome(c);
+
+    // One frame per status, each alone in the block
+    send_d(c, '0, full);
+    drain();
+    send_d(c, c.syndrome_of(c.random_error(1)), full);
+    drain();
+    send_d(c, hard, full);
+    drain();
+    send_cut(c, hard, rel_osd0(c) + 2);
+    drain();
+    send_cut(c, hard, rel_osd0(c) + 14);
+    drain();
+    send_cut(c, hard, 60);
+    drain();
+    if (odd != '0) begin
+      send_d(c, odd, full);
+      drain();
+    end
+    measure("delay_full", full);
+    for (int s = 0; s < 6; s++)
+      if (sb.status_seen[s] == 0) sb.fail($sformatf("smoke never reached status %0d", s));
+  endtask
+
+  task test_random();
+    lbo_tb_case c;
+    int         full;
+    bit         tables_done;
+    bit         reads_done;
+    int         gaps        [8] = '{2048, 1500, 1000, 600, 300, 100, 20, 0};
+    int         jobs;
+    string      seed_case;
+    // The seed picks the build's default code or the hypergraph product, unless a case is named
+    seed_case = default_case();
+    if (!$test$plusargs("CASE=") && $urandom_range(1) == 1) seed_case = "hgp";
+    bring_up(seed_case, c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    ctl.delay_max    = 3;
+    tbl.delay_max    = 3;
+    tbl.beat_gap_max = 2;
+    background_stop  = 0;
+    fork
+      background_tables(c, 0, tables_done);
+      background_reads(reads_done);
+    join_none
+    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
+    for (int k = 0; k < jobs; k++) begin
+      lbo_tb_frame f;
+      int          pick;
+      pick = $urandom_range(99);
+      if (pick < 70) f = make_frame(c, c.syndrome_of(c.random_error($urandom_range(1, 6))));
+      else if (pick < 85) f = make_frame(c, c.random_syndrome());
+      else if (pick < 95) f = make_frame(c, '0);
+      else begin
+        f = make_frame(c, c.random_syndrome());
+        f.fault = lbo_tb_frame::TLAST_MISSING;
+      end
+      f.lag = $urandom_range(2, 40);
+      f.beat_gap_max = $urandom_range(1);
+
+      // A quarter of the frames run with a random D, so cutoffs land in every phase
+      if ($urandom_range(3) == 0) wr(REG_DELAY, $urandom_range(20, full + 50), OKAY);
+      else if ($urandom_range(3) == 0) wr(REG_DELAY, full, OKAY);
+      send(f);
+      cycles(gaps[($urandom_range(9)<8)?$urandom_range(5) : $urandom_range(7)]);
+      if (k % 6 == 5) check_records();
+      if (sb.watchdog_fired) break;
+    end
+    background_stop = 1;
+    wait (tables_done && reads_done);
+  endtask
+
+  task test_reject_reasons();
+    lbo_tb_case          c;
+    lbo_tb_frame         f;
+    lbo_tb_frame         first;
+    bit          [255:0] hard;
+    int                  full;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    full = delay_full(c);
+    hard = hard_syndrome(1, c);
+    wr(REG_DELAY, full, OKAY);
+
+    // 1 disabled, 2 bank invalid
+    send(make_frame(c, hard));
+    wr(REG_CTRL, 1, OKAY);
+    send(make_frame(c, hard));
+    wr(REG_CTRL, 0, OKAY);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    cycles(20);
+
+    // 3 framing
+    f = make_frame(c, hard);
+    f.fault = lbo_tb_frame::TLAST_ON_HEADER;
+    send(f);
+    f = make_frame(c, hard);
+    f.fault = lbo_tb_frame::TLAST_MISSING;
+    send(f);
+    if (c.syndrome_beats() > 1) begin
+      f = make_frame(c, hard);
+      f.fault = lbo_tb_frame::TLAST_EARLY;
+      send(f);
+    end
+
+    // 4 future, 6 late
+    f = make_frame(c, hard);
+    f.capture_fixed = 1;
+    f.capture = now() + 100;
+    send(f);
+    f = make_frame(c, hard);
+    f.capture_fixed = 1;
+    f.capture = now() - full + 10;
+    send(f);
+    check_records();
+
+    // 5 busy, with rejections between admitted jobs
+    first = make_frame(c, hard);
+    send(first);
+    cycles(30);
+    send(make_frame(c, hard));
+    cycles(30);
+    send(make_frame(c, hard));
+    f = make_frame(c, hard);
+    f.fault = lbo_tb_frame::TLAST_ON_HEADER;
+    send(f);
+    f = make_frame(c, hard);
+    f.capture_fixed = 1;
+    f.capture = now() + 5;
+    send(f);
+    drain();
+    check_records();
+
+    // 7 collision, second frame on the first one's capture time
+    first = make_frame(c, hard);
+    send(first);
+    f = make_frame(c, hard);
+    f.capture_fixed = 1;
+    f.capture = first.capture;
+    send(f);
+    drain();
+    // Error records past the 16 the FIFO holds are dropped and flagged
+    check_records();
+    wr(REG_CTRL, 0, OKAY);
+    wr(REG_IRQ_ENABLE, 32'h10, OKAY);
+    for (int k = 0; k < 18; k++) send(make_frame(c, hard));
+    cycles(8);
+    expect_reg(REG_ERR_STATUS, 32'h110);
+    expect_reg(REG_IRQ_STATUS, 32'h10, 32'h10);
+    if (sys.cb.irq !== 1'b1) sb.fail("interrupt low with ERR_OVF set and enabled");
+    check_records();
+    for (int k = 0; k < 2; k++) begin
+      int              reason;
+      int              job_id;
+      longint unsigned t;
+      if (!lbo_model_next_record(reason, job_id, t)) sb.fail("fewer records than frames");
+    end
+    wr(REG_ERR_POP, 32'h100, OKAY);
+    expect_reg(REG_ERR_STATUS, 32'h0);
+    wr(REG_IRQ_STATUS, 32'h10, OKAY);
+
+    for (int r = 1; r <= 7; r++)
+      if (sb.rejected[r] == 0) sb.fail($sformatf("no frame was rejected with reason %0d", r));
+  endtask
+
+  task test_overflow();
+    lbo_tb_case  c;
+    lbo_tb_frame f;
+    int          full;
+    int          nb;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    nb   = c.correction_beats();
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_IRQ_ENABLE, 32'h2, OKAY);
+
+    // Header, first data beat, TLAST beat, then a clean packet
+    for (int k = 0; k < 4; k++) begin
+      longint unsigned r;
+      f = make_frame(c, c.syndrome_of(c.random_error(2)));
+      send(f);
+      r = f.capture + full;
+      case (k)
+        0: sink.drop_at(r);
+        1: sink.drop_at(r + 1);
+        2: sink.drop_at(r + nb);
+        default: ;
+      endcase
+      drain();
+    end
+    expect_count("overflowed packets", sb.overflows, 3);
+    expect_count("packets the consumer discards", sb.damaged_seen, 3);
+    expect_reg(REG_IRQ_STATUS, 32'h2, 32'h2);
+    if (sys.cb.irq !== 1'b1) sb.fail("interrupt low with OVERFLOW set and enabled");
+    wr(REG_IRQ_STATUS, 32'h2, OKAY);
+    cycles(4);
+    expect_reg(REG_IRQ_STATUS, 32'h0, 32'h2);
+    if (sys.cb.irq !== 1'b0) sb.fail("interrupt still high after OVERFLOW was cleared");
+    measure("overflows", sb.overflows);
+  endtask
+
+  task test_d_below_worst();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 cut  [$];
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    hard = hard_syndrome(1, c);
+
+    // R - T_L of 15 is late, 16 is the first admitted
+    cut = '{
+        7,
+        8,
+        9,
+        12,
+        40,
+        rel_check_pass(c, 0),
+        rel_check_pass(c, 0) + 1,
+        2 + (2 * c.sched_len + 16),
+        3 + (2 * c.sched_len + 16),
+        rel_check_pass(c, c.iters / 2),
+        rel_check_pass(c, c.iters) + 1,
+        rel_osd0(c) - 1,
+        rel_osd0(c),
+        rel_osd0(c) + 1
+    };
+    foreach (cut[k]) begin
+      send_cut(c, hard, cut[k]);
+      drain();
+    end
+    send_cut(c, '0, 8);
+    drain();
+    expect_count("late rejections", sb.rejected[6], 1);
+    measure("late_threshold_r_minus_tl", 16);
+    measure("fallback_bp_hd", sb.status_seen[4]);
+  endtask
+
+  task test_zero_syndrome();
+    lbo_tb_case c;
+    int         cut[$];
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    cut = '{8, rel_check_pass(c, 0), rel_check_pass(c, 0) + 1};
+    send_d(c, '0, delay_full(c));
+    drain();
+    foreach (cut[k]) begin
+      send_cut(c, '0, cut[k]);
+      drain();
+    end
+    send_d(c, '0, delay_full(c));
+    cycles(20);
+    send_d(c, '0, delay_full(c));
+    drain();
+  endtask
+
+  task test_redundant_checks();
+    lbo_tb_case         c;
+    bit         [255:0] odd;
+    int                 full;
+    bring_up("qc32", c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    measure("rank", c.rank);
+    measure("m", c.m);
+    if (c.rank >= c.m) sb.fail($sformatf("case qc32 has full rank %0d", c.rank));
+    wr(REG_DELAY, full, OKAY);
+    for (int k = 0; k < 6; k++) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+    end
+    for (int k = 0; k < 3; k++) begin
+      odd = inconsistent_syndrome(c);
+      if (odd == '0) sb.fail("no inconsistent syndrome found");
+      send(make_frame(c, odd));
+      drain();
+    end
+  endtask
+
+  task test_flat_priors();
+    lbo_tb_case c;
+    int         full;
+    bring_up("qc32_flat", c, 3072);
+    if (aborted) return;
+    for (int j = 1; j < c.n; j++)
+      if (c.prior[j] != c.prior[0]) begin
+        sb.fail("qc32_flat has unequal priors");
+        break;
+      end
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    for (int k = 0; k < 10; k++) begin
+      send(make_frame(c, c.syndrome_of(c.random_error(1 + k))));
+      drain();
+    end
+  endtask
+
+  task test_last_iteration();
+    lbo_tb_case         c;
+    bit         [255:0] s;
+    bit         [255:0] best_s;
+    int                 best_k;
+    int                 k;
+    int                 found;
+    int                 errors;
+    load_case(1, default_case(), c, -1, -1, 0);
+    if (aborted) return;
+
+    // Search through the model for BP converging at check pass I
+    found  = 0;
+    best_k = 0;
+    for (int tries = 0; tries < 600 && !found; tries++) begin
+      s = c.syndrome_of(c.random_error(1 + tries % 12));
+      k = conv_iter(1, c, s);
+      if (k == c.iters) found = 1;
+      else if (k > best_k) begin
+        best_k = k;
+        best_s = s;
+      end
+    end
+    if (!found) begin
+      if (best_k < 1) begin
+        sb.fail("no syndrome converges after one or more iterations");
+        return;
+      end
+      s = best_s;
+      c.set_params(c.alpha, best_k, c.lambda);
+      sb.bind_case(1, c);
+    end
+    measure("iteration_limit", c.iters);
+    tbl.load(c, 1, errors);
+    if (errors > 0) sb.fail("table load refused");
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+
+    send_d(c, s, delay_full(c));
+    drain();
+    send_cut(c, s, rel_check_pass(c, c.iters));
+    drain();
+    send_cut(c, s, rel_check_pass(c, c.iters) + 1);
+    drain();
+    if (sb.status_seen[0] != 2)
+      sb.fail($sformatf("expected two converged packets, model gave %0d", sb.status_seen[0]));
+  endtask
+
+  task test_lambda_above_k();
+    lbo_tb_case c;
+    int         full;
+    bring_up("tiny", c, 3072, -1, 16);
+    if (aborted) return;
+    measure("k_nonpivot", c.n - c.rank);
+    if (c.n - c.rank >= 16)
+      sb.fail($sformatf("tiny has %0d non-pivot columns, not below lambda", c.n - c.rank));
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    for (int k = 0; k < 5; k++) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+    end
+    send_cut(c, hard_syndrome(1, c), rel_osd0(c) + 12 + (c.n - c.rank + 7) / 8 + 3);
+    drain();
+  endtask
+
+  task test_close_jobs();
+    lbo_tb_case c;
+    int         full;
+    int         spacing[3] = '{40, 300, 8};
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    foreach (spacing[k]) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      cycles(spacing[k]);
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+    end
+    measure("close_pair_status2", sb.status_seen[2]);
+    measure("close_pair_status3", sb.status_seen[3]);
+    measure("close_pair_status4", sb.status_seen[4]);
+  endtask
+
+  task test_cutoff_race();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    bit         [255:0] conv;
+    int                 conv_k;
+    int                 events [$];
+    string              labels [$];
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    hard   = hard_syndrome(1, c);
+    conv_k = -1;
+    for (int tries = 0; tries < 400 && conv_k < 1; tries++) begin
+      conv   = c.syndrome_of(c.random_error(1 + tries % 6));
+      conv_k = conv_iter(1, c, conv);
+    end
+    if (conv_k < 1) sb.fail("no syndrome converges after one or more iterations");
+
+    // Cutoff one cycle before, on and after each event
+    events = '{
+        rel_check_pass(c, conv_k),
+        rel_check_pass(c, c.iters) + 1,
+        rel_osd0(c),
+        rel_osd0(c) + 12,
+        rel_complete(c)
+    };
+    labels = '{"convergence", "handover", "osd0", "first_merge", "engine_finish"};
+    foreach (events[e]) begin
+      for (int d = -1; d <= 1; d++) begin
+        send_cut(c, (e == 0) ? conv : hard, events[e] + d);
+        drain();
+      end
+      measure({labels[e], "_cycle"}, events[e]);
+    end
+
+    // Cutoff of the first job on its handover, while a second waits for the BP engine
+    send_cut(c, hard, rel_check_pass(c, c.iters) + 1);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+  endtask
+
+  task test_time_step();
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              full;
+    longint unsigned t;
+    longint unsigned r;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+
+    // Forward step with two jobs in flight
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(30);
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(100);
+    t = now();
+    step_time(t + 5, t + 100_000);
+    drain();
+    check_records();
+
+    // Backward step after one header was sent, with the next job in flight
+    send_cut_at(c, hard_syndrome(1, c), 100, r);
+    f = make_frame(c, hard_syndrome(1, c));
+    wr(REG_DELAY, full, OKAY);
+    send(f);
+    wait_until(r + 2);
+    t = now();
+    step_time(t + 2, t - 50_000);
+    drain();
+    check_records();
+
+    // Step in the cycle after a header, during its packet
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    wait_until(f.capture + full - 10);
+    step_time(f.capture + full, f.capture + full + 7);
+    drain();
+
+    // Normal work in the new time base
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+    measure("time_steps", sb.time_steps);
+  endtask
+
+  task test_sw_flush();
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              full;
+    longint unsigned r;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+
+    // Two jobs in flight
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(50);
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(200);
+    wr(REG_CTRL, 32'h3, OKAY);
+    drain();
+    check_records();
+
+    // One job released and in its check, one in flight
+    send_cut_at(c, hard_syndrome(1, c), 60, r);
+    wr(REG_DELAY, full, OKAY);
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    wait_until(r + 2);
+    wr(REG_CTRL, 32'h3, OKAY);
+    drain();
+
+    // Flush with nothing in flight, then normal work
+    wr(REG_CTRL, 32'h3, OKAY);
+    expect_reg(REG_CTRL, 32'h1);
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+    expect_reg(REG_IRQ_STATUS, 32'h80, 32'h80);
+    measure("flushed", sb.flushed);
+  endtask
+
+  task test_bank_switch();
+    lbo_tb_case             c1;
+    lbo_tb_case             c0;
+    lbo_tb_frame            f;
+    int                     full;
+    longint unsigned        b;
+    bit              [63:0] word [$];
+    logic            [ 1:0] resp;
+    bring_up(default_case(), c1, 3072);
+    if (aborted) return;
+    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    if (aborted) return;
+    full = delay_full(c1);
+    if (delay_full(c0) > full) full = delay_full(c0);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+
+    // Arm refused with the boundary not later than now
+    b = now();
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, SLVERR);
+
+    // Arm with a job in flight on bank 1
+    send(make_frame(c1, hard_syndrome(1, c1)));
+    b = now() + full + 200;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    wr(REG_SWITCH_ARM, 1, SLVERR);
+    wr(REG_DELAY, full, SLVERR);
+    expect_reg(REG_BANK_STATUS, 32'h8, 32'h8);
+
+    // Both banks locked while pending
+    word = '{c0.tbl_word[0]};
+    tbl.burst(20'h00000, word, resp);
+    if (resp != SLVERR) sb.fail($sformatf("table write to bank 0 while pending: BRESP %0d", resp));
+    tbl.burst(20'h10000, word, resp);
+    if (resp != SLVERR) sb.fail($sformatf("table write to active bank 1: BRESP %0d", resp));
+
+    // Just before and at the boundary
+    wait_until(b - 2);
+    f = make_frame(c1, hard_syndrome(1, c1));
+    f.capture_fixed = 1;
+    f.capture = b - 4;
+    send(f);
+    wait_until(b + 2);
+    f = make_frame(c0, hard_syndrome(0, c0));
+    f.capture_fixed = 1;
+    f.capture = b;
+    send(f);
+    wait_until(b + full + 4);
+    expect_reg(REG_BANK_STATUS, 32'h40, 32'h49);
+    expect_reg(REG_FLOOR_LO, b[31:0]);
+    expect_reg(REG_FLOOR_HI, b[63:32]);
+    expect_reg(REG_IRQ_STATUS, 32'h20, 32'h20);
+
+    // A frame captured before B is late at the floor
+    drain();
+    f = make_frame(c0, hard_syndrome(0, c0));
+    f.capture_fixed = 1;
+    f.capture = b - 1;
+    send(f);
+    drain();
+
+    // Arm refused with the inactive bank not valid
+    wr(REG_BANK_CTRL, 32'h8, OKAY);
+    b = now() + 1000;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, SLVERR);
+    send(make_frame(c0, hard_syndrome(0, c0)));
+    drain();
+    expect_count("late rejections at the floor", sb.rejected[6], 1);
+  endtask
+
+  task test_table_errors();
+    lbo_tb_case        c;
+    lbo_tb_case        c0;
+    bit         [63:0] words     [$];
+    bit         [63:0] junk      [$];
+    bit         [63:0] param;
+    logic       [ 1:0] resp;
+    int                full;
+    int                prior_end;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    load_case(0, default_case(), c0);
+    if (aborted) return;
+    full = delay_full(c);
+    tbl.delay_max = 2;
+    tbl.beat_gap_max = 2;
+    junk = '{
+        64'hffff_ffff_ffff_ffff,
+        64'h8080_8080_8080_8080,
+        64'h7f7f_7f7f_7f7f_7f7f,
+        64'h0123_4567_89ab_cdef,
+        64'hffff_0000_ffff_0000,
+        64'h5555_aaaa_5555_aaaa,
+        64'h8000_0000_0000_0001,
+        64'hdead_beef_dead_beef
+    };
+
+    // Bursts that are refused whole
+    words = junk[0:1];
+    tbl.burst(20'h01000, words, resp, 2'd0);
+    expect_count("BRESP of a FIXED burst", resp, SLVERR);
+    tbl.burst(20'h01000, words, resp, 2'd1, 3'd2);
+    expect_count("BRESP of a 32-bit beat size", resp, SLVERR);
+    words = junk;
+    tbl.burst(20'h02020, words, resp);
+    expect_count("BRESP of an ADJ burst off a unit boundary", resp, SLVERR);
+    words = junk[0:3];
+    tbl.burst(20'h02000, words, resp);
+    expect_count("BRESP of a partial ADJ unit", resp, SLVERR);
+    prior_end = 16'h1000 + 8 * (lbo_pkg::N_MAX / 8);
+    words = junk[0:1];
+    tbl.burst(20'(prior_end - 8), words, resp);
+    expect_count("BRESP of a burst past the PRIOR table", resp, SLVERR);
+    tbl.burst(20'h21000, words, resp);
+    expect_count("BRESP with address bits 19:17 set", resp, SLVERR);
+    param = c0.tbl_word[0];
+    param[9:0] = '0;
+    words = '{param};
+    tbl.burst(20'h00000, words, resp);
+    expect_count("BRESP of a PARAM word with N of 0", resp, SLVERR);
+    param = c0.tbl_word[0];
+    param[53:48] = 6'd33;
+    words = '{param};
+    tbl.burst(20'h00000, words, resp);
+    expect_count("BRESP of a PARAM word with 33 iterations", resp, SLVERR);
+
+    // A bad strobe drops only its own unit, so the first PRIOR word goes in unchanged
+    words = '{c0.tbl_word[1], junk[0]};
+    tbl.burst(20'h01000, words, resp, 2'd1, 3'd3, 1);
+    expect_count("BRESP of a burst with a partial strobe", resp, SLVERR);
+
+    // Decode on bank 0, which must still hold the case as loaded
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+    wr(REG_CTRL, 0, OKAY);
+    wr(REG_BANK_CTRL, 32'h10, OKAY);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    for (int k = 0; k < 6; k++) begin
+      send(make_frame(c0, c0.syndrome_of(c0.random_error(1 + k))));
+      drain();
+    end
+  endtask
+
+  task test_reset_midtraffic();
+    lbo_tb_case         c;
+    lbo_tb_frame        f;
+    bit                 tables_done;
+    bit                 reads_done;
+    logic        [ 1:0] resp_w;
+    logic        [ 1:0] resp_t;
+    logic        [ 1:0] resp_r;
+    logic        [31:0] data;
+    bit          [63:0] word        [$];
+    int                 full;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+
+    // Traffic on every port
+    ctl.delay_max   = 2;
+    background_stop = 0;
+    fork
+      background_tables(c, 0, tables_done);
+      background_reads(reads_done);
+    join_none
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(60);
+    send(make_frame(c, hard_syndrome(1, c)), 0);
+    cycles(2);
+    background_stop = 1;
+    sys.rst_n <= 1'b0;
+    cycles(6);
+    wait (tables_done && reads_done && src.pending == 0);
+    cycles(2);
+
+    // An access on every port in the first cycle after reset
+    ctl.delay_max    = 0;
+    tbl.delay_max    = 0;
+    tbl.beat_gap_max = 0;
+    word = '{c.tbl_word[0]};
+    f = make_frame(c, hard_syndrome(1, c));
+    sys.rst_n <= 1'b1;
+    fork
+      ctl.write(REG_IRQ_ENABLE, 32'hff, resp_w, 1);
+      ctl.read(REG_ID, data, resp_r, 1);
+      tbl.burst(20'h10000, word, resp_t);
+      src.drive(f);
+    join
+    // The table port may hold WREADY until its AW is taken, so only AWREADY counts there.
+    if (sys.first_ready[5:1] != 5'b11111)
+      sb.fail($sformatf(
+              "readies in the first cycle after reset %b, expected all high", sys.first_ready));
+    if (resp_w != OKAY) sb.fail($sformatf("first write after reset: BRESP %0d", resp_w));
+    if (resp_r != OKAY || data != 32'h4C42_4F44)
+      sb.fail($sformatf("first read after reset: %h RRESP %0d", data, resp_r));
+    if (resp_t != OKAY) sb.fail($sformatf("first table write after reset: BRESP %0d", resp_t));
+    expect_reg(REG_IRQ_ENABLE, 32'hff);
+    expect_reg(REG_DELAY, 32'd3072);
+    expect_reg(REG_CTRL, 32'h0);
+    expect_reg(REG_BANK_STATUS, 32'h0, 32'h4f);
+    check_records();
+
+    // Tables survive reset, so bank 1 is marked valid again without a reload
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    for (int k = 0; k < 3; k++) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      cycles(400);
+    end
+  endtask
+
+  task test_smaller_code();
+    lbo_tb_case c;
+    int         full;
+    bring_up("tiny", c, 3072);
+    if (aborted) return;
+    measure("n", c.n);
+    measure("m", c.m);
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    for (int k = 0; k < 8; k++) begin
+      send(make_frame(
+           c, (k % 3 == 0) ? c.random_syndrome() : c.syndrome_of(c.random_error(1 + k % 4))));
+      drain();
+    end
+    send_cut(c, hard_syndrome(1, c), rel_osd0(c) + 13);
+    drain();
+  endtask
+
+  task test_full_latency();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 last_merge;
+    if (lbo_pkg::N_MAX != 512) begin
+      sb.fail("full_latency needs the full build");
+      aborted = 1;
+      return;
+    end
+    bring_up("qc256", c, 3072);
+    if (aborted) return;
+    if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
+    hard = hard_syndrome(1, c);
+    last_merge = rel_complete(c);
+
+    // Complete with the cutoff one cycle after the last merge, partial on it
+    send_cut(c, hard, last_merge + 1);
+    drain();
+    send_cut(c, hard, last_merge);
+    drain();
+    send_d(c, hard, 3072);
+    drain();
+    expect_count("complete sweeps", sb.status_seen[1], 2);
+    expect_count("partial sweeps", sb.status_seen[2], 1);
+    measure("schedule_length", c.sched_len);
+    measure("nonpivot_columns", c.n - c.rank);
+    measure("last_beat_to_ready_cycles", last_merge);
+    measure("min_r_minus_tl_complete", last_merge + 9);
+    if (last_merge + 9 > 3072 - 4 - c.syndrome_beats())
+      sb.fail($sformatf("worst-case latency %0d does not fit D = 3072", last_merge + 9));
+  endtask
+
+  task test_rate_2048();
+    lbo_tb_case c;
+    bit         tables_done;
+    bit         reads_done;
+    int         jobs;
+    int         rejections;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    background_stop  = 0;
+    tbl.delay_max    = 2;
+    tbl.beat_gap_max = 1;
+    reads_done       = 1;
+    fork
+      background_tables(c, 0, tables_done);
+    join_none
+    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 6;
+    for (int k = 0; k < jobs; k++) begin
+      lbo_tb_frame     f;
+      longint unsigned start;
+      start = now();
+      f = make_frame(c, hard_syndrome(1, c));
+      send(f);
+      wait_until(start + 2048);
+    end
+    background_stop = 1;
+    wait (tables_done);
+    rejections = 0;
+    for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
+    expect_count("rejections at one frame per 2,048 cycles", rejections, 0);
+    measure("interval_cycles", 2048);
+  endtask
+
+endclass
