@@ -72,11 +72,13 @@ OSD engine:
   o_best_complete with the last merge. o_done with the last merge, or at E0
   when inconsistent.
 
-Inside the OSD engine lbo_osd0 hands the sweep its inputs at E0: K, the OSD-0
-cost, the signed per-pivot-row deltas (``-p`` of the pivot column where the
+Inside the OSD engine lbo_osd0 hands the sweep its inputs at E0: K, the
+signed per-pivot-row deltas (``-p`` of the pivot column where the
 OSD-0 bit is 1, ``+p`` where it is 0, 0 on non-pivot rows), the column store
 read port (eight reduced columns with original index and prior per word) and
-the buffer of the first 16 non-pivot columns.
+the buffer of the first 16 non-pivot columns. The sweep ranks candidates by
+their cost minus the OSD-0 cost, which orders them exactly as their costs, so
+the OSD-0 cost itself is not computed.
 
 Egress:
 

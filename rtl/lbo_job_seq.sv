@@ -80,8 +80,6 @@ module lbo_job_seq
   logic      [ SLOTS-1:0]            cut_hit;
   phase_e    [ SLOTS-1:0]            phase_r;
   phase_e    [ SLOTS-1:0]            phase_nxt;
-  logic                              older_r;  // slot admitted first while both are busy
-  logic                              older_nxt;
   logic      [ TAG_W-1:0]            adm_count_r;
 
   // ADMISSION
@@ -195,24 +193,11 @@ module lbo_job_seq
     end
   end
 
-  always_comb begin
-    older_nxt = older_r;
-    if (i_adm_valid) begin
-      older_nxt = (busy[!adm_slot] && !free[!adm_slot]) ? !adm_slot : adm_slot;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      older_r <= 1'b0;
-    end else begin
-      older_r <= older_nxt;
-    end
-  end
-
   // BP GRANT AND OSD HANDOVER
   // A job cut off or flushed in this cycle leaves the queue at once, so the
-  // other job can take a free engine in the same cycle.
+  // other job can take a free engine in the same cycle. At most one job waits
+  // for each engine, because an engine busy with a job holds that job's slot,
+  // so admission order needs no tracking.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       bp_waiting[s]  = busy[s] && (phase_r[s] == PH_WAIT_BP) && !stop[s];
@@ -220,7 +205,7 @@ module lbo_job_seq
     end
   end
 
-  assign bp_grant_slot = bp_waiting[older_r] ? older_r : !older_r;
+  assign bp_grant_slot = bp_waiting[1];
   assign osd_grant_slot = osd_waiting[1];
   assign o_bp_start = !bp_busy_r && (|bp_waiting);
   assign o_osd_start = !osd_busy_r && (|osd_waiting);
@@ -449,6 +434,12 @@ module lbo_job_seq
       {o_flush, o_cut_valid, o_bp_start, o_osd_start}
   ))
   else $error("sequencer control output unknown");
+  a_one_bp_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_waiting))
+  else $error("two jobs wait for the BP engine");
+  a_one_osd_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&osd_waiting))
+  else $error("two jobs wait for the OSD engine");
 `endif
 
 endmodule

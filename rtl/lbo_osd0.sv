@@ -26,7 +26,6 @@ module lbo_osd0
     output logic                                        o_inconsistent,
     output logic          [     M_MAX-1:0]              o_sol0,
     output logic          [    NCNT_W-1:0]              o_nonpivots,
-    output logic signed   [    COST_W-1:0]              o_cost0,
     output logic          [     M_MAX-1:0][DELTA_W-1:0] o_delta,
     input  logic                                        i_cstore_rd_en,
     input  logic          [     COL_W-4:0]              i_cstore_rd_addr,
@@ -39,9 +38,7 @@ module lbo_osd0
   localparam int CSTORE_DEPTH = N_MAX / WORD_ENTRIES;
   localparam int CSTORE_ADDR_W = COL_W - ENTRY_SEL_W;
   localparam int CSTORE_WIDTH = WORD_ENTRIES * $bits(cstore_entry_t);
-  localparam int TREE_LEVELS = ROW_W;
-  localparam int TREE_STAGES = (TREE_LEVELS + 1) / 2;  // two adder levels per stage
-  localparam int READY_LAT = TREE_STAGES + 1;
+  localparam int READY_LAT = 2;
   localparam logic [NCNT_W-1:0] LBUF_END = NCNT_W'(LAMBDA_MAX);
 
   typedef cstore_entry_t [WORD_ENTRIES-1:0] cstore_word_t;
@@ -139,14 +136,13 @@ module lbo_osd0
   end
 
   // SOLUTION, CONSISTENCY AND DELTAS
-  logic        [READY_LAT-1:0]              ready_pipe_r;
-  logic                                     ready_r;
-  logic        [    M_MAX-1:0]              sol0_r;
-  logic                                     inconsistent_r;
-  logic        [   MCNT_W-1:0]              rank_r;
-  logic        [   NCNT_W-1:0]              nonpivots_r;
-  logic        [    M_MAX-1:0][DELTA_W-1:0] delta_r;
-  logic signed [   COST_W-1:0]              cost0;
+  logic [READY_LAT-1:0]              ready_pipe_r;
+  logic                              ready_r;
+  logic [    M_MAX-1:0]              sol0_r;
+  logic                              inconsistent_r;
+  logic [   MCNT_W-1:0]              rank_r;
+  logic [   NCNT_W-1:0]              nonpivots_r;
+  logic [    M_MAX-1:0][DELTA_W-1:0] delta_r;
 
   always_ff @(posedge i_clk) begin
     if (i_finish) begin
@@ -166,51 +162,6 @@ module lbo_osd0
     end
   end
 
-  // OSD-0 COST TREE
-  // Each stage adds two levels of the tree, except a last odd level.
-  logic signed [COST_W-1:0] term_r   [      M_MAX];
-  logic signed [COST_W-1:0] stage_in [TREE_STAGES] [M_MAX];
-  logic signed [COST_W-1:0] stage_sum[TREE_STAGES] [M_MAX];
-  logic signed [COST_W-1:0] stage_r  [TREE_STAGES] [M_MAX];
-
-  always_ff @(posedge i_clk) begin
-    if (i_finish) begin
-      for (int row = 0; row < M_MAX; row++) begin
-        if (i_pivot_rows[row] && i_syndrome[row]) begin
-          term_r[row] <= COST_W'($signed(row_prior_r[row]));
-        end else begin
-          term_r[row] <= '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    stage_in[0] = term_r;
-    for (int stage = 1; stage < TREE_STAGES; stage++) begin
-      stage_in[stage] = stage_r[stage-1];
-    end
-    for (int stage = 0; stage < TREE_STAGES; stage++) begin
-      for (int node = 0; node < M_MAX; node++) begin
-        stage_sum[stage][node] = '0;
-        if (2 * stage + 2 <= TREE_LEVELS) begin
-          if (node < (M_MAX >> (2 * stage + 2))) begin
-            stage_sum[stage][node] = (stage_in[stage][4*node] + stage_in[stage][4*node+1])
-                                   + (stage_in[stage][4*node+2] + stage_in[stage][4*node+3]);
-          end
-        end else if (node < (M_MAX >> (2 * stage + 1))) begin
-          stage_sum[stage][node] = stage_in[stage][2*node] + stage_in[stage][2*node+1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage_r <= stage_sum;
-  end
-
-  assign cost0 = stage_r[TREE_STAGES-1][0];
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
       ready_pipe_r <= '0;
@@ -226,7 +177,6 @@ module lbo_osd0
   assign o_inconsistent = inconsistent_r;
   assign o_sol0         = sol0_r;
   assign o_nonpivots    = nonpivots_r;
-  assign o_cost0        = cost0;
   assign o_delta        = delta_r;
 
   // ASSERTIONS

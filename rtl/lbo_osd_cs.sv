@@ -8,7 +8,6 @@ module lbo_osd_cs
     input  logic                                        i_abort,
     input  logic          [    NCNT_W-1:0]              i_nonpivots,
     input  logic          [  LAMBDA_W-1:0]              i_lambda,
-    input  logic signed   [    COST_W-1:0]              i_cost0,
     input  logic          [     M_MAX-1:0][DELTA_W-1:0] i_delta,
     input  logic          [     M_MAX-1:0]              i_sol0,
     output logic                                        o_cstore_rd_en,
@@ -70,7 +69,6 @@ module lbo_osd_cs
   logic        [    GROUP_W-1:0]            last_group_r;
   logic        [     NCNT_W-1:0]            nonpivots_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff_r;
-  logic signed [     COST_W-1:0]            cost0_r;
   logic        [      M_MAX-1:0]            sol0_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff;
   logic        [    GROUP_W-1:0]            w1_groups;
@@ -114,7 +112,6 @@ module lbo_osd_cs
     if (i_start) begin
       nonpivots_r  <= i_nonpivots;
       lambda_eff_r <= lambda_eff;
-      cost0_r      <= i_cost0;
       sol0_r       <= i_sol0;
       w1_groups_r  <= w1_groups;
       last_group_r <= w1_groups + GROUP_W'(W2_GROUPS - 1);
@@ -182,7 +179,9 @@ module lbo_osd_cs
 
   // LANE PIPELINE
   // Stage 0 holds the selected candidates, the evaluators add EVAL_LAT
-  // stages, and one more stage forms the cost.
+  // stages, and one more stage forms the cost. Costs are kept relative to
+  // OSD-0, which starts the sweep as the best at 0: the OSD-0 cost is common
+  // to every candidate, so it changes no comparison and is never computed.
   localparam int COST_STAGE = EVAL_LAT + 1;
 
   logic        [COST_STAGE:0]                            pipe_valid_r;
@@ -223,7 +222,7 @@ module lbo_osd_cs
     );
 
     always_ff @(posedge i_clk) begin
-      cost_r[i] <= cost0_r + COST_W'(pipe_weight_r[EVAL_LAT][i]) + COST_W'(eval_sum[i]);
+      cost_r[i] <= COST_W'(pipe_weight_r[EVAL_LAT][i]) + COST_W'(eval_sum[i]);
     end
   end
 
@@ -338,7 +337,7 @@ module lbo_osd_cs
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      best_cost_r       <= i_cost0;
+      best_cost_r       <= '0;
       best_sol_r        <= i_sol0;
       best_flip_valid_r <= '0;
       best_flip_col_r   <= '0;

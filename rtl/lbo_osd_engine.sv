@@ -237,7 +237,6 @@ module lbo_osd_engine
   // OSD-0 AND COLUMN STORE
   logic                                        osd0_ready;
   logic          [    NCNT_W-1:0]              nonpivots;
-  logic signed   [    COST_W-1:0]              cost0;
   logic          [     M_MAX-1:0][DELTA_W-1:0] delta;
   logic                                        cstore_rd_en;
   logic          [     COL_W-4:0]              cstore_rd_addr;
@@ -270,7 +269,6 @@ module lbo_osd_engine
       .o_inconsistent  (o_inconsistent),
       .o_sol0          (o_sol0),
       .o_nonpivots     (nonpivots),
-      .o_cost0         (cost0),
       .o_delta         (delta),
       .i_cstore_rd_en  (cstore_rd_en),
       .i_cstore_rd_addr(cstore_rd_addr),
@@ -296,7 +294,6 @@ module lbo_osd_engine
       .i_abort          (i_abort),
       .i_nonpivots      (nonpivots),
       .i_lambda         (lambda_r),
-      .i_cost0          (cost0),
       .i_delta          (delta),
       .i_sol0           (o_sol0),
       .o_cstore_rd_en   (cstore_rd_en),

@@ -42,7 +42,6 @@ module tb_lbo_osd_cs;
       .i_abort          (abort),
       .i_nonpivots      (nonpivots),
       .i_lambda         (lambda),
-      .i_cost0          (cost0),
       .i_delta          (delta),
       .i_sol0           (sol0),
       .o_cstore_rd_en   (rd_en),
