@@ -20,7 +20,7 @@ run_one() {
   if [ "$kind" = unit ]; then
     args+=(-F "$root/dv/unit/$name/tb.f" --top "tb_lbo_$name")
   else
-    args+=(-F "$root/dv/tb/lbo_tb.f" --top lbo_tb)
+    args+=(-F "$root/dv/tb/lbo_tb.f" --top lbo_tb --two-state="random:$seed" --two-state-module lbo_top)
   fi
   local verdict=FAIL
   if timeout "$limit" poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
