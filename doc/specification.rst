@@ -340,4 +340,5 @@ the bank valid bits and the pending switch, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid. While
 reset is asserted no port accepts a transfer (every ready is low) and the
 correction and response channels are idle. The first cycle after reset accepts
-transfers on every port.
+transfers on every port, except that the table port's W channel waits for its
+AW as AXI allows.
