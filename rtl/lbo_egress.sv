@@ -45,7 +45,6 @@ module lbo_egress
   localparam int ADJ_ROW_W = ADJ_FIELD_W - 1;
   localparam int DIFF_GROUP_W = 16;
   localparam int DIFF_GROUPS = M_MAX / DIFF_GROUP_W;
-  localparam int CHECK_QUEUE = 2;
 
   // Check pipeline, counted from the cycle after Q: read data, decode,
   // accumulate, group compare, final compare, end.
@@ -350,29 +349,20 @@ module lbo_egress
   assign o_ev_overflow = overflow_r;
 
   // CHECK QUEUE
-  logic [CHECK_QUEUE-1:0]                 queue_valid_r;
-  logic [CHECK_QUEUE-1:0]                 queue_valid_nxt;
-  logic [CHECK_QUEUE-1:0][SLOT_IDX_W-1:0] queue_slot_r;
-  logic [CHECK_QUEUE-1:0][SLOT_IDX_W-1:0] queue_slot_nxt;
-  logic                                   check_start;
+  // One release at most waits while a check runs: a third job needs a free
+  // slot, and a slot frees only when its check ends.
+  logic                  queue_valid_r;
+  logic                  queue_valid_nxt;
+  logic [SLOT_IDX_W-1:0] queue_slot_r;
+  logic [SLOT_IDX_W-1:0] queue_slot_nxt;
+  logic                  check_start;
 
   always_comb begin
-    queue_valid_nxt = queue_valid_r;
+    queue_valid_nxt = queue_valid_r && !check_start;
     queue_slot_nxt  = queue_slot_r;
-
-    if (check_start) begin
-      queue_valid_nxt = {1'b0, queue_valid_r[CHECK_QUEUE-1:1]};
-      queue_slot_nxt  = {queue_slot_r[CHECK_QUEUE-1], queue_slot_r[CHECK_QUEUE-1:1]};
-    end
-
     if (send_done) begin
-      if (!queue_valid_nxt[0]) begin
-        queue_valid_nxt[0] = 1'b1;
-        queue_slot_nxt[0]  = send_slot_r;
-      end else begin
-        queue_valid_nxt[1] = 1'b1;
-        queue_slot_nxt[1]  = send_slot_r;
-      end
+      queue_valid_nxt = 1'b1;
+      queue_slot_nxt  = send_slot_r;
     end
   end
 
@@ -406,8 +396,8 @@ module lbo_egress
   logic                         check_or;
   logic                         check_end;
 
-  assign check_start = !check_active_r && queue_valid_r[0];
-  assign check_slot  = check_start ? queue_slot_r[0] : check_slot_r;
+  assign check_start = !check_active_r && queue_valid_r;
+  assign check_slot  = check_start ? queue_slot_r : check_slot_r;
   assign check_rec   = i_rec[check_slot];
 
   always_comb begin
@@ -444,7 +434,7 @@ module lbo_egress
       check_active_r <= check_active_nxt;
       check_cnt_r    <= check_cnt_nxt;
       if (check_start) begin
-        check_slot_r  <= queue_slot_r[0];
+        check_slot_r  <= queue_slot_r;
         check_words_r <= check_words;
       end
     end
@@ -543,7 +533,7 @@ module lbo_egress
   else $error("two slots release in one cycle");
   a_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    send_done |-> !(&queue_valid_r) || check_start)
+    send_done |-> !queue_valid_r || check_start)
   else $error("check queue overflow");
   a_free_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |=> !o_free_valid)
