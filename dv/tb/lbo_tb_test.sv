@@ -344,6 +344,8 @@ class lbo_tb_test;
       "full_latency":     test_full_latency();
       "rate_2048":        test_rate_2048();
       "table_errors":     test_table_errors();
+      "registers":        test_registers();
+      "close_releases":   test_close_releases();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -1232,6 +1234,214 @@ class lbo_tb_test;
     for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
     expect_count("rejections at one frame per 2,048 cycles", rejections, 0);
     measure("interval_cycles", 2048);
+  endtask
+
+  task test_registers();
+    lbo_tb_case         c;
+    logic        [11:0] unmapped  [$];
+    logic        [11:0] zero_regs [$];
+    logic        [31:0] patterns  [$];
+    int                 full;
+
+    // Reset values
+    expect_reg(REG_ID, 32'h4C42_4F44);
+    expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    expect_reg(REG_DELAY, 32'd3072);
+    zero_regs = '{
+        REG_CTRL,
+        REG_BANK_STATUS,
+        REG_BANK_CTRL,
+        REG_SWITCH_LO,
+        REG_SWITCH_HI,
+        REG_SWITCH_ARM,
+        REG_FLOOR_LO,
+        REG_FLOOR_HI,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_ERR_STATUS,
+        REG_ERR_HEAD,
+        REG_ERR_TIME_LO,
+        REG_ERR_TIME_HI,
+        REG_ERR_POP
+    };
+    for (int k = 0; k <= (REG_FLUSHED - REG_ACCEPTED) / 4; k++)
+      zero_regs.push_back(REG_ACCEPTED + 12'(4 * k));
+    // LOCK0 follows the lock rule, bank 0 being active from reset
+    foreach (zero_regs[k])
+      expect_reg(zero_regs[k], 32'h0, (zero_regs[k] == REG_BANK_STATUS) ? 32'hFFFF_FFCF : '1);
+    unmapped = '{12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0D4, 12'h100, 12'hFFC};
+    foreach (unmapped[k]) expect_reg(unmapped[k], 32'h0);
+
+    // Read-write registers
+    patterns = '{32'hFFFF_FFFF, 32'hA5A5_5A5A, 32'h5A5A_A5A5, 32'h0000_0001, 32'h8000_0000, 32'h0};
+    foreach (patterns[k]) begin
+      wr(REG_SWITCH_LO, patterns[k], OKAY);
+      wr(REG_SWITCH_HI, ~patterns[k], OKAY);
+      expect_reg(REG_SWITCH_LO, patterns[k]);
+      expect_reg(REG_SWITCH_HI, ~patterns[k]);
+      wr(REG_IRQ_ENABLE, patterns[k], OKAY);
+      expect_reg(REG_IRQ_ENABLE, patterns[k] & 32'hFF);
+      if (sys.cb.irq !== 1'b0) sb.fail("interrupt high with IRQ_STATUS clear");
+    end
+    wr(REG_IRQ_ENABLE, 32'h0, OKAY);
+    foreach (patterns[k]) begin
+      logic [31:0] delay;
+      delay = {16'h0, patterns[k][15:0]};
+      if (delay > 8191) begin
+        wr(REG_DELAY, patterns[k], SLVERR);
+        expect_reg(REG_DELAY, 32'd3072);
+      end else begin
+        wr(REG_DELAY, patterns[k], OKAY);
+        expect_reg(REG_DELAY, delay);
+        wr(REG_DELAY, 32'd3072, OKAY);
+      end
+    end
+    wr(REG_DELAY, 32'd8191, OKAY);
+    expect_reg(REG_DELAY, 32'd8191);
+    wr(REG_DELAY, 32'd8192, SLVERR);
+    expect_reg(REG_DELAY, 32'd8191);
+    wr(REG_DELAY, 32'd0, OKAY);
+    expect_reg(REG_DELAY, 32'd0);
+    wr(REG_CTRL, 32'hFFFF_FFFD, OKAY);
+    expect_reg(REG_CTRL, 32'h1);
+    wr(REG_CTRL, 32'h3, OKAY);
+    expect_reg(REG_CTRL, 32'h1);
+    wr(REG_CTRL, 32'h0, OKAY);
+    expect_reg(REG_CTRL, 32'h0);
+
+    // Read-only registers ignore writes
+    wr(REG_ID, 32'h0, OKAY);
+    wr(REG_BUILD, 32'h0, OKAY);
+    wr(REG_FLOOR_LO, 32'hFFFF_FFFF, OKAY);
+    wr(REG_ERR_STATUS, 32'hFFFF_FFFF, OKAY);
+    wr(REG_ACCEPTED, 32'hFFFF_FFFF, OKAY);
+    wr(REG_HE_ERROR, 32'hFFFF_FFFF, OKAY);
+    expect_reg(REG_ID, 32'h4C42_4F44);
+    expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    expect_reg(REG_FLOOR_LO, 32'h0);
+    expect_reg(REG_ERR_STATUS, 32'h0);
+    expect_reg(REG_ACCEPTED, 32'h0);
+    expect_reg(REG_HE_ERROR, 32'h0);
+
+    // Write-only registers read 0
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+    expect_reg(REG_BANK_CTRL, 32'h0);
+    expect_reg(REG_BANK_STATUS, 32'h2, 32'hFFFF_FFCF);
+    wr(REG_BANK_CTRL, 32'h5, OKAY);
+    expect_reg(REG_BANK_STATUS, 32'h0, 32'hFFFF_FFCF);
+    wr(REG_SWITCH_ARM, 32'h0, OKAY);
+    expect_reg(REG_SWITCH_ARM, 32'h0);
+    expect_reg(REG_ERR_POP, 32'h0);
+
+    // Decode with the values written last
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    send_d(c, hard_syndrome(1, c), full);
+    wr(REG_SWITCH_HI, 32'h1, OKAY);
+    wr(REG_SWITCH_LO, 32'h0, OKAY);
+    expect_reg(REG_SWITCH_HI, 32'h1);
+    send_d(c, c.syndrome_of(c.random_error(2)), full + 3);
+    drain();
+    expect_reg(REG_CTRL, 32'h1);
+    expect_reg(REG_DELAY, full + 3);
+    expect_reg(REG_BANK_STATUS, 32'h5, 32'h4f);
+  endtask
+
+  // Frame whose decision beat falls at the given time. The source takes a fixed number of
+  // cycles from send to the decision beat, measured on an earlier frame as lead.
+  task send_decided_at(lbo_tb_frame f, longint unsigned decision, int lead);
+    wait_until(decision - longint'(lead));
+    send(f);
+  endtask
+
+  task test_close_releases();
+    lbo_tb_case             c;
+    bit              [255:0] hard;
+    bit              [255:0] odd;
+    bit              [255:0] first_syndrome;
+    bit              [255:0] second_syndrome;
+    int                      full;
+    int                      short_delay;
+    int                      nb;
+    int                      check_len;
+    int                      lead;
+    int                      gaps         [$];
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full        = delay_full(c);
+    short_delay = delay_for_cutoff(c, 9);
+    nb          = c.correction_beats();
+    check_len   = (c.n + 7) / 8 + 5;
+    hard        = hard_syndrome(1, c);
+    odd         = inconsistent_syndrome(c);
+    if (odd == '0) odd = c.random_syndrome();
+    for (int gap = nb; gap <= 12; gap++) gaps.push_back(gap);
+
+    // The first pair is on slots 0 and 1. Followers arrive around the first cycle in which
+    // each slot is free again, so the next release order is slot 1, then slot 0.
+    foreach (gaps[k]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        lbo_tb_frame     first;
+        lbo_tb_frame     second;
+        lbo_tb_frame     follower;
+        longint unsigned sent_at;
+        longint unsigned r1;
+        longint unsigned r2;
+        longint unsigned e1;
+        longint unsigned e2;
+        int              pick;
+        pick = (k + offset + 1) % 4;
+        first_syndrome = (pick == 1) ? odd : hard;
+        second_syndrome = (pick == 0) ? odd : (pick == 2) ? '0 : hard;
+
+        // Pair, releases gap cycles apart
+        wr(REG_DELAY, full, OKAY);
+        first = make_frame(c, first_syndrome);
+        first.lag = 16;
+        sent_at = now();
+        send(first);
+        lead = int'(first.t_last - sent_at);
+        second = make_frame(c, second_syndrome);
+        second.capture_fixed = 1;
+        second.capture = first.capture + longint'(gaps[k]);
+        send(second);
+        r1 = first.capture + full;
+        r2 = second.capture + full;
+        e1 = r1 + nb + 1 + check_len;
+        e2 = ((r2 + nb + 1 > e1 + 1) ? r2 + nb + 1 : e1 + 1) + check_len;
+
+        // Followers admitted around E + 1 of each slot, with early releases
+        wr(REG_DELAY, short_delay, OKAY);
+        follower = make_frame(c, (offset == 0) ? hard : c.random_syndrome());
+        send_decided_at(follower, e1 - 1 + longint'(offset), lead);
+        follower = make_frame(c, (offset == 0) ? c.random_syndrome() : hard);
+        send_decided_at(follower, e2 - 1 + longint'(offset), lead);
+        drain();
+        check_records();
+      end
+    end
+
+    // A run of pairs, each released close behind the last
+    wr(REG_DELAY, full, OKAY);
+    for (int k = 0; k < 6; k++) begin
+      lbo_tb_frame first;
+      lbo_tb_frame second;
+      first = make_frame(c, (k % 2 == 0) ? hard : odd);
+      first.lag = 16;
+      send(first);
+      second = make_frame(c, (k % 3 == 0) ? odd : hard);
+      second.capture_fixed = 1;
+      second.capture = first.capture + longint'(nb + 1 + k);
+      send(second);
+      cycles(full / 2);
+    end
+    drain();
+    check_records();
+    measure("he_fallback", sb.he_fallback);
+    measure("busy_rejections", sb.rejected[5]);
+    if (sb.rejected[5] == 0) sb.fail("no follower was refused with both slots busy");
+    if (sb.he_fallback == 0) sb.fail("no H.e mismatch was counted");
   endtask
 
 endclass
