@@ -106,7 +106,7 @@ offset  name            type reset    fields
 0x008   CTRL            RW   0        [0] ENABLE; [1] FLUSH, write 1 to flush,
                                       reads 0
 0x00C   DELAY           RW   3072     [15:0] D
-0x010   BANK_STATUS     RO   0        [0] ACTIVE, [1] VALID0, [2] VALID1,
+0x010   BANK_STATUS     RO   0x10     [0] ACTIVE, [1] VALID0, [2] VALID1,
                                       [3] PENDING, [4] LOCK0, [5] LOCK1,
                                       [6] FLOOR_VALID
 0x014   BANK_CTRL       WO   --       [0] SET_VALID0, [1] SET_VALID1,
