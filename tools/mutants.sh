@@ -154,13 +154,38 @@ fi
 printf '%s\n' "${rows[@]}" |
   xargs -P "$jobs" -L 1 bash -c 'run_row "$@"' _ | sort >"$out/summary.txt"
 
+# Reruns the eqy proof of a row against its mutated copy and prints PASS or FAIL.
+prove_row() {
+  local id=$1 config=$2
+  local dir=$out/$id/eqy
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  ln -s "$root/rtl" "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+  ln -s "$out/$id" "$dir/mutant"
+  if (cd "$dir" && timeout "$limit" eqy -f -j "$jobs" -d work "$root/$config" >eqy.log 2>&1); then
+    echo PASS
+  else
+    echo FAIL
+  fi
+}
+
 # VERDICTS
 waived=0
 while read -r id unit ci verdict detail; do
   note=""
   if [ "$verdict" = survived ] && [ -f "$equivalent" ]; then
+    kind=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent")
     accepted=$(awk -F'\t' -v id="$id" '$1 == id {print $2 ": " $3}' "$equivalent")
-    if [ -n "$accepted" ]; then
+    if [ "$kind" = proved ]; then
+      config=$(awk -F'\t' -v id="$id" '$1 == id {print $4}' "$equivalent")
+      if [ -n "$config" ] && [ "$(prove_row "$id" "$config")" = PASS ]; then
+        note=" (proved by eqy, $config)"
+        verdict=survived-accepted
+      else
+        note=" (eqy proof $config failed or undecided, see $out/$id/eqy/eqy.log)"
+      fi
+    elif [ -n "$accepted" ]; then
       note=" ($accepted)"
       case $accepted in waived:*) waived=$((waived + 1)) ;; esac
       verdict=survived-accepted
