@@ -6,9 +6,9 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
+.PHONY: ci lint elab mutants test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -27,6 +27,10 @@ elab-%:
 	@mkdir -p $(OUT)
 	cd rtl && $(ELAB_CHECK) --top lbo_top --ours models/fakeram7_64x256.sv \
 	  --ours models/fakeram7_256x256.sv --ours models/fakeram7_128x64.sv -f lbo_$*.f
+
+# MUTANTS, DELIBERATE ONE-LINE TEST BUGS ON COPIES OF THE RTL
+mutants:
+	bash tools/mutants.sh
 
 # TESTS
 test: test-model test-lfr test-unit test-top
@@ -69,7 +73,7 @@ synth-unit:
 # The whole build is over 40,000 cells, so every unit is laid out on its own
 # from one config and one SDC, and its routed netlist is proved against its RTL.
 PNR_UNITS ?= lbo_ingress lbo_job_seq lbo_egress lbo_regs lbo_code_store lbo_bp_engine \
-  lbo_sorter lbo_gf2_elim lbo_osd0 lbo_osd_cs
+  lbo_osd_engine
 
 pnr:
 	@fail=0; for unit in $(PNR_UNITS); do \
