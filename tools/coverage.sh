@@ -1,0 +1,252 @@
+#!/usr/bin/env bash
+# Line, branch and cover-point coverage of the RTL in Verilator.
+# usage: coverage.sh [JOBS], with BUILD (default small), COV_OUT and TEST_TIMEOUT as overrides.
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+jobs=${1:-2}
+build=${BUILD:-small}
+out=${COV_OUT:-$root/build/coverage}
+limit=${TEST_TIMEOUT:-600}
+waivers=$root/dv/tests/coverage_waivers.txt
+known=$root/dv/tests/known_failures.txt
+line_target=90
+branch_target=90
+start=$(date +%s)
+
+rm -rf "$out/data" "$out/logs" "$out/annotated"
+mkdir -p "$out/data" "$out/logs"
+
+vl_flags=(--binary --timing --assert --coverage-line --coverage-user
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
+  -CFLAGS -O1 -j "$jobs")
+
+# BUILDS
+build_one() {
+  local name=$1 top=$2
+  shift 2
+  local dir=$out/obj_$name
+  echo "build $name"
+  if ! verilator "${vl_flags[@]}" --top-module "$top" -Mdir "$dir" \
+      -F "$root/rtl/lbo_$build.f" -F "$root/rtl/lbo_sim_models.f" "$@" \
+      -CFLAGS "-I$root/dv/model" "$root/dv/model/lbo_model.c" >"$out/logs/build_$name.log" 2>&1; then
+    echo "FAIL build $name, see $out/logs/build_$name.log"
+    return 1
+  fi
+}
+
+# RUNS
+run_one() {
+  local name=$1 test=$2 seed=$3
+  local tag=${name}_${test}_${seed}
+  local log=$out/logs/run_$tag.log
+  local verdict=FAIL
+  if timeout "$limit" "$out/obj_$name/V$4" +TEST="$test" +CASES="$root/dv/tests/cases/$build" \
+      +ROOT="$root" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$out/data/$tag.dat" >"$log" 2>&1 &&
+      grep -q "^TEST $test PASS" "$log"; then
+    verdict=PASS
+  fi
+  if [ $verdict = FAIL ] && grep -qs "^$5 $build $test $seed " "$known"; then
+    verdict=XFAIL
+  fi
+  [ $verdict = PASS ] || rm -f "$out/data/$tag.dat"
+  echo "$verdict $5 $build $test $seed $log"
+}
+
+tests_of() {
+  grep -v '^\s*#' "$1" | awk -v b="$build" 'NF == 3 && $1 == b { print $2, $3 }'
+}
+
+status=0
+summary=$out/summary.txt
+: >"$summary"
+
+if build_one top lbo_tb -F "$root/dv/tb/lbo_tb.f"; then
+  while read -r test seed; do
+    run_one top "$test" "$seed" lbo_tb top | tee -a "$summary"
+  done < <(tests_of "$root/dv/tests/tests.txt")
+else
+  echo "FAIL build top" | tee -a "$summary"
+  status=1
+fi
+
+for unit in $(tests_of "$root/dv/tests/unit_tests.txt" | awk '{ print $1 }' | sort -u); do
+  if build_one "$unit" "tb_lbo_$unit" -F "$root/dv/unit/$unit/tb.f" -CFLAGS "-I$root/dv/model" \
+      +incdir+"$root/dv/model"; then
+    while read -r test seed; do
+      [ "$test" = "$unit" ] || continue
+      run_one "$unit" "$test" "$seed" "tb_lbo_$unit" unit | tee -a "$summary"
+    done < <(tests_of "$root/dv/tests/unit_tests.txt")
+  else
+    echo "FAIL build unit $unit" | tee -a "$summary"
+    status=1
+  fi
+done
+
+# MERGE
+data=("$out"/data/*.dat)
+if [ ! -e "${data[0]}" ]; then
+  echo "FAIL no coverage data was written"
+  exit 1
+fi
+verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/logs/merge.log" 2>&1 || {
+  echo "FAIL merge, see $out/logs/merge.log"
+  exit 1
+}
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
+  >"$out/logs/annotate.log" 2>&1
+
+# REPORT
+python3 - "$out/merged.dat" "$root" "$waivers" "$line_target" "$branch_target" \
+  >"$out/report.txt" <<'EOF'
+import collections
+import os
+import re
+import sys
+
+merged, root, waiver_path, line_target, branch_target = sys.argv[1:]
+rtl = os.path.join(root, "rtl") + os.sep
+failures = []
+
+
+def line_set(text):
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            first, last = part.split("-")
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+# Waivers: path | first[-last] or * | text on the first line | reason
+waivers = []
+for number, raw in enumerate(open(waiver_path), 1):
+    text = raw.strip()
+    if not text or text.startswith("#"):
+        continue
+    fields = [f.strip() for f in text.split("|")]
+    if len(fields) != 4 or not all(fields):
+        failures.append(f"waiver line {number} is not path | lines | text | reason")
+        continue
+    path, span, anchor, reason = fields
+    source = os.path.join(root, path)
+    if not os.path.isfile(source):
+        failures.append(f"waiver line {number}: no file {path}")
+        continue
+    if span == "*":
+        lines = None
+    else:
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+        if not match:
+            failures.append(f"waiver line {number}: bad line range {span}")
+            continue
+        first = int(match.group(1))
+        lines = set(range(first, int(match.group(2) or first) + 1))
+        source_lines = open(source).read().split("\n")
+        if first > len(source_lines) or anchor not in source_lines[first - 1]:
+            failures.append(f"waiver line {number}: {path}:{first} no longer holds '{anchor}'")
+            continue
+    waivers.append({"path": path, "lines": lines, "number": number, "used": 0})
+
+# Points: a line is hit when any point that spans it counted, and every arm of
+# an if, a ternary or a case item is one branch.
+hits = collections.defaultdict(lambda: collections.defaultdict(int))
+arms = collections.defaultdict(lambda: collections.defaultdict(int))
+cover = collections.defaultdict(int)
+for raw in open(merged, errors="replace"):
+    if not raw.startswith("C '"):
+        continue
+    body, count = raw.rstrip("\n").rsplit("' ", 1)
+    fields = dict(f.partition("\x02")[::2] for f in body[3:].split("\x01")[1:])
+    page = fields.get("page", "").split("/")[0]
+    path = fields.get("f", "")
+    if page in ("v_covergroup", "v_user"):
+        if path.endswith("lbo_tb_cover.sv"):
+            cover[fields.get("h", "?")] += int(count)
+        continue
+    if not path.startswith(rtl) or page not in ("v_line", "v_branch"):
+        continue
+    rel = os.path.relpath(path, root)
+    spanned = line_set(fields.get("S", "")) or {int(fields["l"])}
+    for line in spanned:
+        hits[rel][line] += int(count)
+    if page == "v_branch" or fields.get("o") == "case":
+        arms[rel][(int(fields["l"]), fields.get("n"), fields.get("o"))] += int(count)
+
+
+def waived(path, line):
+    for w in waivers:
+        if w["path"] == path and (w["lines"] is None or line in w["lines"]):
+            w["used"] += 1
+            return True
+    return False
+
+
+rows = []
+totals = [0, 0, 0, 0, 0, 0]
+for path in sorted(set(hits) | set(arms)):
+    line_points = {l: c for l, c in hits[path].items() if not waived(path, l)}
+    arm_points = {k: c for k, c in arms[path].items() if not waived(path, k[0])}
+    excluded = len(hits[path]) - len(line_points) + len(arms[path]) - len(arm_points)
+    row = [len(line_points), sum(1 for c in line_points.values() if c),
+           len(arm_points), sum(1 for c in arm_points.values() if c), excluded]
+    totals = [a + b for a, b in zip(totals, row + [0])]
+    rows.append((path, row, sorted(l for l, c in line_points.items() if not c),
+                 sorted(k[0] for k, c in arm_points.items() if not c)))
+
+for w in waivers:
+    if not w["used"]:
+        failures.append(f"waiver line {w['number']} ({w['path']}) matches no coverage point")
+
+
+def pct(hit, found):
+    return 100.0 * hit / found if found else 0.0
+
+
+print("RTL coverage, merged over the tests that passed")
+print(f"{'file':28s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s} {'excluded':>8s}")
+for path, (lf, lh, bf, bh, ex), _, _ in rows:
+    print(f"{path:28s} {lh:6d}/{lf:<6d} {pct(lh, lf):6.1f} {bh:6d}/{bf:<6d} {pct(bh, bf):6.1f} {ex:8d}")
+lf, lh, bf, bh, ex = totals[:5]
+print(f"{'total':28s} {lh:6d}/{lf:<6d} {pct(lh, lf):6.1f} {bh:6d}/{bf:<6d} {pct(bh, bf):6.1f} {ex:8d}")
+print()
+print("Uncovered lines and branch arms")
+for path, _, lines, branches in rows:
+    if lines or branches:
+        print(f"  {path}: lines {','.join(map(str, lines)) or '-'}; "
+              f"branches on lines {','.join(map(str, sorted(set(branches)))) or '-'}")
+print()
+print("Cover points")
+for name in sorted(cover):
+    print(f"  {'HIT  ' if cover[name] else 'UNHIT'} {name} {cover[name]}")
+
+if not rows or lf == 0 or bf == 0:
+    failures.append("no RTL line or branch points were found")
+if not cover:
+    failures.append("no cover points of lbo_tb_cover.sv were found")
+if pct(lh, lf) < float(line_target):
+    failures.append(f"line coverage {pct(lh, lf):.1f}% is below {line_target}%")
+if pct(bh, bf) < float(branch_target):
+    failures.append(f"branch coverage {pct(bh, bf):.1f}% is below {branch_target}%")
+unhit = [n for n, c in cover.items() if not c]
+if unhit:
+    failures.append(f"{len(unhit)} cover points unhit")
+print()
+for f in failures:
+    print(f"FAIL {f}")
+print("coverage " + ("FAIL" if failures else "PASS"))
+sys.exit(1 if failures else 0)
+EOF
+report=$?
+cat "$out/report.txt"
+
+ran=$(grep -c '^PASS\|^XFAIL' "$summary")
+failed=$(grep -c '^FAIL' "$summary")
+echo "tests run: $(grep -c . "$summary"), passed and merged: $(grep -c '^PASS' "$summary"), failed: $failed"
+echo "build $build, $(($(date +%s) - start)) s, annotated sources in $out/annotated"
+[ "$ran" -gt 0 ] || status=1
+[ "$failed" -eq 0 ] || status=1
+[ $report -eq 0 ] || status=1
+exit $status
