@@ -8,3 +8,4 @@ lbo_tb_tbl_if.sv
 lbo_tb_mon_if.sv
 lbo_tb_pkg.sv
 lbo_tb.sv
+lbo_tb_cover.sv

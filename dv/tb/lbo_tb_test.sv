@@ -346,6 +346,7 @@ class lbo_tb_test;
       "table_errors":     test_table_errors();
       "registers":        test_registers();
       "close_releases":   test_close_releases();
+      "switch_step":      test_switch_step();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -1009,6 +1010,58 @@ class lbo_tb_test;
     send(make_frame(c0, hard_syndrome(0, c0)));
     drain();
     expect_count("late rejections at the floor", sb.rejected[6], 1);
+  endtask
+
+  // A time step while a switch is pending: before B it cancels the switch,
+  // after B it completes it, and either way the floor is cleared.
+  task test_switch_step();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    int              full;
+    longint unsigned b;
+    longint unsigned t;
+    bring_up(default_case(), c1, 3072);
+    if (aborted) return;
+    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    if (aborted) return;
+    full = delay_full(c1);
+    if (delay_full(c0) > full) full = delay_full(c0);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+
+    // Step before B with a job in flight cancels the switch
+    send(make_frame(c1, hard_syndrome(1, c1)));
+    b = now() + 5000;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    cycles(40);
+    t = now();
+    step_time(t + 3, t + 200_000);
+    drain();
+    check_records();
+    expect_reg(REG_BANK_STATUS, 32'h1, 32'h49);
+    expect_reg(REG_IRQ_STATUS, 32'h48, 32'h68);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+    send(make_frame(c1, hard_syndrome(1, c1)));
+    drain();
+
+    // Step after B, before the retire time, completes it
+    b = now() + 300;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    wait_until(b + 20);
+    expect_reg(REG_BANK_STATUS, 32'h8, 32'h9);
+    t = now();
+    step_time(t + 3, t - 30_000);
+    cycles(4);
+    expect_reg(REG_BANK_STATUS, 32'h0, 32'h49);
+    expect_reg(REG_IRQ_STATUS, 32'h28, 32'h68);
+    send(make_frame(c0, hard_syndrome(0, c0)));
+    drain();
+    check_records();
+    measure("time_steps", sb.time_steps);
   endtask
 
   task test_table_errors();

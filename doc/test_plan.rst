@@ -1,0 +1,277 @@
+Lempa-BPOSD test plan
+=====================
+
+We verify the block at the top level against the C reference model, and test
+the three hardest units on their own. Every expected value comes from the
+model or from an independent implementation, never from the RTL.
+
+Testbench
+---------
+
+The top-level testbench (dv/tb) drives every port through bus-functional
+models: a syndrome source, a correction sink that can drop TREADY on chosen
+time-base values, an AXI4-Lite master and an AXI4 table master, each with
+optional random delays. One scoreboard watches every port through a monitor
+interface. It keeps the reference model in step, frame by frame, over DPI and
+checks on every packet:
+
+* the release cycle against the model's and against capture time plus D,
+* in-order, exactly-once delivery of every admitted job ID,
+* every header field and data word,
+* H.e = s whenever the status says OSD ran or BP converged,
+* the chosen cost against the OSD-0 cost, recomputed by the testbench's own
+  elimination for statuses 1 to 3.
+
+At the end of a test the error records, the counters and the interrupt are
+read back and compared with the model. Concurrent assertions in the testbench
+check the port rules (quiet ports in reset, consecutive correction beats,
+stable AXI responses, known outputs). A test passes when it prints its
+PASS line and no check or assertion has failed.
+
+A test is one task in the test class, named on the command line. The lists
+give a build, a test and a seed per line: dv/tests/tests.txt for the top
+level and dv/tests/unit_tests.txt for the unit testbenches. Every top-level
+test starts the DUT from a random state drawn from its seed. The simulator
+runs both lists in ``make test``.
+
+Top-level tests
+---------------
+
+================== ================ =============================================
+test               builds           what it drives
+================== ================ =============================================
+smoke              small, layout,   one frame per status code, each alone in the
+                   full             block, and the ID and BUILD registers
+random             small (6 seeds), 40 frames of mixed syndromes (errors of
+                   layout, full     weight 1 to 6, random, zero, missing TLAST),
+                                    random lag, beat gaps and D, with background
+                                    table writes and register reads
+reject_reasons     small            each rejection reason 1 to 7, rejections
+                                    between admitted jobs, the record FIFO past
+                                    16 records and its interrupt
+overflow           small, layout    TREADY low on the header, the first data
+                                    beat and the last beat, the overflow
+                                    counter and interrupt
+d_below_worst      small            cutoffs from 7 cycles after the decision beat
+                                    to past OSD-0, the late threshold
+                                    R - T_L of 15 and 16
+zero_syndrome      small            zero syndromes with a full D, cut off around
+                                    check pass 0, and two close together
+redundant_checks   small            a code with rank below M, hard and
+                                    inconsistent syndromes
+flat_priors        small            a code whose priors are all equal
+last_iteration     small            BP converging on check pass I, with cutoffs on
+                                    C_I and C_I + 1
+lambda_above_k     small            lambda 16 on a code with fewer non-pivot
+                                    columns, complete and partial sweeps
+close_jobs         small            pairs of hard frames 40, 300 and 8 cycles
+                                    apart
+cutoff_race        small, layout    cutoffs one cycle before, on and after
+                                    convergence, handover, OSD-0, first merge and
+                                    engine finish, and a cutoff on the handover
+                                    with a second job waiting
+time_step          small, layout    forward and backward time-base steps with
+                                    jobs before and after their header, and a
+                                    step in the cycle after a header
+sw_flush           small            software flushes with two jobs in flight,
+                                    with one job in its H.e check, and with none
+bank_switch        small, layout    refused arms, an arm with a job in flight,
+                                    locks while pending, frames just before and
+                                    at B, the floor after retirement
+table_errors       small, layout    every refused burst kind, a partial strobe,
+                                    then decoding from the bank
+reset_midtraffic   small (2 seeds), reset under traffic on every port, an access
+                   layout           on every port in the first cycle after
+                                    reset, reset values
+smaller_code       small            a code smaller than the build
+full_latency       full             32 iterations and lambda 16, the cutoff on
+                                    and after the last merge, D = 3,072
+rate_2048          small, layout,   one frame every 2,048 cycles with table
+                   full             writes in progress, no rejection
+registers          small            reset values, read-write, read-only and
+                                    write-only registers, the lock bits, then a
+                                    decode with the values written last
+close_releases     small, layout    pairs of jobs released a few cycles apart,
+                                    followers admitted as each slot frees, and
+                                    runs of close pairs
+================== ================ =============================================
+
+Unit tests
+----------
+
+========= ===================== ===============================================
+test      builds                reference
+========= ===================== ===============================================
+bp        small (2 seeds),      the reference model's BP trace, with reset and
+          layout, full          abort in mid-job
+gf2_elim  small, layout, full   vectors generated with galois
+osd_cs    small, layout, full   a behavioural model of the sweep's group order
+========= ===================== ===============================================
+
+Corner cases of the requirements
+--------------------------------
+
+============================================ =============================== ==============================
+corner case                                  tests                           cover points
+============================================ =============================== ==============================
+zero syndrome                                zero_syndrome, smoke, random    c_zero_syndrome
+redundant checks, rank below M               redundant_checks (every OSD job c_rank_below_m
+                                             of the small build's code)
+all priors equal                             flat_priors                     c_flat_priors
+BP converging on the last allowed iteration  last_iteration                  c_converged_last_iteration
+lambda above the non-pivot count             lambda_above_k                  c_lambda_above_k
+bank switch with a job in flight             bank_switch                     c_arm_in_flight,
+                                                                             c_both_banks
+D below the worst case                       d_below_worst, cutoff_race,     c_d_below_worst, c_cut_in_bp,
+                                             random                          c_cut_in_osd, c_cut_in_sweep
+both slots busy, release time passed         reject_reasons, close_jobs,     c_reject5_busy,
+                                             close_releases                  c_reject6_late, c_both_slots
+consumer not ready at release                overflow                        c_lost_header,
+                                                                             c_lost_first_data, c_lost_last
+each reset alone, in mid-traffic, and an     reset_midtraffic                none
+access in the first cycle after it
+============================================ =============================== ==============================
+
+The block has one clock and one reset, so reset_midtraffic covers the reset
+rule whole.
+
+Design review findings
+----------------------
+
+====== ======================================== ================================
+id     tests or runs                            cover points
+====== ======================================== ================================
+R1     close_jobs                               c_both_slots
+R2     d_below_worst                            c_reject6_late, c_d_below_worst
+R3     full_latency (full build only)           none
+R4     make synth                               none
+R5     bank_switch                              c_arm_in_flight, c_reject6_late
+R6     time_step, reject_reasons                c_flush8_time_step,
+                                                c_reject4_future
+R7     cutoff_race                              c_cut_on_convergence,
+                                                c_cut_on_handover,
+                                                c_cut_on_engine_finish
+R8     reject_reasons                           c_reject2_bank_invalid
+R9     smaller_code, gf2_elim                   none
+R10    close_jobs                               c_both_slots
+R11    make pnr                                 none
+S1     overflow                                 c_lost_header, c_lost_first_data
+S2     bank_switch                              c_arm_in_flight
+S3     no test yet, see below                   c_step_while_pending
+S4     time_step, sw_flush                      c_step_after_header,
+                                                c_flush_after_header
+S5     bank_switch                              c_reject6_late
+====== ======================================== ================================
+
+No test steps the time base while a bank switch is pending, so the case of S3
+is not yet exercised and its cover point is unhit.
+
+Cover points
+------------
+
+The cover points are concurrent cover properties in lbo_tb_cover.sv, bound
+into the testbench. They are sampled from the ports and from the scoreboard's
+transactions, never from RTL signals. Each cycle's events are set at the
+falling clock edge, when the scoreboard has handled the cycle, and each
+property counts the cycles in which its event occurred.
+
+========================== ====================================================
+cover point                event
+========================== ====================================================
+c_status0_* .. c_status5_* a correction header with that status code
+c_reject1_* .. c_reject7_* a frame rejected with that reason
+c_flush8_time_step         a job flushed by a time-base discontinuity
+c_flush9_software          a job flushed by a software flush
+c_lost_header              a correction header offered with TREADY low
+c_lost_first_data          data beat 1 offered with TREADY low
+c_lost_last                the TLAST beat offered with TREADY low
+c_cut_on_convergence       a job alone in the block whose cutoff falls on the
+                           check pass at which the model's BP converges
+c_cut_on_handover          the same, cutoff on the handover to OSD
+c_cut_on_engine_finish     the same, cutoff on the last merge of the sweep
+c_cut_in_bp, _osd, _sweep  a job alone in the block cut off during BP, between
+                           handover and OSD-0, or during the sweep
+c_cut_after_sweep          a job alone in the block that completes
+c_converged_last_iteration status 0 with iterations equal to the bank's I
+c_zero_syndrome            a released job whose syndrome is 0 on rows below M
+c_flat_priors              an OSD status from a code whose priors are equal
+c_rank_below_m             an OSD status with rank below the bank's M
+c_lambda_above_k           an OSD-CS or OSD-0 status with lambda above N - rank
+c_d_below_worst            a job admitted with R - 8 no later than the last
+                           merge of a job alone in the block
+c_both_slots               a job admitted while another is unreleased
+c_both_banks               a job admitted while one of the other bank is
+                           unreleased
+c_arm_in_flight            a bank switch armed with a job unreleased
+c_step_before_header       a time-base step that flushes a job
+c_step_after_header        a time-base step while a released job is still in
+                           its packet or H.e check
+c_step_while_pending       a time-base step while a bank switch is pending
+c_flush_after_header       a software flush while a released job is still in
+                           its packet or H.e check
+========================== ====================================================
+
+Phase times for the cutoff points use the specification's formulas for a job
+that finds both engines free. The packet and H.e check window of a release is
+taken as NB + ceil(N/8) + 6 cycles from its header. In the small build a
+packet has one data beat, so c_lost_first_data and c_lost_last are hit by the
+same beat. A lost beat between the first and the last needs the layout or full
+build, whose overflow tests are not measured for coverage.
+
+Coverage
+--------
+
+``make coverage`` runs tools/coverage.sh. It builds the top-level testbench
+and each unit testbench once in Verilator for the small build, with line
+coverage (which includes Verilator's branch points), the cover properties and
+assertions on, and from a random initial state. It runs every small-build line
+of both test lists, merges the data of the tests that pass with
+verilator_coverage, and reports the files under rtl/ only:
+
+* A line counts when a line or branch point spans it, and is hit when any of
+  those points counted, in any instance.
+* A branch is one arm of an if, of a conditional operator or one case item.
+* The exclusions in dv/tests/coverage_waivers.txt each name a line range, the
+  text on its first line and a reason. A waiver whose text has moved away or
+  that matches no point fails the run.
+
+The run fails below 90 % of lines or of branches in total, when a cover point
+is unhit, when a test fails that is not a known failure, or when a build,
+the merge or the report cannot run. A failing test's data is not merged.
+Annotated sources are left in build/coverage/annotated.
+
+Exclusions
+~~~~~~~~~~
+
+We exclude only code that cannot run in the measured build: case items of
+state enums that every value already names, constant functions that only set
+parameters, code that needs more than one schedule unit per slot or a longer
+evaluator padding chain, and one branch arm that Verilator does not count
+because the arm is a ``return``. The waiver file gives the reason for each.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on the small build, over the 27 small-build
+top-level tests and the 4 small-build unit tests, all passing, with 46 points
+excluded. The run took 166 s on 2 cores.
+
+========================== ================== ==================
+file                       lines              branches
+========================== ================== ==================
+lbo_ingress.sv             116/116, 100 %     29/30, 96.7 %
+21 other files under rtl/  1445/1445, 100 %   473/473, 100 %
+total                      1561/1561, 100 %   502/503, 99.8 %
+========================== ================== ==================
+
+Not hit:
+
+* lbo_ingress.sv line 165, the saturation of the beat counter, which needs a
+  frame that runs far past its expected last beat.
+* The cover point c_step_while_pending (finding S3).
+
+``make coverage`` therefore fails on the unhit cover point, and passes the line
+and branch targets.
+
+Not measured: the layout and full builds (the tests of those builds run in
+``make test`` only), and code that only those builds reach.

@@ -1,0 +1,308 @@
+// Cover points of the test plan, sampled from the ports and the scoreboard.
+module lbo_tb_cover
+  import lbo_tb_pkg::*;
+(
+    input logic   clk,
+    lbo_tb_mon_if mon
+);
+
+  // The scoreboard handles a port cycle at the rising edge, so its state and the
+  // clocking block's samples of that cycle are both settled at the falling edge.
+
+  typedef enum int {
+    RACE_NONE,
+    RACE_CONVERGENCE,
+    RACE_HANDOVER,
+    RACE_ENGINE_FINISH
+  } race_e;
+
+  typedef enum int {
+    PHASE_BP,
+    PHASE_OSD,
+    PHASE_SWEEP,
+    PHASE_COMPLETE
+  } phase_e;
+
+  typedef struct {
+    race_e  race;
+    phase_e phase;
+    bit     alone;
+  } job_info_t;
+
+  lbo_tb_scoreboard sb;
+  job_info_t        info         [int unsigned];
+
+  // EVENTS OF THE CYCLE, SET AT THE FALLING EDGE
+  logic [5:0] released_status = '0;
+  logic [7:1] rejected_reason = '0;
+  logic       flush_time_step = '0;
+  logic       flush_software = '0;
+  logic       lost_header = '0;
+  logic       lost_first_data = '0;
+  logic       lost_last = '0;
+  logic       cut_on_convergence = '0;
+  logic       cut_on_handover = '0;
+  logic       cut_on_engine_finish = '0;
+  logic       cut_in_bp = '0;
+  logic       cut_in_osd = '0;
+  logic       cut_in_sweep = '0;
+  logic       cut_after_sweep = '0;
+  logic       converged_last_iteration = '0;
+  logic       rank_below_m = '0;
+  logic       lambda_above_k = '0;
+  logic       zero_syndrome = '0;
+  logic       flat_priors = '0;
+  logic       d_below_worst = '0;
+  logic       both_slots = '0;
+  logic       both_banks = '0;
+  logic       arm_in_flight = '0;
+  logic       step_before_header = '0;
+  logic       step_after_header = '0;
+  logic       step_while_pending = '0;
+  logic       flush_after_header = '0;
+
+  // HISTORY
+  longint unsigned cycle = 0;
+  longint unsigned last_header_cycle = 0;
+  int              hold_after_header = 0;  // packet and H.e check of the last release
+  bit              header_seen = 0;
+  int              prev_rejected[10] = '{default: 0};
+  int              prev_accepted = 0;
+  int              prev_flushed = 0;
+  int              prev_time_steps = 0;
+  bit              prev_pending = 0;
+
+  // PHASE TIMES OF A JOB THAT FINDS BOTH ENGINES FREE, FROM ITS DECISION BEAT
+  function automatic int check_pass_end(lbo_tb_case c, int k);
+    return 3 + k * (2 * c.sched_len + 16) + c.sched_len + 8 - 1;
+  endfunction
+
+  function automatic int osd0_ready(lbo_tb_case c);
+    return check_pass_end(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 39;
+  endfunction
+
+  function automatic int last_merge(lbo_tb_case c);
+    return osd0_ready(c) + 11 + (c.n - c.rank + 7) / 8 + 15;
+  endfunction
+
+  // JOBS IN FLIGHT
+  function automatic int unreleased(int skip_last);
+    int count = 0;
+    for (int k = 0; k < sb.jobs.size() - skip_last; k++) if (!sb.jobs[k].flushed) count++;
+    return count;
+  endfunction
+
+  function automatic bit other_bank_unreleased(int bank);
+    for (int k = 0; k < sb.jobs.size() - 1; k++)
+    if (!sb.jobs[k].flushed && sb.jobs[k].bank != bank) return 1;
+    return 0;
+  endfunction
+
+  // ADMISSION
+  function automatic void admit();
+    lbo_tb_scoreboard::job_t job;
+    lbo_tb_case              c;
+    job_info_t               entry;
+    int                      rel_cut;
+    int                      conv;
+    bit          [511:0]     hd;
+    bit          [5119:0]    post;
+    job = sb.jobs[sb.jobs.size()-1];
+    c   = sb.code[job.bank];
+    if (c == null) return;
+
+    // Cutoff R - 8 against the decision beat, whose time the scoreboard keeps as prev_time
+    rel_cut = int'(job.release_time - 8 - sb.prev_time);
+    conv = lbo_model_bp_trace(job.bank, job.syndrome, 0, hd, post);
+    if (conv > c.iters) conv = -1;
+    entry.alone = (unreleased(1) == 0);
+    entry.race  = RACE_NONE;
+    if (conv >= 0 && rel_cut == check_pass_end(c, conv)) entry.race = RACE_CONVERGENCE;
+    if (conv < 0 && rel_cut == check_pass_end(c, c.iters) + 1) entry.race = RACE_HANDOVER;
+    if (conv < 0 && rel_cut == last_merge(c)) entry.race = RACE_ENGINE_FINISH;
+    if (rel_cut <= check_pass_end(c, c.iters)) entry.phase = PHASE_BP;
+    else if (rel_cut <= osd0_ready(c)) entry.phase = PHASE_OSD;
+    else if (rel_cut <= last_merge(c)) entry.phase = PHASE_SWEEP;
+    else entry.phase = PHASE_COMPLETE;
+    info[job.job_id] = entry;
+
+    d_below_worst = (rel_cut <= last_merge(c));
+    both_slots    = !entry.alone;
+    both_banks    = other_bank_unreleased(job.bank);
+  endfunction
+
+  // CORRECTION HEADER
+  function automatic void release_header(logic [63:0] hdr);
+    lbo_tb_case         c;
+    bit         [255:0] mask;
+    int                 status;
+    int                 iter;
+    int                 rank;
+    int unsigned        job_id;
+    status = int'(hdr[19:16]);
+    iter   = int'(hdr[27:22]);
+    rank   = int'(hdr[37:28]);
+    job_id = hdr[15:0];
+    c      = sb.code[hdr[20]];
+    if (status < 6) released_status[status] = 1'b1;
+    if (c == null) return;
+    mask = '0;
+    for (int i = 0; i < c.m; i++) mask[i] = 1'b1;
+    converged_last_iteration = (status == 0) && (iter == c.iters);
+    rank_below_m             = (status inside {1, 2, 3, 5}) && (rank < c.m);
+    lambda_above_k           = (status inside {1, 2, 3}) && (c.lambda > c.n - rank);
+    zero_syndrome            = sb.pkt_active && ((sb.pkt_entry.syndrome & mask) == '0);
+    flat_priors              = (status inside {1, 2, 3});
+    for (int j = 1; j < c.n; j++) if (c.prior[j] != c.prior[0]) flat_priors = 0;
+
+    // Cutoff position of a job that found both engines free
+    if (info.exists(job_id)) begin
+      job_info_t entry;
+      entry = info[job_id];
+      info.delete(job_id);
+      if (entry.alone) begin
+        cut_on_convergence   = (entry.race == RACE_CONVERGENCE);
+        cut_on_handover      = (entry.race == RACE_HANDOVER);
+        cut_on_engine_finish = (entry.race == RACE_ENGINE_FINISH) && (status != 5);
+        cut_in_bp            = (entry.phase == PHASE_BP);
+        cut_in_osd           = (entry.phase == PHASE_OSD);
+        cut_in_sweep         = (entry.phase == PHASE_SWEEP);
+        cut_after_sweep      = (entry.phase == PHASE_COMPLETE);
+      end
+    end
+    header_seen       = 1;
+    last_header_cycle = cycle;
+    hold_after_header = c.correction_beats() + (c.n + 7) / 8 + 6;
+  endfunction
+
+  // A released job still holds its slot through its packet and H.e check.
+  function automatic bit recent_header();
+    return header_seen && (cycle - last_header_cycle <= hold_after_header);
+  endfunction
+
+  function automatic void clear_events();
+    released_status          = '0;
+    rejected_reason          = '0;
+    flush_time_step          = 0;
+    flush_software           = 0;
+    lost_header              = 0;
+    lost_first_data          = 0;
+    lost_last                = 0;
+    cut_on_convergence       = 0;
+    cut_on_handover          = 0;
+    cut_on_engine_finish     = 0;
+    cut_in_bp                = 0;
+    cut_in_osd               = 0;
+    cut_in_sweep             = 0;
+    cut_after_sweep          = 0;
+    converged_last_iteration = 0;
+    rank_below_m             = 0;
+    lambda_above_k           = 0;
+    zero_syndrome            = 0;
+    d_below_worst            = 0;
+    both_slots               = 0;
+    both_banks               = 0;
+    arm_in_flight            = 0;
+    step_before_header       = 0;
+    step_after_header        = 0;
+    step_while_pending       = 0;
+    flush_after_header       = 0;
+    flat_priors              = 0;
+  endfunction
+
+  // EVERY CYCLE
+  always @(negedge clk) begin
+    sb = lbo_tb.scoreboard;
+    cycle++;
+    clear_events();
+    if (sb != null) begin
+
+      // Rejections and admissions
+      for (int r = 1; r <= 7; r++) begin
+        if (sb.rejected[r] > prev_rejected[r]) rejected_reason[r] = 1'b1;
+        prev_rejected[r] = sb.rejected[r];
+      end
+      if (sb.accepted > prev_accepted && sb.jobs.size() > 0) admit();
+      prev_accepted = sb.accepted;
+
+      // Correction port
+      if (mon.cb.rst_n && mon.cb.cor_tvalid && mon.cb.cor_tuser == 4'd0)
+        release_header(mon.cb.cor_tdata);
+      if (mon.cb.rst_n && mon.cb.cor_tvalid && !mon.cb.cor_tready) begin
+        lost_header     = (mon.cb.cor_tuser == 4'd0);
+        lost_first_data = (mon.cb.cor_tuser == 4'd1);
+        lost_last       = mon.cb.cor_tlast;
+      end
+
+      // Flushes and time-base steps
+      if (sb.flushed > prev_flushed) begin
+        flush_time_step    = (sb.time_steps > prev_time_steps);
+        flush_software     = !flush_time_step;
+        flush_after_header = flush_software && recent_header();
+      end
+      if (sb.time_steps > prev_time_steps) begin
+        step_before_header = (sb.flushed > prev_flushed);
+        step_after_header  = recent_header();
+        step_while_pending = prev_pending;
+      end
+      prev_flushed    = sb.flushed;
+      prev_time_steps = sb.time_steps;
+
+      // Bank switch armed
+      if (sb.pending && !prev_pending) arm_in_flight = (unreleased(0) > 0);
+      prev_pending = sb.pending;
+    end
+  end
+
+  // COVER POINTS
+  c_status0_bp_converged : cover property (@(posedge clk) released_status[0]);
+  c_status1_osd_cs_complete : cover property (@(posedge clk) released_status[1]);
+  c_status2_osd_cs_partial : cover property (@(posedge clk) released_status[2]);
+  c_status3_osd0 : cover property (@(posedge clk) released_status[3]);
+  c_status4_bp_hard_decision : cover property (@(posedge clk) released_status[4]);
+  c_status5_osd_inconsistent : cover property (@(posedge clk) released_status[5]);
+
+  c_reject1_disabled : cover property (@(posedge clk) rejected_reason[1]);
+  c_reject2_bank_invalid : cover property (@(posedge clk) rejected_reason[2]);
+  c_reject3_framing : cover property (@(posedge clk) rejected_reason[3]);
+  c_reject4_future : cover property (@(posedge clk) rejected_reason[4]);
+  c_reject5_busy : cover property (@(posedge clk) rejected_reason[5]);
+  c_reject6_late : cover property (@(posedge clk) rejected_reason[6]);
+  c_reject7_collision : cover property (@(posedge clk) rejected_reason[7]);
+
+  c_flush8_time_step : cover property (@(posedge clk) flush_time_step);
+  c_flush9_software : cover property (@(posedge clk) flush_software);
+
+  c_lost_header : cover property (@(posedge clk) lost_header);
+  c_lost_first_data : cover property (@(posedge clk) lost_first_data);
+  c_lost_last : cover property (@(posedge clk) lost_last);
+
+  c_cut_on_convergence : cover property (@(posedge clk) cut_on_convergence);
+  c_cut_on_handover : cover property (@(posedge clk) cut_on_handover);
+  c_cut_on_engine_finish : cover property (@(posedge clk) cut_on_engine_finish);
+  c_cut_in_bp : cover property (@(posedge clk) cut_in_bp);
+  c_cut_in_osd : cover property (@(posedge clk) cut_in_osd);
+  c_cut_in_sweep : cover property (@(posedge clk) cut_in_sweep);
+  c_cut_after_sweep : cover property (@(posedge clk) cut_after_sweep);
+
+  c_converged_last_iteration : cover property (@(posedge clk) converged_last_iteration);
+  c_zero_syndrome : cover property (@(posedge clk) zero_syndrome);
+  c_flat_priors : cover property (@(posedge clk) flat_priors);
+  c_rank_below_m : cover property (@(posedge clk) rank_below_m);
+  c_lambda_above_k : cover property (@(posedge clk) lambda_above_k);
+
+  c_d_below_worst : cover property (@(posedge clk) d_below_worst);
+  c_both_slots : cover property (@(posedge clk) both_slots);
+  c_both_banks : cover property (@(posedge clk) both_banks);
+  c_arm_in_flight : cover property (@(posedge clk) arm_in_flight);
+  c_step_before_header : cover property (@(posedge clk) step_before_header);
+  c_step_after_header : cover property (@(posedge clk) step_after_header);
+  c_step_while_pending : cover property (@(posedge clk) step_while_pending);
+  c_flush_after_header : cover property (@(posedge clk) flush_after_header);
+
+endmodule
+
+bind lbo_tb lbo_tb_cover u_cover (
+    .clk(clk),
+    .mon(mon)
+);
