@@ -6,9 +6,9 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab mutants test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
+.PHONY: ci lint elab mutants coverage test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
 
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -27,6 +27,12 @@ elab-%:
 	@mkdir -p $(OUT)
 	cd rtl && $(ELAB_CHECK) --top lbo_top --ours models/fakeram7_64x256.sv \
 	  --ours models/fakeram7_256x256.sv --ours models/fakeram7_128x64.sv -f lbo_$*.f
+
+# LINE, BRANCH AND COVER-POINT COVERAGE, SMALL BUILD
+COV_JOBS ?= 2
+
+coverage:
+	bash tools/coverage.sh $(COV_JOBS)
 
 # MUTANTS, DELIBERATE ONE-LINE TEST BUGS ON COPIES OF THE RTL
 mutants:

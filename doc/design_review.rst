@@ -123,7 +123,7 @@ Findings
      - serious
      - A step completes the switch when B had been reached and cancels it
        otherwise, and clears the floor. Both outcomes raise an interrupt.
-     - time_step, bank_switch
+     - switch_step
    * - S4
      - A flush hit a job whose header had already been sent. The packet was
        cut short, or a delivered correction was reported as flushed.
