@@ -6,9 +6,9 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab mutants coverage test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
+.PHONY: ci lint elab formal mutants coverage test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
 
-ci: lint test elab coverage mutants
+ci: lint test elab coverage formal mutants
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -27,6 +27,21 @@ elab-%:
 	@mkdir -p $(OUT)
 	cd rtl && $(ELAB_CHECK) --top lbo_top --ours models/fakeram7_64x256.sv \
 	  --ours models/fakeram7_256x256.sv --ours models/fakeram7_128x64.sv -f lbo_$*.f
+
+# FORMAL, JOB PATH OF THE SMALL BUILD
+# Bounded proofs from reset; dv/formal/README.rst gives each depth.
+FORMAL_TASKS := release release_step fallback ownership record reach
+FORMAL_JOBS ?= $(JOBS)
+
+formal:
+	@mkdir -p $(OUT)/formal
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'if cd dv/formal && TMPDIR=/tmp timeout 1200 sby -f -d ../../$(OUT)/formal/{} lbo_job.sby {} \
+	  > ../../$(OUT)/formal/{}.log 2>&1; then echo "PASS {}"; else echo "FAIL {}"; fi' \
+	  | tee $(OUT)/formal/summary.txt
+	@pass=$$(grep -c '^PASS' $(OUT)/formal/summary.txt); \
+	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
+	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # LINE, BRANCH AND COVER-POINT COVERAGE, SMALL BUILD
 COV_JOBS ?= 2

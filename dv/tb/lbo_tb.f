@@ -9,3 +9,5 @@ lbo_tb_mon_if.sv
 lbo_tb_pkg.sv
 lbo_tb.sv
 lbo_tb_cover.sv
+../formal/lbo_job_checker.sv
+../formal/lbo_job_bind.sv

@@ -1,0 +1,498 @@
+// Job-level reference checker of release, order, fallback and ownership.
+module lbo_job_checker
+  import lbo_pkg::*;
+(
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input logic        [    TIME_W-1:0]             i_time_base,
+    input logic                                     i_sw_flush,
+    input logic        [   DELAY_W-1:0]             i_delay,
+    input bank_param_t [           1:0]             i_bank_param,
+    input logic                                     i_adm_valid,
+    input logic        [  JOB_ID_W-1:0]             i_adm_job_id,
+    input logic                                     i_adm_bank,
+    input logic        [    TIME_W-1:0]             i_adm_capture,
+    input logic        [    TIME_W-1:0]             i_adm_release,
+    input logic                                     i_bp_busy,
+    input logic                                     i_bp_start,
+    input job_tag_t                                 i_bp_start_tag,
+    input job_tag_t                                 i_bp_tag,
+    input logic                                     i_bp_hd_wr,
+    input logic        [    ITER_W-1:0]             i_bp_iters,
+    input logic                                     i_bp_conv,
+    input logic                                     i_bp_done,
+    input logic                                     i_osd_busy,
+    input logic                                     i_osd_start,
+    input job_tag_t                                 i_osd_start_tag,
+    input job_tag_t                                 i_osd_tag,
+    input logic                                     i_osd_map_wr,
+    input logic                                     i_osd0_wr,
+    input logic        [    MCNT_W-1:0]             i_osd0_rank,
+    input logic                                     i_osd0_inconsistent,
+    input logic                                     i_best_wr,
+    input logic        [  SCORED_W-1:0]             i_best_scored,
+    input logic                                     i_best_complete,
+    input logic                                     i_osd_done,
+    input slot_rec_t   [     SLOTS-1:0]             i_rec,
+    input map_entry_t  [     SLOTS-1:0][N_MAX-1:0]  i_rec_map,
+    input logic                                     i_cor_tvalid,
+    input logic        [    AXIS_W-1:0]             i_cor_tdata,
+    input logic        [BEAT_IDX_W-1:0]             i_cor_tuser
+);
+
+  localparam int COUNT_W = 10;  // cycles to the end of a check
+
+  function automatic status_e fallback(input logic conv, input logic osd0, input logic inconsistent,
+                                       input logic merged, input logic complete);
+    if (conv) return ST_BP_CONVERGED;
+    if (osd0 && inconsistent) return ST_OSD_INCONSISTENT;
+    if (complete) return ST_OSD_CS_COMPLETE;
+    if (merged) return ST_OSD_CS_PARTIAL;
+    if (osd0) return ST_OSD0;
+    return ST_BP_HD;
+  endfunction
+
+  // TIME BASE AND FLUSH
+  logic [TIME_W-1:0] time_prev_r;
+  logic              step_check_r;
+  logic              time_step;
+  logic              flush;
+
+  always_ff @(posedge i_clk) begin
+    time_prev_r <= i_time_base;
+    if (!i_rst_n) begin
+      step_check_r <= 1'b0;
+    end else begin
+      step_check_r <= 1'b1;
+    end
+  end
+
+  assign time_step = step_check_r && (i_time_base != time_prev_r + 1'b1);
+  assign flush = time_step || i_sw_flush;
+
+  // DELAY AT THE DECISION BEAT, TWO CYCLES BEFORE ADMISSION
+  logic [DELAY_W-1:0] delay_1_r;
+  logic [DELAY_W-1:0] delay_2_r;
+
+  always_ff @(posedge i_clk) begin
+    delay_1_r <= i_delay;
+    delay_2_r <= delay_1_r;
+  end
+
+  // JOB MODEL, ONE ENTRY PER SLOT
+  logic      [  SLOTS-1:0]              held_r;  // from A + 1 to E
+  logic      [  SLOTS-1:0]              sent_r;  // header sent
+  logic      [  SLOTS-1:0]              cut_r;
+  logic      [  SLOTS-1:0][JOB_ID_W-1:0] job_id_r;
+  logic      [  SLOTS-1:0]              bank_r;
+  logic      [  SLOTS-1:0][  TIME_W-1:0] release_r;
+  logic      [  SLOTS-1:0][  TIME_W-1:0] cutoff_r;
+  logic      [  SLOTS-1:0][        15:0] capture_r;
+  logic      [  SLOTS-1:0][   TAG_W-1:0] tag_r;
+  logic      [  SLOTS-1:0][ COUNT_W-1:0] end_left_r;  // cycles to E once sent
+  logic                                 older_r;
+  logic      [    TAG_W-1:0]            adm_count_r;
+
+  // ACCEPTED EVENTS PER SLOT
+  logic      [  SLOTS-1:0]              conv_r;
+  logic      [  SLOTS-1:0]              osd0_r;
+  logic      [  SLOTS-1:0]              inconsistent_r;
+  logic      [  SLOTS-1:0]              merged_r;
+  logic      [  SLOTS-1:0]              complete_r;
+  logic      [  SLOTS-1:0][  ITER_W-1:0] iters_r;
+  logic      [  SLOTS-1:0][  MCNT_W-1:0] rank_r;
+  logic      [  SLOTS-1:0][SCORED_W-1:0] scored_r;
+
+  // ENGINE QUEUES AND HOLDERS
+  logic      [  SLOTS-1:0]              bp_wait_r;
+  logic      [  SLOTS-1:0]              osd_wait_r;
+  logic                                 bp_held_r;
+  logic                                 bp_holder_r;
+  logic                                 bp_running_r;
+  logic                                 osd_held_r;
+  logic                                 osd_holder_r;
+
+  // CHECK SCHEDULE
+  logic                                 check_valid_r;
+  logic      [  COUNT_W-1:0]            check_left_r;  // cycles to the last scheduled E
+
+  logic      [  SLOTS-1:0]              pending;
+  logic      [  SLOTS-1:0]              flush_slot;
+  logic      [  SLOTS-1:0]              cut_now;
+  logic      [  SLOTS-1:0]              stop;
+  logic      [  SLOTS-1:0]              free_now;
+  logic      [  SLOTS-1:0]              due;
+  logic                                 adm_slot;
+  logic                                 oldest;
+  logic                                 header_beat;
+  logic                                 header_due;
+  logic                                 header_slot;
+  logic      [  SLOTS-1:0]              bp_wait_now;
+  logic      [  SLOTS-1:0]              osd_wait_now;
+  logic                                 bp_grant;
+  logic                                 osd_grant;
+  logic                                 bp_start_due;
+  logic                                 osd_start_due;
+  logic                                 bp_take;
+  logic                                 osd_take;
+  logic      [  SLOTS-1:0]              bp_take_slot;
+  logic      [  SLOTS-1:0]              osd_take_slot;
+  logic      [  SLOTS-1:0]              touched;
+  logic      [  SLOTS-1:0]              map_touched;
+  logic      [AXIS_W-1:0]               header_word;
+  logic      [  COUNT_W-1:0]            queue_offset;
+  logic      [  COUNT_W-1:0]            end_offset;
+  logic      [NCNT_W-1:0]               header_n;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      pending[s] = held_r[s] && !sent_r[s];
+      flush_slot[s] = flush && pending[s];
+      cut_now[s] = pending[s] && !cut_r[s] && !flush_slot[s] && (i_time_base == cutoff_r[s]);
+      stop[s] = cut_now[s] || flush_slot[s];
+      free_now[s] = flush_slot[s] || (held_r[s] && sent_r[s] && (end_left_r[s] == '0));
+      due[s] = pending[s] && (i_time_base == release_r[s]);
+    end
+  end
+
+  assign adm_slot = held_r[0];
+  assign oldest = pending[older_r] ? older_r : !older_r;
+
+  // HEADER
+  assign header_beat = i_cor_tvalid && (i_cor_tuser == '0);
+  assign header_due = (|due) && !flush;
+  assign header_slot = due[1];
+
+  always_comb begin
+    header_word = '0;
+    header_word[HDR_JOB_LSB+:JOB_ID_W] = job_id_r[header_slot];
+    header_word[HDR_STATUS_LSB+:4] = fallback(
+        conv_r[header_slot],
+        osd0_r[header_slot],
+        inconsistent_r[header_slot],
+        merged_r[header_slot],
+        complete_r[header_slot]
+    );
+    header_word[HDR_BANK_LSB] = bank_r[header_slot];
+    header_word[HDR_ITER_LSB+:ITER_W] = iters_r[header_slot];
+    header_word[HDR_RANK_LSB+:MCNT_W] = rank_r[header_slot];
+    header_word[HDR_SCORED_LSB+:SCORED_W] = scored_r[header_slot];
+    header_word[HDR_CAPTURE_LSB+:16] = capture_r[header_slot];
+  end
+
+  // END OF THE H.E CHECK, Q = max(R + NB + 1, E_prev + 1), E = Q + ceil(N/8) + 5
+  always_comb begin
+    logic [COUNT_W-1:0] beats;
+    header_n = i_bank_param[bank_r[header_slot]].n;
+    beats = COUNT_W'((32'(header_n) + AXIS_W - 1) / AXIS_W);
+    queue_offset = beats + 1'b1;
+    if (check_valid_r && (check_left_r + 1'b1 > queue_offset)) begin
+      queue_offset = check_left_r + 1'b1;
+    end
+    end_offset = queue_offset + COUNT_W'((32'(header_n) + 7) / 8) + COUNT_W'(5);
+  end
+
+  // ENGINE GRANTS IN ADMISSION ORDER
+  assign bp_wait_now = bp_wait_r & ~stop;
+  assign osd_wait_now = osd_wait_r & ~stop;
+  assign bp_grant = bp_wait_now[older_r] ? older_r : !older_r;
+  assign osd_grant = osd_wait_now[older_r] ? older_r : !older_r;
+  assign bp_start_due = !bp_held_r && (|bp_wait_now);
+  assign osd_start_due = !osd_held_r && (|osd_wait_now);
+
+  // ACCEPTED ENGINE EVENTS
+  assign bp_take = bp_held_r && bp_running_r && (i_bp_tag.slot == bp_holder_r)
+      && (i_bp_tag.tag == tag_r[bp_holder_r]) && !stop[bp_holder_r] && !cut_r[bp_holder_r];
+  assign osd_take = osd_held_r && (i_osd_tag.slot == osd_holder_r)
+      && (i_osd_tag.tag == tag_r[osd_holder_r]) && !stop[osd_holder_r] && !cut_r[osd_holder_r];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      bp_take_slot[s] = bp_take && (int'(bp_holder_r) == s);
+      osd_take_slot[s] = osd_take && (int'(osd_holder_r) == s);
+      touched[s] = (i_adm_valid && (int'(adm_slot) == s))
+          || (bp_take_slot[s] && (i_bp_hd_wr || i_bp_conv))
+          || (osd_take_slot[s] && (i_osd_map_wr || i_osd0_wr || i_best_wr));
+      map_touched[s] = (i_adm_valid && (int'(adm_slot) == s)) || (osd_take_slot[s] && i_osd_map_wr);
+    end
+  end
+
+  // MODEL STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      sent_r <= '0;
+      cut_r <= '0;
+      older_r <= 1'b0;
+      adm_count_r <= '0;
+      bp_wait_r <= '0;
+      osd_wait_r <= '0;
+      bp_held_r <= 1'b0;
+      bp_holder_r <= 1'b0;
+      bp_running_r <= 1'b0;
+      osd_held_r <= 1'b0;
+      osd_holder_r <= 1'b0;
+      check_valid_r <= 1'b0;
+      check_left_r <= '0;
+    end else begin
+      // check schedule
+      if (check_valid_r) begin
+        if (check_left_r == '0) begin
+          check_valid_r <= 1'b0;
+        end else begin
+          check_left_r <= check_left_r - 1'b1;
+        end
+      end
+      if (header_due) begin
+        check_valid_r <= 1'b1;
+        check_left_r <= end_offset - 1'b1;
+      end
+
+      // engine holders
+      if (bp_held_r && (stop[bp_holder_r] || (bp_take && i_bp_conv) || osd_start_due)) begin
+        bp_held_r <= 1'b0;
+      end
+      if (bp_take && i_bp_done) begin
+        bp_running_r <= 1'b0;
+      end
+      if (bp_start_due) begin
+        bp_held_r <= 1'b1;
+        bp_holder_r <= bp_grant;
+        bp_running_r <= 1'b1;
+      end
+      if (osd_held_r && (stop[osd_holder_r] || (osd_take && i_osd_done))) begin
+        osd_held_r <= 1'b0;
+      end
+      if (osd_start_due) begin
+        osd_held_r <= 1'b1;
+        osd_holder_r <= osd_grant;
+      end
+
+      for (int s = 0; s < SLOTS; s++) begin
+        if (stop[s]) begin
+          bp_wait_r[s] <= 1'b0;
+          osd_wait_r[s] <= 1'b0;
+        end
+        if (bp_start_due && (int'(bp_grant) == s)) bp_wait_r[s] <= 1'b0;
+        if (osd_start_due && (int'(osd_grant) == s)) osd_wait_r[s] <= 1'b0;
+        if (bp_take_slot[s] && i_bp_done) osd_wait_r[s] <= 1'b1;
+
+        // slot life
+        if (cut_now[s]) cut_r[s] <= 1'b1;
+        if (header_due && (int'(header_slot) == s)) begin
+          sent_r[s] <= 1'b1;
+          end_left_r[s] <= end_offset - 1'b1;
+        end else if (held_r[s] && sent_r[s]) begin
+          end_left_r[s] <= end_left_r[s] - 1'b1;
+        end
+        if (free_now[s]) held_r[s] <= 1'b0;
+
+        // accepted events
+        if (bp_take_slot[s] && i_bp_hd_wr) iters_r[s] <= i_bp_iters;
+        if (bp_take_slot[s] && i_bp_conv) begin
+          conv_r[s]  <= 1'b1;
+          iters_r[s] <= i_bp_iters;
+        end
+        if (osd_take_slot[s] && i_osd0_wr) begin
+          osd0_r[s] <= 1'b1;
+          inconsistent_r[s] <= i_osd0_inconsistent;
+          rank_r[s] <= i_osd0_rank;
+          if (!i_osd0_inconsistent) scored_r[s] <= SCORED_W'(1);
+        end
+        if (osd_take_slot[s] && i_best_wr) begin
+          merged_r[s] <= 1'b1;
+          complete_r[s] <= complete_r[s] || i_best_complete;
+          scored_r[s] <= i_best_scored;
+        end
+      end
+
+      // admission
+      if (i_adm_valid) begin
+        held_r[adm_slot] <= 1'b1;
+        sent_r[adm_slot] <= 1'b0;
+        cut_r[adm_slot] <= 1'b0;
+        job_id_r[adm_slot] <= i_adm_job_id;
+        bank_r[adm_slot] <= i_adm_bank;
+        release_r[adm_slot] <= i_adm_release;
+        cutoff_r[adm_slot] <= i_adm_release - TIME_W'(CUTOFF_LEAD);
+        capture_r[adm_slot] <= i_adm_capture[15:0];
+        tag_r[adm_slot] <= adm_count_r;
+        bp_wait_r[adm_slot] <= 1'b1;
+        osd_wait_r[adm_slot] <= 1'b0;
+        conv_r[adm_slot] <= 1'b0;
+        osd0_r[adm_slot] <= 1'b0;
+        inconsistent_r[adm_slot] <= 1'b0;
+        merged_r[adm_slot] <= 1'b0;
+        complete_r[adm_slot] <= 1'b0;
+        iters_r[adm_slot] <= '0;
+        rank_r[adm_slot] <= '0;
+        scored_r[adm_slot] <= '0;
+        adm_count_r <= adm_count_r + 1'b1;
+        older_r <= (held_r[!adm_slot] && !free_now[!adm_slot]) ? !adm_slot : adm_slot;
+      end
+    end
+  end
+
+  // RECORD OF THE PREVIOUS CYCLE
+  slot_rec_t  [SLOTS-1:0]           rec_prev_r;
+  map_entry_t [SLOTS-1:0][N_MAX-1:0] map_prev_r;
+  logic       [SLOTS-1:0]           touched_r;
+  logic       [SLOTS-1:0]           map_touched_r;
+  logic                             live_r;
+  logic       [SLOTS-1:0]           rec_still;
+
+  always_ff @(posedge i_clk) begin
+    rec_prev_r <= i_rec;
+    map_prev_r <= i_rec_map;
+    touched_r <= touched;
+    map_touched_r <= map_touched;
+    live_r <= i_rst_n;
+  end
+
+  // Busy and released change at the slot's own events, so they are left out.
+  // Fields never written since reset stay unknown in simulation.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rec_t now_rec;
+      slot_rec_t prev_rec;
+      now_rec = i_rec[s];
+      prev_rec = rec_prev_r[s];
+      now_rec.busy = 1'b0;
+      now_rec.released = 1'b0;
+      prev_rec.busy = 1'b0;
+      prev_rec.released = 1'b0;
+      rec_still[s] = !live_r
+          || ((touched_r[s] || (now_rec === prev_rec))
+              && (map_touched_r[s] || (i_rec_map[s] === map_prev_r[s])));
+    end
+  end
+
+  // PROPERTIES
+  logic p_release_at_r;
+  logic p_release_due;
+  logic p_release_sum;
+  logic p_in_order;
+  logic p_no_overfill;
+  logic p_header_fields;
+  logic p_slot_single;
+  logic p_slot_free;
+  logic p_bp_single;
+  logic p_osd_single;
+  logic p_bp_grant;
+  logic p_osd_grant;
+  logic p_bp_held;
+  logic p_osd_held;
+  logic p_stale_write;
+
+  // 1. release rule
+  assign p_release_at_r = !header_beat || header_due;
+  assign p_release_due = !header_due || header_beat;
+  assign p_release_sum = !i_adm_valid
+      || (i_adm_release == i_adm_capture + TIME_W'(delay_2_r));
+
+  // 2. in-order exactly-once delivery
+  assign p_in_order = !header_due || (header_slot == oldest);
+  assign p_no_overfill = !i_adm_valid || !(held_r[0] && held_r[1]);
+
+  // 3. fallback status and header fields
+  assign p_header_fields = !header_beat || (i_cor_tdata == header_word);
+
+  // 4. exclusive ownership
+  assign p_slot_single = !i_adm_valid || !i_rec[adm_slot].busy;
+  assign p_slot_free = ({i_rec[1].busy, i_rec[0].busy} == held_r);
+  assign p_bp_single = !i_bp_start || !i_bp_busy;
+  assign p_osd_single = !i_osd_start || !i_osd_busy;
+  assign p_bp_grant = (i_bp_start == bp_start_due)
+      && (!i_bp_start || (i_bp_start_tag == {bp_grant, tag_r[bp_grant]}));
+  assign p_osd_grant = (i_osd_start == osd_start_due)
+      && (!i_osd_start || (i_osd_start_tag == {osd_grant, tag_r[osd_grant]}));
+  assign p_bp_held = (i_bp_busy == bp_held_r);
+  assign p_osd_held = (i_osd_busy == osd_held_r);
+  assign p_stale_write = &rec_still;
+
+`ifdef FORMAL
+  a_release_at_r : assert property (@(posedge i_clk) !i_rst_n || p_release_at_r);
+  a_release_due : assert property (@(posedge i_clk) !i_rst_n || p_release_due);
+  a_release_sum : assert property (@(posedge i_clk) !i_rst_n || p_release_sum);
+  a_in_order : assert property (@(posedge i_clk) !i_rst_n || p_in_order);
+  a_no_overfill : assert property (@(posedge i_clk) !i_rst_n || p_no_overfill);
+  a_header_fields : assert property (@(posedge i_clk) !i_rst_n || p_header_fields);
+  a_slot_single : assert property (@(posedge i_clk) !i_rst_n || p_slot_single);
+  a_slot_free : assert property (@(posedge i_clk) !i_rst_n || p_slot_free);
+  a_bp_single : assert property (@(posedge i_clk) !i_rst_n || p_bp_single);
+  a_osd_single : assert property (@(posedge i_clk) !i_rst_n || p_osd_single);
+  a_bp_grant : assert property (@(posedge i_clk) !i_rst_n || p_bp_grant);
+  a_osd_grant : assert property (@(posedge i_clk) !i_rst_n || p_osd_grant);
+  a_bp_held : assert property (@(posedge i_clk) !i_rst_n || p_bp_held);
+  a_osd_held : assert property (@(posedge i_clk) !i_rst_n || p_osd_held);
+  a_stale_write : assert property (@(posedge i_clk) !i_rst_n || p_stale_write);
+`else
+  a_release_at_r :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_beat |-> header_due)
+  else $error("header outside the release cycle of a waiting job");
+
+  a_release_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_due |-> header_beat)
+  else $error("no header at the release time of job %0h", job_id_r[header_slot]);
+
+  a_release_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_adm_valid |-> (i_adm_release == i_adm_capture + TIME_W'($past(i_delay, 2))))
+  else $error("release time is not capture time plus D");
+
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_due |-> (header_slot == oldest))
+  else $error("header of job %0h before an older job", job_id_r[header_slot]);
+
+  a_no_overfill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> !(&held_r))
+  else $error("admission with both slots held");
+
+  a_header_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    header_beat |-> (i_cor_tdata == header_word))
+  else $error("header %h, expected %h", i_cor_tdata, header_word);
+
+  a_slot_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> !i_rec[adm_slot].busy)
+  else $error("admission into a busy slot");
+
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({i_rec[1].busy, i_rec[0].busy} == held_r))
+  else $error("slot busy %b, expected %b", {i_rec[1].busy, i_rec[0].busy}, held_r);
+
+  a_bp_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_start |-> !i_bp_busy)
+  else $error("BP engine granted while busy");
+
+  a_osd_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_osd_start |-> !i_osd_busy)
+  else $error("OSD engine granted while busy");
+
+  a_bp_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_bp_start == bp_start_due)
+    && (!i_bp_start || (i_bp_start_tag == {bp_grant, tag_r[bp_grant]})))
+  else $error("BP grant out of admission order");
+
+  a_osd_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_osd_start == osd_start_due)
+    && (!i_osd_start || (i_osd_start_tag == {osd_grant, tag_r[osd_grant]})))
+  else $error("OSD handover out of admission order");
+
+  a_bp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_busy == bp_held_r)
+  else $error("BP engine busy %b, expected %b", i_bp_busy, bp_held_r);
+
+  a_osd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_osd_busy == osd_held_r)
+  else $error("OSD engine busy %b, expected %b", i_osd_busy, osd_held_r);
+
+  a_stale_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &rec_still)
+  else $error("slot record changed without an accepted write");
+`endif
+
+endmodule

@@ -1,0 +1,420 @@
+// Formal harness of the job path with free engines, code store and registers.
+module lbo_job_formal
+  import lbo_pkg::*;
+#(
+    parameter int DELAY_LIMIT = 20,  // largest D the solver sees
+    parameter bit TIME_STEPS  = 0,   // allow time-base discontinuities
+    parameter bit TIME_FIXED  = 1,   // start the time base at TIME_START
+    parameter bit DATA_FIXED  = 0    // tie correction data to zero
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [TIME_W-1:0] i_time_base,
+
+    // SYNDROME STREAM
+    input logic                i_syn_tvalid,
+    input logic [  AXIS_W-1:0] i_syn_tdata,
+    input logic [JOB_ID_W-1:0] i_syn_tuser,
+    input logic                i_syn_tlast,
+    input logic                i_cor_tready,
+
+    // REGISTERS AND CODE STORE
+    input bank_param_t [           1:0]             i_bank_param,
+    input logic                                     i_enable,
+    input logic [   DELAY_W-1:0]                    i_delay,
+    input logic                                     i_sw_flush,
+    input logic [           1:0]                    i_bank_valid,
+    input logic [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
+    input logic                                     i_bind_split,
+    input logic                                     i_bind_old,
+    input logic                                     i_bind_new,
+    input logic [    TIME_W-1:0]                    i_bind_boundary,
+    input logic                                     i_floor_valid,
+    input logic [    TIME_W-1:0]                    i_floor_boundary,
+    input logic [           7:0][ADJ_ENTRY_W-1:0]   i_adj_rd_data,
+
+    // BP ENGINE OUTPUTS
+    input logic                      i_bp_stray,
+    input job_tag_t                  i_bp_tag,
+    input logic                      i_bp_hd_wr,
+    input logic        [N_MAX-1:0]   i_bp_hd,
+    input logic        [ITER_W-1:0]  i_bp_iters,
+    input logic                      i_bp_conv,
+    input logic                      i_bp_done,
+
+    // OSD ENGINE OUTPUTS
+    input logic                               i_osd_stray,
+    input job_tag_t                           i_osd_tag,
+    input logic                               i_osd_map_wr,
+    input logic       [   COL_W-1:0]          i_osd_map_col,
+    input map_entry_t                         i_osd_map_entry,
+    input logic                               i_osd0_wr,
+    input logic       [  MCNT_W-1:0]          i_osd0_rank,
+    input logic                               i_osd0_inconsistent,
+    input logic       [   M_MAX-1:0]          i_osd0_sol,
+    input logic                               i_best_wr,
+    input logic       [   M_MAX-1:0]          i_best_sol,
+    input logic       [         1:0]          i_best_flip_valid,
+    input logic       [         1:0][COL_W-1:0] i_best_flip_col,
+    input logic       [SCORED_W-1:0]          i_best_scored,
+    input logic                               i_best_complete,
+    input logic                               i_osd_done
+);
+
+  // The fixed start puts a carry out of bit 31 of the time base in the
+  // twelfth cycle, so release and cutoff times straddle it.
+  localparam logic [TIME_W-1:0] TIME_START = 64'h0000_0001_ffff_fff4;
+
+  // FIRST CYCLE
+  logic                     started_r = 1'b0;
+  logic        [TIME_W-1:0] time_prev_r;
+  bank_param_t [       1:0] bank_param;
+  bank_param_t [       1:0] bank_param_prev_r;
+
+  assign bank_param = i_bank_param;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    time_prev_r <= i_time_base;
+    bank_param_prev_r <= i_bank_param;
+  end
+
+  // ENVIRONMENT
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    assume (i_delay <= DELAY_W'(DELAY_LIMIT));
+    // no wrap of the 64-bit time base
+    assume (i_time_base[TIME_W-1:16] != '1);
+    if (TIME_FIXED && !started_r) assume (i_time_base == TIME_START);
+    if (started_r && !TIME_STEPS) assume (i_time_base == time_prev_r + 1'b1);
+    // both banks stay loaded, and no table write reaches a bound bank
+    if (started_r) assume (i_bank_param == bank_param_prev_r);
+    // Header checks do not read correction bits, so a task may fix them.
+    if (DATA_FIXED) begin
+      assume (i_bp_hd == '0);
+      assume (i_osd0_sol == '0);
+      assume (i_best_sol == '0);
+      assume (i_best_flip_valid == '0);
+      assume (i_osd_map_entry == '0);
+      assume (i_bank_prior == '0);
+    end
+    for (int b = 0; b < 2; b++) begin
+      assume ((bank_param[b].n >= 1) && (bank_param[b].n <= N_MAX));
+      assume ((bank_param[b].m >= 1) && (bank_param[b].m <= M_MAX));
+      assume ((bank_param[b].sched_len >= 1) && (bank_param[b].sched_len <= SCHED_SLOTS));
+      assume (bank_param[b].iters >= 1 && bank_param[b].iters <= ITER_MAX);
+      assume (bank_param[b].alpha <= ALPHA_MAX);
+      assume (bank_param[b].lambda <= LAMBDA_MAX);
+    end
+  end
+
+  // DEVICE NETS
+  logic                        syn_tready;
+  logic                        adm_valid;
+  logic       [JOB_ID_W-1:0]   adm_job_id;
+  logic                        adm_bank;
+  logic       [  TIME_W-1:0]   adm_capture;
+  logic       [  TIME_W-1:0]   adm_release;
+  logic       [   M_MAX-1:0]   adm_syndrome;
+  logic                        rej_valid;
+  err_rec_t                    rej_rec;
+  logic       [   SLOTS-1:0]   slot_busy;
+  logic       [   SLOTS-1:0]   slot_bank;
+  logic                        flush;
+  logic                        time_step;
+  logic       [   SLOTS-1:0]   flush_valid;
+  err_rec_t   [   SLOTS-1:0]   flush_rec;
+  logic                        bp_start;
+  job_tag_t                    bp_tag_in;
+  logic                        bp_bank;
+  logic       [   M_MAX-1:0]   bp_syndrome;
+  logic                        bp_abort;
+  logic                        bp_release;
+  logic                        osd_start;
+  job_tag_t                    osd_tag_in;
+  logic                        osd_bank;
+  logic       [   M_MAX-1:0]   osd_syndrome;
+  logic                        osd_abort;
+  logic                        cut_valid;
+  logic       [SLOT_IDX_W-1:0] cut_slot;
+  slot_rec_t  [   SLOTS-1:0]   rec;
+  map_entry_t [   SLOTS-1:0][N_MAX-1:0] rec_map;
+  logic                        released_valid;
+  logic       [SLOT_IDX_W-1:0] released_slot;
+  logic                        free_valid;
+  logic       [SLOT_IDX_W-1:0] free_slot;
+  logic                        adj_rd_en;
+  logic                        adj_rd_bank;
+  logic       [   COL_W-4:0]   adj_rd_addr;
+  logic                        cor_tvalid;
+  logic       [  AXIS_W-1:0]   cor_tdata;
+  logic       [BEAT_IDX_W-1:0] cor_tuser;
+  logic                        cor_tlast;
+  logic                        ev_released;
+  status_e                     ev_status;
+  logic                        ev_overflow;
+  logic                        ev_he_error;
+  logic                        ev_he_fallback;
+
+  // BP ENGINE CONTRACT
+  logic     bp_busy_r;
+  logic     bp_done_r;
+  job_tag_t bp_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bp_busy_r <= 1'b0;
+      bp_done_r <= 1'b0;
+    end else if (bp_start) begin
+      bp_busy_r <= 1'b1;
+      bp_done_r <= 1'b0;
+      bp_tag_r  <= bp_tag_in;
+    end else begin
+      if (bp_abort || bp_release || (i_bp_conv && !i_bp_stray)) bp_busy_r <= 1'b0;
+      if (i_bp_done && !i_bp_stray) bp_done_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assume (32'(i_bp_hd_wr) + 32'(i_bp_conv) + 32'(i_bp_done) <= 1);
+      if (i_bp_stray) begin
+        // a late write of an earlier job, never the current one
+        assume (!i_bp_conv && !i_bp_done);
+        if (bp_busy_r) assume (i_bp_tag != bp_tag_r);
+      end else if (i_bp_hd_wr || i_bp_conv || i_bp_done) begin
+        assume (bp_busy_r && !bp_done_r && (i_bp_tag == bp_tag_r));
+      end
+    end
+  end
+
+  // OSD ENGINE CONTRACT
+  logic     osd_busy_r;
+  logic     osd_zero_r;
+  logic     osd_inconsistent_r;
+  job_tag_t osd_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      osd_busy_r <= 1'b0;
+      osd_zero_r <= 1'b0;
+      osd_inconsistent_r <= 1'b0;
+    end else if (osd_start) begin
+      osd_busy_r <= 1'b1;
+      osd_zero_r <= 1'b0;
+      osd_inconsistent_r <= 1'b0;
+      osd_tag_r <= osd_tag_in;
+    end else begin
+      if (osd_abort || (i_osd_done && !i_osd_stray)) osd_busy_r <= 1'b0;
+      if (i_osd0_wr && !i_osd_stray) begin
+        osd_zero_r <= 1'b1;
+        osd_inconsistent_r <= i_osd0_inconsistent;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assume (32'(i_osd_map_wr) + 32'(i_osd0_wr) + 32'(i_best_wr) <= 1);
+      if (i_osd_stray) begin
+        assume (!i_osd_done);
+        if (osd_busy_r) assume (i_osd_tag != osd_tag_r);
+      end else begin
+        if (i_osd_map_wr || i_osd0_wr || i_best_wr || i_osd_done) begin
+          assume (osd_busy_r && (i_osd_tag == osd_tag_r));
+        end
+        if (i_osd_map_wr || i_osd0_wr) assume (!osd_zero_r);
+        if (i_best_wr) assume (osd_zero_r && !osd_inconsistent_r);
+        assume (i_osd_done == ((i_best_wr && i_best_complete) || (i_osd0_wr && i_osd0_inconsistent)));
+      end
+    end
+  end
+
+  // UNITS
+  lbo_ingress u_ingress (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_time_base     (i_time_base),
+      .i_syn_tvalid    (i_syn_tvalid),
+      .o_syn_tready    (syn_tready),
+      .i_syn_tdata     (i_syn_tdata),
+      .i_syn_tuser     (i_syn_tuser),
+      .i_syn_tlast     (i_syn_tlast),
+      .i_enable        (i_enable),
+      .i_delay         (i_delay),
+      .i_bank_valid    (i_bank_valid),
+      .i_bank_param    (bank_param),
+      .i_bind_split    (i_bind_split),
+      .i_bind_old      (i_bind_old),
+      .i_bind_new      (i_bind_new),
+      .i_bind_boundary (i_bind_boundary),
+      .i_floor_valid   (i_floor_valid),
+      .i_floor_boundary(i_floor_boundary),
+      .i_slot_busy     (slot_busy),
+      .i_flush         (flush),
+      .i_time_step     (time_step),
+      .o_adm_valid     (adm_valid),
+      .o_adm_job_id    (adm_job_id),
+      .o_adm_bank      (adm_bank),
+      .o_adm_capture   (adm_capture),
+      .o_adm_release   (adm_release),
+      .o_adm_syndrome  (adm_syndrome),
+      .o_rej_valid     (rej_valid),
+      .o_rej_rec       (rej_rec)
+  );
+
+  lbo_job_seq u_job_seq (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_time_base        (i_time_base),
+      .i_adm_valid        (adm_valid),
+      .i_adm_job_id       (adm_job_id),
+      .i_adm_bank         (adm_bank),
+      .i_adm_capture      (adm_capture),
+      .i_adm_release      (adm_release),
+      .i_adm_syndrome     (adm_syndrome),
+      .i_bank_param       (bank_param),
+      .i_bank_prior       (i_bank_prior),
+      .i_sw_flush         (i_sw_flush),
+      .o_slot_busy        (slot_busy),
+      .o_slot_bank        (slot_bank),
+      .o_flush            (flush),
+      .o_time_step        (time_step),
+      .o_flush_valid      (flush_valid),
+      .o_flush_rec        (flush_rec),
+      .o_bp_start         (bp_start),
+      .o_bp_tag           (bp_tag_in),
+      .o_bp_bank          (bp_bank),
+      .o_bp_syndrome      (bp_syndrome),
+      .o_bp_abort         (bp_abort),
+      .o_bp_release       (bp_release),
+      .i_bp_tag           (i_bp_tag),
+      .i_bp_hd_wr         (i_bp_hd_wr),
+      .i_bp_hd            (i_bp_hd),
+      .i_bp_iters         (i_bp_iters),
+      .i_bp_conv          (i_bp_conv),
+      .i_bp_done          (i_bp_done),
+      .o_osd_start        (osd_start),
+      .o_osd_tag          (osd_tag_in),
+      .o_osd_bank         (osd_bank),
+      .o_osd_syndrome     (osd_syndrome),
+      .o_osd_abort        (osd_abort),
+      .i_osd_tag          (i_osd_tag),
+      .i_osd_map_wr       (i_osd_map_wr),
+      .i_osd_map_col      (i_osd_map_col),
+      .i_osd_map_entry    (i_osd_map_entry),
+      .i_osd0_wr          (i_osd0_wr),
+      .i_osd0_rank        (i_osd0_rank),
+      .i_osd0_inconsistent(i_osd0_inconsistent),
+      .i_osd0_sol         (i_osd0_sol),
+      .i_best_wr          (i_best_wr),
+      .i_best_sol         (i_best_sol),
+      .i_best_flip_valid  (i_best_flip_valid),
+      .i_best_flip_col    (i_best_flip_col),
+      .i_best_scored      (i_best_scored),
+      .i_best_complete    (i_best_complete),
+      .i_osd_done         (i_osd_done),
+      .o_cut_valid        (cut_valid),
+      .o_cut_slot         (cut_slot),
+      .o_rec              (rec),
+      .o_rec_map          (rec_map),
+      .i_released_valid   (released_valid),
+      .i_released_slot    (released_slot),
+      .i_free_valid       (free_valid),
+      .i_free_slot        (free_slot)
+  );
+
+  lbo_egress u_egress (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_time_base     (i_time_base),
+      .i_cut_valid     (cut_valid),
+      .i_cut_slot      (cut_slot),
+      .i_rec           (rec),
+      .i_rec_map       (rec_map),
+      .i_bank_param    (bank_param),
+      .i_flush         (flush),
+      .o_released_valid(released_valid),
+      .o_released_slot (released_slot),
+      .o_free_valid    (free_valid),
+      .o_free_slot     (free_slot),
+      .o_adj_rd_en     (adj_rd_en),
+      .o_adj_rd_bank   (adj_rd_bank),
+      .o_adj_rd_addr   (adj_rd_addr),
+      .i_adj_rd_data   (i_adj_rd_data),
+      .o_cor_tvalid    (cor_tvalid),
+      .i_cor_tready    (i_cor_tready),
+      .o_cor_tdata     (cor_tdata),
+      .o_cor_tuser     (cor_tuser),
+      .o_cor_tlast     (cor_tlast),
+      .o_ev_released   (ev_released),
+      .o_ev_status     (ev_status),
+      .o_ev_overflow   (ev_overflow),
+      .o_ev_he_error   (ev_he_error),
+      .o_ev_he_fallback(ev_he_fallback)
+  );
+
+  // CHECKER
+  lbo_job_checker u_checker (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_time_base        (i_time_base),
+      .i_sw_flush         (i_sw_flush),
+      .i_delay            (i_delay),
+      .i_bank_param       (bank_param),
+      .i_adm_valid        (adm_valid),
+      .i_adm_job_id       (adm_job_id),
+      .i_adm_bank         (adm_bank),
+      .i_adm_capture      (adm_capture),
+      .i_adm_release      (adm_release),
+      .i_bp_busy          (bp_busy_r),
+      .i_bp_start         (bp_start),
+      .i_bp_start_tag     (bp_tag_in),
+      .i_bp_tag           (i_bp_tag),
+      .i_bp_hd_wr         (i_bp_hd_wr),
+      .i_bp_iters         (i_bp_iters),
+      .i_bp_conv          (i_bp_conv),
+      .i_bp_done          (i_bp_done),
+      .i_osd_busy         (osd_busy_r),
+      .i_osd_start        (osd_start),
+      .i_osd_start_tag    (osd_tag_in),
+      .i_osd_tag          (i_osd_tag),
+      .i_osd_map_wr       (i_osd_map_wr),
+      .i_osd0_wr          (i_osd0_wr),
+      .i_osd0_rank        (i_osd0_rank),
+      .i_osd0_inconsistent(i_osd0_inconsistent),
+      .i_best_wr          (i_best_wr),
+      .i_best_scored      (i_best_scored),
+      .i_best_complete    (i_best_complete),
+      .i_osd_done         (i_osd_done),
+      .i_rec              (rec),
+      .i_rec_map          (rec_map),
+      .i_cor_tvalid       (cor_tvalid),
+      .i_cor_tdata        (cor_tdata),
+      .i_cor_tuser        (cor_tuser)
+  );
+
+  // REACHABILITY
+  logic [1:0] headers_r;
+  logic       both_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      headers_r <= '0;
+    end else if (cor_tvalid && (cor_tuser == '0) && (headers_r != '1)) begin
+      headers_r <= headers_r + 1'b1;
+    end
+  end
+
+  assign both_held = rec[0].busy && rec[1].busy;
+
+`ifdef FORMAL
+  c_header : cover property (@(posedge i_clk) i_rst_n && cor_tvalid && (cor_tuser == '0));
+  c_two_headers : cover property (@(posedge i_clk) i_rst_n && (headers_r == 2'd2));
+  c_both_slots : cover property (@(posedge i_clk) i_rst_n && both_held);
+  c_osd_partial : cover property (@(posedge i_clk) i_rst_n && cor_tvalid && (cor_tuser == '0)
+      && (cor_tdata[HDR_STATUS_LSB+:4] == ST_OSD_CS_PARTIAL));
+  c_flush_pending : cover property (@(posedge i_clk) i_rst_n && (|flush_valid));
+`endif
+
+endmodule
