@@ -13,3 +13,9 @@ ELAB_CHECK = gatesyn lint --rules chip --no-latches --check-all
 SYNTH = gatesyn
 PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
+
+# SYNTHESIS RUN
+SYNTH_RUN = gatesyn tools/synth.tcl
+
+# LAYOUT RUN
+PNR_RUN = PNR_EXE=$(PNR_EXE) bash tools/pnr_unit.sh
