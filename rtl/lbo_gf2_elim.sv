@@ -49,8 +49,10 @@ module lbo_gf2_elim
   // synthesis, or its load lands on the loop.
   logic [ M_MAX-1:0] loop_pivot_r;
   logic [ M_MAX-1:0] loop_elim_r;
-  logic [ M_MAX-1:0] fan_pivot_r;
-  logic [ M_MAX-1:0] fan_elim_r;
+  // Kept apart from the loop copies, which synthesis would merge as equal
+  // registers and so put the array fan-out back inside the pivot loop.
+  (* keep *)logic [ M_MAX-1:0] fan_pivot_r;
+  (* keep *)logic [ M_MAX-1:0] fan_elim_r;
   logic              pending_r;
   logic              stale_r;
 

@@ -54,6 +54,51 @@ module lbo_regs
     output logic                      o_irq
 );
 
+  // EVENT REGISTERS
+  // Records and events are taken one cycle late: the flush records come from
+  // the sequencer's same-cycle time-base compare and would otherwise reach the
+  // FIFO and the counters through the whole compare.
+  logic     [SLOTS:0] rec_valid_r;
+  err_rec_t [SLOTS:0] rec_r;
+  logic               ev_accepted_r;
+  logic               ev_released_r;
+  status_e            ev_status_r;
+  logic               ev_overflow_r;
+  logic               ev_he_error_r;
+  logic               ev_he_fallback_r;
+  logic               ev_time_step_r;
+  logic               ev_switch_done_r;
+  logic               ev_switch_cancel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r        <= '0;
+      ev_accepted_r      <= 1'b0;
+      ev_released_r      <= 1'b0;
+      ev_overflow_r      <= 1'b0;
+      ev_he_error_r      <= 1'b0;
+      ev_he_fallback_r   <= 1'b0;
+      ev_time_step_r     <= 1'b0;
+      ev_switch_done_r   <= 1'b0;
+      ev_switch_cancel_r <= 1'b0;
+    end else begin
+      rec_valid_r        <= i_rec_valid;
+      ev_accepted_r      <= i_ev_accepted;
+      ev_released_r      <= i_ev_released;
+      ev_overflow_r      <= i_ev_overflow;
+      ev_he_error_r      <= i_ev_he_error;
+      ev_he_fallback_r   <= i_ev_he_fallback;
+      ev_time_step_r     <= i_ev_time_step;
+      ev_switch_done_r   <= i_ev_switch_done;
+      ev_switch_cancel_r <= i_ev_switch_cancel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_r       <= i_rec;
+    ev_status_r <= i_ev_status;
+  end
+
   // REGISTER MAP
   localparam logic [CTL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [CTL_ADDR_W-1:0] REG_BUILD = 12'h004;
@@ -282,8 +327,8 @@ module lbo_regs
   ) u_err_fifo (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_push_valid  (i_rec_valid),
-      .i_push_rec    (i_rec),
+      .i_push_valid  (rec_valid_r),
+      .i_push_rec    (rec_r),
       .i_pop         (wr_err_pop),
       .i_clr_overflow(wr_err_pop && wr_data_r[ERR_CLR_OVERFLOW]),
       .o_head        (err_head),
@@ -298,14 +343,14 @@ module lbo_regs
 
   always_comb begin
     irq_event                = '0;
-    irq_event[IRQ_REJECT]    = i_rec_valid[0];
-    irq_event[IRQ_OVERFLOW]  = i_ev_overflow;
-    irq_event[IRQ_HE_ERROR]  = i_ev_he_error;
-    irq_event[IRQ_TIME_STEP] = i_ev_time_step;
+    irq_event[IRQ_REJECT]    = rec_valid_r[0];
+    irq_event[IRQ_OVERFLOW]  = ev_overflow_r;
+    irq_event[IRQ_HE_ERROR]  = ev_he_error_r;
+    irq_event[IRQ_TIME_STEP] = ev_time_step_r;
     irq_event[IRQ_ERR_OVF]   = err_drop;
-    irq_event[IRQ_SW_DONE]   = i_ev_switch_done;
-    irq_event[IRQ_SW_CANCEL] = i_ev_switch_cancel;
-    irq_event[IRQ_FLUSH]     = |i_rec_valid[SLOTS:1];
+    irq_event[IRQ_SW_DONE]   = ev_switch_done_r;
+    irq_event[IRQ_SW_CANCEL] = ev_switch_cancel_r;
+    irq_event[IRQ_FLUSH]     = |rec_valid_r[SLOTS:1];
     irq_clear                = wr_irq_status ? wr_data_r[IRQ_BITS-1:0] : '0;
   end
 
@@ -327,19 +372,19 @@ module lbo_regs
 
   always_comb begin
     cnt_step = '0;
-    cnt_step[CNT_ACCEPTED] = CNT_STEP_W'(i_ev_accepted);
+    cnt_step[CNT_ACCEPTED] = CNT_STEP_W'(ev_accepted_r);
     for (int r = 1; r <= REJECT_REASONS; r++) begin
-      cnt_step[CNT_REJECTED+r-1] = CNT_STEP_W'(i_rec_valid[0] && (i_rec[0].reason == reason_e'(r)));
+      cnt_step[CNT_REJECTED+r-1] = CNT_STEP_W'(rec_valid_r[0] && (rec_r[0].reason == reason_e'(r)));
     end
     for (int s = 0; s < STATUS_CODES; s++) begin
-      cnt_step[CNT_RELEASED+s] = CNT_STEP_W'(i_ev_released && (i_ev_status == status_e'(s)));
+      cnt_step[CNT_RELEASED+s] = CNT_STEP_W'(ev_released_r && (ev_status_r == status_e'(s)));
     end
-    cnt_step[CNT_OVERFLOW] = CNT_STEP_W'(i_ev_overflow);
-    cnt_step[CNT_HE_ERROR] = CNT_STEP_W'(i_ev_he_error);
-    cnt_step[CNT_HE_FALLBACK] = CNT_STEP_W'(i_ev_he_fallback);
-    cnt_step[CNT_TIME_STEP] = CNT_STEP_W'(i_ev_time_step);
+    cnt_step[CNT_OVERFLOW] = CNT_STEP_W'(ev_overflow_r);
+    cnt_step[CNT_HE_ERROR] = CNT_STEP_W'(ev_he_error_r);
+    cnt_step[CNT_HE_FALLBACK] = CNT_STEP_W'(ev_he_fallback_r);
+    cnt_step[CNT_TIME_STEP] = CNT_STEP_W'(ev_time_step_r);
     for (int s = 1; s <= SLOTS; s++) begin
-      cnt_step[CNT_FLUSHED] = cnt_step[CNT_FLUSHED] + CNT_STEP_W'(i_rec_valid[s]);
+      cnt_step[CNT_FLUSHED] = cnt_step[CNT_FLUSHED] + CNT_STEP_W'(rec_valid_r[s]);
     end
   end
 
