@@ -89,7 +89,7 @@ module lbo_job_seq
   logic      [       1:0][N_MAX-1:0] col_mask;
 
   // FLUSH AND CUTOFF
-  logic      [TIME_W-1:0]            time_prev_r;
+  logic      [TIME_W-1:0]            time_next_r;
   logic                              time_check_r;
   logic      [ SLOTS-1:0]            flush_slot;
   logic      [ SLOTS-1:0]            cut_now;
@@ -126,7 +126,7 @@ module lbo_job_seq
 
   // TIME STEP AND FLUSH
   always_ff @(posedge i_clk) begin
-    time_prev_r <= i_time_base;
+    time_next_r <= i_time_base + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -137,9 +137,7 @@ module lbo_job_seq
     end
   end
 
-  // The increment works on the registered time base, so only the compare
-  // sits behind the input port.
-  assign o_time_step = time_check_r && (i_time_base != time_prev_r + 1'b1);
+  assign o_time_step = time_check_r && (i_time_base != time_next_r);
   assign o_flush = o_time_step || i_sw_flush;
   assign flush_reason = o_time_step ? RSN_FLUSH_TIME : RSN_FLUSH_SW;
 
