@@ -40,7 +40,7 @@ class lbo_tb_test;
   lbo_tb_scoreboard     sb;
   string                cases_dir;
   string                name;
-  int unsigned          next_job = 1;
+  int unsigned          next_job         = 1;
   bit                   aborted;
   bit                   background_stop;
 
@@ -366,6 +366,28 @@ class lbo_tb_test;
       default: return "qc256";
     endcase
   endfunction
+
+  // Bank 1 active with the build's case and D for a complete decode.
+  task bring_up_full(output lbo_tb_case c, output int full);
+    full = 0;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+  endtask
+
+  // Bank 1 active, bank 0 loaded with a second code and valid, D for both.
+  task bring_up_two_banks(output lbo_tb_case c1, output lbo_tb_case c0, output int full);
+    full = 0;
+    bring_up(default_case(), c1, 3072);
+    if (aborted) return;
+    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    if (aborted) return;
+    full = delay_full(c1);
+    if (delay_full(c0) > full) full = delay_full(c0);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+  endtask
 
   task send_d(lbo_tb_case c, bit [255:0] s, int delay);
     lbo_tb_frame f;
@@ -798,10 +820,8 @@ class lbo_tb_test;
     lbo_tb_case c;
     int         full;
     int         spacing[3] = '{40, 300, 8};
-    bring_up(default_case(), c, 3072);
+    bring_up_full(c, full);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_DELAY, full, OKAY);
     foreach (spacing[k]) begin
       send(make_frame(c, hard_syndrome(1, c)));
       cycles(spacing[k]);
@@ -860,10 +880,8 @@ class lbo_tb_test;
     int              full;
     longint unsigned t;
     longint unsigned r;
-    bring_up(default_case(), c, 3072);
+    bring_up_full(c, full);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_DELAY, full, OKAY);
 
     // Forward step with two jobs in flight
     send(make_frame(c, hard_syndrome(1, c)));
@@ -904,10 +922,8 @@ class lbo_tb_test;
     lbo_tb_frame     f;
     int              full;
     longint unsigned r;
-    bring_up(default_case(), c, 3072);
+    bring_up_full(c, full);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_DELAY, full, OKAY);
 
     // Two jobs in flight
     send(make_frame(c, hard_syndrome(1, c)));
@@ -944,14 +960,8 @@ class lbo_tb_test;
     longint unsigned        b;
     bit              [63:0] word [$];
     logic            [ 1:0] resp;
-    bring_up(default_case(), c1, 3072);
+    bring_up_two_banks(c1, c0, full);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
-    if (aborted) return;
-    full = delay_full(c1);
-    if (delay_full(c0) > full) full = delay_full(c0);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_BANK_CTRL, 32'h1, OKAY);
 
     // Arm refused with the boundary not later than now
     b = now();
@@ -1020,14 +1030,8 @@ class lbo_tb_test;
     int              full;
     longint unsigned b;
     longint unsigned t;
-    bring_up(default_case(), c1, 3072);
+    bring_up_two_banks(c1, c0, full);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
-    if (aborted) return;
-    full = delay_full(c1);
-    if (delay_full(c0) > full) full = delay_full(c0);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_BANK_CTRL, 32'h1, OKAY);
 
     // Step before B with a job in flight cancels the switch
     send(make_frame(c1, hard_syndrome(1, c1)));
@@ -1148,10 +1152,8 @@ class lbo_tb_test;
     logic        [31:0] data;
     bit          [63:0] word        [$];
     int                 full;
-    bring_up(default_case(), c, 3072);
+    bring_up_full(c, full);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_DELAY, full, OKAY);
 
     // Traffic on every port
     ctl.delay_max   = 2;
@@ -1290,11 +1292,11 @@ class lbo_tb_test;
   endtask
 
   task test_registers();
-    lbo_tb_case         c;
-    logic        [11:0] unmapped  [$];
-    logic        [11:0] zero_regs [$];
-    logic        [31:0] patterns  [$];
-    int                 full;
+    lbo_tb_case        c;
+    logic       [11:0] unmapped [$];
+    logic       [11:0] zero_regs[$];
+    logic       [31:0] patterns [$];
+    int                full;
 
     // Reset values
     expect_reg(REG_ID, 32'h4C42_4F44);
@@ -1409,17 +1411,17 @@ class lbo_tb_test;
   endtask
 
   task test_close_releases();
-    lbo_tb_case             c;
-    bit              [255:0] hard;
-    bit              [255:0] odd;
-    bit              [255:0] first_syndrome;
-    bit              [255:0] second_syndrome;
-    int                      full;
-    int                      short_delay;
-    int                      nb;
-    int                      check_len;
-    int                      lead;
-    int                      gaps         [$];
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    bit         [255:0] odd;
+    bit         [255:0] first_syndrome;
+    bit         [255:0] second_syndrome;
+    int                 full;
+    int                 short_delay;
+    int                 nb;
+    int                 check_len;
+    int                 lead;
+    int                 gaps            [$];
     bring_up(default_case(), c, 3072);
     if (aborted) return;
     full        = delay_full(c);
