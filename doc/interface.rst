@@ -16,7 +16,7 @@ i_clk                 in    1      clock
 i_rst_n               in    1      synchronous reset, active low
 i_time_base           in    64     time base, +1 per cycle
 i_syn_tvalid          in    1      syndrome stream
-o_syn_tready          out   1      high except in reset
+o_syn_tready          out   1      high except around reset
 i_syn_tdata           in    64     header: capture time; then syndrome bits
 i_syn_tuser           in    16     header: job ID; ignored on syndrome beats
 i_syn_tlast           in    1      last beat of a frame
@@ -53,7 +53,8 @@ codes are in the specification.
 Correction packets
 ------------------
 
-A packet is a header beat in the cycle the time base equals R, then
+A packet is a header beat in the cycle whose expected time (see the
+specification) is R, which is the cycle the time base equals R, then
 ``NB = ceil(N/64)`` data beats on consecutive cycles. TUSER carries the beat
 index (0 for the header, 1 to NB for data) and TLAST is on beat NB. Data beat b
 carries column 64(b-1)+i on bit i, and bits of columns at or above N are 0.
@@ -164,8 +165,9 @@ Writes that are refused return SLVERR and change nothing:
 * BANK_CTRL with SELECT while ENABLE is 1, a slot is busy or a switch is
   pending. The other bits of the same write still take effect.
 * SWITCH_ARM while a switch is pending, while the inactive bank is not valid,
-  or with B not later than the time base in the cycle the arm is applied. The
-  arm is applied in the cycle before BVALID of its write response rises.
+  or with B not later than the expected time of the cycle the arm is applied
+  (refused in the cycle after a discontinuity, which has none). The arm is
+  applied in the cycle before BVALID of its write response rises.
 
 D is sampled at each frame's decision beat, so a DELAY write changes only
 frames decided after it.
@@ -303,7 +305,12 @@ arm while a switch is pending             SLVERR
 counter read in the cycle it increments   returns the old value
 two records in one cycle                  both enter, in the fixed order
 IRQ event and W1C on one bit, one cycle   bit stays set
-release and flush in one cycle            flush wins, no header is sent
+header due in a discontinuity's flush     cannot meet, that cycle has no
+cycle                                     expected time, so no header is sent
+header and software flush in one cycle    the header was committed a cycle
+                                          earlier, the packet and check
+                                          complete, no record
+cutoff and flush in one cycle             flush wins, the job gets a record
 flush after a header was sent             packet and check complete, no record
 ERR_POP and a record, FIFO full           the pop frees an entry, the record
                                           enters, nothing is dropped
@@ -312,5 +319,9 @@ two releases                              cannot meet, the collision check
                                           keeps packets apart
 table write and a read of the same bank   cannot meet, a bank in use is locked
 SET_VALIDn and CLR_VALIDn in one write    clear wins, the bank is invalid
-arm applied in a discontinuity cycle      refused (SLVERR)
+arm applied in a discontinuity's flush    refused (SLVERR)
+cycle
+transfer in the first cycle of reset      lost, the logic behind is cleared
+transfer offered in the first cycle       taken in the second cycle after
+after reset                               reset
 ========================================= =====================================

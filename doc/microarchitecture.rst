@@ -22,6 +22,7 @@ lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
 lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
+lbo_time_ref      registered time base, discontinuity detection
 lbo_ram_1p        one-port RAM wrapper, flops up to 4,096 bits, else ASAP7
                   fakeram macros: fakeram7_64x256 up to 64 words,
                   fakeram7_128x64 for widths up to 64, else
@@ -121,5 +122,14 @@ Timing structure
   one in the loop.
 * The sweep's masked sums are carry-save trees, pipelined over the 12-cycle
   issue-to-merge latency.
-* 64-bit additions (R, B + D) take two cycles. Per cycle the time base is only
-  compared for equality (cutoff, release, B, retire, discontinuity).
+* 64-bit additions (R, B + D) take two cycles.
+* The time base reaches only flops. lbo_time_ref registers it once
+  (o_time_prev), compares it with the previous value plus one (o_step_now,
+  used only to load flops) and registers that as o_time_step, which marks the
+  flush cycle of a discontinuity. A unit with a timed event at time X keeps
+  X - 1 in a register and loads its event flop with
+  ``i_time_base == X - 1 && !i_step_now``, so the event fires from a flop in
+  the cycle whose expected time is X. Magnitude compares (age, late, floor,
+  arm) use o_time_prev.
+* Every output port of lbo_top is a flop output. The readies are flops that
+  are low in reset and rise in the second cycle after it.

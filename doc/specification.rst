@@ -181,6 +181,19 @@ Every cycle count below is in cycles of the one clock, and every time is a time
 base value. The time base advances by one per cycle, so a time names a cycle.
 An event "at t" takes effect at the end of cycle t and is visible from t + 1.
 
+Expected time
+~~~~~~~~~~~~~
+
+The block decides every timed event one cycle ahead, so that no port-to-port
+path runs through the time base. The expected time of a cycle is the time base
+of the cycle before it plus one. A cycle has no expected time when the cycle
+before it is a discontinuity (see Flush and time-base discontinuity) or in
+reset. The timed events are the cutoff, the release, the active-bank change
+and the switch retirement, and each happens in the cycle whose expected time
+equals its time. While the time base advances by one per cycle the expected
+time equals the time base, so every time below also names the cycle in which
+the time base has that value.
+
 Admission
 ~~~~~~~~~
 
@@ -205,12 +218,13 @@ code reason        fails when
 4    future        T_c > T_L
 5    busy          both slots are busy in the admission cycle
 6    late          R < T_L + 16, or a completed bank switch has a boundary B
-                   and T_c < B
+                   and T_c < B, or the cycle after the decision beat is a
+                   discontinuity
 7    collision     R < R_prev + 1 + ceil(N_prev / 64), where R_prev and N_prev
                    belong to the previous admitted job
 ==== ============= ===========================================================
 
-The admission cycle is ``A = T_L + 2``. A rejection writes an error record
+The admission cycle is the second cycle after the decision beat, ``A = T_L + 2``. A rejection writes an error record
 (reason, job ID, T_L) and sends nothing on the correction port. An admitted job
 takes the lower-numbered free slot and holds it from A + 1. The collision
 reference is cleared by reset and by a flush. The ingress never stalls the
@@ -254,20 +268,24 @@ from ``E0 + 12 + G``.
 Cutoff and release
 ~~~~~~~~~~~~~~~~~~
 
-The cutoff of a job is the cycle ``c = R - 8``. It has priority over everything
-else in that cycle: an event of the job at c or later is dropped, a grant or
-handover at c does not happen, and an engine held by the job is free from
-c + 1. The job is released with the record as it stands after cycle c - 1.
+The cutoff of a job is the cycle whose expected time is ``c = R - 8``. It has
+priority over everything else in that cycle but a flush: an event of the job at
+c or later is dropped, a grant or handover at c does not happen, and an engine
+held by the job is free from c + 1. The job is released with the record as it
+stands after cycle c - 1.
 
-The header beat is on the correction port in cycle R, and the
-``NB = ceil(N/64)`` data beats follow in cycles R + 1 to R + NB. Each beat is
-presented for exactly one cycle.
+The header beat is on the correction port in the cycle whose expected time is
+R, and the ``NB = ceil(N/64)`` data beats follow in the NB cycles after it.
+Each beat is presented for exactly one cycle. Once the header is on the port
+the packet is committed: its data beats and its H.e check go ahead whatever
+the time base does.
 
 H.e check and slot release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After release the egress checks H e against s, in release order. The check of
-a job starts at ``Q = max(R + NB + 1, E_prev + 1)``, where E_prev is the end of
+After release the egress checks H e against s, in release order. With R the
+cycle of the header, the check of a job starts at
+``Q = max(R + NB + 1, E_prev + 1)``, where E_prev is the end of
 the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 5``. The slot is
 free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
 mismatch under status 4 or 5 is counted as an expected fallback mismatch.
@@ -286,23 +304,46 @@ Flush and time-base discontinuity
 ---------------------------------
 
 A discontinuity is a cycle t whose time base is not the previous cycle's plus
-one, checked from the second cycle after reset. A software flush takes effect
-in the cycle after its register write is accepted. In either cycle t:
+one, checked from the second cycle after reset. The block acts on it in the
+next cycle, which has no expected time and is the flush cycle ``f = t + 1``. A
+software flush has its flush cycle f in the cycle after its register write is
+accepted. In the flush cycle f:
 
-* no header is sent, and every job in a slot whose header was not sent before
-  t is flushed, with an error record (reason 8 for a discontinuity, 9 for a
-  software flush, the job ID and the time base of cycle t). Its slot is free
-  from t + 1 and the engines it held are free from t + 1.
-* A job whose header was already sent finishes its packet and check and gets no
-  record.
-* A frame whose admission cycle is t is decided normally and survives. The
-  collision reference after t is that job's, else it is cleared.
-* A frame whose decision beat comes before a discontinuity and whose admission
-  cycle is at or after it is rejected as late (reason 6), because its R is on
-  the old time base. A software flush has no such effect.
+* every job in a slot whose header was not sent in f or before is flushed,
+  with an error record (reason 8 for a discontinuity, 9 for a software flush,
+  the job ID and the time base of cycle f - 1). When both kinds fall in one
+  cycle the records give reason 8. A flushed job's slot is free from f + 1
+  and the engines it held are free from f + 1.
+* A job whose header was sent in f or before finishes its packet and check
+  and gets no record. After a discontinuity no header can be sent in f,
+  because f has no expected time. A header sent in the flush cycle of a
+  software flush was committed in the cycle before it.
+* A frame whose admission cycle is f is decided normally and survives. The
+  collision reference after f is that job's, else it is cleared.
+* A frame whose decision beat is the discontinuity's previous cycle t - 1
+  (admission cycle f) is rejected as late (reason 6), because its R is on the
+  old time base. A frame admitted in t holds its slot in f and is flushed
+  there. A software flush has no such effect.
+
+The time base around a committed release gives these outcomes, with R the
+job's release time and every job reaching exactly one of a packet or a flush
+record:
+
+======================================== =====================================
+discontinuity t                          outcome
+======================================== =====================================
+in the cycle before the header, so the   no header, the job is flushed in
+time base of t is not R - 1 in order     t + 1 with reason 8
+in the header's cycle (the header was    the packet and the check complete, no
+committed in t - 1)                      record
+in a data beat of the packet             the packet and the check complete, no
+                                         record
+in the cutoff cycle                      the job is cut off in t, then flushed
+                                         in t + 1 with reason 8
+======================================== =====================================
 
 A discontinuity also bumps its counter, raises its interrupt and resolves a
-pending bank switch (see below).
+pending bank switch in f (see below).
 
 Bank switch
 -----------
@@ -314,19 +355,23 @@ the arming cycle.
 
 * While the switch is pending, a frame with ``T_c >= B`` is bound to the new
   bank and an earlier one to the old bank.
-* The active bank reported to software changes in the cycle the time base
-  equals B.
-* The switch retires in the cycle the time base equals B + D, with D as it was
-  when armed. D cannot be written while a switch is pending.
+* The active bank reported to software changes in the cycle whose expected
+  time is B.
+* The switch retires in the cycle whose expected time is B + D, with D as it
+  was when armed. D cannot be written while a switch is pending.
 * After retirement B stays as the floor: a frame with ``T_c < B`` is late,
   whatever D is, until the next switch retires and replaces the floor or a
   discontinuity clears it.
 * A frame is bound with the switch state of its header beat, and the floor is
   checked as it stands at its decision beat.
-* A discontinuity while a switch is pending completes it at once when the time
-  base had reached B before the step (a step that lands on B has not reached
-  it), and cancels it otherwise. Either way the
+* A discontinuity t while a switch is pending resolves it in the flush cycle
+  t + 1, ahead of any timed event of that cycle. The switch completes when the
+  active bank had already changed (in t or before) and is cancelled
+  otherwise, so a step that lands on B has not reached it. Either way the
   floor is cleared.
+
+The arm is checked against the expected time of the cycle in which it is
+applied, and is refused in a cycle that has none.
 
 A bank is locked against table writes while it is the active bank, while a
 switch is pending (both banks), and while a job in a slot is bound to it.
@@ -337,8 +382,21 @@ Reset
 The block has one clock and one synchronous active-low reset. Reset clears
 every job, slot, engine, counter, the error-record FIFO, the register file,
 the bank valid bits and the pending switch, and selects bank 0. Table contents
-are kept but both banks are invalid until software marks them valid. While
-reset is asserted no port accepts a transfer (every ready is low) and the
-correction and response channels are idle. The first cycle after reset accepts
-transfers on every port, except that the table port's W channel waits for its
-AW as AXI allows.
+are kept but both banks are invalid until software marks them valid.
+
+Every output port is driven from a flop, so the ports follow the reset one
+cycle late:
+
+* In the first cycle in which i_rst_n is low the outputs still show the state
+  of the cycle before. A transfer whose handshake completes in that cycle is
+  lost, because the logic behind the port is cleared at the end of the cycle.
+  A correction beat presented in that cycle is the last of its packet.
+* From the second cycle of reset up to and including the first cycle after
+  reset, every ready, every valid and o_irq are low, so no port accepts a
+  transfer.
+* From the second cycle after reset every port accepts transfers, except
+  that the table port's W channel waits for its AW as AXI allows.
+
+AXI and AXI4-Stream masters hold VALID low in reset. A VALID that is high
+anyway is not taken before the second cycle after reset, and a transfer
+offered in the first cycle after reset completes in the second.

@@ -1,6 +1,7 @@
 cfg/full/lbo_cfg_pkg.sv
 lbo_pkg.sv
 lbo_ram_1p.sv
+lbo_time_ref.sv
 lbo_ingress.sv
 lbo_slot_rec.sv
 lbo_job_seq.sv
