@@ -5,6 +5,8 @@ module lbo_code_store
   input  logic                                                       i_clk,
   input  logic                                                       i_rst_n,
   input  logic        [    TIME_W-1:0]                               i_time_base,
+  input  logic        [    TIME_W-1:0]                               i_time_prev,
+  input  logic                                                       i_step_now,
   input  logic                                                       i_tbl_awvalid,
   output logic                                                       o_tbl_awready,
   input  logic        [  TBL_ID_W-1:0]                               i_tbl_awid,

@@ -5,6 +5,7 @@ module lbo_egress
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic        [    TIME_W-1:0]                  i_time_base,
+    input  logic                                          i_step_now,
     input  logic                                          i_cut_valid,
     input  logic        [SLOT_IDX_W-1:0]                  i_cut_slot,
     input  slot_rec_t   [     SLOTS-1:0]                  i_rec,

@@ -5,6 +5,7 @@ module lbo_ingress
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic        [  TIME_W-1:0] i_time_base,
+    input  logic        [  TIME_W-1:0] i_time_prev,
     input  logic                       i_syn_tvalid,
     output logic                       o_syn_tready,
     input  logic        [  AXIS_W-1:0] i_syn_tdata,

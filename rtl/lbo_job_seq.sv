@@ -5,6 +5,9 @@ module lbo_job_seq
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
     input  logic        [    TIME_W-1:0]                         i_time_base,
+    input  logic        [    TIME_W-1:0]                         i_time_prev,
+    input  logic                                                 i_step_now,
+    input  logic                                                 i_time_step,
     input  logic                                                 i_adm_valid,
     input  logic        [  JOB_ID_W-1:0]                         i_adm_job_id,
     input  logic                                                 i_adm_bank,
@@ -17,7 +20,6 @@ module lbo_job_seq
     output logic        [     SLOTS-1:0]                         o_slot_busy,
     output logic        [     SLOTS-1:0]                         o_slot_bank,
     output logic                                                 o_flush,
-    output logic                                                 o_time_step,
     output logic        [     SLOTS-1:0]                         o_flush_valid,
     output err_rec_t    [     SLOTS-1:0]                         o_flush_rec,
     output logic                                                 o_bp_start,
@@ -89,8 +91,6 @@ module lbo_job_seq
   logic      [       1:0][N_MAX-1:0] col_mask;
 
   // FLUSH AND CUTOFF
-  logic      [TIME_W-1:0]            time_next_r;
-  logic                              time_check_r;
   logic      [ SLOTS-1:0]            flush_slot;
   logic      [ SLOTS-1:0]            cut_now;
   logic      [ SLOTS-1:0]            stop;
@@ -124,22 +124,9 @@ module lbo_job_seq
   logic                              osd_done_take;
   logic      [ N_MAX-1:0]            bp_hd_masked;
 
-  // TIME STEP AND FLUSH
-  always_ff @(posedge i_clk) begin
-    time_next_r <= i_time_base + 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      time_check_r <= 1'b0;
-    end else begin
-      time_check_r <= 1'b1;
-    end
-  end
-
-  assign o_time_step = time_check_r && (i_time_base != time_next_r);
-  assign o_flush = o_time_step || i_sw_flush;
-  assign flush_reason = o_time_step ? RSN_FLUSH_TIME : RSN_FLUSH_SW;
+  // FLUSH
+  assign o_flush = i_time_step || i_sw_flush;
+  assign flush_reason = i_time_step ? RSN_FLUSH_TIME : RSN_FLUSH_SW;
 
   // A release pulse in a flush cycle is ignored, because the egress sends no
   // header in that cycle.
@@ -157,7 +144,7 @@ module lbo_job_seq
       o_flush_valid[s] = flush_slot[s];
       o_flush_rec[s].reason = flush_reason;
       o_flush_rec[s].job_id = rec[s].job_id;
-      o_flush_rec[s].time_stamp = i_time_base;
+      o_flush_rec[s].time_stamp = i_time_prev;
     end
   end
 

@@ -167,6 +167,10 @@ module lbo_top
   logic                                                       ev_he_error;
   logic                                                       ev_he_fallback;
 
+  // TIME REFERENCE
+  logic        [    TIME_W-1:0]                               time_prev;
+  logic                                                       step_now;
+
   // ERROR RECORD SOURCES
   logic        [       SLOTS:0]                               rec_valid;
   err_rec_t    [       SLOTS:0]                               rec_word;
@@ -174,11 +178,22 @@ module lbo_top
   assign rec_valid = {flush_valid, rej_valid};
   assign rec_word  = {flush_rec, rej_rec};
 
+  // TIME REFERENCE
+  lbo_time_ref u_time_ref (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_time_base(i_time_base),
+      .o_time_prev(time_prev),
+      .o_step_now (step_now),
+      .o_time_step(time_step)
+  );
+
   // SYNDROME INGRESS
   lbo_ingress u_ingress (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_time_base     (i_time_base),
+      .i_time_prev     (time_prev),
       .i_syn_tvalid    (i_syn_tvalid),
       .o_syn_tready    (o_syn_tready),
       .i_syn_tdata     (i_syn_tdata),
@@ -212,6 +227,9 @@ module lbo_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time_base        (i_time_base),
+      .i_time_prev        (time_prev),
+      .i_step_now         (step_now),
+      .i_time_step        (time_step),
       .i_adm_valid        (adm_valid),
       .i_adm_job_id       (adm_job_id),
       .i_adm_bank         (adm_bank),
@@ -224,7 +242,6 @@ module lbo_top
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
       .o_flush            (flush),
-      .o_time_step        (time_step),
       .o_flush_valid      (flush_valid),
       .o_flush_rec        (flush_rec),
       .o_bp_start         (bp_start),
@@ -330,6 +347,7 @@ module lbo_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_time_base     (i_time_base),
+      .i_step_now      (step_now),
       .i_cut_valid     (cut_valid),
       .i_cut_slot      (cut_slot),
       .i_rec           (rec),
@@ -361,6 +379,8 @@ module lbo_top
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_time_base       (i_time_base),
+      .i_time_prev       (time_prev),
+      .i_step_now        (step_now),
       .i_tbl_awvalid     (i_tbl_awvalid),
       .o_tbl_awready     (o_tbl_awready),
       .i_tbl_awid        (i_tbl_awid),
