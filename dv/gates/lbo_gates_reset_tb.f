@@ -1,0 +1,1 @@
+lbo_gates_reset_tb.sv
