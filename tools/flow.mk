@@ -19,3 +19,6 @@ SYNTH_RUN = gatesyn tools/synth.tcl
 
 # LAYOUT RUN
 PNR_RUN = PNR_EXE=$(PNR_EXE) bash tools/pnr_unit.sh
+
+# GATE-LEVEL CHECKS
+GATES_RUN = THREADS=$(THREADS) bash tools/gates.sh
