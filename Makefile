@@ -6,7 +6,7 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab formal mutants coverage test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv clean
+.PHONY: ci lint elab formal mutants coverage test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv gates clean
 
 ci: lint test elab coverage formal mutants
 
@@ -110,6 +110,11 @@ pnr-unit:
 
 equiv:
 	THREADS=$(FLOW_THREADS) $(PNR_RUN) $(UNIT) $(FLOW_OUT)/pnr/$(UNIT) equiv
+
+# GATE-LEVEL CHECKS OF THE SMALL BUILD
+# The netlist runs the smoke test and a reset from unknown state.
+gates:
+	$(GATES_RUN) $(OUT)/gates
 
 clean:
 	rm -rf $(OUT)
