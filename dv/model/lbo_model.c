@@ -638,6 +638,7 @@ static struct {
   int last_valid;                      /* the last frame can still be re-decided */
   frame_t last;
   timing_t last_saved;
+  int last_reason;                     /* decision of the last frame as it stands */
 } g;
 
 static bank_t spare_banks[2];
@@ -714,7 +715,7 @@ static int slot_busy(int s, u64 t)
 /* BANK SWITCH */
 static void switch_resolve(u64 t)
 {
-  if (g.pending && t >= g.sw_retire) {
+  if (g.pending && t > g.sw_retire) {
     g.active = g.sw_target;
     g.pending = 0;
     g.floor_valid = 1;
@@ -809,6 +810,7 @@ static int decide(const frame_t *f)
   if (!reason && g.tm.coll_valid &&
       release < g.tm.coll_release + 1 + (u64)(g.tm.coll_n + 63) / 64)
     reason = LBO_RSN_COLLISION;
+  g.last_reason = reason;
   if (reason) {
     add_record(reason, f->id, f->t_last);
     return reason;
@@ -843,90 +845,99 @@ static int decide(const frame_t *f)
 }
 
 /* FLUSH */
-static void flush_at(u64 t, int reason, long long shift)
+/* Flush in cycle f, given on the time base before any step. A job whose header
+   is due at or before hdr_last finishes its packet and check; every other job in
+   a slot gets a record with time record_t. After a step, what survives moves by
+   shift onto the new time base. */
+static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long shift)
 {
-  u64 cycle = t - (u64)shift;  /* cycle t on the old time base */
-  advance_releases(cycle - 1);
+  advance_releases(hdr_last);
+
+  /* Move checks that go on past the step onto the new time base, and zero the
+     ends of what finished before it, so that nothing on the old time base can
+     hold a slot after a backward step. */
+  if (shift) {
+    u64 step_cycle = f - 1;
+    for (int x = 0; x < g.tm.job_count; x++) {
+      job_t *j = &g.jobs[x];
+      if (j->released) j->check_end = j->check_end >= step_cycle ? j->check_end + (u64)shift : 0;
+      if (j->flushed) j->flush_t = 0;
+    }
+    g.check_prev = g.check_prev >= step_cycle ? g.check_prev + (u64)shift : 0;
+  }
+
   job_t *survivor = NULL;
-  if (g.tm.job_count > 0) {
+  if (!shift && g.tm.job_count > 0) {
     job_t *j = &g.jobs[g.tm.job_count - 1];
-    if (!j->flushed && j->admit == cycle) survivor = j;
+    if (!j->flushed && j->admit == f) survivor = j;
   }
 
   for (int s = 0; s < 2; s++) {
     int x = g.tm.slot_job[s];
     if (x < 0) continue;
     job_t *j = &g.jobs[x];
-    if (j == survivor || j->flushed || !slot_busy(s, cycle) || j->release < cycle) continue;
+    if (j == survivor || j->flushed || !slot_busy(s, f) || j->release <= hdr_last) continue;
     j->flushed = 1;
-    j->flush_t = cycle;
-    add_record(reason, j->id, t);
+    j->flush_t = f + (u64)shift;
+    add_record(reason, j->id, record_t);
   }
 
-  /* move what survives onto the new time base */
-  if (shift) {
-    for (int x = 0; x < g.tm.job_count; x++) {
-      job_t *j = &g.jobs[x];
-      if (j->released && j->check_end >= cycle) j->check_end += (u64)shift;
-      if (j->flushed && j->flush_t == cycle) j->flush_t = t;
-    }
-    if (g.check_prev >= cycle) g.check_prev += (u64)shift;
-  }
-
+  u64 free_from = f + (u64)shift + 1;
   if (survivor) {
-    survivor->admit = t;
-    survivor->bp_in = t + 1;
-    survivor->osd_in = t + 1;
+    survivor->bp_in = free_from;
+    survivor->osd_in = free_from;
     schedule_job(survivor);
     g.tm.bp_free = survivor->bp_out;
     g.tm.osd_free = survivor->osd_out;
   } else {
-    g.tm.bp_free = shift ? t + 1 : min_u64(g.tm.bp_free, t + 1);
-    g.tm.osd_free = shift ? t + 1 : min_u64(g.tm.osd_free, t + 1);
+    g.tm.bp_free = shift ? free_from : min_u64(g.tm.bp_free, free_from);
+    g.tm.osd_free = shift ? free_from : min_u64(g.tm.osd_free, free_from);
     g.tm.coll_valid = 0;
   }
 }
 
+/* A software flush is given the time base t of its flush cycle. A step is given
+   the time bases of the cycle before it and of its own cycle, and flushes in the
+   next cycle, which sends no header. Records carry the time base of the cycle
+   before the flush cycle. */
 static void flush_event(u64 t_prev, u64 t, int reason)
 {
-  long long shift = reason == LBO_RSN_FLUSH_TIME ? (long long)(t - (t_prev + 1)) : 0;
+  int step = reason == LBO_RSN_FLUSH_TIME;
+  long long shift = step ? (long long)(t - (t_prev + 1)) : 0;
+  u64 f = step ? t_prev + 2 : t;
+  u64 hdr_last = step ? f - 1 : f;
+  u64 record_t = step ? t : t - 1;
 
-  /* A time step after the decision beat of the last frame and no later than its
-     admission cycle makes it late, because its R is on the old time base. In
-     the admission cycle itself the rejection record goes before the flush
-     records. */
-  u64 cycle = t - (u64)shift;
-  if (reason == LBO_RSN_FLUSH_TIME && g.last_valid && cycle > g.last.t_last &&
-      cycle <= g.last.t_last + 2) {
+  if (step && g.last_valid && g.last.t_last + 2 == f) {
+    /* Decided in the cycle before the step, admitted in the flush cycle: late,
+       because its R is on the old time base. Its record goes first. */
     g.tm = g.last_saved;
     g.last.step_late = 1;
-    if (cycle == g.last.t_last + 2) {
-      decide(&g.last);
-      flush_at(t, reason, shift);
-    } else {
-      flush_at(t, reason, shift);
-      decide(&g.last);
-    }
-    g.last_saved = g.tm;
+    decide(&g.last);
+    flush_at(f, hdr_last, reason, record_t, shift);
     g.last_valid = 0;
-  } else if (g.last_valid && cycle < g.last.t_last + 2) {
+  } else if (!step && g.last_valid && f < g.last.t_last + 2) {
     /* A flush before the admission cycle of the last frame re-decides that frame. */
     g.tm = g.last_saved;
-    flush_at(t, reason, shift);
+    flush_at(f, hdr_last, reason, record_t, shift);
     g.last_saved = g.tm;
     decide(&g.last);
   } else {
-    flush_at(t, reason, shift);
+    flush_at(f, hdr_last, reason, record_t, shift);
+    g.last_valid = 0;
   }
 
-  if (reason == LBO_RSN_FLUSH_TIME) {
+  if (step) {
+    /* the active bank changed in the step cycle or before */
     if (g.pending) {
-      if (t_prev >= g.sw_boundary) g.active = g.sw_target;
+      if (t_prev + 1 >= g.sw_boundary) g.active = g.sw_target;
       g.pending = 0;
     }
     g.floor_valid = 0;
+    g.now = t;
+  } else {
+    g.now = max_u64(g.now, t);
   }
-  g.now = max_u64(g.now, t);
 }
 
 /* TESTBENCH INTERFACE */
@@ -1054,6 +1065,8 @@ void lbo_model_time_step(unsigned long long t_prev, unsigned long long t)
 {
   flush_event(t_prev, t, LBO_RSN_FLUSH_TIME);
 }
+
+int lbo_model_last_reason(void) { return g.last_reason; }
 
 int lbo_model_next_release(int *job_id, unsigned long long *release, int *status, int *bank,
                            int *iters, int *rank, int *scored, svBitVecVal *correction)

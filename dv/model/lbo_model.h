@@ -58,19 +58,25 @@ int lbo_model_select_bank(int bank);
 int lbo_model_arm(unsigned long long boundary, unsigned long long now);
 int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t_header,
                     unsigned long long t_last, int framing_bad, const svBitVecVal *syndrome);
+/* Software flush whose flush cycle has time base t. Jobs whose header is sent in
+   that cycle or before finish, the others get a record with time t - 1. */
 void lbo_model_flush(unsigned long long t, int reason);
 int lbo_model_next_release(int *job_id, unsigned long long *release, int *status, int *bank,
                            int *iters, int *rank, int *scored, svBitVecVal *correction);
 int lbo_model_peek_release_time(unsigned long long *release);
 int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t);
+/* Reason of the last frame as it now stands (0 admitted), which a later flush
+   or step can change. */
+int lbo_model_last_reason(void);
 int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
                        svBitVecVal *post);
 int lbo_model_cost(int bank, const svBitVecVal *correction);
 
-/* A time-base step in which cycle t carries time base t although the cycle
-   before it carried t_prev. It flushes like lbo_model_flush(t, 8) and also
-   moves the remaining packet and H.e check of jobs that survive the step onto
-   the new time base. lbo_model_flush(t, 8) alone takes t_prev as t - 1. */
+/* A time-base step: the cycle before it carried t_prev and the step cycle
+   carries t. The block flushes in the next cycle, which sends no header, with
+   records of time t, and a frame decided in the cycle before the step is late.
+   Packets and checks that go on are moved onto the new time base. Call it before
+   the frame decided in the step cycle, if any. */
 void lbo_model_time_step(unsigned long long t_prev, unsigned long long t);
 
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */

@@ -364,9 +364,9 @@ static void test_admission(void)
   CHECK(lbo_model_frame(30, 1000, 1000, 1001, 0, syn_sv) == 0, "flush: job 30");
   CHECK(lbo_model_frame(31, 1010, 1010, 1011, 0, syn_sv) == 0, "flush: job 31");
   lbo_model_flush(2000, 9);
-  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 30 && t == 2000,
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 30 && t == 1999,
         "flush record slot 0");
-  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 31 && t == 2000,
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 31 && t == 1999,
         "flush record slot 1");
   CHECK(pop(&p) == 0, "flushed jobs send nothing");
   CHECK(lbo_model_frame(32, 1010, 2000, 2001, 0, syn_sv) == 0, "collision reference cleared");
@@ -431,6 +431,102 @@ static void test_bank_switch(void)
         "time step record");
   CHECK(lbo_model_frame(64, 90, 100, 101, 0, syn_sv) == 0, "floor cleared");
   CHECK(pop(&p) == 1 && p.id == 64 && p.release == 1090, "job after the step");
+}
+
+/* Jobs A (R 1200) and B (R 1210) around a step or a flush. */
+static void two_jobs(void)
+{
+  setup_wide();
+  lbo_model_set_delay(200);
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "job A");
+  CHECK(lbo_model_frame(2, 1010, 1010, 1011, 0, syn_sv) == 0, "job B");
+}
+
+static int record_is(int reason, int id, unsigned long long t)
+{
+  int got_reason, got_id;
+  unsigned long long got_t;
+  if (!lbo_model_next_record(&got_reason, &got_id, &got_t)) return 0;
+  return got_reason == reason && got_id == id && got_t == t;
+}
+
+static void test_step(void)
+{
+  packet_t p;
+  int reason, id;
+  unsigned long long t;
+
+  /* step in the header's cycle: A goes out, B is flushed in the next cycle */
+  two_jobs();
+  lbo_model_time_step(1199, 5000);
+  CHECK(record_is(8, 2, 5000), "header cycle: record of B");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "header cycle: no record of A");
+  CHECK(pop(&p) == 1 && p.id == 1 && p.release == 1200 && pop(&p) == 0, "header cycle: A only");
+
+  /* A's check ends at 1209 on the old time base, 5009 after the step */
+  CHECK(lbo_model_frame(3, 5001, 5002, 5002, 0, syn_sv) == 0, "after step: slot 1 free");
+  CHECK(lbo_model_frame(4, 5003, 5004, 5004, 0, syn_sv) == 5, "after step: both busy at 5006");
+  CHECK(lbo_model_frame(5, 5007, 5008, 5008, 0, syn_sv) == 0, "after step: slot 0 free at 5010");
+
+  /* step in the cycle before the header */
+  two_jobs();
+  lbo_model_time_step(1198, 5000);
+  CHECK(record_is(8, 1, 5000) && record_is(8, 2, 5000), "before header: both flushed");
+  CHECK(pop(&p) == 0, "before header: no packet");
+
+  /* step that lands on R - 1 */
+  two_jobs();
+  lbo_model_time_step(1100, 1199);
+  CHECK(record_is(8, 1, 1199) && record_is(8, 2, 1199), "onto R - 1: both flushed at 1199");
+  CHECK(pop(&p) == 0, "onto R - 1: no packet");
+
+  /* step in the cutoff cycle */
+  two_jobs();
+  lbo_model_time_step(1191, 300);
+  CHECK(record_is(8, 1, 300) && record_is(8, 2, 300), "cutoff cycle: both flushed");
+
+  /* step during the packet */
+  two_jobs();
+  lbo_model_time_step(1200, 7);
+  CHECK(record_is(8, 2, 7) && lbo_model_next_record(&reason, &id, &t) == 0,
+        "data beat: only B flushed");
+  CHECK(pop(&p) == 1 && p.id == 1 && pop(&p) == 0, "data beat: A goes out");
+
+  /* a check that ended before a backward step holds no slot after it */
+  setup_wide();
+  lbo_model_set_delay(200);
+  CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "job A alone");
+  lbo_model_time_step(1300, 100);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "back after a check: no record");
+  CHECK(lbo_model_frame(10, 105, 106, 106, 0, syn_sv) == 0 &&
+            lbo_model_frame(11, 115, 116, 116, 0, syn_sv) == 0,
+        "back after a check: both slots free");
+
+  /* decided two cycles before the step: admitted in the step cycle, then flushed */
+  setup_wide();
+  lbo_model_set_delay(200);
+  CHECK(lbo_model_frame(6, 2000, 2000, 2001, 0, syn_sv) == 0, "decided at t - 2");
+  lbo_model_time_step(2002, 9000);
+  CHECK(lbo_model_last_reason() == 0 && record_is(8, 6, 9000), "decided at t - 2: flushed");
+
+  /* decided in the cycle before the step: late, record ahead of the flush */
+  setup_wide();
+  lbo_model_set_delay(200);
+  CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "job 1");
+  CHECK(lbo_model_frame(8, 1020, 1020, 1021, 0, syn_sv) == 0, "job 8 admitted for now");
+  lbo_model_time_step(1021, 9000);
+  CHECK(lbo_model_last_reason() == 6, "decided at t - 1: late");
+  CHECK(record_is(6, 8, 1021) && record_is(8, 1, 9000), "decided at t - 1: records in order");
+  CHECK(pop(&p) == 0, "decided at t - 1: no packet");
+
+  /* software flush in A's header cycle: A goes out, B is flushed */
+  two_jobs();
+  lbo_model_flush(1200, 9);
+  CHECK(record_is(9, 2, 1199) && lbo_model_next_record(&reason, &id, &t) == 0,
+        "flush on header: record of B only");
+  CHECK(pop(&p) == 1 && p.id == 1 && pop(&p) == 0, "flush on header: A goes out");
 }
 
 /* BP TRACE */
@@ -544,6 +640,7 @@ int main(int argc, char **argv)
   test_engines();
   test_admission();
   test_bank_switch();
+  test_step();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);

@@ -116,14 +116,36 @@ module lbo_tb;
   assign mon.tbl_bvalid  = tbl.bvalid;
   assign mon.tbl_bready  = tbl.bready;
 
-  // READIES IN THE FIRST CYCLE AFTER RESET
-  logic rst_n_prev = 1'b0;
+  // HANDSHAKES AROUND RESET
+  // Bits and entries 0 to 5 are the syndrome stream, control AW, W and AR, and table AW and
+  // W. Cycles after reset count from 1.
+  logic [5:0] handshake;
+  logic [5:0] readies;
+  logic [5:0] readies_prev = '0;
+  logic       rst_n_prev = 1'b1;
+  int         after_reset = 0;
+
+  assign readies = {tbl.wready, tbl.awready, ctl.arready, ctl.wready, ctl.awready, syn.tready};
+  assign handshake = readies & {
+    tbl.wvalid, tbl.awvalid, ctl.arvalid, ctl.wvalid, ctl.awvalid, syn.tvalid
+  };
+
   always @(posedge clk) begin
-    rst_n_prev <= sys.rst_n;
-    if (sys.rst_n && !rst_n_prev)
-      sys.first_ready <= {
-        syn.tready, ctl.awready, ctl.wready, ctl.arready, tbl.awready, tbl.wready
-      };
+    rst_n_prev   <= sys.rst_n;
+    readies_prev <= readies;
+    if (!sys.rst_n) begin
+      after_reset <= 0;
+      if (rst_n_prev) begin
+        sys.reset_take   <= handshake;
+        sys.reset_ready  <= readies;
+        sys.before_ready <= readies_prev;
+      end
+      sys.first_take <= '{default: 0};
+    end else begin
+      after_reset <= after_reset + 1;
+      for (int p = 0; p < 6; p++)
+      if (handshake[p] && sys.first_take[p] == 0) sys.first_take[p] <= after_reset + 1;
+    end
   end
 
   // TEST
@@ -149,7 +171,10 @@ module lbo_tb;
     sys.time_base   = 64'd1000;
     sys.step_armed  = 1'b0;
     cor.tready      = 1'b1;
-    sys.first_ready = '0;
+    sys.reset_take  = '0;
+    sys.reset_ready = '0;
+    sys.before_ready = '0;
+    sys.first_take  = '{default: 0};
 
     syn_source      = new(syn);
     cor_sink        = new(cor);
@@ -199,14 +224,17 @@ module lbo_tb;
     if (scoreboard != null) scoreboard.fail({"assertion: ", msg});
   endfunction
 
+  // Outputs come from flops, so they go quiet one cycle into reset and stay quiet through the
+  // first cycle after it.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !sys.rst_n |-> !syn.tready && !ctl.awready && !ctl.wready && !ctl.arready && !tbl.awready &&
-                   !tbl.wready && !cor.tvalid && !ctl.bvalid && !ctl.rvalid && !tbl.bvalid)
-  else assert_failed("a port is active while reset is asserted");
+    !rst_n_prev |-> !syn.tready && !ctl.awready && !ctl.wready && !ctl.arready &&
+                    !tbl.awready && !tbl.wready && !cor.tvalid && !ctl.bvalid && !ctl.rvalid &&
+                    !tbl.bvalid && !sys.irq)
+  else assert_failed("a port is active from the second cycle of reset to the first after it");
   a_syn_ready :
-  assert property (@(posedge clk) sys.rst_n |-> syn.tready)
-  else assert_failed("syndrome TREADY low outside reset");
+  assert property (@(posedge clk) sys.rst_n && rst_n_prev |-> syn.tready)
+  else assert_failed("syndrome TREADY low from the second cycle after reset");
   a_cor_known :
   assert property (@(posedge clk) sys.rst_n |-> !$isunknown(cor.tvalid))
   else assert_failed("correction TVALID unknown");

@@ -17,6 +17,7 @@ class lbo_tb_frame;
   fault_e          fault = FRAME_GOOD;
   int              gap;  // idle cycles before the header
   int              beat_gap_max;  // idle cycles between beats, drawn up to this
+  bit              at_once;  // header without waiting for the end of reset
 
   // FILLED BY THE SOURCE
   longint unsigned t_header;

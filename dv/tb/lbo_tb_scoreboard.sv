@@ -32,6 +32,7 @@ class lbo_tb_scoreboard;
   int                   status_seen[6];
   int                   max_release_error;
   int                   cost_checks;
+  int                   headers_of[int unsigned];  // correction headers per job ID
 
   // REGISTER SHADOW
   bit                   enable;
@@ -82,9 +83,16 @@ class lbo_tb_scoreboard;
 
   // JOBS AND TIME
   job_t                 jobs[$];
+  job_t                 last_job;  // last decided frame, which a flush can re-decide
+  int                   last_reason;
   longint unsigned      cycle;
   longint unsigned      prev_time;
   bit                   prev_valid;
+  bit                   step_now;  // this cycle is a discontinuity
+  longint unsigned      expected;  // expected time of this cycle
+  bit                   expected_valid;
+  longint unsigned      prev_expected;
+  bit                   prev_expected_valid;
   bit                   in_reset;
   int                   idle_cycles;
   int                   watchdog_limit = 30000;
@@ -142,7 +150,11 @@ class lbo_tb_scoreboard;
     pkt_active    = 0;
     consumer_next = -1;
     jobs.delete();
-    prev_valid = 0;
+    last_reason         = 0;
+    prev_valid          = 0;
+    step_now            = 0;
+    expected_valid      = 0;
+    prev_expected_valid = 0;
   endfunction
 
   // BANK BINDING
@@ -158,7 +170,7 @@ class lbo_tb_scoreboard;
 
   // REGISTER WRITE TAKES EFFECT
   function void apply_write(logic [11:0] addr, logic [31:0] data, logic [1:0] resp,
-                            longint unsigned t);
+                            bit t_valid, longint unsigned t);
     logic [1:0] expect_resp;
     int         refused;
     expect_resp = 2'd0;
@@ -196,7 +208,8 @@ class lbo_tb_scoreboard;
       12'h01C: switch_reg[63:32] = data;
       12'h020: begin
         if (data[0]) begin
-          refused = lbo_model_arm(switch_reg, t);
+          // A cycle without an expected time refuses every arm
+          refused = t_valid ? lbo_model_arm(switch_reg, t) : 1;
           if (refused == 0) begin
             pending      = 1;
             pending_bank = 1 - active_bank;
@@ -214,15 +227,41 @@ class lbo_tb_scoreboard;
   endfunction
 
   // FLUSH OF EVERY JOB WITHOUT A HEADER
-  function void flush_jobs(longint unsigned t, int reason, longint unsigned flush_cycle);
-    if (reason == 8) lbo_model_time_step(prev_time, t);
-    else lbo_model_flush(t, reason);
+  // A job admitted by the given cycle leaves with a record unless its header is due at or
+  // before header_last. The model may re-decide the last frame, so its verdict is taken again.
+  function void flush_jobs(longint unsigned admitted_by, longint unsigned header_last);
     foreach (jobs[k]) begin
-      if (!jobs[k].flushed && jobs[k].admit_cycle < flush_cycle) begin
+      if (!jobs[k].flushed && jobs[k].admit_cycle <= admitted_by &&
+          jobs[k].release_time > header_last) begin
         jobs[k].flushed = 1;
         flushed++;
       end
     end
+    redecided(lbo_model_last_reason());
+  endfunction
+
+  function void redecided(int reason);
+    if (reason == last_reason) return;
+    if (verbose)
+      note($sformatf(
+           "job %0d re-decided: reason %0d, was %0d", last_job.job_id, reason, last_reason));
+    if (last_reason == 0) begin
+      if (jobs.size() == 0 || jobs[$].job_id != last_job.job_id) begin
+        fail($sformatf("job %0d re-decided after it left", last_job.job_id));
+        return;
+      end
+      void'(jobs.pop_back());
+      accepted--;
+    end else begin
+      rejected[last_reason]--;
+    end
+    if (reason == 0) begin
+      jobs.push_back(last_job);
+      accepted++;
+    end else begin
+      rejected[reason]++;
+    end
+    last_reason = reason;
   endfunction
 
   // FRAME AT ITS DECISION BEAT
@@ -241,15 +280,17 @@ class lbo_tb_scoreboard;
            delay,
            reason
            ));
+    job.job_id       = fr_job;
+    job.capture      = fr_capture;
+    job.release_time = fr_capture + longint'(delay);
+    job.syndrome     = fr_syndrome;
+    job.bank         = fr_bank;
+    job.admit_cycle  = cycle + 2;
+    job.flushed      = 0;
+    last_job         = job;
+    last_reason      = reason;
     if (reason == 0) begin
       accepted++;
-      job.job_id       = fr_job;
-      job.capture      = fr_capture;
-      job.release_time = fr_capture + longint'(delay);
-      job.syndrome     = fr_syndrome;
-      job.bank         = fr_bank;
-      job.admit_cycle  = cycle + 2;
-      job.flushed      = 0;
       jobs.push_back(job);
     end else if (reason >= 1 && reason <= 7) begin
       rejected[reason]++;
@@ -296,7 +337,7 @@ class lbo_tb_scoreboard;
         fail("write response without a write");
       end else begin
         apply_write(applied_addr.pop_front(), applied_data.pop_front(), vif.cb.ctl_bresp,
-                    prev_time);
+                    prev_expected_valid, prev_expected);
       end
     end
     bvalid_prev = vif.cb.ctl_bvalid && !vif.cb.ctl_bready;
@@ -324,7 +365,7 @@ class lbo_tb_scoreboard;
   endfunction
 
   // CORRECTION PORT
-  function void start_packet(longint unsigned t);
+  function void start_packet(bit t_valid, longint unsigned t);
     int                     got;
     int                     job_id;
     longint unsigned        release_time;
@@ -339,6 +380,8 @@ class lbo_tb_scoreboard;
       return;
     end
     pkt_job = job_id;
+    headers_of[hdr[15:0]] = headers_of.exists(hdr[15:0]) ? headers_of[hdr[15:0]] + 1 : 1;
+    if (!t_valid) fail($sformatf("header of job %0d in a cycle with no expected time", job_id));
     if (verbose)
       note($sformatf(
            "packet job %0d status %0d iter %0d rank %0d scored %0d bank %0d",
@@ -532,7 +575,7 @@ class lbo_tb_scoreboard;
     end
   endfunction
 
-  function void watch_correction(longint unsigned t);
+  function void watch_correction(bit t_valid, longint unsigned t);
     longint unsigned next_time;
     if (pkt_active) begin
       if (!vif.cb.cor_tvalid) begin
@@ -546,13 +589,13 @@ class lbo_tb_scoreboard;
         data_beat();
       end
     end else if (vif.cb.cor_tvalid) begin
-      if (vif.cb.cor_tuser == 0) start_packet(t);
+      if (vif.cb.cor_tuser == 0) start_packet(t_valid, t);
       else fail($sformatf("data beat %0d outside a packet", vif.cb.cor_tuser));
     end
     consumer_beat();
 
     // Nothing predicted may pass unsent
-    while (lbo_model_peek_release_time(
+    while (t_valid && lbo_model_peek_release_time(
         next_time
     ) && next_time <= t) begin
       int              job_id;
@@ -561,6 +604,11 @@ class lbo_tb_scoreboard;
       bit [511:0] corr;
       void'(lbo_model_next_release(job_id, release_time, status, bank, iters, rank, scored, corr));
       fail($sformatf("job %0d: no header at %0d", job_id, release_time));
+      foreach (jobs[k])
+      if (!jobs[k].flushed) begin
+        if (jobs[k].job_id == job_id) jobs.delete(k);
+        break;
+      end
     end
   endfunction
 
@@ -583,24 +631,41 @@ class lbo_tb_scoreboard;
       end
       in_reset = 0;
 
+      // Expected time: the previous time base plus one, none after a step
+      prev_expected       = expected;
+      prev_expected_valid = expected_valid;
+      expected            = prev_time + 1;
+      expected_valid      = prev_valid && !step_now;
+      step_now            = prev_valid && (t != prev_time + 1);
+
       watch_control(t);
-      if (pending && prev_valid && prev_time == retire_time) begin
+      if (pending && prev_expected_valid && prev_expected == retire_time) begin
         active_bank = pending_bank;
         pending     = 0;
       end
       flush_next = watch_write_accept();
-      watch_syndrome(t);
-      if (prev_valid && t != prev_time + 1) begin
+
+      // A step flushes in the next cycle, which sends no header. The model takes it ahead of
+      // a frame decided in this cycle.
+      if (step_now) begin
         time_steps++;
         if (pending) begin
-          if (prev_time >= boundary) active_bank = pending_bank;
+          if (prev_time + 1 >= boundary) active_bank = pending_bank;
           pending = 0;
         end
-        flush_jobs(t, 8, cycle);
+        lbo_model_time_step(prev_time, t);
+        flush_jobs(cycle, prev_time + 1);
       end
-      watch_correction(t);
-      if (flush_next) flush_jobs(t + 1, 9, cycle + 1);
-      prev_time = t;
+      watch_syndrome(t);
+      watch_correction(expected_valid, expected);
+
+      // A software flush acts in the next cycle, whose header still goes out. When that cycle
+      // is also the flush cycle of a step, the step's records stand.
+      if (flush_next && !step_now) begin
+        lbo_model_flush(t + 1, 9);
+        flush_jobs(cycle, t + 1);
+      end
+      prev_time  = t;
       prev_valid = 1;
 
       // Watchdog

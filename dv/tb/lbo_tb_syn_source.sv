@@ -50,7 +50,7 @@ class lbo_tb_syn_source;
     logic [63:0] data;
 
     repeat (frame.gap) @(vif.cb);
-    while (!vif.cb.rst_n) @(vif.cb);
+    if (!frame.at_once) while (!vif.cb.rst_n) @(vif.cb);
 
     // Beats after the header, and the one that carries TLAST
     total   = frame.beats;

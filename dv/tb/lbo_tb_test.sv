@@ -43,6 +43,7 @@ class lbo_tb_test;
   int unsigned          next_job         = 1;
   bit                   aborted;
   bit                   background_stop;
+  logic          [83:0] records[$];  // records read back, {reason, job ID, time}
 
   function new(virtual lbo_tb_sys_if sys, lbo_tb_syn_source src, lbo_tb_cor_sink sink,
                lbo_tb_ctl_master ctl, lbo_tb_tbl_master tbl, lbo_tb_scoreboard sb);
@@ -246,6 +247,7 @@ class lbo_tb_test;
       rd(REG_ERR_TIME_LO, lo);
       rd(REG_ERR_TIME_HI, hi);
       wr(REG_ERR_POP, 0, OKAY);
+      records.push_back({head[19:0], hi, lo});
       if (!lbo_model_next_record(reason, job_id, t)) begin
         sb.fail(
             $sformatf(
@@ -1178,6 +1180,7 @@ class lbo_tb_test;
     tbl.beat_gap_max = 0;
     word = '{c.tbl_word[0]};
     f = make_frame(c, hard_syndrome(1, c));
+    f.at_once = 1;
     sys.rst_n <= 1'b1;
     fork
       ctl.write(REG_IRQ_ENABLE, 32'hff, resp_w, 1);
@@ -1185,10 +1188,7 @@ class lbo_tb_test;
       tbl.burst(20'h10000, word, resp_t);
       src.drive(f);
     join
-    // The table port may hold WREADY until its AW is taken, so only AWREADY counts there.
-    if (sys.first_ready[5:1] != 5'b11111)
-      sb.fail($sformatf(
-              "readies in the first cycle after reset %b, expected all high", sys.first_ready));
+    check_first_takes("offered in the first cycle after reset");
     if (resp_w != OKAY) sb.fail($sformatf("first write after reset: BRESP %0d", resp_w));
     if (resp_r != OKAY || data != 32'h4C42_4F44)
       sb.fail($sformatf("first read after reset: %h RRESP %0d", data, resp_r));
@@ -1207,6 +1207,22 @@ class lbo_tb_test;
       send(make_frame(c, hard_syndrome(1, c)));
       cycles(400);
     end
+  endtask
+
+  // Every port is taken in the second cycle after reset. The table port's W channel may wait
+  // for its AW.
+  task check_first_takes(string what);
+    string port[6] = '{"syndrome", "control AW", "control W", "control AR", "table AW", "table W"};
+    for (int p = 0; p < 6; p++) begin
+      bit ok;
+      ok = (p == 5) ? sys.first_take[p] >= 2 : sys.first_take[p] == 2;
+      if (!ok)
+        sb.fail($sformatf("%s taken in cycle %0d after reset, %s", port[p], sys.first_take[p], what
+                ));
+    end
+    measure("first_take_syndrome", sys.first_take[0]);
+    measure("first_take_control_aw", sys.first_take[1]);
+    measure("first_take_table_aw", sys.first_take[4]);
   endtask
 
   task test_smaller_code();
