@@ -22,9 +22,9 @@ bmc: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
-fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
-steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
-step: read_slang -D FORMAL -D SYNTHESIS -G TIME_STEPS=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+step: read_slang -D FORMAL -D SYNTHESIS -G TIME_STEPS=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 prep -top lbo_job_formal
 flatten
 release: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
@@ -37,6 +37,7 @@ reach: chformal -assert -remove
 [files]
 ../../rtl/cfg/small/lbo_cfg_pkg.sv
 ../../rtl/lbo_pkg.sv
+../../rtl/lbo_time_ref.sv
 ../../rtl/lbo_ingress.sv
 ../../rtl/lbo_slot_rec.sv
 ../../rtl/lbo_job_seq.sv

@@ -52,23 +52,31 @@ module lbo_job_checker
     return ST_BP_HD;
   endfunction
 
-  // TIME BASE AND FLUSH
+  // TIME BASE, EXPECTED TIME AND FLUSH
   logic [TIME_W-1:0] time_prev_r;
+  logic [TIME_W-1:0] expect_time;
+  logic              expect_valid_r;  // cycle has an expected time
   logic              step_check_r;
-  logic              time_step;
+  logic              step_now;  // discontinuity in this cycle
+  logic              step_flush_r;  // flush cycle of a discontinuity
   logic              flush;
 
   always_ff @(posedge i_clk) begin
     time_prev_r <= i_time_base;
     if (!i_rst_n) begin
       step_check_r <= 1'b0;
+      step_flush_r <= 1'b0;
+      expect_valid_r <= 1'b0;
     end else begin
       step_check_r <= 1'b1;
+      step_flush_r <= step_now;
+      expect_valid_r <= !step_now;
     end
   end
 
-  assign time_step = step_check_r && (i_time_base != time_prev_r + 1'b1);
-  assign flush = time_step || i_sw_flush;
+  assign step_now = step_check_r && (i_time_base != time_prev_r + 1'b1);
+  assign expect_time = time_prev_r + 1'b1;
+  assign flush = step_flush_r || i_sw_flush;
 
   // DELAY AT THE DECISION BEAT, TWO CYCLES BEFORE ADMISSION
   logic [DELAY_W-1:0] delay_1_r;
@@ -147,11 +155,14 @@ module lbo_job_checker
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       pending[s] = held_r[s] && !sent_r[s];
-      flush_slot[s] = flush && pending[s];
-      cut_now[s] = pending[s] && !cut_r[s] && !flush_slot[s] && (i_time_base == cutoff_r[s]);
+      due[s] = pending[s] && expect_valid_r && (expect_time == release_r[s]);
+      // A header in the flush cycle was committed a cycle before, so its job
+      // is not flushed.
+      flush_slot[s] = flush && pending[s] && !due[s];
+      cut_now[s] = pending[s] && !cut_r[s] && !flush_slot[s] && expect_valid_r
+          && (expect_time == cutoff_r[s]);
       stop[s] = cut_now[s] || flush_slot[s];
       free_now[s] = flush_slot[s] || (held_r[s] && sent_r[s] && (end_left_r[s] == '0));
-      due[s] = pending[s] && (i_time_base == release_r[s]);
     end
   end
 
@@ -160,7 +171,7 @@ module lbo_job_checker
 
   // HEADER
   assign header_beat = i_cor_tvalid && (i_cor_tuser == '0);
-  assign header_due = (|due) && !flush;
+  assign header_due = |due;
   assign header_slot = due[1];
 
   always_comb begin
@@ -371,6 +382,7 @@ module lbo_job_checker
   logic p_release_at_r;
   logic p_release_due;
   logic p_release_sum;
+  logic p_release_step_late;
   logic p_in_order;
   logic p_no_overfill;
   logic p_header_fields;
@@ -389,6 +401,7 @@ module lbo_job_checker
   assign p_release_due = !header_due || header_beat;
   assign p_release_sum = !i_adm_valid
       || (i_adm_release == i_adm_capture + TIME_W'(delay_2_r));
+  assign p_release_step_late = !(i_adm_valid && step_flush_r);
 
   // 2. in-order exactly-once delivery
   assign p_in_order = !header_due || (header_slot == oldest);
@@ -414,6 +427,7 @@ module lbo_job_checker
   a_release_at_r : assert property (@(posedge i_clk) !i_rst_n || p_release_at_r);
   a_release_due : assert property (@(posedge i_clk) !i_rst_n || p_release_due);
   a_release_sum : assert property (@(posedge i_clk) !i_rst_n || p_release_sum);
+  a_release_step_late : assert property (@(posedge i_clk) !i_rst_n || p_release_step_late);
   a_in_order : assert property (@(posedge i_clk) !i_rst_n || p_in_order);
   a_no_overfill : assert property (@(posedge i_clk) !i_rst_n || p_no_overfill);
   a_header_fields : assert property (@(posedge i_clk) !i_rst_n || p_header_fields);
@@ -439,6 +453,10 @@ module lbo_job_checker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_valid |-> (i_adm_release == i_adm_capture + TIME_W'($past(i_delay, 2))))
   else $error("release time is not capture time plus D");
+
+  a_release_step_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> !step_flush_r)
+  else $error("admission in the flush cycle of a discontinuity");
 
   a_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) header_due |-> (header_slot == oldest))

@@ -121,6 +121,8 @@ module lbo_job_formal
   logic       [   SLOTS-1:0]   slot_busy;
   logic       [   SLOTS-1:0]   slot_bank;
   logic                        flush;
+  logic       [  TIME_W-1:0]   time_prev;
+  logic                        step_now;
   logic                        time_step;
   logic       [   SLOTS-1:0]   flush_valid;
   err_rec_t   [   SLOTS-1:0]   flush_rec;
@@ -231,10 +233,20 @@ module lbo_job_formal
   end
 
   // UNITS
+  lbo_time_ref u_time_ref (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_time_base(i_time_base),
+      .o_time_prev(time_prev),
+      .o_step_now (step_now),
+      .o_time_step(time_step)
+  );
+
   lbo_ingress u_ingress (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_time_base     (i_time_base),
+      .i_time_prev     (time_prev),
       .i_syn_tvalid    (i_syn_tvalid),
       .o_syn_tready    (syn_tready),
       .i_syn_tdata     (i_syn_tdata),
@@ -267,6 +279,9 @@ module lbo_job_formal
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time_base        (i_time_base),
+      .i_time_prev        (time_prev),
+      .i_step_now         (step_now),
+      .i_time_step        (time_step),
       .i_adm_valid        (adm_valid),
       .i_adm_job_id       (adm_job_id),
       .i_adm_bank         (adm_bank),
@@ -279,7 +294,6 @@ module lbo_job_formal
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
       .o_flush            (flush),
-      .o_time_step        (time_step),
       .o_flush_valid      (flush_valid),
       .o_flush_rec        (flush_rec),
       .o_bp_start         (bp_start),
@@ -328,6 +342,7 @@ module lbo_job_formal
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_time_base     (i_time_base),
+      .i_step_now      (step_now),
       .i_cut_valid     (cut_valid),
       .i_cut_slot      (cut_slot),
       .i_rec           (rec),
@@ -396,13 +411,22 @@ module lbo_job_formal
 
   // REACHABILITY
   logic [1:0] headers_r;
+  logic [1:0] admitted_r;
+  logic       checked_r;  // an H.e check has ended
+  logic       flushed_r;
   logic       both_held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      headers_r <= '0;
-    end else if (cor_tvalid && (cor_tuser == '0) && (headers_r != '1)) begin
-      headers_r <= headers_r + 1'b1;
+      headers_r  <= '0;
+      admitted_r <= '0;
+      checked_r  <= 1'b0;
+      flushed_r  <= 1'b0;
+    end else begin
+      if (cor_tvalid && (cor_tuser == '0) && (headers_r != '1)) headers_r <= headers_r + 1'b1;
+      if (adm_valid && (admitted_r != '1)) admitted_r <= admitted_r + 1'b1;
+      if (free_valid) checked_r <= 1'b1;
+      if (flush) flushed_r <= 1'b1;
     end
   end
 
@@ -415,6 +439,10 @@ module lbo_job_formal
   c_osd_partial : cover property (@(posedge i_clk) i_rst_n && cor_tvalid && (cor_tuser == '0)
       && (cor_tdata[HDR_STATUS_LSB+:4] == ST_OSD_CS_PARTIAL));
   c_flush_pending : cover property (@(posedge i_clk) i_rst_n && (|flush_valid));
+  // third job in a slot freed by the end of its check, with no flush
+  c_reuse : cover property (@(posedge i_clk) i_rst_n && adm_valid && (admitted_r == 2'd2)
+      && checked_r && !flushed_r);
+  c_third_header : cover property (@(posedge i_clk) i_rst_n && (headers_r == 2'd3) && !flushed_r);
 `endif
 
 endmodule
