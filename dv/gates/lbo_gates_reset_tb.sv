@@ -170,6 +170,7 @@ module lbo_gates_reset_tb;
     int not_low;
     int unknown_first;
     int unknown_idle;
+    string known_note;
 
     if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 4;
     if (!$value$plusargs("IDLE_CYCLES=%d", idle_cycles)) idle_cycles = 300;
@@ -199,14 +200,11 @@ module lbo_gates_reset_tb;
       unknown_idle += unknown_outputs($sformatf("in cycle %0d after reset", cycle));
     end
 
-    if (known_from > 0)
-      $display(
-          "RESET every control output known from reset cycle %0d of %0d", known_from, reset_cycles
-      );
-    else $display("RESET some control output still unknown in reset cycle %0d", reset_cycles);
     $display("CHECK reset_low %s (%0d samples not low)", (not_low == 0) ? "PASS" : "FAIL", not_low);
-    $display("CHECK first_known %s (%0d outputs unknown)", (unknown_first == 0) ? "PASS" : "FAIL",
-             unknown_first);
+    if (known_from > 0) known_note = $sformatf("all known from reset cycle %0d", known_from);
+    else known_note = "some unknown through reset";
+    $display("CHECK first_known %s (%0d outputs unknown, %s)",
+             (unknown_first == 0) ? "PASS" : "FAIL", unknown_first, known_note);
     $display("CHECK idle_known %s (%0d unknown samples in %0d cycles)",
              (unknown_idle == 0) ? "PASS" : "FAIL", unknown_idle, idle_cycles);
     if (not_low + unknown_first + unknown_idle > 0) $fatal(1, "reset check failed");
