@@ -82,8 +82,10 @@ fi
 if has reset; then
   for cycles in $reset_cycles; do
     log=$out/reset_$cycles.log
+    length="$cycles reset cycle"
+    [[ $cycles -ne 1 ]] && length+=s
     if [[ $ready -eq 0 ]]; then
-      result "FAIL reset $cycles cycles ($why)"
+      result "FAIL reset, $length ($why)"
       continue
     fi
     simulate "$log" -F "$root/dv/gates/lbo_gates_reset_tb.f" --top lbo_gates_reset_tb \
@@ -91,10 +93,10 @@ if has reset; then
     for check in reset_low first_known idle_known; do
       line=$(grep -m1 "^CHECK $check " "$log")
       if [[ -z $line ]]; then
-        result "FAIL reset $cycles cycles, $check (not run, see $log)"
+        result "FAIL $check, $length (not run, see $log)"
       else
         read -r _ _ verdict detail <<< "$line"
-        result "$verdict reset $cycles cycles, $check $detail"
+        result "$verdict $check, $length $detail"
       fi
     done
   done
