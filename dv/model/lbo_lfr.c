@@ -140,7 +140,15 @@ int main(int argc, char **argv)
     printf("%.3f\n", (double)fail_fixed / (double)fail_double);
   else
     printf("%s\n", fail_fixed ? "inf" : "n/a");
-  int pass = (double)fail_fixed <= 1.1 * (double)fail_double;
-  printf("%s\n", pass ? "PASS fixed within 10% of double" : "FAIL fixed more than 10% above double");
-  return pass ? 0 : 1;
+
+  /* Compared in integers, so a count exactly on a band edge passes. */
+  int below = 10 * fail_fixed < 9 * fail_double;
+  int above = 10 * fail_fixed > 11 * fail_double;
+  if (below)
+    printf("FAIL fixed more than 10%% below double\n");
+  else if (above)
+    printf("FAIL fixed more than 10%% above double\n");
+  else
+    printf("PASS fixed within 10%% of double\n");
+  return below || above;
 }
