@@ -2,6 +2,7 @@ OUT ?= ../../build/model
 CASES ?= ../tests/cases
 LFR_P ?= 0.05
 LFR_SAMPLES ?= 20000
+LFR_JOBS ?= 2
 CFLAGS = -O2 -Wall -Wextra -DLBO_MODEL_STANDALONE
 
 .PHONY: all test lfr
@@ -25,8 +26,14 @@ $(OUT)/lbo_lfr: lbo_lfr.c $(OUT)/lbo_model_fx.o $(OUT)/lbo_model_dbl.o
 test: $(OUT)/lbo_model_test
 	$(OUT)/lbo_model_test $(CASES)
 
-# One run per generated code. Every run is made before the verdict.
+# LOGICAL FAILURES, ONE RUN PER CASE FOLDER
+# Runs go LFR_JOBS at a time, and the full build's folders sort first, so the
+# longest runs start first. Every run ends before the verdict, and a folder
+# that does not load fails.
 lfr: $(OUT)/lbo_lfr
-	@status=0; for dir in $(CASES)/*/*/; do \
-	  $(OUT)/lbo_lfr $$dir $(LFR_P) $(LFR_SAMPLES) || status=1; \
-	done; exit $$status
+	@rm -rf $(OUT)/lfr && mkdir -p $(OUT)/lfr
+	@status=0; \
+	printf '%s\n' $(CASES)/*/*/ | xargs -P $(LFR_JOBS) -I{} sh -c 'dir={}; \
+	  log=$(OUT)/lfr/$$(basename $$(dirname $$dir))_$$(basename $$dir).log; \
+	  $(OUT)/lbo_lfr $$dir $(LFR_P) $(LFR_SAMPLES) > $$log 2>&1' || status=1; \
+	cat $(OUT)/lfr/*.log; exit $$status
