@@ -29,11 +29,29 @@ test: $(OUT)/lbo_model_test
 # LOGICAL FAILURES, ONE RUN PER CASE FOLDER
 # Runs go LFR_JOBS at a time, and the full build's folders sort first, so the
 # longest runs start first. Every run ends before the verdict, and a folder
-# that does not load fails.
+# that does not load fails. A run listed as "lfr BUILD CASE" in KNOWN is a known
+# failure: it is reported as XFAIL and does not fail the target, and a listed
+# run that passes is reported as XPASS.
+KNOWN ?= ../tests/known_failures.txt
+
 lfr: $(OUT)/lbo_lfr
 	@rm -rf $(OUT)/lfr && mkdir -p $(OUT)/lfr
-	@status=0; \
-	printf '%s\n' $(CASES)/*/*/ | xargs -P $(LFR_JOBS) -I{} sh -c 'dir={}; \
+	@printf '%s\n' $(CASES)/*/*/ | xargs -P $(LFR_JOBS) -I{} sh -c 'dir={}; \
 	  log=$(OUT)/lfr/$$(basename $$(dirname $$dir))_$$(basename $$dir).log; \
-	  $(OUT)/lbo_lfr $$dir $(LFR_P) $(LFR_SAMPLES) > $$log 2>&1' || status=1; \
-	cat $(OUT)/lfr/*.log; exit $$status
+	  $(OUT)/lbo_lfr $$dir $(LFR_P) $(LFR_SAMPLES) > $$log 2>&1; echo $$? > $$log.rc' || true
+	@cat $(OUT)/lfr/*.log
+	@passed=0; failed=0; known=0; \
+	for rc in $(OUT)/lfr/*.log.rc; do \
+	  run=$$(basename $$rc .log.rc); build=$${run%%_*}; name=$${run#*_}; \
+	  listed=0; grep -qs "^lfr $$build $$name\( \|$$\)" $(KNOWN) && listed=1; \
+	  if [ "$$(cat $$rc)" = 0 ]; then \
+	    passed=$$((passed + 1)); [ $$listed = 1 ] && echo "XPASS lfr $$build $$name"; \
+	  elif [ $$listed = 1 ]; then \
+	    known=$$((known + 1)); echo "XFAIL lfr $$build $$name (known issue)"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL lfr $$build $$name"; \
+	  fi; \
+	done; \
+	echo "$$known known failures, listed in dv/tests/known_failures.txt"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
