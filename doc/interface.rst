@@ -85,7 +85,8 @@ Error records
 
 A record holds the reason code (4 bits), the job ID (16 bits) and a 64-bit
 time. A rejection carries the time of its decision beat, and a flush record the
-time of the flush cycle. The FIFO holds 16 records. When it is full, new
+time base of the cycle before its flush cycle, with the rest of the rule in the
+specification. The FIFO holds 16 records. When it is full, new
 records are dropped and the overflow flag is set. Records written in one cycle
 enter in the order: rejection, then slot 0 flush, then slot 1 flush.
 
@@ -165,8 +166,8 @@ Writes that are refused return SLVERR and change nothing:
 * BANK_CTRL with SELECT while ENABLE is 1, a slot is busy or a switch is
   pending. The other bits of the same write still take effect.
 * SWITCH_ARM while a switch is pending, while the inactive bank is not valid,
-  or with B not later than the expected time of the cycle the arm is applied
-  (refused in the cycle after a discontinuity, which has none). The arm is
+  with B not later than the expected time of the cycle the arm is applied, or
+  when that cycle is a discontinuity or the flush cycle after one. The arm is
   applied in the cycle before BVALID of its write response rises.
 
 D is sampled at each frame's decision beat, so a DELAY write changes only
@@ -321,7 +322,11 @@ table write and a read of the same bank   cannot meet, a bank in use is locked
 SET_VALIDn and CLR_VALIDn in one write    clear wins, the bank is invalid
 arm applied in a discontinuity's flush    refused (SLVERR)
 cycle
-transfer in the first cycle of reset      lost, the logic behind is cleared
+transfer in the first cycle of reset      taken, then cleared with the logic
+                                          in the next cycle, no response
 transfer offered in the first cycle       taken in the second cycle after
 after reset                               reset
+event flop loaded in a flush cycle for a  the flushed job or resolved switch
+job or switch that the flush removes      has no event in the next cycle
+arm applied in a discontinuity cycle      refused (SLVERR)
 ========================================= =====================================

@@ -131,5 +131,11 @@ Timing structure
   ``i_time_base == X - 1 && !i_step_now``, so the event fires from a flop in
   the cycle whose expected time is X. Magnitude compares (age, late, floor,
   arm) use o_time_prev.
-* Every output port of lbo_top is a flop output. The readies are flops that
-  are low in reset and rise in the second cycle after it.
+* Every output port of lbo_top is a flop output. lbo_top registers i_rst_n
+  once and every unit's logic is reset from that register (rst_n_r), while the
+  port flops (readies, valids, responses, o_irq) are reset by i_rst_n itself.
+  The ports are so quiet from the second cycle of reset, and no transfer is
+  taken while the logic behind the port is in reset. The registered reset also
+  gives the reset tree a whole cycle.
+* An event flop loaded in a flush cycle is qualified with the flush, so a job
+  or switch that the flush removes has no event in the next cycle.

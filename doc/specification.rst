@@ -228,7 +228,7 @@ The admission cycle is the second cycle after the decision beat, ``A = T_L + 2``
 (reason, job ID, T_L) and sends nothing on the correction port. An admitted job
 takes the lower-numbered free slot and holds it from A + 1. The collision
 reference is cleared by reset and by a flush. The ingress never stalls the
-stream except in reset.
+stream except around reset.
 
 Engine grants
 ~~~~~~~~~~~~~
@@ -283,9 +283,9 @@ the time base does.
 H.e check and slot release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After release the egress checks H e against s, in release order. With R the
-cycle of the header, the check of a job starts at
-``Q = max(R + NB + 1, E_prev + 1)``, where E_prev is the end of
+After release the egress checks H e against s, in release order. With h the
+cycle of the header (the cycle whose expected time is R), the check of a job
+starts at ``Q = max(h + NB + 1, E_prev + 1)``, where E_prev is the end of
 the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 5``. The slot is
 free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
 mismatch under status 4 or 5 is counted as an expected fallback mismatch.
@@ -318,8 +318,10 @@ accepted. In the flush cycle f:
   and gets no record. After a discontinuity no header can be sent in f,
   because f has no expected time. A header sent in the flush cycle of a
   software flush was committed in the cycle before it.
-* A frame whose admission cycle is f is decided normally and survives. The
-  collision reference after f is that job's, else it is cleared.
+* Under a software flush, a frame whose admission cycle is f is decided
+  normally and survives. The collision reference after f is that job's, else
+  it is cleared. After a discontinuity every frame admitted in f is rejected
+  (see the next bullet), and the collision reference is cleared.
 * A frame whose decision beat is the discontinuity's previous cycle t - 1
   (admission cycle f) is rejected as late (reason 6), because its R is on the
   old time base. A frame admitted in t holds its slot in f and is flushed
@@ -342,16 +344,24 @@ in the cutoff cycle                      the job is cut off in t, then flushed
                                          in t + 1 with reason 8
 ======================================== =====================================
 
-A discontinuity also bumps its counter, raises its interrupt and resolves a
+A flushed job has no timed event after its flush cycle, even when the cycle
+after f is its cutoff or release cycle by the expected time of f. A
+discontinuity also bumps its counter, raises its interrupt and resolves a
 pending bank switch in f (see below).
+
+A header whose cycle follows a cycle with time base R - 1 leaves even when the
+time base steps in the header's own cycle. The requirement that the header
+leaves when the time base equals R holds on a time base that advances by one,
+and the block cannot keep it for a step it has not seen yet.
 
 Bank switch
 -----------
 
 Software writes the inactive bank, waits for every write response, marks it
 valid and arms a switch with a boundary B. The arm is refused when a switch is
-pending, the target bank is not valid, or B is not later than the time base in
-the arming cycle.
+pending, the target bank is not valid, or B is not later than the expected time
+of the cycle in which the arm is applied. It is also refused in a discontinuity
+cycle and in the flush cycle after it.
 
 * While the switch is pending, a frame with ``T_c >= B`` is bound to the new
   bank and an earlier one to the old bank.
@@ -365,13 +375,14 @@ the arming cycle.
 * A frame is bound with the switch state of its header beat, and the floor is
   checked as it stands at its decision beat.
 * A discontinuity t while a switch is pending resolves it in the flush cycle
-  t + 1, ahead of any timed event of that cycle. The switch completes when the
-  active bank had already changed (in t or before) and is cancelled
-  otherwise, so a step that lands on B has not reached it. Either way the
-  floor is cleared.
+  t + 1. The switch completes when the active bank had already changed (in t
+  or before) and is cancelled otherwise, so a step that lands on B has not
+  reached it. Either way the floor is cleared, and the resolved switch has no
+  active-bank change or retirement after t + 1.
 
-The arm is checked against the expected time of the cycle in which it is
-applied, and is refused in a cycle that has none.
+An arm with B one cycle after the expected time of its cycle is valid, so the
+hardware keeps B - 1 and B + D - 1 ready from the SWITCH and DELAY registers
+before the arm is applied.
 
 A bank is locked against table writes while it is the active bank, while a
 switch is pending (both banks), and while a job in a slot is bound to it.
@@ -384,18 +395,22 @@ every job, slot, engine, counter, the error-record FIFO, the register file,
 the bank valid bits and the pending switch, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid.
 
-Every output port is driven from a flop, so the ports follow the reset one
-cycle late:
+Every output port is driven from a flop. The block registers i_rst_n once and
+resets its logic from that register, so the logic is in reset one cycle after
+the port, while the port flops take i_rst_n directly. With r the first cycle
+in which i_rst_n is low and a the first cycle in which it is high again:
 
-* In the first cycle in which i_rst_n is low the outputs still show the state
-  of the cycle before. A transfer whose handshake completes in that cycle is
-  lost, because the logic behind the port is cleared at the end of the cycle.
-  A correction beat presented in that cycle is the last of its packet.
-* From the second cycle of reset up to and including the first cycle after
-  reset, every ready, every valid and o_irq are low, so no port accepts a
-  transfer.
-* From the second cycle after reset every port accepts transfers, except
-  that the table port's W channel waits for its AW as AXI allows.
+* In cycle r the block runs normally, so a transfer whose handshake completes
+  in r is taken by logic that is not in reset. The logic is cleared at the end
+  of r + 1, so nothing that transfer started (a write, a read response, a
+  frame, a table burst) completes, and no response is sent for it. A master
+  whose transfer is outstanding when the block is reset must treat it as lost.
+* From r + 1 up to and including a, every ready, every valid and o_irq are
+  low, so no port accepts a transfer while the logic behind it is in reset.
+  A correction packet in progress stops after the beat presented in r, and a
+  beat lost in r is not counted as an overflow.
+* From a + 1, the second cycle after reset, every port accepts transfers,
+  except that the table port's W channel waits for its AW as AXI allows.
 
 AXI and AXI4-Stream masters hold VALID low in reset. A VALID that is high
 anyway is not taken before the second cycle after reset, and a transfer
