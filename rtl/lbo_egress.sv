@@ -38,6 +38,7 @@ module lbo_egress
   localparam int BUF_BEATS = 2 ** BEAT_SEL_W;
   localparam int BUF_BITS = BUF_BEATS * AXIS_W;
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
+  localparam int HALF_W = TIME_W / 2;
   localparam int CHECK_COLS = 8;  // columns per ADJ read
   localparam int CHECK_SHIFT = $clog2(CHECK_COLS);
   localparam int CHECK_WORD_W = COL_W - CHECK_SHIFT;
@@ -92,6 +93,8 @@ module lbo_egress
   logic       [    AXIS_W-1:0] sample_hd;
   logic       [    AXIS_W-1:0] sample_flip;
   logic       [    AXIS_W-1:0] sample_in_range;
+  logic                        gather_stop;
+  logic       [     SLOTS-1:0] committed_r;  // header decided, packet goes ahead
 
   always_comb begin
     gather_rec  = i_rec[gather_slot_r];
@@ -112,6 +115,10 @@ module lbo_egress
     end
   end
 
+  // A flush stops the gather unless its job is already committed, which can
+  // happen for the last beats of a long packet.
+  assign gather_stop = i_flush && !committed_r[gather_slot_r];
+
   always_comb begin
     gather_active_nxt = gather_active_r;
     gather_slot_nxt   = gather_slot_r;
@@ -125,7 +132,7 @@ module lbo_egress
       gather_slot_nxt   = i_cut_slot;
       gather_beat_nxt   = '0;
     end
-    if (i_flush) gather_active_nxt = 1'b0;
+    if (gather_stop) gather_active_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -156,7 +163,7 @@ module lbo_egress
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
     end else begin
-      write_valid_r <= gather_active_r && !i_flush;
+      write_valid_r <= gather_active_r && !gather_stop;
     end
   end
 
@@ -193,13 +200,21 @@ module lbo_egress
   end
 
   // HEADER AND RELEASE TIME
-  logic [ SLOTS-1:0]                 armed_r;
-  logic [ SLOTS-1:0]                 armed_nxt;
-  logic [ SLOTS-1:0][    AXIS_W-1:0] header_r;
-  logic [ SLOTS-1:0][    TIME_W-1:0] release_time_r;
-  logic [ SLOTS-1:0][BEAT_CNT_W-1:0] beats_r;
-  logic                              header_load;
-  logic [AXIS_W-1:0]                 header_word;
+  // R is stored with the header. R - 1, the time base of the cycle that
+  // decides the header, follows in two cycles, low half first.
+  logic [     SLOTS-1:0]                 armed_r;
+  logic [     SLOTS-1:0]                 armed_nxt;
+  logic [     SLOTS-1:0][    AXIS_W-1:0] header_r;
+  logic [     SLOTS-1:0][    TIME_W-1:0] release_time_r;
+  logic [     SLOTS-1:0][    TIME_W-1:0] decide_time_r;
+  logic [     SLOTS-1:0][BEAT_CNT_W-1:0] beats_r;
+  logic                                  header_load;
+  logic [    AXIS_W-1:0]                 header_word;
+  logic [     SLOTS-1:0]                 decide_borrow_r;
+  logic                                  prep_valid_r;
+  logic [SLOT_IDX_W-1:0]                 prep_slot_r;
+  logic                                  arm_valid_r;
+  logic [SLOT_IDX_W-1:0]                 arm_slot_r;
 
   assign header_load = gather_active_r && (gather_beat_r == '0) && !i_flush;
 
@@ -220,26 +235,53 @@ module lbo_egress
       release_time_r[gather_slot_r] <= gather_rec.release_time;
       beats_r[gather_slot_r]        <= gather_nb;
     end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (prep_valid_r && (prep_slot_r == SLOT_IDX_W'(s))) begin
+        decide_time_r[s][HALF_W-1:0] <= release_time_r[s][HALF_W-1:0] - 1'b1;
+        decide_borrow_r[s] <= (release_time_r[s][HALF_W-1:0] == '0);
+      end
+      if (arm_valid_r && (arm_slot_r == SLOT_IDX_W'(s))) begin
+        decide_time_r[s][TIME_W-1:HALF_W] <=
+            release_time_r[s][TIME_W-1:HALF_W] - HALF_W'(decide_borrow_r[s]);
+      end
+    end
   end
 
-  // RELEASE MATCH
-  logic [     SLOTS-1:0] release_match;
-  logic                  release_fire;
-  logic [SLOT_IDX_W-1:0] release_slot;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prep_valid_r <= 1'b0;
+      prep_slot_r  <= '0;
+      arm_valid_r  <= 1'b0;
+      arm_slot_r   <= '0;
+    end else begin
+      prep_valid_r <= header_load;
+      prep_slot_r  <= gather_slot_r;
+      arm_valid_r  <= prep_valid_r;
+      arm_slot_r   <= prep_slot_r;
+    end
+  end
+
+  // RELEASE DECISION
+  // The header is committed in the cycle before its expected time R and leaves
+  // from the port flops. A time step in this cycle leaves the next one without
+  // an expected time, and a flush cancels every job not yet committed.
+  logic [     SLOTS-1:0] release_hit;
+  logic                  commit;
+  logic [SLOT_IDX_W-1:0] commit_slot;
 
   always_comb begin
-    release_slot = '0;
+    commit_slot = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      release_match[s] = armed_r[s] && (i_time_base == release_time_r[s]);
-      if (release_match[s]) release_slot = SLOT_IDX_W'(s);
+      release_hit[s] = armed_r[s] && (i_time_base == decide_time_r[s]);
+      if (release_hit[s]) commit_slot = SLOT_IDX_W'(s);
     end
-    release_fire = (|release_match) && !i_flush && i_rst_n;
+    commit = (|release_hit) && !i_step_now && !i_flush;
   end
 
   always_comb begin
     armed_nxt = armed_r;
-    if (header_load) armed_nxt[gather_slot_r] = 1'b1;
-    if (release_fire) armed_nxt[release_slot] = 1'b0;
+    if (arm_valid_r) armed_nxt[arm_slot_r] = 1'b1;
+    if (commit) armed_nxt[commit_slot] = 1'b0;
     if (i_flush) armed_nxt = '0;
   end
 
@@ -251,47 +293,49 @@ module lbo_egress
     end
   end
 
-  // DATA BEATS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      committed_r <= '0;
+    end else begin
+      if (i_cut_valid) committed_r[i_cut_slot] <= 1'b0;
+      if (commit) committed_r[commit_slot] <= 1'b1;
+    end
+  end
+
+  // DATA BEAT SEQUENCE
+  // Beat b of a packet is loaded into the port flops in cycle R + b - 1.
   logic                  send_active_r;
   logic                  send_active_nxt;
   logic [SLOT_IDX_W-1:0] send_slot_r;
   logic [SLOT_IDX_W-1:0] send_slot_nxt;
   logic [BEAT_IDX_W-1:0] send_beat_r;
   logic [BEAT_IDX_W-1:0] send_beat_nxt;
+  logic [BEAT_SEL_W-1:0] send_word_r;
+  logic [BEAT_SEL_W-1:0] send_word_nxt;
   logic                  send_last_r;
   logic                  send_last_nxt;
-  logic [    AXIS_W-1:0] send_data_r;
-  logic [    AXIS_W-1:0] send_data_nxt;
-  logic                  send_done;
-  logic [SLOT_IDX_W-1:0] next_slot;
-  logic [BEAT_SEL_W-1:0] next_beat;
-
-  assign send_done = send_active_r && send_last_r;
 
   always_comb begin
     send_active_nxt = send_active_r;
     send_slot_nxt   = send_slot_r;
     send_beat_nxt   = send_beat_r;
+    send_word_nxt   = send_word_r;
     send_last_nxt   = send_last_r;
-    next_slot       = send_slot_r;
-    next_beat       = BEAT_SEL_W'(send_beat_r);
 
     if (send_active_r) begin
       send_beat_nxt = send_beat_r + 1'b1;
+      send_word_nxt = send_word_r + 1'b1;
       send_last_nxt = (send_beat_r == BEAT_IDX_W'(beats_r[send_slot_r]) - 1'b1);
       if (send_last_r) send_active_nxt = 1'b0;
     end
 
-    if (release_fire) begin
+    if (commit) begin
       send_active_nxt = 1'b1;
-      send_slot_nxt   = release_slot;
+      send_slot_nxt   = commit_slot;
       send_beat_nxt   = BEAT_IDX_W'(1);
-      send_last_nxt   = (beats_r[release_slot] == BEAT_CNT_W'(1));
-      next_slot       = release_slot;
-      next_beat       = '0;
+      send_word_nxt   = '0;
+      send_last_nxt   = (beats_r[commit_slot] == BEAT_CNT_W'(1));
     end
-
-    send_data_nxt = buffer_r[next_slot][next_beat*AXIS_W+:AXIS_W];
   end
 
   always_ff @(posedge i_clk) begin
@@ -299,34 +343,63 @@ module lbo_egress
       send_active_r <= 1'b0;
       send_slot_r   <= '0;
       send_beat_r   <= '0;
+      send_word_r   <= '0;
       send_last_r   <= 1'b0;
-      send_data_r   <= '0;
     end else begin
       send_active_r <= send_active_nxt;
       send_slot_r   <= send_slot_nxt;
       send_beat_r   <= send_beat_nxt;
+      send_word_r   <= send_word_nxt;
       send_last_r   <= send_last_nxt;
-      send_data_r   <= send_data_nxt;
     end
   end
 
   // CORRECTION PORT
-  // Data and beat index skip the flush and reset gating, which only TVALID
-  // needs, to keep the time-base compare to output path short.
-  logic header_select;
-  assign header_select = |release_match;
+  // Every port signal is a flop. The header word is selected in front of them
+  // in its deciding cycle.
+  logic                  cor_valid_r;
+  logic                  cor_header_r;
+  logic [SLOT_IDX_W-1:0] cor_slot_r;
+  logic [    AXIS_W-1:0] cor_data_r;
+  logic [BEAT_IDX_W-1:0] cor_user_r;
+  logic                  cor_last_r;
+  logic [    AXIS_W-1:0] cor_data_nxt;
 
   always_comb begin
-    o_cor_tvalid = release_fire || (send_active_r && i_rst_n);
-    o_cor_tdata  = header_select ? header_r[release_slot] : send_data_r;
-    o_cor_tuser  = header_select ? '0 : send_beat_r;
-    o_cor_tlast  = !release_fire && send_active_r && send_last_r;
+    if (commit) begin
+      cor_data_nxt = header_r[commit_slot];
+    end else begin
+      cor_data_nxt = buffer_r[send_slot_r][send_word_r*AXIS_W+:AXIS_W];
+    end
   end
 
-  assign o_released_valid = release_fire;
-  assign o_released_slot  = release_slot;
-  assign o_ev_released    = release_fire;
-  assign o_ev_status      = status_e'(header_r[release_slot][HDR_STATUS_LSB+:4]);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cor_valid_r  <= 1'b0;
+      cor_header_r <= 1'b0;
+      cor_slot_r   <= '0;
+      cor_data_r   <= '0;
+      cor_user_r   <= '0;
+      cor_last_r   <= 1'b0;
+    end else begin
+      cor_valid_r  <= commit || send_active_r;
+      cor_header_r <= commit;
+      cor_slot_r   <= commit ? commit_slot : send_slot_r;
+      cor_user_r   <= (send_active_r && !commit) ? send_beat_r : '0;
+      cor_last_r   <= send_active_r && send_last_r && !commit;
+      if (commit || send_active_r) cor_data_r <= cor_data_nxt;
+    end
+  end
+
+  assign o_cor_tvalid     = cor_valid_r;
+  assign o_cor_tdata      = cor_data_r;
+  assign o_cor_tuser      = cor_user_r;
+  assign o_cor_tlast      = cor_last_r;
+
+  assign o_released_valid = cor_header_r;
+  assign o_released_slot  = cor_slot_r;
+  assign o_ev_released    = cor_header_r;
+  assign o_ev_status      = status_e'(cor_data_r[HDR_STATUS_LSB+:4]);
 
   // OVERFLOW
   logic beat_lost;
@@ -334,8 +407,8 @@ module lbo_egress
   logic packet_lost;
   logic overflow_r;
 
-  assign beat_lost   = o_cor_tvalid && !i_cor_tready;
-  assign packet_lost = !release_fire && packet_lost_r;
+  assign beat_lost   = cor_valid_r && !i_cor_tready;
+  assign packet_lost = !cor_header_r && packet_lost_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,13 +430,16 @@ module lbo_egress
   logic [SLOT_IDX_W-1:0] queue_slot_r;
   logic [SLOT_IDX_W-1:0] queue_slot_nxt;
   logic                  check_start;
+  logic                  send_done;
+
+  assign send_done = cor_valid_r && cor_last_r;
 
   always_comb begin
     queue_valid_nxt = queue_valid_r && !check_start;
     queue_slot_nxt  = queue_slot_r;
     if (send_done) begin
       queue_valid_nxt = 1'b1;
-      queue_slot_nxt  = send_slot_r;
+      queue_slot_nxt  = cor_slot_r;
     end
   end
 
@@ -527,10 +603,10 @@ module lbo_egress
     i_cut_valid |-> !gather_active_r || i_flush)
   else $error("cutoff while the previous gather runs");
   a_header_during_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_fire |-> !send_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !send_active_r)
   else $error("header released inside another packet");
   a_one_release_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_hit))
   else $error("two slots release in one cycle");
   a_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -545,8 +621,8 @@ module lbo_egress
   ))
   else $error("egress control output unknown");
   a_tvalid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_cor_tvalid)
-  else $error("correction beat during reset");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_cor_tvalid)
+  else $error("correction beat after the first cycle of reset");
 `endif
 
 endmodule

@@ -74,68 +74,72 @@ module lbo_job_seq
   } phase_e;
 
   // SLOTS
-  slot_rec_t [ SLOTS-1:0]            rec;
-  logic      [ SLOTS-1:0][TAG_W-1:0] slot_tag;
-  logic      [ SLOTS-1:0]            busy;
-  logic      [ SLOTS-1:0]            released;
-  logic      [ SLOTS-1:0]            cut_done;
-  logic      [ SLOTS-1:0]            cut_hit;
-  phase_e    [ SLOTS-1:0]            phase_r;
-  phase_e    [ SLOTS-1:0]            phase_nxt;
-  logic      [ TAG_W-1:0]            adm_count_r;
+  slot_rec_t [SLOTS-1:0]            rec;
+  logic      [SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic      [SLOTS-1:0]            busy;
+  logic      [SLOTS-1:0]            released;
+  logic      [SLOTS-1:0]            cut_done;
+  logic      [SLOTS-1:0]            cut_hit;
+  phase_e    [SLOTS-1:0]            phase_r;
+  phase_e    [SLOTS-1:0]            phase_nxt;
+  logic      [TAG_W-1:0]            adm_count_r;
 
   // ADMISSION
-  logic                              adm_slot;
-  logic      [ SLOTS-1:0]            admit;
-  logic      [ N_MAX-1:0]            prior_hd;
-  logic      [       1:0][N_MAX-1:0] col_mask;
+  logic                             adm_slot;
+  logic      [SLOTS-1:0]            admit;
+  logic      [N_MAX-1:0]            prior_hd;
+  logic      [      1:0][N_MAX-1:0] col_mask;
 
   // FLUSH AND CUTOFF
-  logic      [ SLOTS-1:0]            flush_slot;
-  logic      [ SLOTS-1:0]            cut_now;
-  logic      [ SLOTS-1:0]            stop;
-  logic      [ SLOTS-1:0]            free;
-  reason_e                           flush_reason;
+  logic      [SLOTS-1:0]            releasing;
+  logic      [SLOTS-1:0]            flush_slot;
+  logic      [SLOTS-1:0]            cut_now;
+  logic      [SLOTS-1:0]            stop;
+  logic      [SLOTS-1:0]            free;
+  reason_e                          flush_reason;
 
   // ENGINES
-  logic                              bp_busy_r;
-  logic                              bp_busy_nxt;
-  logic                              bp_owner_r;
-  logic                              bp_owner_nxt;
-  logic                              osd_busy_r;
-  logic                              osd_busy_nxt;
-  logic                              osd_owner_r;
-  logic                              osd_owner_nxt;
-  logic      [ SLOTS-1:0]            bp_waiting;
-  logic      [ SLOTS-1:0]            osd_waiting;
-  logic                              bp_grant_slot;
-  logic                              osd_grant_slot;
-  logic                              bp_sel;
-  logic                              osd_sel;
+  logic                             bp_busy_r;
+  logic                             bp_busy_nxt;
+  logic                             bp_owner_r;
+  logic                             bp_owner_nxt;
+  logic                             osd_busy_r;
+  logic                             osd_busy_nxt;
+  logic                             osd_owner_r;
+  logic                             osd_owner_nxt;
+  logic      [SLOTS-1:0]            bp_queued;
+  logic      [SLOTS-1:0]            osd_queued;
+  logic      [SLOTS-1:0]            bp_waiting;
+  logic      [SLOTS-1:0]            osd_waiting;
+  logic                             bp_grant_slot;
+  logic                             osd_grant_slot;
+  logic                             bp_sel;
+  logic                             osd_sel;
 
   // ENGINE EVENTS
-  logic                              bp_event_slot;
-  logic                              bp_event_ok;
-  logic                              osd_event_slot;
-  logic                              osd_event_ok;
-  logic                              bp_hd_take;
-  logic                              bp_conv_take;
-  logic                              bp_done_take;
-  logic                              osd_done_take;
-  logic      [ N_MAX-1:0]            bp_hd_masked;
+  logic                             bp_event_slot;
+  logic                             bp_event_ok;
+  logic                             osd_event_slot;
+  logic                             osd_event_ok;
+  logic                             bp_hd_take;
+  logic                             bp_conv_take;
+  logic                             bp_done_take;
+  logic                             osd_done_take;
+  logic      [N_MAX-1:0]            bp_hd_masked;
 
   // FLUSH
   assign o_flush = i_time_step || i_sw_flush;
   assign flush_reason = i_time_step ? RSN_FLUSH_TIME : RSN_FLUSH_SW;
 
-  // A release pulse in a flush cycle is ignored, because the egress sends no
-  // header in that cycle.
+  // A header on the port in the flush cycle was committed in the cycle before,
+  // so its job is kept.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      flush_slot[s] = o_flush && busy[s] && !released[s];
+      releasing[s] = i_released_valid && (i_released_slot == SLOT_IDX_W'(s));
+      flush_slot[s] = o_flush && busy[s] && !released[s] && !releasing[s];
       cut_now[s] = cut_hit[s] && !flush_slot[s];
       stop[s] = cut_now[s] || flush_slot[s];
-      free[s] = flush_slot[s] || (i_free_valid && (int'(i_free_slot) == s));
+      free[s] = flush_slot[s] || (i_free_valid && (i_free_slot == SLOT_IDX_W'(s)));
     end
   end
 
@@ -157,14 +161,14 @@ module lbo_job_seq
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      admit[s] = i_adm_valid && (int'(adm_slot) == s);
+      admit[s] = i_adm_valid && (adm_slot == SLOT_IDX_W'(s));
     end
   end
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       for (int j = 0; j < N_MAX; j++) begin
-        col_mask[b][j] = (j < int'(i_bank_param[b].n));
+        col_mask[b][j] = (NCNT_W'(j) < i_bank_param[b].n);
       end
     end
     for (int j = 0; j < N_MAX; j++) begin
@@ -181,19 +185,22 @@ module lbo_job_seq
   end
 
   // BP GRANT AND OSD HANDOVER
-  // A job cut off or flushed in this cycle leaves the queue at once, so the
-  // other job can take a free engine in the same cycle. At most one job waits
-  // for each engine, because an engine busy with a job holds that job's slot,
-  // so admission order needs no tracking.
+  // At most one job waits for each engine, because an engine busy with a job
+  // holds that job's slot, so admission order needs no tracking. The granted
+  // slot is the waiting one whether or not it stops in this cycle, which keeps
+  // the cutoff and the flush off the engine's tag, bank and syndrome. A job
+  // that stops is not started.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      bp_waiting[s]  = busy[s] && (phase_r[s] == PH_WAIT_BP) && !stop[s];
-      osd_waiting[s] = busy[s] && (phase_r[s] == PH_WAIT_OSD) && !stop[s];
+      bp_queued[s]   = busy[s] && (phase_r[s] == PH_WAIT_BP);
+      osd_queued[s]  = busy[s] && (phase_r[s] == PH_WAIT_OSD);
+      bp_waiting[s]  = bp_queued[s] && !stop[s];
+      osd_waiting[s] = osd_queued[s] && !stop[s];
     end
   end
 
-  assign bp_grant_slot = bp_waiting[1];
-  assign osd_grant_slot = osd_waiting[1];
+  assign bp_grant_slot = bp_queued[1];
+  assign osd_grant_slot = osd_queued[1];
   assign o_bp_start = !bp_busy_r && (|bp_waiting);
   assign o_osd_start = !osd_busy_r && (|osd_waiting);
   assign o_bp_release = o_osd_start;
@@ -280,15 +287,15 @@ module lbo_job_seq
         phase_nxt[s] = PH_IDLE;
       end else if (cut_now[s]) begin
         phase_nxt[s] = PH_DONE;
-      end else if (o_bp_start && (int'(bp_grant_slot) == s)) begin
+      end else if (o_bp_start && (bp_grant_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_BP;
-      end else if (o_osd_start && (int'(osd_grant_slot) == s)) begin
+      end else if (o_osd_start && (osd_grant_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_OSD;
-      end else if (bp_conv_take && (int'(bp_event_slot) == s)) begin
+      end else if (bp_conv_take && (bp_event_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_DONE;
-      end else if (bp_done_take && (int'(bp_event_slot) == s)) begin
+      end else if (bp_done_take && (bp_event_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_WAIT_OSD;
-      end else if (osd_done_take && (int'(osd_event_slot) == s)) begin
+      end else if (osd_done_take && (osd_event_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_DONE;
       end
     end
@@ -309,13 +316,14 @@ module lbo_job_seq
     logic bp_here;
     logic osd_here;
 
-    assign bp_here  = (int'(bp_event_slot) == s);
-    assign osd_here = osd_event_ok && (int'(osd_event_slot) == s);
+    assign bp_here  = (bp_event_slot == SLOT_IDX_W'(s));
+    assign osd_here = osd_event_ok && (osd_event_slot == SLOT_IDX_W'(s));
 
     lbo_slot_rec u_rec (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
         .i_time_base        (i_time_base),
+        .i_step_now         (i_step_now),
         .i_admit            (admit[s]),
         .i_adm_job_id       (i_adm_job_id),
         .i_adm_bank         (i_adm_bank),
@@ -342,7 +350,7 @@ module lbo_job_seq
         .i_best_scored      (i_best_scored),
         .i_best_complete    (i_best_complete),
         .i_cut              (cut_now[s]),
-        .i_released         (i_released_valid && (int'(i_released_slot) == s) && !o_flush),
+        .i_released         (releasing[s]),
         .i_free             (free[s]),
         .o_rec              (rec[s]),
         .o_map              (o_rec_map[s]),
@@ -389,13 +397,17 @@ module lbo_job_seq
                           && !released[i_released_slot]))
   else $error("header of a slot that is free, not cut off or already sent");
 
+  a_release_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_released_valid |-> !i_time_step)
+  else $error("header in the flush cycle of a time step");
+
   a_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid |-> (busy[i_free_slot] && released[i_free_slot]))
   else $error("slot freed twice or before its header");
 
   a_one_osd_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(osd_waiting[0] && osd_waiting[1]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(osd_queued[0] && osd_queued[1]))
   else $error("two jobs waiting for the OSD engine");
 
   a_bp_owner_phase :
@@ -422,11 +434,8 @@ module lbo_job_seq
   ))
   else $error("sequencer control output unknown");
   a_one_bp_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_waiting))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_queued))
   else $error("two jobs wait for the BP engine");
-  a_one_osd_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&osd_waiting))
-  else $error("two jobs wait for the OSD engine");
 `endif
 
 endmodule

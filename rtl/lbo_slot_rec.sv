@@ -5,6 +5,7 @@ module lbo_slot_rec
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic       [  TIME_W-1:0]            i_time_base,
+    input  logic                                 i_step_now,
     input  logic                                 i_admit,
     input  logic       [JOB_ID_W-1:0]            i_adm_job_id,
     input  logic                                 i_adm_bank,
@@ -41,7 +42,7 @@ module lbo_slot_rec
 );
 
   localparam int HALF_W = TIME_W / 2;
-  localparam logic [HALF_W:0] LEAD = (HALF_W + 1)'(CUTOFF_LEAD);
+  localparam logic [HALF_W:0] LEAD = (HALF_W + 1)'(CUTOFF_LEAD + 1);  // decided a cycle ahead
 
   // CONTROL
   logic                                 busy_r;
@@ -52,6 +53,7 @@ module lbo_slot_rec
   logic                                 cut_nxt;
   logic                                 arm_pending_r;
   logic                                 armed_r;
+  logic                                 cut_hit_r;
 
   // RECORD FIELDS
   logic       [JOB_ID_W-1:0]            job_id_r;
@@ -70,7 +72,7 @@ module lbo_slot_rec
   logic       [   TAG_W-1:0]            tag_r;
   map_entry_t [   N_MAX-1:0]            map_r;
 
-  // CUTOFF TIME, R - CUTOFF_LEAD IN TWO HALVES
+  // CUTOFF DECISION TIME, R - CUTOFF_LEAD - 1 IN TWO HALVES
   logic       [    HALF_W:0]            cut_lo_diff;
   logic       [  HALF_W-1:0]            cut_lo_r;
   logic                                 cut_borrow_r;
@@ -126,7 +128,19 @@ module lbo_slot_rec
     end
   end
 
-  assign o_cut_hit  = busy_r && armed_r && !cut_r && (i_time_base == {cut_hi_r, cut_lo_r});
+  // The cutoff is decided in the cycle before it, so that it leaves from a flop.
+  // A time step in the deciding cycle leaves the next cycle without an
+  // expected time, so no cutoff falls in it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_hit_r <= 1'b0;
+    end else begin
+      cut_hit_r <= busy_r && armed_r && !cut_r && !i_cut && !i_free && !i_step_now
+          && (i_time_base == {cut_hi_r, cut_lo_r});
+    end
+  end
+
+  assign o_cut_hit  = cut_hit_r;
   assign o_cut_done = cut_r;
 
   // ADMISSION FIELDS
@@ -190,13 +204,18 @@ module lbo_slot_rec
 
   // PIVOT MAP
   // Pivot flags are cleared at admission so that a map never shows a
-  // previous job's pivots.
+  // previous job's pivots. Row fields take no admission term, which keeps the
+  // admission fan-out to one flag per column, and no map write reaches a slot
+  // in its admission cycle.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < N_MAX; j++) begin
       if (i_admit) begin
         map_r[j].pivot <= 1'b0;
-      end else if (i_map_wr && (int'(i_map_col) == j)) begin
-        map_r[j] <= i_map_entry;
+      end else if (i_map_wr && (i_map_col == COL_W'(j))) begin
+        map_r[j].pivot <= i_map_entry.pivot;
+      end
+      if (i_map_wr && (i_map_col == COL_W'(j))) begin
+        map_r[j].row <= i_map_entry.row;
       end
     end
   end
@@ -242,6 +261,10 @@ module lbo_slot_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> busy_r)
   else $error("free slot released again");
 
+  a_no_map_at_admit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> !i_map_wr)
+  else $error("map write in the admission cycle");
+
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cut_r |-> !(i_hd_wr || i_conv || i_map_wr || i_osd0_wr || i_best_wr))
@@ -250,6 +273,10 @@ module lbo_slot_rec
   a_armed_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> ##2 armed_r)
   else $error("cutoff time not ready two cycles after admission");
+
+  a_hit_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_hit |-> (busy_r && !cut_r))
+  else $error("cutoff decided for a free or already cut slot");
 `endif
 
 endmodule
