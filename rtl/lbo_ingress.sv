@@ -4,7 +4,6 @@ module lbo_ingress
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
-    input  logic        [  TIME_W-1:0] i_time_base,
     input  logic        [  TIME_W-1:0] i_time_prev,
     input  logic                       i_syn_tvalid,
     output logic                       o_syn_tready,
@@ -36,12 +35,14 @@ module lbo_ingress
 
   localparam int HALF_W = TIME_W / 2;
   localparam int BEAT_CNT_W = $clog2(SYN_BEATS_MAX + 2);
-  localparam int LATE_W = DELAY_W + 1;
+  localparam int LOW_W = DELAY_W;  // low part of a time that D reaches
+  localparam int UP_W = TIME_W - LOW_W;
+  localparam int BOUND_W = LOW_W + 2;
   localparam int PKT_W = $clog2(COR_BEATS_MAX + 2);
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int unsigned BEAT_ROUND = AXIS_W - 1;
   localparam logic [BEAT_CNT_W-1:0] BEAT_SAT = BEAT_CNT_W'(SYN_BEATS_MAX + 1);
-  localparam logic [LATE_W-1:0] LATE_MARGIN = LATE_W'(LATE_MIN);
+  localparam logic [BOUND_W-1:0] LATE_BOUND = BOUND_W'(LATE_MIN);
 
   typedef enum logic [1:0] {
     FR_HEADER,
@@ -83,25 +84,32 @@ module lbo_ingress
   logic                          s1_enable_r;
   logic         [           1:0] s1_bank_valid_r;
   logic                          s1_framing_r;
-  logic         [    TIME_W-1:0] s1_decision_time_r;
-  logic         [   DELAY_W-1:0] s1_delay_r;
-  logic         [    HALF_W-1:0] s1_release_lo_r;
+  logic         [     LOW_W-1:0] s1_release_low_r;
   logic                          s1_release_carry_r;
-  logic         [    HALF_W-1:0] s1_age_lo_r;
-  logic                          s1_age_borrow_r;
+  logic         [     LOW_W-1:0] s1_bound_low_r;
+  logic                          s1_bound_neg_r;
+  logic                          s1_bound_high_r;
+  logic         [      UP_W-1:0] s1_capture_inc_r;
+  logic         [     PKT_W-1:0] s1_packet_beats_r;
   logic                          s1_floor_valid_r;
   logic                          s1_floor_hi_lt_r;
   logic                          s1_floor_hi_eq_r;
   logic                          s1_floor_lo_lt_r;
 
-  logic         [      HALF_W:0] release_lo_sum;
-  logic         [      HALF_W:0] age_lo_diff;
-  logic         [    HALF_W-1:0] release_hi;
-  logic         [      HALF_W:0] age_hi_diff;
+  logic         [       LOW_W:0] release_low_sum;
+  logic         [   BOUND_W-1:0] bound_sum;
+  logic         [     PKT_W-1:0] packet_beats;
+  logic         [    TIME_W-1:0] release_time;
+  logic                          now_up_gt;
+  logic                          now_up_eq;
+  logic                          now_up_eq_inc;
+  logic                          now_low_lt;
+  logic                          now_low_gt_bound;
+  logic                          age_up_zero;
+  logic                          late_low;
   logic                          future;
   logic                          late_time;
   logic                          late_floor;
-  logic         [     PKT_W-1:0] packet_beats;
   logic         [      HALF_W:0] end_lo_sum;
   logic         [     M_MAX-1:0] row_mask;
   reason_e                       pre_reason;
@@ -110,8 +118,6 @@ module lbo_ingress
   logic                          s2_valid_r;
   reason_e                       s2_pre_reason_r;
   logic                          s2_late_r;
-  logic                          s2_step_r;  // time step in the cycle after the decision beat
-  logic                          step_late;
   logic                          s2_coll_hi_lt_r;
   logic                          s2_coll_hi_eq_r;
   logic                          s2_coll_lo_lt_r;
@@ -132,9 +138,19 @@ module lbo_ingress
   logic         [    TIME_W-1:0] ref_end_r;
 
   // READY
-  // Ready follows the reset input directly so that the first cycle after
-  // reset already accepts a beat.
-  assign o_syn_tready = i_rst_n;
+  // Ready is a flop, low from the second cycle of reset through the first
+  // cycle after it.
+  logic                          ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
+
+  assign o_syn_tready = ready_r;
 
   // BEAT DECODE
   assign beat_fire = i_syn_tvalid && o_syn_tready;
@@ -209,8 +225,13 @@ module lbo_ingress
   end
 
   // STAGE 1
-  assign release_lo_sum = {1'b0, capture_r[HALF_W-1:0]} + (HALF_W + 1)'(i_delay);
-  assign age_lo_diff = {1'b0, i_time_base[HALF_W-1:0]} - {1'b0, capture_r[HALF_W-1:0]};
+  // D reaches only the low part of R = T_c + D, and the upper part takes the
+  // carry in stage 2. The late bound B = T_c + D - LATE_MIN is kept as its
+  // low part with two flags, which is all the compare in stage 2 needs.
+  assign release_low_sum = {1'b0, capture_r[LOW_W-1:0]} + {1'b0, i_delay};
+  assign bound_sum = BOUND_W'(capture_r[LOW_W-1:0]) + BOUND_W'(i_delay) - LATE_BOUND;
+  assign packet_beats =
+      PKT_W'(((32'(i_bank_param[frame_bank].n) + BEAT_ROUND) >> BEAT_SHIFT) + 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,12 +246,13 @@ module lbo_ingress
       s1_enable_r <= i_enable;
       s1_bank_valid_r <= i_bank_valid;
       s1_framing_r <= framing_err;
-      s1_decision_time_r <= i_time_base;
-      s1_delay_r <= i_delay;
-      s1_release_lo_r <= release_lo_sum[HALF_W-1:0];
-      s1_release_carry_r <= release_lo_sum[HALF_W];
-      s1_age_lo_r <= age_lo_diff[HALF_W-1:0];
-      s1_age_borrow_r <= age_lo_diff[HALF_W];
+      s1_release_low_r <= release_low_sum[LOW_W-1:0];
+      s1_release_carry_r <= release_low_sum[LOW_W];
+      s1_bound_low_r <= bound_sum[LOW_W-1:0];
+      s1_bound_neg_r <= bound_sum[BOUND_W-1];
+      s1_bound_high_r <= !bound_sum[BOUND_W-1] && bound_sum[LOW_W];
+      s1_capture_inc_r <= capture_r[TIME_W-1:LOW_W] + 1'b1;
+      s1_packet_beats_r <= packet_beats;
       s1_floor_valid_r <= i_floor_valid;
       s1_floor_hi_lt_r <= capture_r[TIME_W-1:HALF_W] < i_floor_boundary[TIME_W-1:HALF_W];
       s1_floor_hi_eq_r <= capture_r[TIME_W-1:HALF_W] == i_floor_boundary[TIME_W-1:HALF_W];
@@ -239,22 +261,31 @@ module lbo_ingress
   end
 
   // STAGE 2
-  // A frame decided on its header beat has a stale capture time here, but it
-  // is always rejected for framing or an earlier reason.
-  assign release_hi = capture_r[TIME_W-1:HALF_W] + HALF_W'(s1_release_carry_r);
-  assign age_hi_diff = {1'b0, s1_decision_time_r[TIME_W-1:HALF_W]}
-      - {1'b0, capture_r[TIME_W-1:HALF_W]} - (HALF_W + 1)'(s1_age_borrow_r);
-  assign future = age_hi_diff[HALF_W];
+  // i_time_prev is T_L here. A frame decided on its header beat has a stale
+  // capture time, but it is always rejected for framing or an earlier reason.
+  assign release_time = {
+    s1_release_carry_r ? s1_capture_inc_r : capture_r[TIME_W-1:LOW_W], s1_release_low_r
+  };
 
-  // late when T_L - T_c + LATE_MIN > D
-  assign late_time = (age_hi_diff[HALF_W-1:0] != '0) || (s1_age_lo_r[HALF_W-1:DELAY_W] != '0)
-      || (({1'b0, s1_age_lo_r[DELAY_W-1:0]} + LATE_MARGIN) > {1'b0, s1_delay_r});
+  assign now_up_gt = i_time_prev[TIME_W-1:LOW_W] > capture_r[TIME_W-1:LOW_W];
+  assign now_up_eq = i_time_prev[TIME_W-1:LOW_W] == capture_r[TIME_W-1:LOW_W];
+  assign now_up_eq_inc = i_time_prev[TIME_W-1:LOW_W] == s1_capture_inc_r;
+  assign now_low_lt = i_time_prev[LOW_W-1:0] < capture_r[LOW_W-1:0];
+  assign now_low_gt_bound = i_time_prev[LOW_W-1:0] > s1_bound_low_r;
+
+  // future when T_c > T_L
+  assign future = !(now_up_gt || (now_up_eq && !now_low_lt));
+
+  // Late when the age T_L - T_c exceeds D - LATE_MIN. An age past the low
+  // part is always late, because D fits in it.
+  assign age_up_zero = now_low_lt ? now_up_eq_inc : now_up_eq;
+  assign late_low = now_low_lt ? (!s1_bound_high_r || now_low_gt_bound)
+      : (s1_bound_neg_r || (!s1_bound_high_r && now_low_gt_bound));
+  assign late_time = !age_up_zero || late_low;
   assign late_floor = s1_floor_valid_r
       && (s1_floor_hi_lt_r || (s1_floor_hi_eq_r && s1_floor_lo_lt_r));
 
-  assign packet_beats =
-      PKT_W'(((32'(i_bank_param[frame_bank].n) + BEAT_ROUND) >> BEAT_SHIFT) + 1'b1);
-  assign end_lo_sum = {1'b0, s1_release_lo_r} + (HALF_W + 1)'(packet_beats);
+  assign end_lo_sum = {1'b0, release_time[HALF_W-1:0]} + (HALF_W + 1)'(s1_packet_beats_r);
 
   always_comb begin
     for (int i = 0; i < M_MAX; i++) begin
@@ -291,15 +322,14 @@ module lbo_ingress
     if (s1_valid_r) begin
       s2_pre_reason_r <= pre_reason;
       s2_late_r <= late_time || late_floor;
-      s2_step_r <= i_time_step;
-      s2_coll_hi_lt_r <= release_hi < ref_end_r[TIME_W-1:HALF_W];
-      s2_coll_hi_eq_r <= release_hi == ref_end_r[TIME_W-1:HALF_W];
-      s2_coll_lo_lt_r <= s1_release_lo_r < ref_end_r[HALF_W-1:0];
-      s2_release_r <= {release_hi, s1_release_lo_r};
+      s2_coll_hi_lt_r <= release_time[TIME_W-1:HALF_W] < ref_end_r[TIME_W-1:HALF_W];
+      s2_coll_hi_eq_r <= release_time[TIME_W-1:HALF_W] == ref_end_r[TIME_W-1:HALF_W];
+      s2_coll_lo_lt_r <= release_time[HALF_W-1:0] < ref_end_r[HALF_W-1:0];
+      s2_release_r <= release_time;
       s2_end_lo_r <= end_lo_sum[HALF_W-1:0];
       s2_end_carry_r <= end_lo_sum[HALF_W];
       s2_capture_r <= capture_r;
-      s2_decision_time_r <= s1_decision_time_r;
+      s2_decision_time_r <= i_time_prev;
       s2_job_id_r <= job_id_r;
       s2_bank_r <= frame_bank;
       s2_row_mask_r <= row_mask;
@@ -307,10 +337,8 @@ module lbo_ingress
   end
 
   // ADMISSION DECISION
-  // A time step after the decision beat leaves R on the old time base, where
-  // the equality compares of cutoff and release might never match, so the
-  // frame is late.
-  assign step_late = s2_step_r || i_time_step;
+  // A time step in the cycle after the decision beat leaves R on the old time
+  // base. Its flush cycle is the admission cycle, and the frame is late.
   assign collision = ref_valid_r && (s2_coll_hi_lt_r || (s2_coll_hi_eq_r && s2_coll_lo_lt_r));
 
   always_comb begin
@@ -318,7 +346,7 @@ module lbo_ingress
       reason = s2_pre_reason_r;
     end else if (&i_slot_busy) begin
       reason = RSN_BUSY;
-    end else if (s2_late_r || step_late) begin
+    end else if (s2_late_r || i_time_step) begin
       reason = RSN_LATE;
     end else if (collision) begin
       reason = RSN_COLLISION;
@@ -388,8 +416,8 @@ module lbo_ingress
   else $error("rejection reason out of range");
 
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_syn_tready)
-  else $error("stream ready during reset");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_syn_tready)
+  else $error("stream ready after the first cycle of reset");
 `endif
 
 endmodule

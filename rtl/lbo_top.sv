@@ -192,7 +192,6 @@ module lbo_top
   lbo_ingress u_ingress (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_time_base     (i_time_base),
       .i_time_prev     (time_prev),
       .i_syn_tvalid    (i_syn_tvalid),
       .o_syn_tready    (o_syn_tready),
