@@ -39,6 +39,57 @@ Conventions
 * Engines get the parameters and priors of their bound bank, selected in
   lbo_top by the bank the sequencer holds for the engine.
 
+Time reference
+--------------
+
+lbo_time_ref holds the only registers of the raw time base. o_time_prev is the
+time base of the previous cycle, so its value plus one is the expected time of
+the current cycle. o_step_now compares the time base with that value from the
+second cycle after reset and is high in a discontinuity t. It is a
+combinational output and only loads flops. o_time_step is o_step_now
+registered, so it is high in the flush cycle f = t + 1.
+
+A timed event at time X is decided in the cycle before it. The unit keeps
+X - 1 in a register and loads the event flop with
+``i_time_base == X - 1 && !i_step_now``. The event then fires from that flop in
+the cycle whose expected time is X, and never in a flush cycle of a
+discontinuity, which has no expected time. The code store decides the
+active-bank change and the switch retirement by the same rule.
+
+================= =========== ======================= ========================
+event             decided in  register compared       flop that fires it
+================= =========== ======================= ========================
+cutoff c = R - 8  c - 1       R - 9 (lbo_slot_rec)    cut_hit_r in lbo_slot_rec
+header at R       R - 1       R - 1 (lbo_egress)      port flops in lbo_egress
+================= =========== ======================= ========================
+
+Magnitude compares on the time base (future, late, floor, arm) use
+o_time_prev, never the input.
+
+Ingress
+-------
+
+The ingress admits or rejects a frame in A = T_L + 2 over two stages. All
+work on the capture time and D that does not need the time base is done in
+the decision beat, so the stage that sees the time base only compares.
+
+* T_L, the decision beat: the frame flags, the low 16 bits of R = T_c + D and
+  their carry, the low 16 bits of the late bound T_c + D - 16 with flags for a
+  negative bound and a carry out of the low part, T_c's upper 48 bits plus
+  one, the packet length of the bound bank, and the floor compares.
+* T_L + 1, where i_time_prev is T_L: the future test (T_c > T_L) and the late
+  test by compares on the 48/16 split. The age T_L - T_c is below 2^16 when
+  the upper parts are equal, or differ by one with a borrow from the low part,
+  and only then does its low part meet the bound. R is completed by a select
+  between T_c's upper part and the stored increment. The collision halves and
+  the rejection time stamp are taken here.
+* A: the busy check, a discontinuity flush in A (i_time_step, reason 6) and the
+  collision. The outcome and o_adm_* come from the stage-two flops through
+  this logic alone.
+
+o_syn_tready is the flop ready_r. Reset clears it, and it is set at the end of
+the first cycle after reset.
+
 Sequencer and engines
 ---------------------
 
@@ -46,6 +97,18 @@ The sequencer keeps for each slot a record (lbo_pkg::slot_rec_t) and a
 column-to-pivot-row map. Every engine write carries a job_tag_t (slot and a
 4-bit admission count). A write is taken only when the slot is busy, the tag
 matches, and the slot has not been cut off, including in the cutoff cycle.
+
+lbo_slot_rec forms R - 9 in halves, the low one in the admission cycle A and
+the high one in A + 1, and the slot is armed from A + 2. cut_hit_r is
+loaded in c - 1 when the slot is busy, armed, not cut and not freed in that
+cycle. In c the cutoff takes effect unless the slot is flushed in c.
+
+The flush cycle f is a cycle with i_time_step (reason 8) or the software
+flush pulse (reason 9), and reason 8 wins when both fall in one cycle. In f
+every busy slot is flushed unless its header was sent before f or is on the
+port in f (o_released_valid in f). The record carries i_time_prev, the time
+base of f - 1. A frame admitted in f goes into a free slot and is not
+flushed.
 
 BP engine:
 
@@ -85,11 +148,34 @@ Egress:
 
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
 * The egress samples the frozen record for the NB beats in c + 1 to c + NB
-  into a per-slot buffer,
-  sends the header at R, pulses o_released_valid at R, runs the H.e check and
-  pulses o_free_valid at E. The sequencer frees the slot at the end of E.
-* i_flush in cycle t cancels every cut job whose header is not sent, and the
-  egress sends no header in t.
+  into a per-slot buffer. It stores the header word and R in c + 1, forms
+  R - 1 in c + 2 (low half) and c + 3 (high half), and arms the slot from
+  c + 4.
+* In R - 1 an armed slot whose R - 1 equals the time base, with no
+  discontinuity (i_step_now) and no flush in that cycle, commits its header:
+  the header word is selected into the port flops. Data beat b is loaded in
+  R + b - 1 and is on the port in R + b.
+* o_released_valid is high in R, from the flop that marks the header on the
+  port. The H.e check starts at Q and o_free_valid pulses at E. The sequencer
+  frees the slot at the end of E.
+* i_flush in f disarms every slot and stops a gather whose header is not
+  committed. A committed packet keeps its beats and its check.
+* A beat on the port with i_cor_tready low is lost. o_ev_overflow pulses in
+  the next cycle for the first lost beat of a packet.
+
+The correction port is driven only by flops:
+
+============== ==============
+port           flop
+============== ==============
+o_cor_tvalid   cor_valid_r
+o_cor_tdata    cor_data_r
+o_cor_tuser    cor_user_r
+o_cor_tlast    cor_last_r
+============== ==============
+
+All of them are cleared by reset, so a beat shown in the first cycle of reset
+is the last one, and the port is quiet from the second cycle of reset.
 
 Gather rule for OSD statuses: a column whose map entry is a pivot takes the
 best solution's bit on its row, and any other column is 1 when it is one of the
@@ -123,13 +209,8 @@ Timing structure
 * The sweep's masked sums are carry-save trees, pipelined over the 12-cycle
   issue-to-merge latency.
 * 64-bit additions (R, B + D) take two cycles.
-* The time base reaches only flops. lbo_time_ref registers it once
-  (o_time_prev), compares it with the previous value plus one (o_step_now,
-  used only to load flops) and registers that as o_time_step, which marks the
-  flush cycle of a discontinuity. A unit with a timed event at time X keeps
-  X - 1 in a register and loads its event flop with
-  ``i_time_base == X - 1 && !i_step_now``, so the event fires from a flop in
-  the cycle whose expected time is X. Magnitude compares (age, late, floor,
-  arm) use o_time_prev.
-* Every output port of lbo_top is a flop output. The readies are flops that
-  are low in reset and rise in the second cycle after it.
+* Every path from i_time_base ends at a flop, through one 64-bit equality
+  compare (see Time reference).
+* Every output port of lbo_top is a flop output, and lbo_top adds no logic on
+  them. The readies are low from the second cycle of reset through the first
+  cycle after it.
