@@ -256,7 +256,7 @@ module lbo_egress
     end else begin
       prep_valid_r <= header_load;
       prep_slot_r  <= gather_slot_r;
-      arm_valid_r  <= prep_valid_r;
+      arm_valid_r  <= prep_valid_r && !i_flush;
       arm_slot_r   <= prep_slot_r;
     end
   end
@@ -605,6 +605,12 @@ module lbo_egress
   a_header_during_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !send_active_r)
   else $error("header released inside another packet");
+  for (genvar s = 0; s < SLOTS; s++) begin : g_armed
+    a_armed_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      armed_r[s] |-> (i_rec[s].busy && !i_rec[s].released))
+    else $error("slot %0d armed for release while free or already released", s);
+  end
   a_one_release_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_hit))
   else $error("two slots release in one cycle");
