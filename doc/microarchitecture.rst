@@ -212,5 +212,10 @@ Timing structure
 * Every path from i_time_base ends at a flop, through one 64-bit equality
   compare (see Time reference).
 * Every output port of lbo_top is a flop output, and lbo_top adds no logic on
-  them. The readies are low from the second cycle of reset through the first
-  cycle after it.
+  them. lbo_top registers i_rst_n once and every unit's logic is reset from
+  that register (rst_n_r), while the port flops (readies, valids, responses,
+  o_irq) are reset by i_rst_n itself. The ports are so quiet from the second
+  cycle of reset, and no transfer is taken while the logic behind the port is
+  in reset. The registered reset also gives the reset tree a whole cycle.
+* An event flop loaded in a flush cycle is qualified with the flush, so a job
+  or switch that the flush removes has no event in the next cycle.
