@@ -4,6 +4,7 @@ module lbo_egress
 (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
+    input  logic                                          i_port_rst_n,
     input  logic        [    TIME_W-1:0]                  i_time_base,
     input  logic                                          i_step_now,
     input  logic                                          i_cut_valid,
@@ -355,8 +356,9 @@ module lbo_egress
   end
 
   // CORRECTION PORT
-  // Every port signal is a flop. The header word is selected in front of them
-  // in its deciding cycle.
+  // Every port signal is a flop on the port reset, which runs a cycle ahead of
+  // the logic reset. The header word is selected in front of them in its
+  // deciding cycle.
   logic                  cor_valid_r;
   logic                  cor_header_r;
   logic [SLOT_IDX_W-1:0] cor_slot_r;
@@ -374,7 +376,7 @@ module lbo_egress
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_port_rst_n) begin
       cor_valid_r  <= 1'b0;
       cor_header_r <= 1'b0;
       cor_slot_r   <= '0;
@@ -627,7 +629,7 @@ module lbo_egress
   ))
   else $error("egress control output unknown");
   a_tvalid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_cor_tvalid)
+  assert property (@(posedge i_clk) !i_port_rst_n |=> !o_cor_tvalid)
   else $error("correction beat after the first cycle of reset");
 `endif
 

@@ -4,6 +4,7 @@ module lbo_ingress
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_port_rst_n,
     input  logic        [  TIME_W-1:0] i_time_prev,
     input  logic                       i_syn_tvalid,
     output logic                       o_syn_tready,
@@ -138,12 +139,12 @@ module lbo_ingress
   logic         [    TIME_W-1:0] ref_end_r;
 
   // READY
-  // Ready is a flop, low from the second cycle of reset through the first
-  // cycle after it.
+  // The ready flop takes the port reset, a cycle ahead of the logic reset, so
+  // it is low from the second cycle of reset through the first cycle after it.
   logic                          ready_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_port_rst_n) begin
       ready_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
@@ -416,7 +417,7 @@ module lbo_ingress
   else $error("rejection reason out of range");
 
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_syn_tready)
+  assert property (@(posedge i_clk) !i_port_rst_n |=> !o_syn_tready)
   else $error("stream ready after the first cycle of reset");
 `endif
 

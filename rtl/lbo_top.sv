@@ -167,6 +167,9 @@ module lbo_top
   logic                                                       ev_he_error;
   logic                                                       ev_he_fallback;
 
+  // RESET
+  logic                                                       rst_n_r;
+
   // TIME REFERENCE
   logic        [    TIME_W-1:0]                               time_prev;
   logic                                                       step_now;
@@ -177,6 +180,15 @@ module lbo_top
 
   assign rec_valid = {flush_valid, rej_valid};
   assign rec_word  = {flush_rec, rej_rec};
+
+  // RESET
+  // The logic is reset from a registered copy of i_rst_n, a cycle behind the
+  // port flops, which take i_rst_n itself. The time reference also takes
+  // i_rst_n, so that the time base is checked from the second cycle after
+  // reset.
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
 
   // TIME REFERENCE
   lbo_time_ref u_time_ref (
@@ -191,7 +203,8 @@ module lbo_top
   // SYNDROME INGRESS
   lbo_ingress u_ingress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
+      .i_port_rst_n    (i_rst_n),
       .i_time_prev     (time_prev),
       .i_syn_tvalid    (i_syn_tvalid),
       .o_syn_tready    (o_syn_tready),
@@ -224,7 +237,7 @@ module lbo_top
   // JOB SEQUENCER AND SLOT RECORDS
   lbo_job_seq u_job_seq (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (rst_n_r),
       .i_time_base        (i_time_base),
       .i_time_prev        (time_prev),
       .i_step_now         (step_now),
@@ -288,7 +301,7 @@ module lbo_top
   // BP ENGINE
   lbo_bp_engine u_bp_engine (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_start        (bp_start),
       .i_tag          (bp_tag_in),
       .i_syndrome     (bp_syndrome),
@@ -312,7 +325,7 @@ module lbo_top
   // OSD ENGINE
   lbo_osd_engine u_osd_engine (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n_r),
       .i_start          (osd_start),
       .i_tag            (osd_tag_in),
       .i_syndrome       (osd_syndrome),
@@ -344,7 +357,8 @@ module lbo_top
   // CORRECTION EGRESS
   lbo_egress u_egress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
+      .i_port_rst_n    (i_rst_n),
       .i_time_base     (i_time_base),
       .i_step_now      (step_now),
       .i_cut_valid     (cut_valid),
@@ -376,7 +390,7 @@ module lbo_top
   // CODE STORE
   lbo_code_store u_code_store (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_time_base       (i_time_base),
       .i_time_prev       (time_prev),
       .i_step_now        (step_now),
@@ -439,7 +453,7 @@ module lbo_top
   // REGISTERS, COUNTERS AND INTERRUPT
   lbo_regs u_regs (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_time_base       (i_time_base),
       .i_ctl_awvalid     (i_ctl_awvalid),
       .o_ctl_awready     (o_ctl_awready),
@@ -493,10 +507,10 @@ module lbo_top
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_engine_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bp_start && bp_busy))
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(bp_start && bp_busy))
   else $error("BP engine started while busy");
   a_osd_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(osd_start && osd_busy))
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(osd_start && osd_busy))
   else $error("OSD engine started while busy");
   a_cor_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_cor_tvalid))
