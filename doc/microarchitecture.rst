@@ -42,7 +42,9 @@ Conventions
 Time reference
 --------------
 
-lbo_time_ref holds the only registers of the raw time base. o_time_prev is the
+lbo_time_ref holds the only registers of the raw time base. It takes the reset
+input itself rather than the registered reset, so that the time base is
+checked from the second cycle after reset. o_time_prev is the
 time base of the previous cycle, so its value plus one is the expected time of
 the current cycle. o_step_now compares the time base with that value from the
 second cycle after reset and is high in a discontinuity t. It is a
@@ -87,8 +89,9 @@ the decision beat, so the stage that sees the time base only compares.
   collision. The outcome and o_adm_* come from the stage-two flops through
   this logic alone.
 
-o_syn_tready is the flop ready_r. Reset clears it, and it is set at the end of
-the first cycle after reset.
+o_syn_tready is the flop ready_r on the port reset (i_port_rst_n, the reset
+input itself). It is set at the end of the first cycle after reset, while the
+ingress logic on the registered reset leaves reset at the same edge.
 
 Sequencer and engines
 ---------------------
@@ -174,8 +177,11 @@ o_cor_tuser    cor_user_r
 o_cor_tlast    cor_last_r
 ============== ==============
 
-All of them are cleared by reset, so a beat shown in the first cycle of reset
-is the last one, and the port is quiet from the second cycle of reset.
+They take the port reset (i_port_rst_n), so a beat shown in the first cycle
+of reset is the last one and the port is quiet from the second cycle of reset.
+The logic behind them runs through that first cycle and is cleared a cycle
+later. An overflow of a beat lost in the first cycle of reset reaches the
+registers while they are in reset and is not counted.
 
 Gather rule for OSD statuses: a column whose map entry is a pivot takes the
 best solution's bit on its row, and any other column is 1 when it is one of the
