@@ -10,14 +10,25 @@ module lbo_time_ref
     output logic              o_time_step
 );
 
-  logic [TIME_W-1:0] time_next_r;
+  localparam int HALF_W = TIME_W / 2;
+
+  logic [  HALF_W:0] next_lo_r;  // low half plus one, with its carry
+  logic [HALF_W-1:0] next_hi_inc_r;  // high half plus one
+  logic [TIME_W-1:0] time_next;
   logic              check_r;
 
   // TIME BASE
+  // The previous value plus one is kept as two half-width increments, so that
+  // no carry runs through the whole width behind the input.
   always_ff @(posedge i_clk) begin
-    o_time_prev <= i_time_base;
-    time_next_r <= i_time_base + 1'b1;
+    o_time_prev   <= i_time_base;
+    next_lo_r     <= {1'b0, i_time_base[HALF_W-1:0]} + 1'b1;
+    next_hi_inc_r <= i_time_base[TIME_W-1:HALF_W] + 1'b1;
   end
+
+  assign time_next = {
+    next_lo_r[HALF_W] ? next_hi_inc_r : o_time_prev[TIME_W-1:HALF_W], next_lo_r[HALF_W-1:0]
+  };
 
   // DISCONTINUITY
   // The first cycle after reset has no previous time to compare with.
@@ -29,7 +40,7 @@ module lbo_time_ref
     end
   end
 
-  assign o_step_now = check_r && (i_time_base != time_next_r);
+  assign o_step_now = check_r && (i_time_base != time_next);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
