@@ -42,14 +42,13 @@ Conventions
 Time reference
 --------------
 
-lbo_time_ref holds the only registers of the raw time base. It takes the reset
-input itself rather than the registered reset, so that the time base is
-checked from the second cycle after reset. o_time_prev is the
+lbo_time_ref holds the only registers of the raw time base. o_time_prev is the
 time base of the previous cycle, so its value plus one is the expected time of
-the current cycle. o_step_now compares the time base with that value from the
-second cycle after reset and is high in a discontinuity t. It is a
-combinational output and only loads flops. o_time_step is o_step_now
-registered, so it is high in the flush cycle f = t + 1.
+the current cycle. o_step_now compares the time base with that value and is
+high in a discontinuity t. It is a combinational output and only loads flops.
+o_time_step is o_step_now registered, so it is high in the flush cycle
+f = t + 1. The unit takes the reset input itself rather than the registered
+reset, so that the compare starts in the second cycle after reset.
 
 A timed event at time X is decided in the cycle before it. The unit keeps
 X - 1 in a register and loads the event flop with
@@ -105,6 +104,10 @@ lbo_slot_rec forms R - 9 in halves, the low one in the admission cycle A and
 the high one in A + 1, and the slot is armed from A + 2. cut_hit_r is
 loaded in c - 1 when the slot is busy, armed, not cut and not freed in that
 cycle. In c the cutoff takes effect unless the slot is flushed in c.
+
+An engine is granted to the waiting slot whether or not that slot stops in the
+same cycle, and only the start pulse is held back for a stopping job. This
+keeps the cutoff and the flush off the engine's tag, bank and syndrome.
 
 The flush cycle f is a cycle with i_time_step (reason 8) or the software
 flush pulse (reason 9), and reason 8 wins when both fall in one cycle. In f
