@@ -20,39 +20,60 @@ module lbo_err_fifo
 );
 
   // STATE
-  err_rec_t [  DEPTH-1:0]            entry_r;
-  logic     [  PTR_W-1:0]            head_r;
-  logic     [  PTR_W-1:0]            head_nxt;
-  logic     [COUNT_W-1:0]            count_r;
-  logic     [COUNT_W-1:0]            count_nxt;
-  logic                              overflow_r;
-  logic                              overflow_nxt;
-  logic                              pop;
+  err_rec_t [  DEPTH-1:0]              entry_r;
+  logic     [  PTR_W-1:0]              head_r;
+  logic     [  PTR_W-1:0]              head_nxt;
+  logic     [COUNT_W-1:0]              count_r;
+  logic     [COUNT_W-1:0]              count_nxt;
+  logic                                overflow_r;
+  logic                                overflow_nxt;
+  logic                                pop;
 
   // PUSH PLACEMENT
-  logic     [ PUSHES-1:0]            accept;
-  logic     [ PUSHES-1:0][PTR_W-1:0] slot;
-  logic     [COUNT_W-1:0]            space;
-  logic     [COUNT_W-1:0]            accepted;
+  logic     [ PUSHES-1:0]              accept;
+  logic     [ PUSHES-1:0][  PTR_W-1:0] slot;
+  logic     [COUNT_W-1:0]              accepted;
+  logic     [        1:0][ PUSHES-1:0] accept_case;
+  logic     [        1:0][COUNT_W-1:0] accepted_case;
+  logic     [  PTR_W-1:0]              slot_offset;
+  logic     [        1:0][COUNT_W-1:0] space_case;
+  logic     [        1:0]              drop_case;
 
   assign pop = i_pop && (count_r != '0);
 
   // A pop frees its entry for pushes of the same cycle, so a full FIFO that
-  // is popped and pushed in one cycle drops nothing.
+  // is popped and pushed in one cycle drops nothing. Placement is worked out
+  // for both outcomes of the pop, which then only selects, to keep the pop
+  // off the long path to the drop flag.
   always_comb begin
-    space    = COUNT_W'(DEPTH) - count_r + COUNT_W'(pop);
-    accepted = '0;
+    for (int c = 0; c < 2; c++) begin
+      space_case[c] = COUNT_W'(DEPTH) - count_r + COUNT_W'(c);
+      accepted_case[c] = '0;
+      for (int p = 0; p < PUSHES; p++) begin
+        accept_case[c][p] = i_push_valid[p] && (accepted_case[c] < space_case[c]);
+        accepted_case[c]  = accepted_case[c] + COUNT_W'(accept_case[c][p]);
+      end
+      drop_case[c] = |(i_push_valid & ~accept_case[c]);
+    end
+  end
+
+  assign accept   = accept_case[pop];
+  assign accepted = accepted_case[pop];
+
+  // Accepted records fill the entries in order, so slot p follows from the
+  // valid pushes before it.
+  always_comb begin
+    slot_offset = '0;
     for (int p = 0; p < PUSHES; p++) begin
-      slot[p]   = head_r + PTR_W'(count_r) + PTR_W'(accepted);
-      accept[p] = i_push_valid[p] && (accepted < space);
-      accepted  = accepted + COUNT_W'(accept[p]);
+      slot[p]     = head_r + PTR_W'(count_r) + slot_offset;
+      slot_offset = slot_offset + PTR_W'(i_push_valid[p]);
     end
   end
 
   always_comb begin
     head_nxt     = head_r + PTR_W'(pop);
     count_nxt    = count_r - COUNT_W'(pop) + accepted;
-    o_drop       = |(i_push_valid & ~accept);
+    o_drop       = drop_case[pop];
     overflow_nxt = o_drop || (overflow_r && !i_clr_overflow);
   end
 
