@@ -55,9 +55,8 @@ module lbo_regs
 );
 
   // EVENT REGISTERS
-  // Records and events are taken one cycle late: the flush records come from
-  // the sequencer's same-cycle time-base compare and would otherwise reach the
-  // FIFO and the counters through the whole compare.
+  // Records and events are registered on entry, so that the FIFO placement and
+  // the counters start from flops and not from the other units' decisions.
   logic     [SLOTS:0] rec_valid_r;
   err_rec_t [SLOTS:0] rec_r;
   logic               ev_accepted_r;
@@ -174,6 +173,9 @@ module lbo_regs
   logic                       aw_held_nxt;
   logic                       w_held_r;
   logic                       w_held_nxt;
+  logic                       awready_r;
+  logic                       wready_r;
+  logic                       bvalid_r;
   logic      [CTL_ADDR_W-1:0] wr_addr_r;
   logic      [CTL_DATA_W-1:0] wr_data_r;
   logic      [           1:0] bresp_r;
@@ -182,11 +184,9 @@ module lbo_regs
   logic                       w_fire;
   logic                       wr_exec;
 
-  assign o_ctl_awready = i_rst_n && (wr_state_r == WR_IDLE) && !aw_held_r;
-  assign o_ctl_wready  = i_rst_n && (wr_state_r == WR_IDLE) && !w_held_r;
-  assign aw_fire       = i_ctl_awvalid && o_ctl_awready;
-  assign w_fire        = i_ctl_wvalid && o_ctl_wready;
-  assign wr_exec       = (wr_state_r == WR_EXEC);
+  assign aw_fire = i_ctl_awvalid && awready_r;
+  assign w_fire  = i_ctl_wvalid && wready_r;
+  assign wr_exec = (wr_state_r == WR_EXEC);
 
   // CONTROL REGISTERS
   logic                enable_r;
@@ -264,16 +264,24 @@ module lbo_regs
     endcase
   end
 
+  // The readies and BVALID are flops loaded with their next-state value. Their
+  // reset value keeps them low through the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_state_r <= WR_IDLE;
       aw_held_r  <= 1'b0;
       w_held_r   <= 1'b0;
+      awready_r  <= 1'b0;
+      wready_r   <= 1'b0;
+      bvalid_r   <= 1'b0;
       bresp_r    <= RESP_OKAY;
     end else begin
       wr_state_r <= wr_state_nxt;
       aw_held_r  <= aw_held_nxt;
       w_held_r   <= w_held_nxt;
+      awready_r  <= (wr_state_nxt == WR_IDLE) && !aw_held_nxt;
+      wready_r   <= (wr_state_nxt == WR_IDLE) && !w_held_nxt;
+      bvalid_r   <= (wr_state_nxt == WR_RESP);
       bresp_r    <= bresp_nxt;
     end
   end
@@ -283,8 +291,10 @@ module lbo_regs
     if (w_fire) wr_data_r <= i_ctl_wdata;
   end
 
-  assign o_ctl_bvalid = i_rst_n && (wr_state_r == WR_RESP);
-  assign o_ctl_bresp  = bresp_r;
+  assign o_ctl_awready = awready_r;
+  assign o_ctl_wready  = wready_r;
+  assign o_ctl_bvalid  = bvalid_r;
+  assign o_ctl_bresp   = bresp_r;
 
   // CONTROL REGISTER UPDATE
   always_ff @(posedge i_clk) begin
@@ -405,7 +415,9 @@ module lbo_regs
   end
 
   // READ CHANNEL
+  logic                   arready_r;
   logic                   rvalid_r;
+  logic                   rvalid_nxt;
   logic [ CTL_DATA_W-1:0] rdata_r;
   logic [ CTL_DATA_W-1:0] read_word;
   logic                   ar_fire;
@@ -413,8 +425,7 @@ module lbo_regs
   logic [ CTL_ADDR_W-1:0] cnt_offset;
   logic [CNT_INDEX_W-1:0] cnt_index;
 
-  assign o_ctl_arready = i_rst_n && !rvalid_r;
-  assign ar_fire       = i_ctl_arvalid && o_ctl_arready;
+  assign ar_fire = i_ctl_arvalid && arready_r;
 
   always_comb begin
     read_addr  = {i_ctl_araddr[CTL_ADDR_W-1:2], 2'b00};
@@ -449,13 +460,22 @@ module lbo_regs
     endcase
   end
 
+  always_comb begin
+    rvalid_nxt = rvalid_r;
+    if (ar_fire) begin
+      rvalid_nxt = 1'b1;
+    end else if (i_ctl_rready) begin
+      rvalid_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rvalid_r <= 1'b0;
-    end else if (ar_fire) begin
-      rvalid_r <= 1'b1;
-    end else if (i_ctl_rready) begin
-      rvalid_r <= 1'b0;
+      arready_r <= 1'b0;
+      rvalid_r  <= 1'b0;
+    end else begin
+      arready_r <= !rvalid_nxt;
+      rvalid_r  <= rvalid_nxt;
     end
   end
 
@@ -467,9 +487,11 @@ module lbo_regs
     end
   end
 
-  assign o_ctl_rvalid = i_rst_n && rvalid_r;
-  assign o_ctl_rdata  = rdata_r;
-  assign o_ctl_rresp  = RESP_OKAY;
+  // Every read is answered with OKAY, so RRESP is tied off and has no flop.
+  assign o_ctl_arready = arready_r;
+  assign o_ctl_rvalid  = rvalid_r;
+  assign o_ctl_rdata   = rdata_r;
+  assign o_ctl_rresp   = RESP_OKAY;
 
   // The time base and the write strobes carry no register function.
   logic unused;
@@ -507,10 +529,14 @@ module lbo_regs
       i_ctl_araddr
   ))
   else $error("ARVALID dropped or ARADDR changed before ARREADY");
-  a_ready_in_reset :
-  assert property (@(posedge i_clk)
-    !i_rst_n |-> !(o_ctl_awready || o_ctl_wready || o_ctl_arready || o_ctl_bvalid || o_ctl_rvalid))
-  else $error("control port active in reset");
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 1'b1 |-> !(o_ctl_awready || o_ctl_wready ||
+    o_ctl_arready || o_ctl_bvalid || o_ctl_rvalid || o_irq))
+  else $error("control port active from the second reset cycle to the first cycle after it");
+  a_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n [* 2] |-> o_ctl_awready && o_ctl_wready &&
+    o_ctl_arready)
+  else $error("control port not ready in the second cycle after reset");
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_flush |=> !o_sw_flush)
   else $error("flush longer than one cycle");
