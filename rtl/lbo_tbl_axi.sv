@@ -39,8 +39,6 @@ module lbo_tbl_axi
   // CONSTANTS
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_64 = 3'd3;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int TABLES = 5;  // one write strobe per table
   localparam int WORD_W = 14;  // word offset within a table, plus carry
   localparam int BEAT_W = $clog2(ADJ_UNIT);
@@ -79,6 +77,9 @@ module lbo_tbl_axi
   // STATE
   state_e                                state_r;
   state_e                                state_nxt;
+  logic                                  awready_r;
+  logic                                  wready_r;
+  logic                                  bvalid_r;
   logic                                  burst_ok_r;
   logic                                  burst_ok_nxt;
   logic                                  err_r;
@@ -125,8 +126,8 @@ module lbo_tbl_axi
   logic                                  param_ok;
   logic                                  wr_any;
 
-  assign aw_hs = i_tbl_awvalid && o_tbl_awready;
-  assign w_hs  = i_tbl_wvalid && o_tbl_wready;
+  assign aw_hs = i_tbl_awvalid && awready_r;
+  assign w_hs  = i_tbl_wvalid && wready_r;
 
   always_comb begin
     aw_word  = '0;
@@ -316,6 +317,9 @@ module lbo_tbl_axi
       unit_addr_r <= '0;
       chunk_r <= '0;
       wr_r <= '0;
+      awready_r <= 1'b0;
+      wready_r <= 1'b0;
+      bvalid_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       burst_ok_r <= burst_ok_nxt;
@@ -330,6 +334,9 @@ module lbo_tbl_axi
       unit_addr_r <= unit_addr_nxt;
       chunk_r <= chunk_nxt;
       wr_r <= wr_nxt;
+      awready_r <= (state_nxt == ST_IDLE);
+      wready_r <= (state_nxt == ST_DATA);
+      bvalid_r <= (state_nxt == ST_RESP);
     end
   end
 
@@ -357,13 +364,13 @@ module lbo_tbl_axi
   assign o_wr_data = buffer_r;
 
   // AXI OUTPUTS
-  // Readies and the response are masked by the reset input so that no
-  // transfer is taken in reset while the first cycle after it still is.
-  assign o_tbl_awready = i_rst_n && (state_r == ST_IDLE);
-  assign o_tbl_wready = i_rst_n && (state_r == ST_DATA);
-  assign o_tbl_bvalid = i_rst_n && (state_r == ST_RESP);
+  // Readies and BVALID are flops that decode the next state. Their reset value
+  // keeps the port idle through the first cycle after reset.
+  assign o_tbl_awready = awready_r;
+  assign o_tbl_wready = wready_r;
+  assign o_tbl_bvalid = bvalid_r;
   assign o_tbl_bid = bid_r;
-  assign o_tbl_bresp = err_r ? RESP_SLVERR : RESP_OKAY;
+  assign o_tbl_bresp = {err_r, 1'b0};  // SLVERR (2) or OKAY (0)
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -398,6 +405,13 @@ module lbo_tbl_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_hs && i_bank_lock[i_tbl_awaddr[TBL_BANK_BIT]] |=> !burst_ok_r)
   else $error("burst into a locked bank accepted");
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 1'b1 |-> !(o_tbl_awready || o_tbl_wready ||
+    o_tbl_bvalid))
+  else $error("table port active from the second reset cycle to the first cycle after it");
+  a_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n [* 2] |-> o_tbl_awready)
+  else $error("table port not ready in the second cycle after reset");
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_r))
   else $error("two table writes in one cycle");
