@@ -144,6 +144,8 @@ module lbo_code_store
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_time_base       (i_time_base),
+    .i_time_prev       (i_time_prev),
+    .i_step_now        (i_step_now),
     .i_bank_valid_set  (i_bank_valid_set),
     .i_bank_valid_clr  (i_bank_valid_clr),
     .i_select_wr       (i_select_wr),
