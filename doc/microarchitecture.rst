@@ -103,6 +103,28 @@ times. SCHED, DENSE and ADJ are lbo_ram_1p instances per bank. The read ports
 carry a bank select. A locked bank is never written, so reads and writes never
 meet on one RAM.
 
+lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
+writes it in the cycle after the unit's last beat, so every write has taken
+effect when BVALID rises two cycles after the last beat. AWREADY, WREADY and
+BVALID are flops loaded with a decode of the next state, and BRESP is the
+error flop itself.
+
+lbo_bank_switch handles an arm in three stages after the request, which comes
+in the cycle the SWITCH_ARM write takes effect:
+
+* The request loads B and D - 1. lbo_regs refuses the write while a switch is
+  pending, so these registers also serve the pending switch.
+* arm1 forms the low halves of B - 1, B - 2 and B + D - 1 and the high half of
+  B plus and less one. arm2 selects the high halves and compares B - 2 with
+  o_time_prev in 16-bit chunks.
+* arm3 merges the chunks and applies the arm. The arm is therefore checked
+  against o_time_prev of arm2 plus two, which is the expected time of arm3. A
+  discontinuity in arm2 makes arm3 a flush cycle, which refuses the arm.
+
+The active-bank change and the retirement fire from flops loaded in the cycle
+before with ``i_time_base == X - 1 && !i_step_now`` (X is B or B + D). No event
+is loaded in a flush cycle, where the pending switch is resolved instead.
+
 Timing structure
 ----------------
 
