@@ -4,7 +4,6 @@ module lbo_regs
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  logic     [    TIME_W-1:0] i_time_base,
     input  logic                      i_ctl_awvalid,
     output logic                      o_ctl_awready,
     input  logic     [CTL_ADDR_W-1:0] i_ctl_awaddr,
@@ -493,9 +492,9 @@ module lbo_regs
   assign o_ctl_rdata   = rdata_r;
   assign o_ctl_rresp   = RESP_OKAY;
 
-  // The time base and the write strobes carry no register function.
+  // The write strobes carry no register function.
   logic unused;
-  assign unused = ^{i_time_base, i_ctl_wstrb, i_ctl_awaddr[1:0], i_ctl_araddr[1:0]};
+  assign unused = ^{i_ctl_wstrb, i_ctl_awaddr[1:0], i_ctl_araddr[1:0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
