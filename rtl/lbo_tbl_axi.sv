@@ -39,6 +39,8 @@ module lbo_tbl_axi
   // CONSTANTS
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_64 = 3'd3;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int TABLES = 5;  // one write strobe per table
   localparam int WORD_W = 14;  // word offset within a table, plus carry
   localparam int BEAT_W = $clog2(ADJ_UNIT);
@@ -77,9 +79,6 @@ module lbo_tbl_axi
   // STATE
   state_e                                state_r;
   state_e                                state_nxt;
-  logic                                  awready_r;
-  logic                                  wready_r;
-  logic                                  bvalid_r;
   logic                                  burst_ok_r;
   logic                                  burst_ok_nxt;
   logic                                  err_r;
@@ -126,8 +125,8 @@ module lbo_tbl_axi
   logic                                  param_ok;
   logic                                  wr_any;
 
-  assign aw_hs = i_tbl_awvalid && awready_r;
-  assign w_hs  = i_tbl_wvalid && wready_r;
+  assign aw_hs = i_tbl_awvalid && o_tbl_awready;
+  assign w_hs  = i_tbl_wvalid && o_tbl_wready;
 
   always_comb begin
     aw_word  = '0;
@@ -317,9 +316,6 @@ module lbo_tbl_axi
       unit_addr_r <= '0;
       chunk_r <= '0;
       wr_r <= '0;
-      awready_r <= 1'b0;
-      wready_r <= 1'b0;
-      bvalid_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       burst_ok_r <= burst_ok_nxt;
@@ -334,9 +330,6 @@ module lbo_tbl_axi
       unit_addr_r <= unit_addr_nxt;
       chunk_r <= chunk_nxt;
       wr_r <= wr_nxt;
-      awready_r <= (state_nxt == ST_IDLE);
-      wready_r <= (state_nxt == ST_DATA);
-      bvalid_r <= (state_nxt == ST_RESP);
     end
   end
 
@@ -364,13 +357,30 @@ module lbo_tbl_axi
   assign o_wr_data = buffer_r;
 
   // AXI OUTPUTS
-  // Readies and BVALID are flops that decode the next state. Their reset value
-  // keeps the port idle through the first cycle after reset.
+  // Readies and BVALID are flops that decode the next state, and their reset
+  // value keeps the port idle through the first cycle after reset. BRESP needs
+  // no flop of its own, because it only wires err_r to bit 1.
+  logic awready_r;
+  logic wready_r;
+  logic bvalid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awready_r <= 1'b0;
+      wready_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+    end else begin
+      awready_r <= (state_nxt == ST_IDLE);
+      wready_r  <= (state_nxt == ST_DATA);
+      bvalid_r  <= (state_nxt == ST_RESP);
+    end
+  end
+
   assign o_tbl_awready = awready_r;
   assign o_tbl_wready = wready_r;
   assign o_tbl_bvalid = bvalid_r;
   assign o_tbl_bid = bid_r;
-  assign o_tbl_bresp = {err_r, 1'b0};  // SLVERR (2) or OKAY (0)
+  assign o_tbl_bresp = err_r ? RESP_SLVERR : RESP_OKAY;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
