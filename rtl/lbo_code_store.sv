@@ -4,6 +4,7 @@ module lbo_code_store
 (
   input  logic                                                       i_clk,
   input  logic                                                       i_rst_n,
+  input  logic                                                       i_port_rst_n,
   input  logic        [    TIME_W-1:0]                               i_time_base,
   input  logic        [    TIME_W-1:0]                               i_time_prev,
   input  logic                                                       i_step_now,
@@ -110,6 +111,7 @@ module lbo_code_store
   lbo_tbl_axi u_tbl_axi (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
+    .i_port_rst_n (i_port_rst_n),
     .i_tbl_awvalid(i_tbl_awvalid),
     .o_tbl_awready(o_tbl_awready),
     .i_tbl_awid   (i_tbl_awid),

@@ -4,6 +4,7 @@ module lbo_regs
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_port_rst_n,
     input  logic                      i_ctl_awvalid,
     output logic                      o_ctl_awready,
     input  logic     [CTL_ADDR_W-1:0] i_ctl_awaddr,
@@ -263,25 +264,38 @@ module lbo_regs
     endcase
   end
 
-  // The readies and BVALID are flops loaded with their next-state value. Their
-  // reset value keeps them low through the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_state_r <= WR_IDLE;
       aw_held_r  <= 1'b0;
       w_held_r   <= 1'b0;
-      awready_r  <= 1'b0;
-      wready_r   <= 1'b0;
-      bvalid_r   <= 1'b0;
       bresp_r    <= RESP_OKAY;
     end else begin
       wr_state_r <= wr_state_nxt;
       aw_held_r  <= aw_held_nxt;
       w_held_r   <= w_held_nxt;
-      awready_r  <= (wr_state_nxt == WR_IDLE) && !aw_held_nxt;
-      wready_r   <= (wr_state_nxt == WR_IDLE) && !w_held_nxt;
-      bvalid_r   <= (wr_state_nxt == WR_RESP);
       bresp_r    <= bresp_nxt;
+    end
+  end
+
+  // PORT FLOPS
+  // The port flops are cleared by the reset input and the logic by its
+  // registered copy, one cycle later. In the last cycle of the logic reset
+  // they load the values that follow reset, because the logic state they
+  // would decode is not cleared until the end of that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      awready_r <= 1'b0;
+      wready_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+    end else if (!i_rst_n) begin
+      awready_r <= 1'b1;
+      wready_r  <= 1'b1;
+      bvalid_r  <= 1'b0;
+    end else begin
+      awready_r <= (wr_state_nxt == WR_IDLE) && !aw_held_nxt;
+      wready_r  <= (wr_state_nxt == WR_IDLE) && !w_held_nxt;
+      bvalid_r  <= (wr_state_nxt == WR_RESP);
     end
   end
 
@@ -366,10 +380,16 @@ module lbo_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
-      irq_r        <= 1'b0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
-      irq_r        <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n || !i_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= |(irq_status_r & irq_enable_r);
     end
   end
 
@@ -469,8 +489,11 @@ module lbo_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_port_rst_n) begin
       arready_r <= 1'b0;
+      rvalid_r  <= 1'b0;
+    end else if (!i_rst_n) begin
+      arready_r <= 1'b1;
       rvalid_r  <= 1'b0;
     end else begin
       arready_r <= !rvalid_nxt;
@@ -529,12 +552,12 @@ module lbo_regs
   ))
   else $error("ARVALID dropped or ARADDR changed before ARREADY");
   a_idle_after_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 1'b1 |-> !(o_ctl_awready || o_ctl_wready ||
+  assert property (@(posedge i_clk) !i_port_rst_n ##1 1'b1 |-> !(o_ctl_awready || o_ctl_wready ||
     o_ctl_arready || o_ctl_bvalid || o_ctl_rvalid || o_irq))
   else $error("control port active from the second reset cycle to the first cycle after it");
   a_ready_after_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n [* 2] |-> o_ctl_awready && o_ctl_wready &&
-    o_ctl_arready)
+  assert property (@(posedge i_clk) !i_port_rst_n ##1 i_port_rst_n [* 2] |->
+    o_ctl_awready && o_ctl_wready && o_ctl_arready)
   else $error("control port not ready in the second cycle after reset");
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_flush |=> !o_sw_flush)

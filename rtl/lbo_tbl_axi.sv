@@ -7,6 +7,7 @@ module lbo_tbl_axi
 ) (
   input  logic                                  i_clk,
   input  logic                                  i_rst_n,
+  input  logic                                  i_port_rst_n,
   input  logic                                  i_tbl_awvalid,
   output logic                                  o_tbl_awready,
   input  logic [  TBL_ID_W-1:0]                 i_tbl_awid,
@@ -357,16 +358,21 @@ module lbo_tbl_axi
   assign o_wr_data = buffer_r;
 
   // AXI OUTPUTS
-  // Readies and BVALID are flops that decode the next state, and their reset
-  // value keeps the port idle through the first cycle after reset. BRESP needs
-  // no flop of its own, because it only wires err_r to bit 1.
+  // Readies and BVALID are flops that decode the next state. The reset input
+  // clears them, and in the last cycle of the logic reset (i_rst_n, one cycle
+  // later) they load the idle port, because the state is not yet cleared.
+  // BRESP needs no flop of its own, because it only wires err_r to bit 1.
   logic awready_r;
   logic wready_r;
   logic bvalid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_port_rst_n) begin
       awready_r <= 1'b0;
+      wready_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+    end else if (!i_rst_n) begin
+      awready_r <= 1'b1;
       wready_r  <= 1'b0;
       bvalid_r  <= 1'b0;
     end else begin
@@ -416,11 +422,11 @@ module lbo_tbl_axi
     aw_hs && i_bank_lock[i_tbl_awaddr[TBL_BANK_BIT]] |=> !burst_ok_r)
   else $error("burst into a locked bank accepted");
   a_idle_after_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 1'b1 |-> !(o_tbl_awready || o_tbl_wready ||
+  assert property (@(posedge i_clk) !i_port_rst_n ##1 1'b1 |-> !(o_tbl_awready || o_tbl_wready ||
     o_tbl_bvalid))
   else $error("table port active from the second reset cycle to the first cycle after it");
   a_ready_after_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n [* 2] |-> o_tbl_awready)
+  assert property (@(posedge i_clk) !i_port_rst_n ##1 i_port_rst_n [* 2] |-> o_tbl_awready)
   else $error("table port not ready in the second cycle after reset");
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_r))
