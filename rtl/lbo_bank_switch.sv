@@ -97,7 +97,8 @@ module lbo_bank_switch
   // the request also serve the switch once arm3 applies it. Sums take a 32-bit
   // half per cycle from flops, and the high halves only move by one. The
   // expected time of arm3 is i_time_prev of arm2 plus two, or arm3 is a flush
-  // cycle that refuses the arm, so arm2 compares B - 2 with i_time_prev.
+  // cycle that refuses the arm, so arm2 compares B - 2 with i_time_prev. A
+  // discontinuity in arm3 itself also refuses it.
   assign delay_low  = HALF_W'(signed'(delay_less_one_r));
   assign change_low = {1'b0, boundary_r[HALF_W-1:0]} - (HALF_W + 1)'(1);
   assign limit_low  = {1'b0, boundary_r[HALF_W-1:0]} - (HALF_W + 1)'(2);
@@ -121,7 +122,7 @@ module lbo_bank_switch
     later = later && limit_valid_r;
   end
 
-  assign arm_ok = later && !pending_r && valid_r[!active_r] && !i_time_step;
+  assign arm_ok = later && !pending_r && valid_r[!active_r] && !i_step_now && !i_time_step;
   assign arm_apply = arm3_r && arm_ok;
 
   always_ff @(posedge i_clk) begin
@@ -194,7 +195,7 @@ module lbo_bank_switch
   // SWITCH PROGRESS
   // A flush cycle resolves a pending switch: it completes when the active
   // bank has already changed and is cancelled otherwise.
-  assign ev_done = i_time_step ? (pending_r && flipped_r) : retire_now;
+  assign ev_done = retire_now || (i_time_step && pending_r && flipped_r);
   assign ev_cancel = i_time_step && pending_r && !flipped_r;
 
   always_comb begin
