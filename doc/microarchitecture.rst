@@ -107,7 +107,11 @@ lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
 writes it in the cycle after the unit's last beat, so every write has taken
 effect when BVALID rises two cycles after the last beat. AWREADY, WREADY and
 BVALID are flops loaded with a decode of the next state, and BRESP is the
-error flop itself.
+error flop itself. lbo_tbl_axi and lbo_regs take both resets: i_port_rst_n
+(the block's reset input) clears the port flops, and i_rst_n (rst_n_r) the
+logic. In the last cycle of the logic reset the port flops load the idle port
+(the readies high except the table port's WREADY, the valids and o_irq low),
+because the state they decode is only cleared at the end of that cycle.
 
 lbo_bank_switch handles an arm in three stages after the request, which comes
 in the cycle the SWITCH_ARM write takes effect:
@@ -119,7 +123,8 @@ in the cycle the SWITCH_ARM write takes effect:
   o_time_prev in 16-bit chunks.
 * arm3 merges the chunks and applies the arm. The arm is therefore checked
   against o_time_prev of arm2 plus two, which is the expected time of arm3. A
-  discontinuity in arm2 makes arm3 a flush cycle, which refuses the arm.
+  discontinuity in arm2 makes arm3 a flush cycle, and o_step_now marks a
+  discontinuity in arm3 itself. Both refuse the arm.
 
 The active-bank change and the retirement fire from flops loaded in the cycle
 before with ``i_time_base == X - 1 && !i_step_now`` (X is B or B + D). No event
