@@ -330,7 +330,9 @@ module lbo_tbl_axi
       unit_strb_ok_r <= unit_strb_ok_nxt;
       unit_addr_r <= unit_addr_nxt;
       chunk_r <= chunk_nxt;
-      wr_r <= wr_nxt;
+      // A unit completed in the first cycle of reset would be written when
+      // the logic is already in reset, so it is dropped.
+      wr_r <= i_port_rst_n ? wr_nxt : '0;
     end
   end
 
