@@ -53,8 +53,7 @@ module lbo_tbl_axi
   localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
   localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
 
-  // first schedule unit of each slot
-  localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();
+  localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();  // slot start units
 
   function automatic logic [SCHED_SLOTS-1:0][WORD_W-1:0] slot_starts();
     for (int s = 0; s < SCHED_SLOTS; s++) begin
