@@ -60,6 +60,12 @@ module lbo_tb_cover
   logic       step_after_header = '0;
   logic       step_while_pending = '0;
   logic       flush_after_header = '0;
+  logic       step_on_header = '0;
+  logic       step_on_data_beat = '0;
+  logic       step_on_cutoff = '0;
+  logic       step_onto_release_minus_1 = '0;
+  logic       step_late = '0;
+  logic       flush_on_header = '0;
 
   // HISTORY
   longint unsigned cycle = 0;
@@ -71,6 +77,8 @@ module lbo_tb_cover
   int              prev_flushed = 0;
   int              prev_time_steps = 0;
   bit              prev_pending = 0;
+  int              prev_step_lates = 0;
+  int              prev_header_flushes = 0;
 
   // PHASE TIMES OF A JOB THAT FINDS BOTH ENGINES FREE, FROM ITS DECISION BEAT
   function automatic int check_pass_end(lbo_tb_case c, int k);
@@ -208,6 +216,12 @@ module lbo_tb_cover
     step_while_pending       = 0;
     flush_after_header       = 0;
     flat_priors              = 0;
+    step_on_header           = 0;
+    step_on_data_beat        = 0;
+    step_on_cutoff           = 0;
+    step_onto_release_minus_1 = 0;
+    step_late                = 0;
+    flush_on_header          = 0;
   endfunction
 
   // EVERY CYCLE
@@ -247,6 +261,21 @@ module lbo_tb_cover
       end
       prev_flushed    = sb.flushed;
       prev_time_steps = sb.time_steps;
+
+      // Steps and flushes around a release
+      if (sb.step_now && mon.cb.rst_n && mon.cb.cor_tvalid) begin
+        step_on_header    = (mon.cb.cor_tuser == 4'd0);
+        step_on_data_beat = (mon.cb.cor_tuser != 4'd0);
+      end
+      if (sb.step_now)
+        foreach (sb.jobs[k]) begin
+          if (sb.expected_valid && sb.jobs[k].release_time - 8 == sb.expected) step_on_cutoff = 1;
+          if (sb.jobs[k].release_time == sb.prev_time + 1) step_onto_release_minus_1 = 1;
+        end
+      step_late           = (sb.step_lates > prev_step_lates);
+      flush_on_header     = (sb.header_flushes > prev_header_flushes);
+      prev_step_lates     = sb.step_lates;
+      prev_header_flushes = sb.header_flushes;
 
       // Bank switch armed
       if (sb.pending && !prev_pending) arm_in_flight = (unreleased(0) > 0);
@@ -299,6 +328,12 @@ module lbo_tb_cover
   c_step_after_header : cover property (@(posedge clk) step_after_header);
   c_step_while_pending : cover property (@(posedge clk) step_while_pending);
   c_flush_after_header : cover property (@(posedge clk) flush_after_header);
+  c_step_on_header : cover property (@(posedge clk) step_on_header);
+  c_step_on_data_beat : cover property (@(posedge clk) step_on_data_beat);
+  c_step_on_cutoff : cover property (@(posedge clk) step_on_cutoff);
+  c_step_onto_release_minus_1 : cover property (@(posedge clk) step_onto_release_minus_1);
+  c_step_late : cover property (@(posedge clk) step_late);
+  c_flush_on_header : cover property (@(posedge clk) flush_on_header);
 
 endmodule
 

@@ -93,6 +93,9 @@ class lbo_tb_scoreboard;
   bit                   expected_valid;
   longint unsigned      prev_expected;
   bit                   prev_expected_valid;
+  longint unsigned      last_flush_cycle_time;  // time base of the last software flush cycle
+  int                   step_lates;  // frames made late by a step
+  int                   header_flushes;  // software flushes whose flush cycle sends a header
   bit                   in_reset;
   int                   idle_cycles;
   int                   watchdog_limit = 30000;
@@ -261,6 +264,7 @@ class lbo_tb_scoreboard;
     end else begin
       rejected[reason]++;
     end
+    if (step_now && reason == 6) step_lates++;
     last_reason = reason;
   endfunction
 
@@ -662,6 +666,8 @@ class lbo_tb_scoreboard;
       // A software flush acts in the next cycle, whose header still goes out. When that cycle
       // is also the flush cycle of a step, the step's records stand.
       if (flush_next && !step_now) begin
+        foreach (jobs[k]) if (!jobs[k].flushed && jobs[k].release_time == t + 1) header_flushes++;
+        last_flush_cycle_time = t + 1;
         lbo_model_flush(t + 1, 9);
         flush_jobs(cycle, t + 1);
       end

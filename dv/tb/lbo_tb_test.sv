@@ -349,6 +349,13 @@ class lbo_tb_test;
       "registers":        test_registers();
       "close_releases":   test_close_releases();
       "switch_step":      test_switch_step();
+      "step_before_release": test_step_before_release();
+      "step_at_release":  test_step_at_release();
+      "step_mid_packet":  test_step_mid_packet();
+      "step_at_cutoff":   test_step_at_cutoff();
+      "step_late_window": test_step_late_window();
+      "reset_held":       test_reset_held();
+      "flush_at_release": test_flush_at_release();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -1223,6 +1230,352 @@ class lbo_tb_test;
     measure("first_take_syndrome", sys.first_take[0]);
     measure("first_take_control_aw", sys.first_take[1]);
     measure("first_take_table_aw", sys.first_take[4]);
+  endtask
+
+  // STEPS AROUND A COMMITTED RELEASE
+  // Job A is released early with its own D while job B holds the other slot with a full D.
+  // The step is keyed on the time base of the cycle before it.
+  task step_pair(lbo_tb_case c, int full, output lbo_tb_frame a, output lbo_tb_frame b,
+                 output longint unsigned r);
+    int delay;
+    delay = delay_for_cutoff(c, 120);
+    wr(REG_DELAY, delay, OKAY);
+    a = make_frame(c, hard_syndrome(1, c));
+    send(a);
+    r = a.capture + delay;
+    wr(REG_DELAY, full, OKAY);
+    b = make_frame(c, hard_syndrome(1, c));
+    send(b);
+  endtask
+
+  // Reads back every record and checks each against the model, then against the list given.
+  task expect_records(logic [83:0] expected[$], string what);
+    records.delete();
+    check_records();
+    if (records.size() != expected.size())
+      sb.fail($sformatf("%s: %0d records, expected %0d", what, records.size(), expected.size()));
+    foreach (expected[k]) begin
+      if (k >= records.size()) break;
+      if (records[k] != expected[k])
+        sb.fail($sformatf(
+                "%s: record %0d is reason %0d job %0d time %0d, expected reason %0d job %0d time %0d",
+                what,
+                k,
+                records[k][83:80],
+                records[k][79:64],
+                records[k][63:0],
+                expected[k][83:80],
+                expected[k][79:64],
+                expected[k][63:0]
+                ));
+    end
+  endtask
+
+  function logic [83:0] record_of(int reason, lbo_tb_frame f, longint unsigned t);
+    return {4'(reason), 16'(f.job_id), 64'(t)};
+  endfunction
+
+  // A job either leaves once or has one record, never both.
+  task expect_headers(lbo_tb_frame f, int count, string what);
+    int seen;
+    seen = sb.headers_of.exists(16'(f.job_id)) ? sb.headers_of[16'(f.job_id)] : 0;
+    if (seen != count)
+      sb.fail($sformatf("%s: job %0d has %0d headers, expected %0d", what, f.job_id, seen, count));
+  endtask
+
+  // Normal work on the new time base after a step
+  task after_step(lbo_tb_case c, int full);
+    lbo_tb_frame f;
+    wr(REG_DELAY, full, OKAY);
+    f = make_frame(c, c.syndrome_of(c.random_error(2)));
+    send(f);
+    drain();
+    expect_headers(f, 1, "after the step");
+  endtask
+
+  // Step in the cycle before the header, forward and back, and a step that lands on R - 1.
+  // The flush cycle after the step has no expected time, so neither job is sent.
+  task test_step_before_release();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    longint unsigned after [3];
+    longint signed   jump  [3] = '{40_000, -30_000, 0};
+    longint unsigned to;
+    string           label [3] = '{"forward step before R", "backward step before R", "step onto R - 1"};
+    bring_up_full(c, full);
+    if (aborted) return;
+    for (int k = 0; k < 3; k++) begin
+      step_pair(c, full, a, b, r);
+      if (k < 2) begin
+        after[k] = r - 2;
+        to = r - 1 + jump[k];
+      end else begin
+        after[k] = r - 40;
+        to = r - 1;
+      end
+      step_time(after[k], to);
+      drain();
+      expect_records('{record_of(8, a, to), record_of(8, b, to)}, label[k]);
+      expect_headers(a, 0, label[k]);
+      expect_headers(b, 0, label[k]);
+      after_step(c, full);
+    end
+    measure("steps", sb.time_steps);
+  endtask
+
+  // Step in the header's cycle: the header was committed a cycle earlier and the packet and
+  // check complete. The other job is flushed.
+  task test_step_at_release();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    longint signed   jump[2] = '{25_000, -25_000};
+    bring_up_full(c, full);
+    if (aborted) return;
+    foreach (jump[k]) begin
+      step_pair(c, full, a, b, r);
+      step_time(r - 1, r + jump[k]);
+      drain();
+      expect_records('{record_of(8, b, r + jump[k])}, "step in the header's cycle");
+      expect_headers(a, 1, "step in the header's cycle");
+      expect_headers(b, 0, "step in the header's cycle");
+      after_step(c, full);
+    end
+    measure("he_fallback", sb.he_fallback);
+  endtask
+
+  // Step on each data beat of the packet
+  task test_step_mid_packet();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    bring_up_full(c, full);
+    if (aborted) return;
+    for (int beat = 1; beat <= c.correction_beats(); beat++) begin
+      longint unsigned to;
+      step_pair(c, full, a, b, r);
+      to = (beat % 2 == 1) ? r + 60_000 : r - 60_000;
+      step_time(r + beat - 1, to);
+      drain();
+      expect_records('{record_of(8, b, to)}, $sformatf("step on data beat %0d", beat));
+      expect_headers(a, 1, "step on a data beat");
+      expect_headers(b, 0, "step on a data beat");
+      after_step(c, full);
+    end
+    measure("data_beats", c.correction_beats());
+  endtask
+
+  // Step in the cycle before, in and after the cutoff. The job is cut off, then flushed in the
+  // next cycle.
+  task test_step_at_cutoff();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    bring_up_full(c, full);
+    if (aborted) return;
+    for (int d = -1; d <= 1; d++) begin
+      longint unsigned to;
+      step_pair(c, full, a, b, r);
+      to = r + 100_000;
+      step_time(r - 9 + longint'(d), to);
+      drain();
+      expect_records('{record_of(8, a, to), record_of(8, b, to)},
+                     $sformatf("step at cutoff %+0d", d));
+      expect_headers(a, 0, "step at the cutoff");
+      expect_headers(b, 0, "step at the cutoff");
+      after_step(c, full);
+    end
+  endtask
+
+  // Frames decided two cycles before the step (admitted in the step cycle, then flushed), in
+  // the cycle before it (late) and in the step cycle (decided on the new time base).
+  task test_step_late_window();
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              full;
+    int              lead;
+    longint unsigned sent_at;
+    longint unsigned decision;
+    bring_up_full(c, full);
+    if (aborted) return;
+    f = make_frame(c, hard_syndrome(1, c));
+    sent_at = now();
+    send(f);
+    lead = int'(f.t_last - sent_at);
+    drain();
+    for (int offset = -2; offset <= 0; offset++) begin
+      f = make_frame(c, hard_syndrome(1, c));
+      decision = now() + 40;
+      sys.step_after = decision - 1 - longint'(offset);
+      sys.step_to    = decision + 100 - longint'(offset);
+      sys.step_armed = 1'b1;
+      send_decided_at(f, decision, lead);
+      if (f.t_last != ((offset == 0) ? sys.step_to : decision))
+        sb.fail($sformatf("decision beat at %0d, aimed at %0d", f.t_last, decision));
+      drain();
+      case (offset)
+        -2: expect_records('{record_of(8, f, sys.step_to)}, "admitted in the step cycle");
+        -1: expect_records('{record_of(6, f, decision)}, "decided in the cycle before the step");
+        default: expect_records('{}, "decided in the step cycle");
+      endcase
+      expect_headers(f, (offset == 0) ? 1 : 0, "late window");
+    end
+  endtask
+
+  // Software flushes whose flush cycle is the cycle before A's header, its header cycle and
+  // the cycle after. A header in the flush cycle was committed a cycle earlier.
+  task test_flush_at_release();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    logic     [ 1:0] resp;
+    bring_up_full(c, full);
+    if (aborted) return;
+    for (int d = -1; d <= 1; d++) begin
+      longint unsigned flushed_before;
+      step_pair(c, full, a, b, r);
+
+      // The write is offered in the cycle before the flush cycle and taken at once
+      wait_until(r + longint'(d) - 2);
+      ctl.write(REG_CTRL, 32'h3, resp, 1);
+      if (sb.last_flush_cycle_time != r + longint'(d))
+        sb.fail($sformatf("flush cycle at %0d, aimed at %0d", sb.last_flush_cycle_time,
+                          r + longint'(d)));
+      drain();
+      if (d < 0) begin
+        expect_records('{record_of(9, a, r - 2), record_of(9, b, r - 2)}, "flush before R");
+        expect_headers(a, 0, "flush before R");
+      end else begin
+        expect_records('{record_of(9, b, r + longint'(d) - 1)}, "flush on or after R");
+        expect_headers(a, 1, "flush on or after R");
+      end
+      expect_headers(b, 0, "software flush");
+      after_step(c, full);
+    end
+  endtask
+
+  // RESET WITH TRANSFERS HELD
+  // Every port is offered a transfer in the first cycle of reset and holds it through reset.
+  // The handshakes of that cycle are lost, and the held transfers are taken in the second
+  // cycle after reset.
+  task test_reset_held();
+    lbo_tb_case         c;
+    int                 full;
+    logic        [31:0] data;
+    logic        [ 1:0] resp_w;
+    logic        [ 1:0] resp_r;
+    logic        [ 1:0] resp_t;
+    int                 responses[3];
+    lbo_tb_frame        f;
+    bring_up_full(c, full);
+    if (aborted) return;
+    cycles(10);
+    f = make_frame(c, hard_syndrome(1, c));
+    f.capture = now() - 3;
+
+    src.vif.cb.tvalid  <= 1'b1;
+    src.vif.cb.tdata   <= f.capture;
+    src.vif.cb.tuser   <= 16'(f.job_id);
+    src.vif.cb.tlast   <= 1'b0;
+    ctl.vif.cb.awvalid <= 1'b1;
+    ctl.vif.cb.awaddr  <= REG_IRQ_ENABLE;
+    ctl.vif.cb.wvalid  <= 1'b1;
+    ctl.vif.cb.wdata   <= 32'h81;
+    ctl.vif.cb.wstrb   <= 4'hf;
+    ctl.vif.cb.bready  <= 1'b1;
+    ctl.vif.cb.arvalid <= 1'b1;
+    ctl.vif.cb.araddr  <= REG_ID;
+    ctl.vif.cb.rready  <= 1'b1;
+    tbl.vif.cb.awvalid <= 1'b1;
+    tbl.vif.cb.awid    <= 4'd5;
+    tbl.vif.cb.awaddr  <= 20'h10000;
+    tbl.vif.cb.awlen   <= 8'd0;
+    tbl.vif.cb.awsize  <= 3'd3;
+    tbl.vif.cb.awburst <= 2'd1;
+    tbl.vif.cb.wvalid  <= 1'b1;
+    tbl.vif.cb.wdata   <= c.tbl_word[0];
+    tbl.vif.cb.wstrb   <= 8'hff;
+    tbl.vif.cb.wlast   <= 1'b1;
+    tbl.vif.cb.bready  <= 1'b1;
+    sys.rst_n <= 1'b0;
+    cycles(5);
+    sys.rst_n <= 1'b1;
+
+    // Each valid falls after its handshake; responses are counted for a while after
+    responses = '{0, 0, 0};
+    for (int k = 0; k < 40; k++) begin
+      cycles(1);
+      if (src.vif.cb.tready) src.vif.cb.tvalid <= 1'b0;
+      if (ctl.vif.cb.awready) ctl.vif.cb.awvalid <= 1'b0;
+      if (ctl.vif.cb.wready) ctl.vif.cb.wvalid <= 1'b0;
+      if (ctl.vif.cb.arready) ctl.vif.cb.arvalid <= 1'b0;
+      if (tbl.vif.cb.awready) tbl.vif.cb.awvalid <= 1'b0;
+      if (tbl.vif.cb.wready) begin
+        tbl.vif.cb.wvalid <= 1'b0;
+        tbl.vif.cb.wlast  <= 1'b0;
+      end
+      if (ctl.vif.cb.bvalid) begin
+        responses[0]++;
+        resp_w = ctl.vif.cb.bresp;
+      end
+      if (ctl.vif.cb.rvalid) begin
+        responses[1]++;
+        resp_r = ctl.vif.cb.rresp;
+        data   = ctl.vif.cb.rdata;
+      end
+      if (tbl.vif.cb.bvalid) begin
+        responses[2]++;
+        resp_t = tbl.vif.cb.bresp;
+      end
+    end
+    ctl.idle();
+    tbl.idle();
+
+    // Syndrome beats of the frame whose header was taken after reset
+    for (int k = 1; k <= c.syndrome_beats(); k++) begin
+      bit ok;
+      src.beat(f.syndrome[64*(k-1)+:64], 16'h0, k == c.syndrome_beats(), ok);
+    end
+    src.idle();
+
+    if (sys.reset_ready != sys.before_ready)
+      sb.fail($sformatf("readies %b in the first cycle of reset, %b in the cycle before",
+                        sys.reset_ready, sys.before_ready));
+    if (!sys.reset_take[0]) sb.fail("syndrome TREADY low in the first cycle of reset");
+    measure("lost_handshakes", $countones(sys.reset_take));
+    check_first_takes("held through reset");
+    expect_count("control write responses", responses[0], 1);
+    expect_count("control read responses", responses[1], 1);
+    expect_count("table write responses", responses[2], 1);
+    if (resp_w != OKAY) sb.fail($sformatf("held write: BRESP %0d", resp_w));
+    if (resp_r != OKAY || data != 32'h4C42_4F44)
+      sb.fail($sformatf("held read: %h RRESP %0d", data, resp_r));
+    if (resp_t != OKAY) sb.fail($sformatf("held table write: BRESP %0d", resp_t));
+    expect_reg(REG_IRQ_ENABLE, 32'h81);
+    expect_reg(REG_CTRL, 32'h0);
+    cycles(10);
+    check_records();
+
+    // The block decodes again once enabled
+    wr(REG_IRQ_ENABLE, 32'h0, OKAY);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    drain();
+    expect_headers(f, 1, "after reset");
   endtask
 
   task test_smaller_code();
