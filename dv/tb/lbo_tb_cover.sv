@@ -63,7 +63,7 @@ module lbo_tb_cover
   logic       step_on_header = '0;
   logic       step_on_data_beat = '0;
   logic       step_on_cutoff = '0;
-  logic       step_onto_release_minus_1 = '0;
+  logic       step_onto_r_minus_1 = '0;
   logic       step_late = '0;
   logic       flush_on_header = '0;
 
@@ -219,7 +219,7 @@ module lbo_tb_cover
     step_on_header           = 0;
     step_on_data_beat        = 0;
     step_on_cutoff           = 0;
-    step_onto_release_minus_1 = 0;
+    step_onto_r_minus_1      = 0;
     step_late                = 0;
     flush_on_header          = 0;
   endfunction
@@ -270,7 +270,7 @@ module lbo_tb_cover
       if (sb.step_now)
         foreach (sb.jobs[k]) begin
           if (sb.expected_valid && sb.jobs[k].release_time - 8 == sb.expected) step_on_cutoff = 1;
-          if (sb.jobs[k].release_time == sb.prev_time + 1) step_onto_release_minus_1 = 1;
+          if (sb.jobs[k].release_time == sb.prev_time + 1) step_onto_r_minus_1 = 1;
         end
       step_late           = (sb.step_lates > prev_step_lates);
       flush_on_header     = (sb.header_flushes > prev_header_flushes);
@@ -331,7 +331,7 @@ module lbo_tb_cover
   c_step_on_header : cover property (@(posedge clk) step_on_header);
   c_step_on_data_beat : cover property (@(posedge clk) step_on_data_beat);
   c_step_on_cutoff : cover property (@(posedge clk) step_on_cutoff);
-  c_step_onto_release_minus_1 : cover property (@(posedge clk) step_onto_release_minus_1);
+  c_step_onto_r_minus_1 : cover property (@(posedge clk) step_onto_r_minus_1);
   c_step_late : cover property (@(posedge clk) step_late);
   c_flush_on_header : cover property (@(posedge clk) flush_on_header);
 

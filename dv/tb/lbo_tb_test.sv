@@ -1389,7 +1389,7 @@ class lbo_tb_test;
       step_time(r - 9 + longint'(d), to);
       drain();
       expect_records('{record_of(8, a, to), record_of(8, b, to)},
-                     $sformatf("step at cutoff %+0d", d));
+                     $sformatf("step at cutoff %0d", d));
       expect_headers(a, 0, "step at the cutoff");
       expect_headers(b, 0, "step at the cutoff");
       after_step(c, full);
@@ -1405,6 +1405,7 @@ class lbo_tb_test;
     int              lead;
     longint unsigned sent_at;
     longint unsigned decision;
+    logic     [83:0] none     [$];
     bring_up_full(c, full);
     if (aborted) return;
     f = make_frame(c, hard_syndrome(1, c));
@@ -1425,7 +1426,7 @@ class lbo_tb_test;
       case (offset)
         -2: expect_records('{record_of(8, f, sys.step_to)}, "admitted in the step cycle");
         -1: expect_records('{record_of(6, f, decision)}, "decided in the cycle before the step");
-        default: expect_records('{}, "decided in the step cycle");
+        default: expect_records(none, "decided in the step cycle");
       endcase
       expect_headers(f, (offset == 0) ? 1 : 0, "late window");
     end
