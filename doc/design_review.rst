@@ -68,7 +68,8 @@ Findings
      - A time-base step flushes every unreleased job and clears the collision
        reference. D is at most 8,191. A capture time in the future is
        rejected (reason 4).
-     - time_step, reject_reasons
+     - time_step, step_before_release, step_at_cutoff, step_late_window,
+       reject_reasons
    * - R7
      - A job finished BP in its cutoff cycle with the OSD engine free. OSD
        started on a job already handed to the egress, its writes landed in
@@ -130,7 +131,8 @@ Findings
      - serious
      - A flush covers only jobs whose header is not sent. A releasing job
        finishes its packet and check and gets no record.
-     - time_step, sw_flush
+     - time_step, sw_flush, step_at_release, step_mid_packet,
+       flush_at_release
    * - S5
      - D raised after a switch retired. A delayed frame captured before B
        passed the late check with the new D and was decoded with the wrong

@@ -15,7 +15,10 @@ optional random delays. One scoreboard watches every port through a monitor
 interface. It keeps the reference model in step, frame by frame, over DPI and
 checks on every packet:
 
-* the release cycle against the model's and against capture time plus D,
+* the release cycle against the model's and against capture time plus D. A
+  header must leave in the cycle whose expected time (the previous cycle's time
+  base plus one) is R, and a cycle after a step or after reset has none. On a
+  time base without steps this is the cycle in which the time base equals R,
 * in-order, exactly-once delivery of every admitted job ID,
 * every header field and data word,
 * H.e = s whenever the status says OSD ran or BP converged,
@@ -24,8 +27,25 @@ checks on every packet:
 
 At the end of a test the error records, the counters and the interrupt are
 read back and compared with the model. Concurrent assertions in the testbench
-check the port rules (quiet ports in reset, consecutive correction beats,
-stable AXI responses, known outputs). A test passes when it prints its
+check the port rules (consecutive correction beats, stable AXI responses, known
+outputs) and the reset rules of every port:
+
+* every ready, every valid and o_irq are low from the second cycle of reset up
+  to and including the first cycle after reset,
+* the syndrome TREADY is high from the second cycle after reset.
+
+The testbench also records the handshakes of the first reset cycle, the readies
+of that cycle and of the cycle before it, and the cycle after reset in which
+each input channel (syndrome stream, control AW, W and AR, table AW and W)
+first completes a handshake. The reset tests compare these with the
+specification.
+
+The scoreboard gives a step to the model in the step cycle, before a frame
+decided in that cycle, and a software flush in the cycle its write is
+accepted. The model flushes in the next cycle. A flush can change the verdict
+on the last frame (a frame decided just before a step becomes late, a busy
+frame can be admitted after a software flush), so the scoreboard takes that
+verdict from the model again after every flush. A test passes when it prints its
 PASS line and no check or assertion has failed.
 
 A test is one task in the test class, named on the command line. The lists
@@ -37,64 +57,83 @@ runs both lists in ``make test``.
 Top-level tests
 ---------------
 
-================== ================ =============================================
-test               builds           what it drives
-================== ================ =============================================
-smoke              small, layout,   one frame per status code, each alone in the
-                   full             block, and the ID and BUILD registers
-random             small (6 seeds), 40 frames of mixed syndromes (errors of
-                   layout, full     weight 1 to 6, random, zero, missing TLAST),
-                                    random lag, beat gaps and D, with background
-                                    table writes and register reads
-reject_reasons     small            each rejection reason 1 to 7, rejections
-                                    between admitted jobs, the record FIFO past
-                                    16 records and its interrupt
-overflow           small, layout    TREADY low on the header, the first data
-                                    beat and the last beat, the overflow
-                                    counter and interrupt
-d_below_worst      small            cutoffs from 7 cycles after the decision beat
-                                    to past OSD-0, the late threshold
-                                    R - T_L of 15 and 16
-zero_syndrome      small            zero syndromes with a full D, cut off around
-                                    check pass 0, and two close together
-redundant_checks   small            a code with rank below M, hard and
-                                    inconsistent syndromes
-flat_priors        small            a code whose priors are all equal
-last_iteration     small            BP converging on check pass I, with cutoffs on
-                                    C_I and C_I + 1
-lambda_above_k     small            lambda 16 on a code with fewer non-pivot
-                                    columns, complete and partial sweeps
-close_jobs         small            pairs of hard frames 40, 300 and 8 cycles
-                                    apart
-cutoff_race        small, layout    cutoffs one cycle before, on and after
-                                    convergence, handover, OSD-0, first merge and
-                                    engine finish, and a cutoff on the handover
-                                    with a second job waiting
-time_step          small, layout    forward and backward time-base steps with
-                                    jobs before and after their header, and a
-                                    step in the cycle after a header
-sw_flush           small            software flushes with two jobs in flight,
-                                    with one job in its H.e check, and with none
-bank_switch        small, layout    refused arms, an arm with a job in flight,
-                                    locks while pending, frames just before and
-                                    at B, the floor after retirement
-table_errors       small, layout    every refused burst kind, a partial strobe,
-                                    then decoding from the bank
-reset_midtraffic   small (2 seeds), reset under traffic on every port, an access
-                   layout           on every port in the first cycle after
-                                    reset, reset values
-smaller_code       small            a code smaller than the build
-full_latency       full             32 iterations and lambda 16, the cutoff on
-                                    and after the last merge, D = 3,072
-rate_2048          small, layout,   one frame every 2,048 cycles with table
-                   full             writes in progress, no rejection
-registers          small            reset values, read-write, read-only and
-                                    write-only registers, the lock bits, then a
-                                    decode with the values written last
-close_releases     small, layout    pairs of jobs released a few cycles apart,
-                                    followers admitted as each slot frees, and
-                                    runs of close pairs
-================== ================ =============================================
+==================== ================ =============================================
+test                 builds           what it drives
+==================== ================ =============================================
+smoke                small, layout,   one frame per status code, each alone in the
+                     full             block, and the ID and BUILD registers
+random               small (6 seeds), 40 frames of mixed syndromes (errors of
+                     layout, full     weight 1 to 6, random, zero, missing TLAST),
+                                      random lag, beat gaps and D, with background
+                                      table writes and register reads
+reject_reasons       small            each rejection reason 1 to 7, rejections
+                                      between admitted jobs, the record FIFO past
+                                      16 records and its interrupt
+overflow             small, layout    TREADY low on the header, the first data
+                                      beat and the last beat, the overflow
+                                      counter and interrupt
+d_below_worst        small            cutoffs from 7 cycles after the decision beat
+                                      to past OSD-0, the late threshold
+                                      R - T_L of 15 and 16
+zero_syndrome        small            zero syndromes with a full D, cut off around
+                                      check pass 0, and two close together
+redundant_checks     small            a code with rank below M, hard and
+                                      inconsistent syndromes
+flat_priors          small            a code whose priors are all equal
+last_iteration       small            BP converging on check pass I, with cutoffs on
+                                      C_I and C_I + 1
+lambda_above_k       small            lambda 16 on a code with fewer non-pivot
+                                      columns, complete and partial sweeps
+close_jobs           small            pairs of hard frames 40, 300 and 8 cycles
+                                      apart
+cutoff_race          small, layout    cutoffs one cycle before, on and after
+                                      convergence, handover, OSD-0, first merge and
+                                      engine finish, and a cutoff on the handover
+                                      with a second job waiting
+time_step            small, layout    forward and backward time-base steps with
+                                      jobs before and after their header, and a
+                                      step in the cycle after a header
+sw_flush             small            software flushes with two jobs in flight,
+                                      with one job in its H.e check, and with none
+bank_switch          small, layout    refused arms, an arm with a job in flight,
+                                      locks while pending, frames just before and
+                                      at B, the floor after retirement
+table_errors         small, layout    every refused burst kind, a partial strobe,
+                                      then decoding from the bank
+reset_midtraffic     small (2 seeds), reset under traffic on every port, an access
+                     layout           on every port in the first cycle after
+                                      reset taken in the second, reset values
+reset_held           small, layout    a transfer offered on every channel in the
+                                      first cycle of reset and held through it:
+                                      readies of that cycle equal those of the
+                                      cycle before, its handshakes are lost, each
+                                      held transfer is taken in the second cycle
+                                      after reset with one response
+smaller_code         small            a code smaller than the build
+full_latency         full             32 iterations and lambda 16, the cutoff on
+                                      and after the last merge, D = 3,072
+rate_2048            small, layout,   one frame every 2,048 cycles with table
+                     full             writes in progress, no rejection
+registers            small            reset values, read-write, read-only and
+                                      write-only registers, the lock bits, then a
+                                      decode with the values written last
+close_releases       small, layout    pairs of jobs released a few cycles apart,
+                                      followers admitted as each slot frees, and
+                                      runs of close pairs
+step_before_release  small, layout    a step in the cycle before a header,
+                                      forward and back, and a step that lands on
+                                      R - 1
+step_at_release      small, layout    a step in the header's cycle, forward and
+                                      back
+step_mid_packet      small, layout    a step on each data beat of a packet
+step_at_cutoff       small, layout    a step one cycle before, on and after the
+                                      cutoff
+step_late_window     small            frames decided two cycles before a step,
+                                      one cycle before it and in the step cycle
+flush_at_release     small            software flushes whose flush cycle is the
+                                      cycle before a header, the header's cycle
+                                      and the cycle after
+==================== ================ =============================================
 
 Unit tests
 ----------
@@ -128,12 +167,44 @@ both slots busy, release time passed         reject_reasons, close_jobs,     c_r
                                              close_releases                  c_reject6_late, c_both_slots
 consumer not ready at release                overflow                        c_lost_header,
                                                                              c_lost_first_data, c_lost_last
-each reset alone, in mid-traffic, and an     reset_midtraffic                none
+each reset alone, in mid-traffic, and an     reset_midtraffic, reset_held    none
 access in the first cycle after it
 ============================================ =============================== ==============================
 
-The block has one clock and one reset, so reset_midtraffic covers the reset
-rule whole.
+The block has one clock and one reset, so reset_midtraffic and reset_held cover
+the reset rule whole.
+
+Steps around a release
+----------------------
+
+Each case of the specification's table of a discontinuity around a committed
+release has its own test. In every round job A is admitted with a short D and
+job B holds the other slot with a full D, the time base steps at a chosen
+cycle, and the test reads back every error record. It requires that each job
+has either exactly one header or exactly one record, and that the record has
+reason 8 and the time base of the step cycle (the cycle before the flush
+cycle). A last frame after each round checks that the block decodes on the new
+time base.
+
+======================================== ==================== ===================
+step cycle t                             test                 outcome checked
+======================================== ==================== ===================
+cycle before the header, forward and     step_before_release  A and B flushed,
+back                                                          no header
+the time base of t lands on R - 1 from   step_before_release  A and B flushed,
+further back                                                  no header
+header's cycle                           step_at_release      A sent and
+                                                              checked, B flushed
+each data beat of the packet             step_mid_packet      A sent and
+                                                              checked, B flushed
+cycle before, on and after the cutoff    step_at_cutoff       A and B flushed
+======================================== ==================== ===================
+
+The late window of a step is covered by step_late_window (decided in t - 2:
+admitted, then flushed with reason 8; decided in t - 1: late with the decision
+beat's time; decided in t: admitted on the new time base and sent). A software
+flush on a header is covered by flush_at_release, whose records carry the time
+base of the cycle in which the write was accepted.
 
 Design review findings
 ----------------------
@@ -146,8 +217,9 @@ R2     d_below_worst                            c_reject6_late, c_d_below_worst
 R3     full_latency (full build only)           none
 R4     make synth                               none
 R5     bank_switch                              c_arm_in_flight, c_reject6_late
-R6     time_step, reject_reasons                c_flush8_time_step,
-                                                c_reject4_future
+R6     time_step, step_before_release,          c_flush8_time_step,
+       step_at_cutoff, step_late_window,        c_step_on_cutoff,
+       reject_reasons                           c_step_late, c_reject4_future
 R7     cutoff_race                              c_cut_on_convergence,
                                                 c_cut_on_handover,
                                                 c_cut_on_engine_finish
@@ -157,14 +229,14 @@ R10    close_jobs                               c_both_slots
 R11    make pnr                                 none
 S1     overflow                                 c_lost_header, c_lost_first_data
 S2     bank_switch                              c_arm_in_flight
-S3     no test yet, see below                   c_step_while_pending
-S4     time_step, sw_flush                      c_step_after_header,
-                                                c_flush_after_header
+S3     switch_step                              c_step_while_pending
+S4     time_step, sw_flush, step_at_release,    c_step_after_header,
+       step_mid_packet, flush_at_release        c_step_on_header,
+                                                c_step_on_data_beat,
+                                                c_flush_after_header,
+                                                c_flush_on_header
 S5     bank_switch                              c_reject6_late
 ====== ======================================== ================================
-
-No test steps the time base while a bank switch is pending, so the case of S3
-is not yet exercised and its cover point is unhit.
 
 Cover points
 ------------
@@ -209,6 +281,14 @@ c_step_after_header        a time-base step while a released job is still in
 c_step_while_pending       a time-base step while a bank switch is pending
 c_flush_after_header       a software flush while a released job is still in
                            its packet or H.e check
+c_step_on_header           a step cycle in which a header is on the port
+c_step_on_data_beat        a step cycle in which a data beat is on the port
+c_step_on_cutoff           a step cycle whose expected time is the cutoff of an
+                           admitted job
+c_step_onto_r_minus_1      a step whose time base is R - 1 of an admitted job
+c_step_late                a frame made late by a step in the cycle after its
+                           decision beat
+c_flush_on_header          a software flush whose flush cycle sends a header
 ========================== ====================================================
 
 Phase times for the cutoff points use the specification's formulas for a job
@@ -270,8 +350,11 @@ Not hit:
   frame that runs far past its expected last beat.
 * The cover point c_step_while_pending (finding S3).
 
-``make coverage`` therefore fails on the unhit cover point, and passes the line
-and branch targets.
+These results were measured before the change to the expected-time rule and
+the flop-driven ports, and before the tests step_before_release,
+step_at_release, step_mid_packet, step_at_cutoff, step_late_window,
+flush_at_release, reset_held and switch_step and their cover points existed.
+Coverage has not been measured again since.
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.
