@@ -94,6 +94,7 @@ class lbo_tb_scoreboard;
   longint unsigned      prev_expected;
   bit                   prev_expected_valid;
   longint unsigned      last_flush_cycle_time;  // time base of the last software flush cycle
+  longint unsigned      last_write_time;  // time base of the cycle the last write took effect
   int                   step_lates;  // frames made late by a step
   int                   header_flushes;  // software flushes whose flush cycle sends a header
   bit                   in_reset;
@@ -342,6 +343,7 @@ class lbo_tb_scoreboard;
       end else begin
         apply_write(applied_addr.pop_front(), applied_data.pop_front(), vif.cb.ctl_bresp,
                     prev_expected_valid, prev_expected);
+        last_write_time = prev_time;
       end
     end
     bvalid_prev = vif.cb.ctl_bvalid && !vif.cb.ctl_bready;

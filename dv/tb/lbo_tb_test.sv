@@ -356,6 +356,7 @@ class lbo_tb_test;
       "step_late_window": test_step_late_window();
       "reset_held":       test_reset_held();
       "flush_at_release": test_flush_at_release();
+      "arm_expected_time": test_arm_expected_time();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -1464,6 +1465,69 @@ class lbo_tb_test;
       expect_headers(b, 0, "software flush");
       after_step(c, full);
     end
+  endtask
+
+  // ARM AGAINST THE EXPECTED TIME
+  // An arm is applied in the cycle before its response rises. A first arm, refused, offered in
+  // a known cycle gives the lag from offer to that cycle, and each arm is then offered so that it is
+  // applied where the test wants it. B equal to the expected time of the applying cycle is
+  // refused and one later is taken. An arm applied in the flush cycle of a step is refused.
+  task test_arm_expected_time();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    int              full;
+    int              lag;
+    longint unsigned offer;
+    longint unsigned b;
+    logic     [ 1:0] resp;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    wr(REG_SWITCH_LO, 32'h0, OKAY);
+    wr(REG_SWITCH_HI, 32'h0, OKAY);
+    offer = now() + 60;
+    wait_until(offer - 1);
+    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+    expect_count("BRESP of an arm with B of 0", resp, SLVERR);
+    cycles(1);
+    lag = int'(sb.last_write_time - offer);
+    measure("offer_to_apply_cycles", lag);
+
+    for (int k = 0; k < 2; k++) begin
+      offer = now() + 60;
+      b = offer + longint'(lag + k);
+      wr(REG_SWITCH_LO, b[31:0], OKAY);
+      wr(REG_SWITCH_HI, b[63:32], OKAY);
+      wait_until(offer - 1);
+      ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+      cycles(1);
+      if (sb.last_write_time != offer + longint'(lag))
+        sb.fail($sformatf("arm applied at %0d, aimed at %0d", sb.last_write_time,
+                          offer + longint'(lag)));
+      expect_count($sformatf("BRESP of an arm with B %0d after the expected time", k), resp,
+                   (k == 0) ? SLVERR : OKAY);
+    end
+    wait_until(b + full + 4);
+    expect_reg(REG_BANK_STATUS, 32'h40, 32'h49);
+
+    // The step cycle is the one before the applying cycle, which is its flush cycle
+    b = now() + 5000;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    offer = now() + 60;
+    sys.step_after = offer + longint'(lag) - 2;
+    sys.step_to    = offer + longint'(lag) + 1000;
+    sys.step_armed = 1'b1;
+    wait_until(offer - 1);
+    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+    expect_count("BRESP of an arm in the flush cycle of a step", resp, SLVERR);
+    expect_reg(REG_BANK_STATUS, 32'h0, 32'h8);
+
+    // The cycle after the flush cycle has an expected time again
+    offer = now() + 60;
+    wait_until(offer - 1);
+    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+    expect_count("BRESP of an arm after the flush cycle", resp, OKAY);
+    measure("time_steps", sb.time_steps);
   endtask
 
   // RESET WITH TRANSFERS HELD
