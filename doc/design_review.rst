@@ -116,7 +116,7 @@ Findings
      - serious
      - An arm is refused unless B is later than the time base of the cycle it
        is applied in.
-     - bank_switch
+     - bank_switch, arm_expected_time
    * - S3
      - A time-base step while a switch was pending kept B and the retire
        time, so new captures were bound to the old bank and D stayed locked

@@ -133,6 +133,10 @@ step_late_window     small            frames decided two cycles before a step,
 flush_at_release     small            software flushes whose flush cycle is the
                                       cycle before a header, the header's cycle
                                       and the cycle after
+arm_expected_time    small            arms applied with B equal to the expected
+                                      time of the applying cycle and one later,
+                                      in the flush cycle of a step and in the
+                                      cycle after it
 ==================== ================ =============================================
 
 Unit tests
@@ -228,7 +232,7 @@ R9     smaller_code, gf2_elim                   none
 R10    close_jobs                               c_both_slots
 R11    make pnr                                 none
 S1     overflow                                 c_lost_header, c_lost_first_data
-S2     bank_switch                              c_arm_in_flight
+S2     bank_switch, arm_expected_time           c_arm_in_flight
 S3     switch_step                              c_step_while_pending
 S4     time_step, sw_flush, step_at_release,    c_step_after_header,
        step_mid_packet, flush_at_release        c_step_on_header,
@@ -353,7 +357,8 @@ Not hit:
 These results were measured before the change to the expected-time rule and
 the flop-driven ports, and before the tests step_before_release,
 step_at_release, step_mid_packet, step_at_cutoff, step_late_window,
-flush_at_release, reset_held and switch_step and their cover points existed.
+flush_at_release, arm_expected_time, reset_held and switch_step and their cover
+points existed.
 Coverage has not been measured again since.
 
 Not measured: the layout and full builds (the tests of those builds run in
