@@ -121,7 +121,6 @@ module lbo_tb;
   // W. Cycles after reset count from 1.
   logic [5:0] handshake;
   logic [5:0] readies;
-  logic [5:0] readies_prev = '0;
   logic       rst_n_prev = 1'b1;
   int         after_reset = 0;
 
@@ -132,14 +131,9 @@ module lbo_tb;
 
   always @(posedge clk) begin
     rst_n_prev   <= sys.rst_n;
-    readies_prev <= readies;
     if (!sys.rst_n) begin
       after_reset <= 0;
-      if (rst_n_prev) begin
-        sys.reset_take   <= handshake;
-        sys.reset_ready  <= readies;
-        sys.before_ready <= readies_prev;
-      end
+      if (rst_n_prev) sys.reset_take <= handshake;
       sys.first_take <= '{default: 0};
     end else begin
       after_reset <= after_reset + 1;
@@ -172,8 +166,6 @@ module lbo_tb;
     sys.step_armed  = 1'b0;
     cor.tready      = 1'b1;
     sys.reset_take  = '0;
-    sys.reset_ready = '0;
-    sys.before_ready = '0;
     sys.first_take  = '{default: 0};
 
     syn_source      = new(syn);

@@ -89,6 +89,7 @@ class lbo_tb_scoreboard;
   longint unsigned      prev_time;
   bit                   prev_valid;
   bit                   step_now;  // this cycle is a discontinuity
+  bit                   step_prev;
   longint unsigned      expected;  // expected time of this cycle
   bit                   expected_valid;
   longint unsigned      prev_expected;
@@ -157,6 +158,7 @@ class lbo_tb_scoreboard;
     last_reason         = 0;
     prev_valid          = 0;
     step_now            = 0;
+    step_prev           = 0;
     expected_valid      = 0;
     prev_expected_valid = 0;
   endfunction
@@ -212,7 +214,7 @@ class lbo_tb_scoreboard;
       12'h01C: switch_reg[63:32] = data;
       12'h020: begin
         if (data[0]) begin
-          // A cycle without an expected time refuses every arm
+          // A step cycle and its flush cycle refuse every arm
           refused = t_valid ? lbo_model_arm(switch_reg, t) : 1;
           if (refused == 0) begin
             pending      = 1;
@@ -342,7 +344,7 @@ class lbo_tb_scoreboard;
         fail("write response without a write");
       end else begin
         apply_write(applied_addr.pop_front(), applied_data.pop_front(), vif.cb.ctl_bresp,
-                    prev_expected_valid, prev_expected);
+                    prev_expected_valid && !step_prev, prev_expected);
         last_write_time = prev_time;
       end
     end
@@ -642,6 +644,7 @@ class lbo_tb_scoreboard;
       prev_expected_valid = expected_valid;
       expected            = prev_time + 1;
       expected_valid      = prev_valid && !step_now;
+      step_prev           = step_now;
       step_now            = prev_valid && (t != prev_time + 1);
 
       watch_control(t);

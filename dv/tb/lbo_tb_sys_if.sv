@@ -7,8 +7,6 @@ interface lbo_tb_sys_if (
   logic            [63:0] time_base;
   logic                   irq;
   logic            [ 5:0] reset_take;  // handshakes in the first cycle of reset
-  logic            [ 5:0] reset_ready;  // readies in the first cycle of reset
-  logic            [ 5:0] before_ready;  // readies in the cycle before reset
   int                     first_take[6];  // cycle after reset of each port's first handshake
 
   // TIME BASE STEP

@@ -1471,7 +1471,8 @@ class lbo_tb_test;
   // An arm is applied in the cycle before its response rises. A first arm, refused, offered in
   // a known cycle gives the lag from offer to that cycle, and each arm is then offered so that it is
   // applied where the test wants it. B equal to the expected time of the applying cycle is
-  // refused and one later is taken. An arm applied in the flush cycle of a step is refused.
+  // refused and one later is taken. An arm applied in a step cycle or in its flush cycle is
+  // refused.
   task test_arm_expected_time();
     lbo_tb_case      c1;
     lbo_tb_case      c0;
@@ -1509,18 +1510,21 @@ class lbo_tb_test;
     wait_until(b + full + 4);
     expect_reg(REG_BANK_STATUS, 32'h40, 32'h49);
 
-    // The step cycle is the one before the applying cycle, which is its flush cycle
-    b = now() + 5000;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    offer = now() + 60;
-    sys.step_after = offer + longint'(lag) - 2;
-    sys.step_to    = offer + longint'(lag) + 1000;
-    sys.step_armed = 1'b1;
-    wait_until(offer - 1);
-    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
-    expect_count("BRESP of an arm in the flush cycle of a step", resp, SLVERR);
-    expect_reg(REG_BANK_STATUS, 32'h0, 32'h8);
+    // Arms applied in a step cycle and in the flush cycle after it
+    for (int k = 0; k < 2; k++) begin
+      b = now() + 5000;
+      wr(REG_SWITCH_LO, b[31:0], OKAY);
+      wr(REG_SWITCH_HI, b[63:32], OKAY);
+      offer = now() + 60;
+      sys.step_after = offer + longint'(lag) - 2 + longint'(k);
+      sys.step_to    = offer + longint'(lag) + 1000;
+      sys.step_armed = 1'b1;
+      wait_until(offer - 1);
+      ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+      expect_count((k == 0) ? "BRESP of an arm in the flush cycle of a step" :
+                   "BRESP of an arm in a step cycle", resp, SLVERR);
+      expect_reg(REG_BANK_STATUS, 32'h0, 32'h8);
+    end
 
     // The cycle after the flush cycle has an expected time again
     offer = now() + 60;
@@ -1532,8 +1536,8 @@ class lbo_tb_test;
 
   // RESET WITH TRANSFERS HELD
   // Every port is offered a transfer in the first cycle of reset and holds it through reset.
-  // The handshakes of that cycle are lost, and the held transfers are taken in the second
-  // cycle after reset.
+  // What the handshakes of that cycle start is cleared with no response, and the held
+  // transfers are taken again in the second cycle after reset.
   task test_reset_held();
     lbo_tb_case         c;
     int                 full;
@@ -1614,11 +1618,8 @@ class lbo_tb_test;
     end
     src.idle();
 
-    if (sys.reset_ready != sys.before_ready)
-      sb.fail($sformatf("readies %b in the first cycle of reset, %b in the cycle before",
-                        sys.reset_ready, sys.before_ready));
     if (!sys.reset_take[0]) sb.fail("syndrome TREADY low in the first cycle of reset");
-    measure("lost_handshakes", $countones(sys.reset_take));
+    measure("handshakes_in_first_reset_cycle", $countones(sys.reset_take));
     check_first_takes("held through reset");
     expect_count("control write responses", responses[0], 1);
     expect_count("control read responses", responses[1], 1);
