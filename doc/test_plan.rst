@@ -34,11 +34,11 @@ outputs) and the reset rules of every port:
   to and including the first cycle after reset,
 * the syndrome TREADY is high from the second cycle after reset.
 
-The testbench also records the handshakes of the first reset cycle, the readies
-of that cycle and of the cycle before it, and the cycle after reset in which
-each input channel (syndrome stream, control AW, W and AR, table AW and W)
-first completes a handshake. The reset tests compare these with the
-specification.
+The testbench also records the handshakes of the first reset cycle and the
+cycle after reset in which each input channel (syndrome stream, control AW, W
+and AR, table AW and W) first completes a handshake. The reset tests compare
+these with the specification. The scoreboard ignores the first reset cycle,
+because nothing a transfer starts there completes.
 
 The scoreboard gives a step to the model in the step cycle, before a frame
 decided in that cycle, and a software flush in the cycle its write is
@@ -105,10 +105,10 @@ reset_midtraffic     small (2 seeds), reset under traffic on every port, an acce
                                       reset taken in the second, reset values
 reset_held           small, layout    a transfer offered on every channel in the
                                       first cycle of reset and held through it:
-                                      readies of that cycle equal those of the
-                                      cycle before, its handshakes are lost, each
-                                      held transfer is taken in the second cycle
-                                      after reset with one response
+                                      what its handshakes start gets no
+                                      response, each held transfer is taken
+                                      again in the second cycle after reset with
+                                      one response
 smaller_code         small            a code smaller than the build
 full_latency         full             32 iterations and lambda 16, the cutoff on
                                       and after the last merge, D = 3,072
@@ -135,8 +135,8 @@ flush_at_release     small            software flushes whose flush cycle is the
                                       and the cycle after
 arm_expected_time    small            arms applied with B equal to the expected
                                       time of the applying cycle and one later,
-                                      in the flush cycle of a step and in the
-                                      cycle after it
+                                      in a step cycle, in the flush cycle of a
+                                      step and in the cycle after it
 ==================== ================ =============================================
 
 Unit tests
