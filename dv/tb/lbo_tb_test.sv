@@ -355,6 +355,7 @@ class lbo_tb_test;
       "step_at_cutoff":   test_step_at_cutoff();
       "step_late_window": test_step_late_window();
       "reset_held":       test_reset_held();
+      "reset_mid_packet": test_reset_mid_packet();
       "flush_at_release": test_flush_at_release();
       "arm_expected_time": test_arm_expected_time();
       default: begin
@@ -1532,6 +1533,41 @@ class lbo_tb_test;
     ctl.write(REG_SWITCH_ARM, 1, resp, 1);
     expect_count("BRESP of an arm after the flush cycle", resp, OKAY);
     measure("time_steps", sb.time_steps);
+  endtask
+
+  // RESET DURING A PACKET
+  // The first reset cycle falls on each beat of a packet in turn. That beat is presented, and
+  // nothing follows it.
+  task test_reset_mid_packet();
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              full;
+    longint unsigned r;
+    bring_up_full(c, full);
+    if (aborted) return;
+    for (int beat = 0; beat <= c.correction_beats(); beat++) begin
+      f = make_frame(c, hard_syndrome(1, c));
+      send(f);
+      r = f.capture + full;
+      wait_until(r + longint'(beat) - 1);
+      sys.rst_n <= 1'b0;
+      cycles(1);
+      if (!(sb.vif.cb.cor_tvalid && sb.vif.cb.cor_tuser == 4'(beat)))
+        sb.fail($sformatf("beat %0d not presented in the first reset cycle", beat));
+      for (int k = 0; k < 4; k++) begin
+        cycles(1);
+        if (sb.vif.cb.cor_tvalid) sb.fail($sformatf("a beat follows beat %0d into reset", beat));
+      end
+      sys.rst_n <= 1'b1;
+      cycles(2);
+      wr(REG_BANK_CTRL, 32'h32, OKAY);
+      wr(REG_DELAY, full, OKAY);
+      wr(REG_CTRL, 1, OKAY);
+    end
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    drain();
+    expect_headers(f, 1, "after the resets");
   endtask
 
   // RESET WITH TRANSFERS HELD
