@@ -109,6 +109,9 @@ reset_held           small, layout    a transfer offered on every channel in the
                                       response, each held transfer is taken
                                       again in the second cycle after reset with
                                       one response
+reset_mid_packet     small, layout    the first reset cycle on the header and on
+                                      each data beat of a packet: that beat is
+                                      presented and nothing follows it
 smaller_code         small            a code smaller than the build
 full_latency         full             32 iterations and lambda 16, the cutoff on
                                       and after the last merge, D = 3,072
@@ -171,12 +174,12 @@ both slots busy, release time passed         reject_reasons, close_jobs,     c_r
                                              close_releases                  c_reject6_late, c_both_slots
 consumer not ready at release                overflow                        c_lost_header,
                                                                              c_lost_first_data, c_lost_last
-each reset alone, in mid-traffic, and an     reset_midtraffic, reset_held    none
-access in the first cycle after it
+each reset alone, in mid-traffic, and an     reset_midtraffic, reset_held,   none
+access in the first cycle after it           reset_mid_packet
 ============================================ =============================== ==============================
 
-The block has one clock and one reset, so reset_midtraffic and reset_held cover
-the reset rule whole.
+The block has one clock and one reset, so reset_midtraffic, reset_held and
+reset_mid_packet cover the reset rule whole.
 
 Steps around a release
 ----------------------
@@ -357,8 +360,8 @@ Not hit:
 These results were measured before the change to the expected-time rule and
 the flop-driven ports, and before the tests step_before_release,
 step_at_release, step_mid_packet, step_at_cutoff, step_late_window,
-flush_at_release, arm_expected_time, reset_held and switch_step and their cover
-points existed.
+flush_at_release, arm_expected_time, reset_held, reset_mid_packet and
+switch_step and their cover points existed.
 Coverage has not been measured again since.
 
 Not measured: the layout and full builds (the tests of those builds run in
