@@ -627,6 +627,10 @@ static struct {
   int sw_target;
   int floor_valid;
   u64 floor;
+  int held_valid;                      /* switch state of a step cycle and its flush cycle */
+  u64 held_t;                          /* time base of that step cycle */
+  int held_pending, held_active, held_target, held_floor_valid;
+  u64 held_boundary, held_floor;
   u64 now;
   u64 check_prev;                      /* end of the last H.e check */
   timing_t tm;
@@ -928,6 +932,18 @@ static void flush_event(u64 t_prev, u64 t, int reason)
   }
 
   if (step) {
+    /* A header or decision beat in the step cycle or its flush cycle still sees the
+       switch as it stood before the flush resolves it. */
+    switch_resolve(t_prev + 2);
+    g.held_valid = 1;
+    g.held_t = t;
+    g.held_pending = g.pending;
+    g.held_active = g.active;
+    g.held_target = g.sw_target;
+    g.held_boundary = g.sw_boundary;
+    g.held_floor_valid = g.floor_valid;
+    g.held_floor = g.floor;
+
     /* the active bank changed in the step cycle or before */
     if (g.pending) {
       if (t_prev + 1 >= g.sw_boundary) g.active = g.sw_target;
@@ -1033,10 +1049,17 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
   f->delay = g.delay;
   from_sv(syndrome, LBO_M_LIMIT, f->syndrome);
 
-  switch_resolve(t_header);
-  f->bank = g.pending ? (capture >= g.sw_boundary ? g.sw_target : g.active) : g.active;
+  if (g.held_valid && (t_header == g.held_t || t_header == g.held_t + 1)) {
+    f->bank = g.held_pending && capture >= g.held_boundary ? g.held_target : g.held_active;
+  } else {
+    switch_resolve(t_header);
+    f->bank = g.pending ? (capture >= g.sw_boundary ? g.sw_target : g.active) : g.active;
+  }
   switch_resolve(t_last);
-  f->floor_late = g.floor_valid && capture < g.floor;
+  if (g.held_valid && (t_last == g.held_t || t_last == g.held_t + 1))
+    f->floor_late = g.held_floor_valid && capture < g.held_floor;
+  else
+    f->floor_late = g.floor_valid && capture < g.floor;
 
   const bank_t *b = &g.bank[f->bank];
   if (!g.enable)

@@ -425,12 +425,27 @@ static void test_bank_switch(void)
   CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 6 && id == 62 && t == 5701,
         "floor record");
 
-  /* a discontinuity flushes job 63 and clears the floor */
+  /* a discontinuity flushes job 63 and clears the floor from the cycle after its flush cycle */
   lbo_model_time_step(5800, 100);
   CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 8 && id == 63 && t == 100,
         "time step record");
-  CHECK(lbo_model_frame(64, 90, 100, 101, 0, syn_sv) == 0, "floor cleared");
+  CHECK(lbo_model_frame(65, 90, 100, 101, 0, syn_sv) == 6, "floor still set in the flush cycle");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 6 && id == 65,
+        "record of the frame decided in the flush cycle");
+  CHECK(lbo_model_frame(64, 90, 101, 102, 0, syn_sv) == 0, "floor cleared");
   CHECK(pop(&p) == 1 && p.id == 64 && p.release == 1090, "job after the step");
+
+  /* a header in the step cycle is bound with the switch still pending, a later one is not */
+  setup_wide();
+  CHECK(lbo_model_load_bank(1, case_dir) == 0, "load bank 1 again");
+  lbo_model_set_bank_valid(1, 1);
+  lbo_model_set_delay(300);
+  CHECK(lbo_model_arm(9500, 900) == 0, "arm before the step");
+  lbo_model_time_step(2000, 9600);
+  CHECK(lbo_model_frame(71, 9550, 9600, 9601, 0, syn_sv) == 0 && pop(&p) == 1 && p.bank == 1,
+        "step cycle: capture at or after B on the new bank");
+  CHECK(lbo_model_frame(72, 9560, 9602, 9603, 0, syn_sv) == 0 && pop(&p) == 1 && p.bank == 0,
+        "after the flush cycle: switch cancelled");
 }
 
 /* Jobs A (R 1200) and B (R 1210) around a step or a flush. */

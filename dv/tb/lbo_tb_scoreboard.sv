@@ -90,6 +90,9 @@ class lbo_tb_scoreboard;
   bit                   prev_valid;
   bit                   step_now;  // this cycle is a discontinuity
   bit                   step_prev;
+  bit                   switch_resolving;  // a step resolves the pending switch
+  bit                   switch_completes;
+  longint unsigned      switch_resolved_from;  // first cycle that sees the resolved switch
   longint unsigned      expected;  // expected time of this cycle
   bit                   expected_valid;
   longint unsigned      prev_expected;
@@ -159,6 +162,7 @@ class lbo_tb_scoreboard;
     prev_valid          = 0;
     step_now            = 0;
     step_prev           = 0;
+    switch_resolving    = 0;
     expected_valid      = 0;
     prev_expected_valid = 0;
   endfunction
@@ -205,7 +209,7 @@ class lbo_tb_scoreboard;
           end
         end
         if (data[4]) begin
-          refused = lbo_model_select_bank(int'(data[5]));
+          refused = pending ? 1 : lbo_model_select_bank(int'(data[5]));
           if (refused == 0) active_bank = int'(data[5]);
           else expect_resp = 2'd2;
         end
@@ -652,16 +656,22 @@ class lbo_tb_scoreboard;
         active_bank = pending_bank;
         pending     = 0;
       end
+
+      // A step resolves a pending switch in its flush cycle, seen from the cycle after
+      if (switch_resolving && cycle == switch_resolved_from) begin
+        if (pending && switch_completes) active_bank = pending_bank;
+        pending          = 0;
+        switch_resolving = 0;
+      end
       flush_next = watch_write_accept();
 
       // A step flushes in the next cycle, which sends no header. The model takes it ahead of
       // a frame decided in this cycle.
       if (step_now) begin
         time_steps++;
-        if (pending) begin
-          if (prev_time + 1 >= boundary) active_bank = pending_bank;
-          pending = 0;
-        end
+        switch_resolving     = pending;
+        switch_completes     = (prev_time + 1 >= boundary);
+        switch_resolved_from = cycle + 2;
         lbo_model_time_step(prev_time, t);
         flush_jobs(cycle, prev_time + 1);
       end
