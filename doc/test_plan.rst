@@ -45,8 +45,12 @@ decided in that cycle, and a software flush in the cycle its write is
 accepted. The model flushes in the next cycle. A flush can change the verdict
 on the last frame (a frame decided just before a step becomes late, a busy
 frame can be admitted after a software flush), so the scoreboard takes that
-verdict from the model again after every flush. A test passes when it prints its
-PASS line and no check or assertion has failed.
+verdict from the model again after every flush. A pending bank switch that a
+step resolves is still pending for a header, a decision beat or a register
+write in the step cycle and in its flush cycle.
+
+A test passes when it prints its PASS line and no check or assertion has
+failed.
 
 A test is one task in the test class, named on the command line. The lists
 give a build, a test and a seed per line: dv/tests/tests.txt for the top
