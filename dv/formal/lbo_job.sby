@@ -1,36 +1,43 @@
 [tasks]
-release bmc steady
+release bmc deep
+ownership bmc split_own
 release_step bmc step
 fallback bmc fixed
-ownership bmc steady
 record bmc steady
-reach cover steady
+reach cover split_reach
 
 [options]
 bmc: mode bmc
-release: depth 24
-release_step: depth 20
-fallback: depth 20
-ownership: depth 20
-record: depth 17
+release: depth 46
+ownership: depth 47
+release_step: depth 23
+fallback: depth 25
+record: depth 20
 cover: mode cover
-cover: depth 24
+cover: depth 47
 multiclock off
 
 [engines]
-bmc: smtbmc boolector
-cover: smtbmc boolector
+deep: abc bmc3
+split_own: smtbmc yices
+step: smtbmc yices
+fixed: smtbmc yices
+steady: smtbmc yices
+cover: smtbmc yices
 
 [script]
+deep: read_slang -D FORMAL -D SYNTHESIS -G REUSE=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+step: read_slang -D FORMAL -D SYNTHESIS -G TIME_STEPS=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
-step: read_slang -D FORMAL -D SYNTHESIS -G TIME_STEPS=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+split_own: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+split_reach: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 -G QUIET=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 prep -top lbo_job_formal
 flatten
 release: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
+ownership: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write
 release_step: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
 fallback: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
-ownership: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write
 record: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_slot_* c:*a_bp_* c:*a_osd_*
 reach: chformal -assert -remove
 

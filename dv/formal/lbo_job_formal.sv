@@ -5,11 +5,15 @@ module lbo_job_formal
     parameter int DELAY_LIMIT = 20,  // largest D the solver sees
     parameter bit TIME_STEPS  = 0,   // allow time-base discontinuities
     parameter bit TIME_FIXED  = 1,   // start the time base at TIME_START
-    parameter bit DATA_FIXED  = 0    // tie correction data to zero
+    parameter bit DATA_FIXED  = 0,   // tie correction data to zero
+    parameter bit REUSE       = 0,   // deep restrictions in every run
+    parameter int SPLIT       = 0,   // if nonzero, full runs end at this step
+    parameter bit QUIET       = 0    // engines send nothing in deep runs
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic [TIME_W-1:0] i_time_base,
+    input logic i_deep,  // with SPLIT, the run takes the deep restrictions
 
     // SYNDROME STREAM
     input logic                i_syn_tvalid,
@@ -70,18 +74,48 @@ module lbo_job_formal
   logic        [TIME_W-1:0] time_prev_r;
   bank_param_t [       1:0] bank_param;
   bank_param_t [       1:0] bank_param_prev_r;
+  logic        [DELAY_W-1:0] delay_prev_r;
+  logic                     body_beat_r;  // next beat is a syndrome beat
+  logic                     syn_tready;
+  logic                     deep_r;
+  logic        [       5:0] step_r;
+  logic                     deep;
+  logic                     quiet;  // engines send nothing
 
   assign bank_param = i_bank_param;
+  assign deep = REUSE || ((SPLIT != 0) && i_deep);
+  assign quiet = QUIET && deep;
+
+  // Registered reset input, for the checks of the harness
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     time_prev_r <= i_time_base;
     bank_param_prev_r <= i_bank_param;
+    delay_prev_r <= i_delay;
+    deep_r <= i_deep;
+    if (!started_r) begin
+      step_r <= '0;
+    end else if (step_r != '1) begin
+      step_r <= step_r + 1'b1;
+    end
+    if (!i_rst_n) begin
+      body_beat_r <= 1'b0;
+    end else if (i_syn_tvalid && syn_tready) begin
+      body_beat_r <= !body_beat_r;
+    end
   end
 
   // ENVIRONMENT
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
+    // Two cycles of reset at the start, as a logic reset from a registered
+    // copy needs.
+    if (!started_r || (step_r == '0)) assume (!i_rst_n);
     assume (i_delay <= DELAY_W'(DELAY_LIMIT));
     // no wrap of the 64-bit time base
     assume (i_time_base[TIME_W-1:16] != '1);
@@ -90,13 +124,35 @@ module lbo_job_formal
     // both banks stay loaded, and no table write reaches a bound bank
     if (started_r) assume (i_bank_param == bank_param_prev_r);
     // Header checks do not read correction bits, so a task may fix them.
-    if (DATA_FIXED) begin
+    if (DATA_FIXED || deep) begin
       assume (i_bp_hd == '0);
       assume (i_osd0_sol == '0);
       assume (i_best_sol == '0);
       assume (i_best_flip_valid == '0);
       assume (i_osd_map_entry == '0);
       assume (i_bank_prior == '0);
+    end
+    // A deep run keeps only what slot reuse needs: no reset after the start,
+    // both banks valid and enabled, no flush, no stray engine write, a fixed
+    // D, well-formed frames captured on their header beat and codes of at most
+    // eight columns, so that an H.e check takes seven cycles.
+    if (deep) begin
+      if (started_r && (step_r != '0)) assume (i_rst_n);
+      assume (i_enable && (i_bank_valid == 2'b11) && !i_bind_split && !i_floor_valid);
+      assume (!i_sw_flush && !i_bp_stray && !i_osd_stray);
+      for (int b = 0; b < 2; b++) assume (bank_param[b].n <= NCNT_W'(8));
+      if (started_r) assume (i_delay == delay_prev_r);
+      assume (i_syn_tlast == body_beat_r);
+      if (!body_beat_r) assume (i_syn_tdata == i_time_base);
+    end
+    // A split run chooses once between the full environment, cut short at
+    // SPLIT steps, and the deep restrictions with frames back to back.
+    if (started_r) assume (i_deep == deep_r);
+    if ((SPLIT != 0) && !i_deep && started_r) assume (step_r < 6'(SPLIT));
+    if ((SPLIT != 0) && i_deep) assume (i_syn_tvalid);
+    if (quiet) begin
+      assume (!i_bp_hd_wr && !i_bp_conv && !i_bp_done);
+      assume (!i_osd_map_wr && !i_osd0_wr && !i_best_wr && !i_osd_done);
     end
     for (int b = 0; b < 2; b++) begin
       assume ((bank_param[b].n >= 1) && (bank_param[b].n <= N_MAX));
@@ -109,7 +165,6 @@ module lbo_job_formal
   end
 
   // DEVICE NETS
-  logic                        syn_tready;
   logic                        adm_valid;
   logic       [JOB_ID_W-1:0]   adm_job_id;
   logic                        adm_bank;
@@ -162,6 +217,7 @@ module lbo_job_formal
   logic     bp_busy_r;
   logic     bp_done_r;
   job_tag_t bp_tag_r;
+  logic [1:0] bp_age_r;  // busy cycles since the start, saturating
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,7 +227,9 @@ module lbo_job_formal
       bp_busy_r <= 1'b1;
       bp_done_r <= 1'b0;
       bp_tag_r  <= bp_tag_in;
+      bp_age_r  <= 2'd1;
     end else begin
+      if (bp_age_r != 2'd3) bp_age_r <= bp_age_r + 1'b1;
       if (bp_abort || bp_release || (i_bp_conv && !i_bp_stray)) bp_busy_r <= 1'b0;
       if (i_bp_done && !i_bp_stray) bp_done_r <= 1'b1;
     end
@@ -187,6 +245,9 @@ module lbo_job_formal
       end else if (i_bp_hd_wr || i_bp_conv || i_bp_done) begin
         assume (bp_busy_r && !bp_done_r && (i_bp_tag == bp_tag_r));
       end
+      // A deep run keeps BP short: it writes only in its second busy cycle,
+      // or stays silent until the cutoff.
+      if (deep && (i_bp_hd_wr || i_bp_conv || i_bp_done)) assume (bp_age_r == 2'd2);
     end
   end
 
@@ -195,6 +256,7 @@ module lbo_job_formal
   logic     osd_zero_r;
   logic     osd_inconsistent_r;
   job_tag_t osd_tag_r;
+  logic [1:0] osd_age_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,7 +268,9 @@ module lbo_job_formal
       osd_zero_r <= 1'b0;
       osd_inconsistent_r <= 1'b0;
       osd_tag_r <= osd_tag_in;
+      osd_age_r <= 2'd1;
     end else begin
+      if (osd_age_r != 2'd3) osd_age_r <= osd_age_r + 1'b1;
       if (osd_abort || (i_osd_done && !i_osd_stray)) osd_busy_r <= 1'b0;
       if (i_osd0_wr && !i_osd_stray) begin
         osd_zero_r <= 1'b1;
@@ -229,6 +293,10 @@ module lbo_job_formal
         if (i_best_wr) assume (osd_zero_r && !osd_inconsistent_r);
         assume (i_osd_done == ((i_best_wr && i_best_complete) || (i_osd0_wr && i_osd0_inconsistent)));
       end
+      // Likewise OSD-0 and the map come in the second OSD cycle and the sweep
+      // in the third.
+      if (deep && (i_osd_map_wr || i_osd0_wr)) assume (osd_age_r == 2'd2);
+      if (deep && i_best_wr) assume (osd_age_r == 2'd3);
     end
   end
 
@@ -410,14 +478,19 @@ module lbo_job_formal
   );
 
   // REACHABILITY
+  // Counts restart with the logic reset, so that no packet cut short by a
+  // reset is counted.
+  logic       live;
   logic [1:0] headers_r;
   logic [1:0] admitted_r;
   logic       checked_r;  // an H.e check has ended
   logic       flushed_r;
   logic       both_held;
 
+  assign live = i_rst_n && rst_n_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!live) begin
       headers_r  <= '0;
       admitted_r <= '0;
       checked_r  <= 1'b0;
@@ -433,16 +506,16 @@ module lbo_job_formal
   assign both_held = rec[0].busy && rec[1].busy;
 
 `ifdef FORMAL
-  c_header : cover property (@(posedge i_clk) i_rst_n && cor_tvalid && (cor_tuser == '0));
-  c_two_headers : cover property (@(posedge i_clk) i_rst_n && (headers_r == 2'd2));
-  c_both_slots : cover property (@(posedge i_clk) i_rst_n && both_held);
-  c_osd_partial : cover property (@(posedge i_clk) i_rst_n && cor_tvalid && (cor_tuser == '0)
+  c_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0));
+  c_two_headers : cover property (@(posedge i_clk) live && (headers_r == 2'd2));
+  c_both_slots : cover property (@(posedge i_clk) live && both_held);
+  c_osd_partial : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
       && (cor_tdata[HDR_STATUS_LSB+:4] == ST_OSD_CS_PARTIAL));
-  c_flush_pending : cover property (@(posedge i_clk) i_rst_n && (|flush_valid));
+  c_flush_pending : cover property (@(posedge i_clk) live && (|flush_valid));
   // third job in a slot freed by the end of its check, with no flush
-  c_reuse : cover property (@(posedge i_clk) i_rst_n && adm_valid && (admitted_r == 2'd2)
+  c_reuse : cover property (@(posedge i_clk) live && adm_valid && (admitted_r == 2'd2)
       && checked_r && !flushed_r);
-  c_third_header : cover property (@(posedge i_clk) i_rst_n && (headers_r == 2'd3) && !flushed_r);
+  c_third_header : cover property (@(posedge i_clk) live && (headers_r == 2'd3) && !flushed_r);
 `endif
 
 endmodule
