@@ -7,6 +7,7 @@ module lbo_tbl_axi
 ) (
   input  logic                                  i_clk,
   input  logic                                  i_rst_n,
+  input  logic                                  i_port_rst_n,
   input  logic                                  i_tbl_awvalid,
   output logic                                  o_tbl_awready,
   input  logic [  TBL_ID_W-1:0]                 i_tbl_awid,
@@ -52,8 +53,7 @@ module lbo_tbl_axi
   localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
   localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
 
-  // first schedule unit of each slot
-  localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();
+  localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();  // slot start units
 
   function automatic logic [SCHED_SLOTS-1:0][WORD_W-1:0] slot_starts();
     for (int s = 0; s < SCHED_SLOTS; s++) begin
@@ -329,7 +329,9 @@ module lbo_tbl_axi
       unit_strb_ok_r <= unit_strb_ok_nxt;
       unit_addr_r <= unit_addr_nxt;
       chunk_r <= chunk_nxt;
-      wr_r <= wr_nxt;
+      // A unit completed in the first cycle of reset would be written when
+      // the logic is already in reset, so it is dropped.
+      wr_r <= i_port_rst_n ? wr_nxt : '0;
     end
   end
 
@@ -357,11 +359,33 @@ module lbo_tbl_axi
   assign o_wr_data = buffer_r;
 
   // AXI OUTPUTS
-  // Readies and the response are masked by the reset input so that no
-  // transfer is taken in reset while the first cycle after it still is.
-  assign o_tbl_awready = i_rst_n && (state_r == ST_IDLE);
-  assign o_tbl_wready = i_rst_n && (state_r == ST_DATA);
-  assign o_tbl_bvalid = i_rst_n && (state_r == ST_RESP);
+  // Readies and BVALID are flops that decode the next state. The reset input
+  // clears them, and in the last cycle of the logic reset (i_rst_n, one cycle
+  // later) they load the idle port, because the state is not yet cleared.
+  // BRESP needs no flop of its own, because it only wires err_r to bit 1.
+  logic awready_r;
+  logic wready_r;
+  logic bvalid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      awready_r <= 1'b0;
+      wready_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+    end else if (!i_rst_n) begin
+      awready_r <= 1'b1;
+      wready_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+    end else begin
+      awready_r <= (state_nxt == ST_IDLE);
+      wready_r  <= (state_nxt == ST_DATA);
+      bvalid_r  <= (state_nxt == ST_RESP);
+    end
+  end
+
+  assign o_tbl_awready = awready_r;
+  assign o_tbl_wready = wready_r;
+  assign o_tbl_bvalid = bvalid_r;
   assign o_tbl_bid = bid_r;
   assign o_tbl_bresp = err_r ? RESP_SLVERR : RESP_OKAY;
 
@@ -398,6 +422,13 @@ module lbo_tbl_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_hs && i_bank_lock[i_tbl_awaddr[TBL_BANK_BIT]] |=> !burst_ok_r)
   else $error("burst into a locked bank accepted");
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) !i_port_rst_n ##1 1'b1 |-> !(o_tbl_awready || o_tbl_wready ||
+    o_tbl_bvalid))
+  else $error("table port active from the second reset cycle to the first cycle after it");
+  a_ready_after_reset :
+  assert property (@(posedge i_clk) !i_port_rst_n ##1 i_port_rst_n [* 2] |-> o_tbl_awready)
+  else $error("table port not ready in the second cycle after reset");
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_r))
   else $error("two table writes in one cycle");

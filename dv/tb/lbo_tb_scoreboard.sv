@@ -89,10 +89,18 @@ class lbo_tb_scoreboard;
   longint unsigned      prev_time;
   bit                   prev_valid;
   bit                   step_now;  // this cycle is a discontinuity
+  bit                   step_prev;
+  bit                   switch_resolving;  // a step resolves the pending switch
+  bit                   switch_completes;
+  longint unsigned      switch_resolved_from;  // first cycle that sees the resolved switch
   longint unsigned      expected;  // expected time of this cycle
   bit                   expected_valid;
   longint unsigned      prev_expected;
   bit                   prev_expected_valid;
+  longint unsigned      last_flush_cycle_time;  // time base of the last software flush cycle
+  longint unsigned      last_write_time;  // time base of the cycle the last write took effect
+  int                   step_lates;  // frames made late by a step
+  int                   header_flushes;  // software flushes whose flush cycle sends a header
   bit                   in_reset;
   int                   idle_cycles;
   int                   watchdog_limit = 30000;
@@ -153,6 +161,8 @@ class lbo_tb_scoreboard;
     last_reason         = 0;
     prev_valid          = 0;
     step_now            = 0;
+    step_prev           = 0;
+    switch_resolving    = 0;
     expected_valid      = 0;
     prev_expected_valid = 0;
   endfunction
@@ -199,7 +209,7 @@ class lbo_tb_scoreboard;
           end
         end
         if (data[4]) begin
-          refused = lbo_model_select_bank(int'(data[5]));
+          refused = pending ? 1 : lbo_model_select_bank(int'(data[5]));
           if (refused == 0) active_bank = int'(data[5]);
           else expect_resp = 2'd2;
         end
@@ -208,7 +218,7 @@ class lbo_tb_scoreboard;
       12'h01C: switch_reg[63:32] = data;
       12'h020: begin
         if (data[0]) begin
-          // A cycle without an expected time refuses every arm
+          // A step cycle and its flush cycle refuse every arm
           refused = t_valid ? lbo_model_arm(switch_reg, t) : 1;
           if (refused == 0) begin
             pending      = 1;
@@ -261,6 +271,7 @@ class lbo_tb_scoreboard;
     end else begin
       rejected[reason]++;
     end
+    if (step_now && reason == 6) step_lates++;
     last_reason = reason;
   endfunction
 
@@ -337,7 +348,8 @@ class lbo_tb_scoreboard;
         fail("write response without a write");
       end else begin
         apply_write(applied_addr.pop_front(), applied_data.pop_front(), vif.cb.ctl_bresp,
-                    prev_expected_valid, prev_expected);
+                    prev_expected_valid && !step_prev, prev_expected);
+        last_write_time = prev_time;
       end
     end
     bvalid_prev = vif.cb.ctl_bvalid && !vif.cb.ctl_bready;
@@ -636,6 +648,7 @@ class lbo_tb_scoreboard;
       prev_expected_valid = expected_valid;
       expected            = prev_time + 1;
       expected_valid      = prev_valid && !step_now;
+      step_prev           = step_now;
       step_now            = prev_valid && (t != prev_time + 1);
 
       watch_control(t);
@@ -643,16 +656,22 @@ class lbo_tb_scoreboard;
         active_bank = pending_bank;
         pending     = 0;
       end
+
+      // A step resolves a pending switch in its flush cycle, seen from the cycle after
+      if (switch_resolving && cycle == switch_resolved_from) begin
+        if (pending && switch_completes) active_bank = pending_bank;
+        pending          = 0;
+        switch_resolving = 0;
+      end
       flush_next = watch_write_accept();
 
       // A step flushes in the next cycle, which sends no header. The model takes it ahead of
       // a frame decided in this cycle.
       if (step_now) begin
         time_steps++;
-        if (pending) begin
-          if (prev_time + 1 >= boundary) active_bank = pending_bank;
-          pending = 0;
-        end
+        switch_resolving     = pending;
+        switch_completes     = (prev_time + 1 >= boundary);
+        switch_resolved_from = cycle + 2;
         lbo_model_time_step(prev_time, t);
         flush_jobs(cycle, prev_time + 1);
       end
@@ -662,6 +681,8 @@ class lbo_tb_scoreboard;
       // A software flush acts in the next cycle, whose header still goes out. When that cycle
       // is also the flush cycle of a step, the step's records stand.
       if (flush_next && !step_now) begin
+        foreach (jobs[k]) if (!jobs[k].flushed && jobs[k].release_time == t + 1) header_flushes++;
+        last_flush_cycle_time = t + 1;
         lbo_model_flush(t + 1, 9);
         flush_jobs(cycle, t + 1);
       end
