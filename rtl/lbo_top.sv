@@ -391,6 +391,7 @@ module lbo_top
   lbo_code_store u_code_store (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n_r),
+      .i_port_rst_n      (i_rst_n),
       .i_time_base       (i_time_base),
       .i_time_prev       (time_prev),
       .i_step_now        (step_now),
@@ -454,7 +455,7 @@ module lbo_top
   lbo_regs u_regs (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n_r),
-      .i_time_base       (i_time_base),
+      .i_port_rst_n      (i_rst_n),
       .i_ctl_awvalid     (i_ctl_awvalid),
       .o_ctl_awready     (o_ctl_awready),
       .i_ctl_awaddr      (i_ctl_awaddr),
