@@ -114,8 +114,9 @@ Findings
      - An arm for B = 10,000 applied at 10,030. A frame captured at 10,010 was
        already bound to the old bank, and an arm after B + D never retired.
      - serious
-     - An arm is refused unless B is later than the time base of the cycle it
-       is applied in.
+     - An arm is refused unless B is later than the expected time of the
+       cycle it is applied in, and in a discontinuity cycle and the flush
+       cycle after it.
      - bank_switch, arm_expected_time
    * - S3
      - A time-base step while a switch was pending kept B and the retire

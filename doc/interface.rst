@@ -97,8 +97,10 @@ Unused bits read 0 and ignore writes. WSTRB is ignored (every write is a full
 32-bit write). An unmapped address reads 0 with OKAY, and a write to it has no
 effect and returns OKAY, as does a write to a read-only register or to
 SWITCH_ARM with ARM at 0. A write takes effect in the cycle after both its AW
-and W handshakes have completed, and FLUSH pulses in that cycle. A read
-samples the register in its AR handshake cycle.
+and W handshakes have completed, and FLUSH pulses in that cycle. A SWITCH_ARM
+write with ARM at 1 is the exception: its checks take further cycles, and the
+arm is applied in the cycle before BVALID of its response rises (see below). A
+read samples the register in its AR handshake cycle.
 
 ======= =============== ==== ======== =========================================
 offset  name            type reset    fields
