@@ -139,6 +139,8 @@ offset  name            type reset    fields
 0x0C8   HE_FALLBACK     RO   0        H.e mismatches under status 4 and 5
 0x0CC   TIME_STEP       RO   0        time-base discontinuities
 0x0D0   FLUSHED         RO   0        flushed jobs
+0x0FC   VERSION         RO   00010000 [15:0] MINOR, [31:16] MAJOR, release
+                                      1.0
 ======= =============== ==== ======== =========================================
 
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.

@@ -28,12 +28,20 @@
 #define LBO_HE_FALLBACK      0x0C8u
 #define LBO_TIME_STEP        0x0CCu
 #define LBO_FLUSHED          0x0D0u
+#define LBO_VERSION          0x0FCu
 
 /* RESET AND LIMIT VALUES */
 #define LBO_ID_VALUE         0x4C424F44u
+#define LBO_VERSION_VALUE    0x00010000u
 #define LBO_DELAY_RESET      3072u
 #define LBO_DELAY_MAX        8191u
 #define LBO_ERR_DEPTH        16u
+
+/* VERSION */
+#define LBO_VERSION_MAJOR_MASK     0xFFFF0000u
+#define LBO_VERSION_MAJOR_SHIFT    16
+#define LBO_VERSION_MINOR_MASK     0x0000FFFFu
+#define LBO_VERSION_MINOR_SHIFT    0
 
 /* BUILD */
 #define LBO_BUILD_N_MAX_MASK       0x0000FFFFu

@@ -118,8 +118,10 @@ module lbo_regs
   localparam logic [CTL_ADDR_W-1:0] REG_ERR_TIME_HI = 12'h04C;
   localparam logic [CTL_ADDR_W-1:0] REG_ERR_POP = 12'h050;
   localparam logic [CTL_ADDR_W-1:0] REG_COUNTER_BASE = 12'h080;
+  localparam logic [CTL_ADDR_W-1:0] REG_VERSION = 12'h0FC;
 
   localparam logic [CTL_DATA_W-1:0] BLOCK_ID = 32'h4C42_4F44;
+  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd1, 16'd0};  // major, minor
   localparam logic [DELAY_W-1:0] DELAY_RESET = DELAY_W'(3072);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -471,6 +473,7 @@ module lbo_regs
       REG_ERR_HEAD: read_word = CTL_DATA_W'({err_head.reason, err_head.job_id});
       REG_ERR_TIME_LO: read_word = err_head.time_stamp[31:0];
       REG_ERR_TIME_HI: read_word = err_head.time_stamp[63:32];
+      REG_VERSION: read_word = BLOCK_VERSION;
       default: begin
         if ((read_addr >= REG_COUNTER_BASE) && (cnt_offset < CTL_ADDR_W'(4 * CNT_SLOTS))) begin
           read_word = cnt_value[cnt_index];

@@ -4,6 +4,7 @@ class lbo_tb_test;
   // REGISTER MAP
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_VERSION = 12'h0FC;
   localparam logic [11:0] REG_CTRL = 12'h008;
   localparam logic [11:0] REG_DELAY = 12'h00C;
   localparam logic [11:0] REG_BANK_STATUS = 12'h010;
@@ -1772,6 +1773,7 @@ class lbo_tb_test;
     // Reset values
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    expect_reg(REG_VERSION, 32'h0001_0000);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
         REG_CTRL,
@@ -1838,12 +1840,14 @@ class lbo_tb_test;
     // Read-only registers ignore writes
     wr(REG_ID, 32'h0, OKAY);
     wr(REG_BUILD, 32'h0, OKAY);
+    wr(REG_VERSION, 32'h0, OKAY);
     wr(REG_FLOOR_LO, 32'hFFFF_FFFF, OKAY);
     wr(REG_ERR_STATUS, 32'hFFFF_FFFF, OKAY);
     wr(REG_ACCEPTED, 32'hFFFF_FFFF, OKAY);
     wr(REG_HE_ERROR, 32'hFFFF_FFFF, OKAY);
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    expect_reg(REG_VERSION, 32'h0001_0000);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);
     expect_reg(REG_ACCEPTED, 32'h0);
