@@ -999,6 +999,8 @@ void lbo_model_set_params(int bank, int alpha, int iters, int lambda)
 
 void lbo_model_set_enable(int enable) { g.enable = enable != 0; }
 
+void lbo_model_set_time(unsigned long long t) { g.now = max_u64(g.now, t); }
+
 void lbo_model_set_delay(int delay)
 {
   switch_resolve(g.now);

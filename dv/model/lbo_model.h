@@ -53,6 +53,8 @@ int lbo_model_load_bank(int bank, const char *case_dir);
 void lbo_model_set_params(int bank, int alpha, int iters, int lambda);
 void lbo_model_set_enable(int enable);
 void lbo_model_set_delay(int delay);
+/* Time base of a register write, so that a switch retired by then is seen as retired. */
+void lbo_model_set_time(unsigned long long t);
 void lbo_model_set_bank_valid(int bank, int valid);
 int lbo_model_select_bank(int bank);
 int lbo_model_arm(unsigned long long boundary, unsigned long long now);

@@ -7,6 +7,7 @@ import "DPI-C" function void lbo_model_set_params(input int bank, input int alph
                                                  input int lambda);
 import "DPI-C" function void lbo_model_set_enable(input int enable);
 import "DPI-C" function void lbo_model_set_delay(input int delay);
+import "DPI-C" function void lbo_model_set_time(input longint unsigned t);
 import "DPI-C" function void lbo_model_set_bank_valid(input int bank, input int valid);
 import "DPI-C" function int lbo_model_select_bank(input int bank);
 import "DPI-C" function int lbo_model_arm(input longint unsigned boundary,

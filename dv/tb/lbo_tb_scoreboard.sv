@@ -33,6 +33,7 @@ class lbo_tb_scoreboard;
   int                   max_release_error;
   int                   cost_checks;
   int                   headers_of[int unsigned];  // correction headers per job ID
+  int                   bank_of[int unsigned];  // bank field of the last header per job ID
 
   // REGISTER SHADOW
   bit                   enable;
@@ -99,6 +100,7 @@ class lbo_tb_scoreboard;
   bit                   prev_expected_valid;
   longint unsigned      last_flush_cycle_time;  // time base of the last software flush cycle
   longint unsigned      last_write_time;  // time base of the cycle the last write took effect
+  longint unsigned      last_read_time;  // time base of the last AR handshake
   int                   step_lates;  // frames made late by a step
   int                   header_flushes;  // software flushes whose flush cycle sends a header
   bit                   in_reset;
@@ -184,6 +186,7 @@ class lbo_tb_scoreboard;
     logic [1:0] expect_resp;
     int         refused;
     expect_resp = 2'd0;
+    lbo_model_set_time(prev_time);
     case (addr)
       12'h008: begin
         enable = data[0];
@@ -342,6 +345,8 @@ class lbo_tb_scoreboard;
 
   // CONTROL PORT
   function void watch_control(longint unsigned t);
+    if (vif.cb.ctl_arvalid && vif.cb.ctl_arready) last_read_time = t;
+
     // A response rising applies the write in the cycle before it.
     if (vif.cb.ctl_bvalid && !bvalid_prev) begin
       if (applied_addr.size() == 0) begin
@@ -393,6 +398,7 @@ class lbo_tb_scoreboard;
     end
     pkt_job = job_id;
     headers_of[hdr[15:0]] = headers_of.exists(hdr[15:0]) ? headers_of[hdr[15:0]] + 1 : 1;
+    bank_of[hdr[15:0]]    = int'(hdr[20]);
     if (!t_valid) fail($sformatf("header of job %0d in a cycle with no expected time", job_id));
     if (verbose)
       note($sformatf(

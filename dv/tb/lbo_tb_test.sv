@@ -358,6 +358,11 @@ class lbo_tb_test;
       "reset_mid_packet": test_reset_mid_packet();
       "flush_at_release": test_flush_at_release();
       "arm_expected_time": test_arm_expected_time();
+      "flush_eve":        test_flush_eve();
+      "switch_resolve_eve": test_switch_resolve_eve();
+      "arm_next_cycle":   test_arm_next_cycle();
+      "switch_step_traffic": test_switch_step_traffic();
+      "sw_done_irq":      test_sw_done_irq();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -1968,6 +1973,405 @@ class lbo_tb_test;
     measure("busy_rejections", sb.rejected[5]);
     if (sb.rejected[5] == 0) sb.fail("no follower was refused with both slots busy");
     if (sb.he_fallback == 0) sb.fail("no H.e mismatch was counted");
+  endtask
+
+  // FLUSH ON THE EVE OF A TIMED EVENT
+  // A software flush accepted at R - k, or a step landing on R - k, puts the flush cycle at
+  // R - k + 1. For k of 2 the cycle after it is the release cycle, for k of 10 the cutoff cycle,
+  // and for k of 9 the flush cycle is the cutoff cycle itself. Each job gets one record and no
+  // header.
+  task test_flush_eve();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    longint unsigned at;
+    logic     [ 1:0] resp;
+    string           label;
+    int              ahead  [4] = '{2, 3, 9, 10};
+    bring_up_full(c, full);
+    if (aborted) return;
+
+    // Software flush
+    foreach (ahead[k]) begin
+      step_pair(c, full, a, b, r);
+      at    = r - longint'(ahead[k]);
+      label = $sformatf("flush accepted at R - %0d", ahead[k]);
+      wait_until(at - 1);
+      ctl.write(REG_CTRL, 32'h3, resp, 1);
+      if (sb.last_flush_cycle_time != at + 1)
+        sb.fail($sformatf("%s: flush cycle at %0d, aimed at %0d", label, sb.last_flush_cycle_time,
+                          at + 1));
+      drain();
+      expect_records('{record_of(9, a, at), record_of(9, b, at)}, label);
+      expect_headers(a, 0, label);
+      expect_headers(b, 0, label);
+      after_step(c, full);
+    end
+
+    // Time-base step
+    foreach (ahead[k]) begin
+      step_pair(c, full, a, b, r);
+      at    = r - longint'(ahead[k]);
+      label = $sformatf("step landing on R - %0d", ahead[k]);
+      step_time(r - 40, at);
+      drain();
+      expect_records('{record_of(8, a, at), record_of(8, b, at)}, label);
+      expect_headers(a, 0, label);
+      expect_headers(b, 0, label);
+      after_step(c, full);
+    end
+    measure("flushed", sb.flushed);
+  endtask
+
+  // Arms a switch from bank 1 to bank 0, waits past B and steps onto B + D - 2, so that the
+  // switch completes in f and f + 1 has the expected time B + D. With exact_clear SW_DONE is
+  // read and cleared in f + 1, where a retirement would set it again. Else the state is
+  // checked after f + 1, where a retirement would have set the floor.
+  task complete_on_eve(int full, bit exact_clear);
+    longint unsigned b;
+    longint unsigned to;
+    logic     [31:0] irq_status;
+    logic     [ 1:0] resp;
+    logic     [ 1:0] read_resp;
+    b = now() + 300;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    wait_until(b + 20);
+    expect_reg(REG_BANK_STATUS, 32'h8, 32'h49);
+    to             = b + longint'(full) - 2;
+    sys.step_after = now() + 20;
+    sys.step_to    = to;
+    sys.step_armed = 1'b1;
+    wait_until(to);
+    if (exact_clear) begin
+      fork
+        ctl.write(REG_IRQ_STATUS, 32'h20, resp, 1);
+        begin
+          cycles(1);
+          ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
+        end
+      join
+      cycles(1);
+      if (sb.last_read_time != to + 2 || irq_status[5] != 1'b1 || irq_status[3] != 1'b1)
+        sb.fail($sformatf(
+                "IRQ_STATUS read at %0d gives %h, expected SW_DONE and TIME_STEP of f in f + 1 (%0d)",
+                sb.last_read_time, irq_status, to + 2));
+      if (sb.last_write_time != to + 2)
+        sb.fail($sformatf("SW_DONE clear took effect at %0d, aimed at f + 1 (%0d)",
+                          sb.last_write_time, to + 2));
+      expect_reg(REG_IRQ_STATUS, 32'h08, 32'h68);
+    end else begin
+      cycles(4);
+      expect_reg(REG_IRQ_STATUS, 32'h28, 32'h68);
+      wr(REG_IRQ_STATUS, 32'h20, OKAY);
+    end
+    expect_reg(REG_BANK_STATUS, 32'h0, 32'h49);
+    wait_until(to + 100);
+    expect_reg(REG_IRQ_STATUS, 32'h08, 32'h68);
+    expect_reg(REG_BANK_STATUS, 32'h0, 32'h49);
+  endtask
+
+  // SWITCH RESOLVED ON THE EVE OF ITS EVENTS
+  // A step landing on B - 2 cancels the switch in the flush cycle f, whose next cycle has the
+  // expected time B. A step landing on B + D - 2 after the active bank changed completes it in
+  // f, and f + 1 has the expected time B + D. SW_DONE is cleared by a write that takes effect
+  // in f + 1, so a retirement there would leave it set.
+  task test_switch_resolve_eve();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_frame     f;
+    int              full;
+    longint unsigned b;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+
+    // Cancelled, no active-bank change in f + 1 or at B + D
+    b = now() + 3000;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    step_time(now() + 20, b - 2);
+    cycles(4);
+    expect_reg(REG_BANK_STATUS, 32'h1, 32'h49);
+    wait_until(b + longint'(full) + 4);
+    expect_reg(REG_BANK_STATUS, 32'h1, 32'h49);
+    expect_reg(REG_IRQ_STATUS, 32'h48, 32'h68);
+    f = make_frame(c1, hard_syndrome(1, c1));
+    send(f);
+    if (f.capture < b) sb.fail("frame after the cancel captured before B");
+    drain();
+    expect_headers(f, 1, "frame after the cancelled switch");
+    if (sb.bank_of.exists(f.job_id) && sb.bank_of[f.job_id] != 1)
+      sb.fail("frame captured after B of a cancelled switch left with bank 0");
+    check_records();
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+
+    // Completed, no retirement in f + 1
+    complete_on_eve(full, 0);
+    f = make_frame(c0, hard_syndrome(0, c0));
+    send(f);
+    drain();
+    expect_headers(f, 1, "frame after the completed switch");
+    check_records();
+    measure("time_steps", sb.time_steps);
+  endtask
+
+  // ARM WITH B ONE CYCLE AHEAD
+  // Lag from offering an arm to the cycle it is applied in, from a refused arm offered in a
+  // known cycle.
+  task measure_arm_lag(output int lag);
+    longint unsigned offer;
+    logic     [ 1:0] resp;
+    wr(REG_SWITCH_LO, 32'h0, OKAY);
+    wr(REG_SWITCH_HI, 32'h0, OKAY);
+    offer = now() + 60;
+    wait_until(offer - 1);
+    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+    expect_count("BRESP of an arm with B of 0", resp, SLVERR);
+    cycles(1);
+    lag = int'(sb.last_write_time - offer);
+  endtask
+
+  // Arms a switch applied in the cycle with expected time B - 1 and reads BANK_STATUS near B.
+  // The active bank changes in the cycle B and the switch retires in B + D, each visible from
+  // the next cycle, where SW_DONE also raises the interrupt.
+  task arm_ahead(int lag, longint unsigned b, int delay, int sample, bit check_irq,
+                 ref int active, ref bit floor_valid);
+    longint unsigned offer;
+    longint unsigned read_time;
+    longint unsigned rise;
+    longint unsigned irq_time;
+    logic     [31:0] irq_status;
+    logic     [31:0] status;
+    logic     [31:0] expected;
+    logic     [ 1:0] resp;
+    logic     [ 1:0] read_resp;
+    string           label;
+    label = $sformatf("arm with B %0h, D %0d, read at B + %0d", b, delay, sample);
+    wr(REG_DELAY, delay, OKAY);
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+    offer = b - longint'(lag) - 1;
+    if (now() + 2 > offer) begin
+      sb.fail({label, ": too late to offer the arm"});
+      return;
+    end
+    wait_until(offer - 1);
+    rise = 0;
+    fork
+      ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+      begin
+        wait_until(b + longint'(sample) - 1);
+        ctl.read(REG_BANK_STATUS, status, read_resp, 1);
+        read_time = sb.last_read_time;
+        ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
+        irq_time = sb.last_read_time;
+      end
+      begin
+        while (!sys.cb.irq && now() < b + longint'(delay) + 40) cycles(1);
+        if (sys.cb.irq) rise = now();
+      end
+    join
+    cycles(1);
+    expect_count({label, ": BRESP"}, resp, OKAY);
+    if (sb.last_write_time != b - 1)
+      sb.fail($sformatf("%s: applied at %0d, aimed at %0d", label, sb.last_write_time, b - 1));
+    if (read_time != b + longint'(sample))
+      sb.note($sformatf("%s: BANK_STATUS sampled at %0d", label, read_time));
+
+    // Expected from the cycle the read sampled
+    if (read_time >= b + longint'(delay) + 1) floor_valid = 1;
+    expected = 32'((read_time >= b + 1) ? 1 - active : active);
+    if (read_time >= b && read_time <= b + longint'(delay)) expected |= 32'h8;
+    if (floor_valid) expected |= 32'h40;
+    if ((status & 32'h49) != expected)
+      sb.fail($sformatf("%s: BANK_STATUS sampled at %0d reads %h, expected %h (mask 49)", label,
+                        read_time, status, expected));
+
+    // SW_DONE as read, and the interrupt in the cycle of that read
+    if (check_irq) begin
+      if (irq_status[5] != (irq_time >= b + longint'(delay) + 1))
+        sb.fail($sformatf("%s: IRQ_STATUS sampled at %0d reads %h", label, irq_time, irq_status));
+      if (irq_status[5] != (rise != 0 && irq_time >= rise))
+        sb.fail($sformatf("%s: interrupt %0d in the cycle %0d whose IRQ_STATUS read gives %h",
+                          label, rise != 0 && irq_time >= rise, irq_time, irq_status));
+      if (rise != b + longint'(delay) + 1)
+        sb.fail($sformatf("%s: interrupt from SW_DONE rose at %0d, expected %0d", label, rise,
+                          b + longint'(delay) + 1));
+    end
+    active      = 1 - active;
+    floor_valid = 1;
+    expect_reg(REG_FLOOR_LO, b[31:0]);
+    expect_reg(REG_FLOOR_HI, b[63:32]);
+  endtask
+
+  // B one cycle after the expected time of the applying cycle, with D of 0 and 1, and with
+  // B - 1 or B + D - 1 across a 32-bit boundary.
+  task test_arm_next_cycle();
+    lbo_tb_case c1;
+    lbo_tb_case c0;
+    int         full;
+    int         lag;
+    int         active;
+    bit         floor_valid;
+    longint unsigned b;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    measure_arm_lag(lag);
+    measure("offer_to_apply_cycles", lag);
+    active      = 1;
+    floor_valid = 0;
+
+    // D of 0 and 1, BANK_STATUS read in the cycles B, B + 1 and B + 2
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int sample = 0; sample <= 2; sample++)
+        arm_ahead(lag, now() + 80, delay, sample, 0, active, floor_valid);
+    end
+
+    // B - 1 borrows from the high half. A step clears the floor.
+    b = 64'h1_0000_0000;
+    step_time(now() + 5, b - 200);
+    floor_valid = 0;
+    arm_ahead(lag, b, 1, 1, 0, active, floor_valid);
+
+    // B + D - 1 carries into the high half
+    b = 64'h2_FFFF_FFF8;
+    step_time(now() + 5, b - 200);
+    floor_valid = 0;
+    arm_ahead(lag, b, 16, 1, 0, active, floor_valid);
+
+    // Decoding on the active bank afterwards
+    wr(REG_DELAY, full, OKAY);
+    send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
+                    hard_syndrome(0, c0)));
+    drain();
+  endtask
+
+  // SW_DONE AND THE INTERRUPT
+  // SW_DONE of a switch completed in the flush cycle f is read in f + 1 and cleared there.
+  // Then arms with B one cycle ahead and D of 0 and 1 retire with SW_DONE enabled: the bit is
+  // read near the retirement and the interrupt must rise in the cycle after it.
+  task test_sw_done_irq();
+    lbo_tb_case c1;
+    lbo_tb_case c0;
+    int         full;
+    int         lag;
+    int         active;
+    bit         floor_valid;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    complete_on_eve(full, 1);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+    measure_arm_lag(lag);
+    wr(REG_IRQ_ENABLE, 32'h20, OKAY);
+    active      = 0;
+    floor_valid = 0;
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int sample = 0; sample <= 2; sample++)
+        arm_ahead(lag, now() + 80, delay, sample, 1, active, floor_valid);
+    end
+    wr(REG_IRQ_ENABLE, 32'h0, OKAY);
+    wr(REG_DELAY, full, OKAY);
+    send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
+                    hard_syndrome(0, c0)));
+    drain();
+  endtask
+
+  // HEADER AND WRITE AROUND A STEP WHILE A SWITCH IS PENDING
+  // A frame whose header beat is in the step cycle t or its flush cycle f is bound with the
+  // pending switch, and a DELAY write taking effect there is refused. One round per pair of
+  // the resolution (cancel, complete) and the header cycle (t with the write in f, f with the
+  // write in t).
+  task test_switch_step_traffic();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              full;
+    int              lead;
+    int              active;
+    int              bound;
+    longint unsigned sent_at;
+    longint unsigned b;
+    longint unsigned step_after;
+    longint unsigned to;
+    logic     [ 1:0] resp;
+    string           label;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    active = 1;
+
+    // Send-to-header lead of the source
+    f       = make_frame(c1, hard_syndrome(1, c1));
+    sent_at = now();
+    send(f);
+    lead = int'(f.t_header - sent_at);
+    drain();
+    if (lead < 1) begin
+      sb.fail($sformatf("source lead of %0d cycles is too short", lead));
+      return;
+    end
+
+    for (int completes = 0; completes <= 1; completes++) begin
+      for (int header_in_flush = 0; header_in_flush <= 1; header_in_flush++) begin
+        label = $sformatf("%s, header in %s", completes ? "completed" : "cancelled",
+                          header_in_flush ? "f" : "t");
+
+        // Arm, and for the completed case wait past B
+        b = now() + (completes ? 200 : 3000);
+        wr(REG_SWITCH_LO, b[31:0], OKAY);
+        wr(REG_SWITCH_HI, b[63:32], OKAY);
+        wr(REG_SWITCH_ARM, 1, OKAY);
+        if (completes) wait_until(b + 10);
+
+        // Capture before B binds to the old bank, at or after B to the new one
+        step_after = now() + 60;
+        to         = completes ? b - 400 : b + 300;
+        bound      = completes ? active : 1 - active;
+        c          = (bound == 1) ? c1 : c0;
+        f          = make_frame(c, hard_syndrome(bound, c));
+        f.capture_fixed = 1;
+        f.capture  = to - 5;
+        sys.step_after = step_after;
+        sys.step_to    = to;
+        sys.step_armed = 1'b1;
+        fork
+          begin
+            wait_until(step_after + 1 - longint'(lead));
+            if (header_in_flush) cycles(1);
+            send(f);
+          end
+          begin
+            wait_until(step_after - 1);
+            if (!header_in_flush) cycles(1);
+            ctl.write(REG_DELAY, full + 1, resp, 1);
+            expect_count({label, ": BRESP of DELAY"}, resp, SLVERR);
+          end
+        join
+        cycles(1);
+        if (f.t_header != to + longint'(header_in_flush))
+          sb.fail($sformatf("%s: header at %0d, aimed at %0d", label, f.t_header,
+                            to + longint'(header_in_flush)));
+        if (sb.last_write_time != to + longint'(!header_in_flush))
+          sb.fail($sformatf("%s: DELAY write took effect at %0d, aimed at %0d", label,
+                            sb.last_write_time, to + longint'(!header_in_flush)));
+        drain();
+        expect_headers(f, 1, label);
+        if (sb.bank_of.exists(f.job_id) && sb.bank_of[f.job_id] != bound)
+          sb.fail($sformatf("%s: job %0d left with bank %0d, expected %0d", label, f.job_id,
+                            sb.bank_of[f.job_id], bound));
+        if (completes) active = 1 - active;
+        expect_reg(REG_BANK_STATUS, 32'(active), 32'h49);
+        expect_reg(REG_DELAY, full);
+        check_records();
+        wr(REG_IRQ_STATUS, 32'hff, OKAY);
+      end
+    end
+    measure("time_steps", sb.time_steps);
   endtask
 
 endclass
