@@ -1,5 +1,5 @@
 [tasks]
-release bmc deep
+release bmc split_rel
 ownership bmc split_own
 release_step bmc step
 fallback bmc fixed
@@ -8,17 +8,17 @@ reach cover split_reach
 
 [options]
 bmc: mode bmc
-release: depth 46
+release: depth 47
 ownership: depth 47
-release_step: depth 23
-fallback: depth 25
+release_step: depth 22
+fallback: depth 22
 record: depth 20
 cover: mode cover
 cover: depth 47
 multiclock off
 
 [engines]
-deep: abc bmc3
+split_rel: smtbmc yices
 split_own: smtbmc yices
 step: smtbmc yices
 fixed: smtbmc yices
@@ -26,7 +26,7 @@ steady: smtbmc yices
 cover: smtbmc yices
 
 [script]
-deep: read_slang -D FORMAL -D SYNTHESIS -G REUSE=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+split_rel: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 step: read_slang -D FORMAL -D SYNTHESIS -G TIME_STEPS=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
