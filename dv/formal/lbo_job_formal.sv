@@ -86,7 +86,8 @@ module lbo_job_formal
   assign deep = REUSE || ((SPLIT != 0) && i_deep);
   assign quiet = QUIET && deep;
 
-  // Registered reset input, for the checks of the harness
+  // The units take a registered copy of the reset input, and the port flops
+  // and the time reference take the input itself.
   logic rst_n_r;
 
   always_ff @(posedge i_clk) begin
@@ -113,8 +114,8 @@ module lbo_job_formal
 
   // ENVIRONMENT
   always_comb begin
-    // Two cycles of reset at the start, as a logic reset from a registered
-    // copy needs.
+    // Two cycles of reset at the start clear the logic behind its registered
+    // reset.
     if (!started_r || (step_r == '0)) assume (!i_rst_n);
     assume (i_delay <= DELAY_W'(DELAY_LIMIT));
     // no wrap of the 64-bit time base
@@ -220,7 +221,7 @@ module lbo_job_formal
   logic [1:0] bp_age_r;  // busy cycles since the start, saturating
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       bp_busy_r <= 1'b0;
       bp_done_r <= 1'b0;
     end else if (bp_start) begin
@@ -236,7 +237,7 @@ module lbo_job_formal
   end
 
   always_comb begin
-    if (i_rst_n) begin
+    if (rst_n_r) begin
       assume (32'(i_bp_hd_wr) + 32'(i_bp_conv) + 32'(i_bp_done) <= 1);
       if (i_bp_stray) begin
         // a late write of an earlier job, never the current one
@@ -259,7 +260,7 @@ module lbo_job_formal
   logic [1:0] osd_age_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       osd_busy_r <= 1'b0;
       osd_zero_r <= 1'b0;
       osd_inconsistent_r <= 1'b0;
@@ -280,7 +281,7 @@ module lbo_job_formal
   end
 
   always_comb begin
-    if (i_rst_n) begin
+    if (rst_n_r) begin
       assume (32'(i_osd_map_wr) + 32'(i_osd0_wr) + 32'(i_best_wr) <= 1);
       if (i_osd_stray) begin
         assume (!i_osd_done);
@@ -312,8 +313,8 @@ module lbo_job_formal
 
   lbo_ingress u_ingress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_time_base     (i_time_base),
+      .i_rst_n         (rst_n_r),
+      .i_port_rst_n    (i_rst_n),
       .i_time_prev     (time_prev),
       .i_syn_tvalid    (i_syn_tvalid),
       .o_syn_tready    (syn_tready),
@@ -345,7 +346,7 @@ module lbo_job_formal
 
   lbo_job_seq u_job_seq (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (rst_n_r),
       .i_time_base        (i_time_base),
       .i_time_prev        (time_prev),
       .i_step_now         (step_now),
@@ -408,7 +409,8 @@ module lbo_job_formal
 
   lbo_egress u_egress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
+      .i_port_rst_n    (i_rst_n),
       .i_time_base     (i_time_base),
       .i_step_now      (step_now),
       .i_cut_valid     (cut_valid),
