@@ -122,11 +122,41 @@ module lbo_osd_cs
   assign o_cstore_rd_en   = issue_r && (group_r < w1_groups_r);
   assign o_cstore_rd_addr = (COL_W - 3)'(group_r);
 
+  // PAIR LOOKUP
+  // The pair table and the candidate limits are read in the issue cycle and
+  // registered per lane, so the select stage only has the buffer read and the
+  // weight sum behind its flops.
+  logic [    GROUP_W-1:0]                 pair_group;
+  logic [ EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_first_r;
+  logic [ EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_second_r;
+  logic [ EVALUATORS-1:0]                 sel_pair_ok_r;  // b < lambda'
+  logic [ EVALUATORS-1:0]                 sel_col_ok_r;  // u < K
+
+  assign pair_group = group_r - w1_groups_r;
+
+  for (genvar i = 0; i < EVALUATORS; i++) begin : g_pair_lookup
+    logic [$clog2(W2_PAIRS)-1:0] pair_index;
+    logic [      PAIR_IDX_W-1:0] first;
+    logic [      PAIR_IDX_W-1:0] second;
+    logic [  GROUP_W+LANE_W-1:0] position;
+
+    assign pair_index = $clog2(W2_PAIRS)'({pair_group, LANE_W'(i)});
+    assign first = PAIR_A[pair_index];
+    assign second = PAIR_B[pair_index];
+    assign position = {group_r, LANE_W'(i)};
+
+    always_ff @(posedge i_clk) begin
+      sel_first_r[i]   <= first;
+      sel_second_r[i]  <= second;
+      sel_pair_ok_r[i] <= LAMBDA_W'(second) < lambda_eff_r;
+      sel_col_ok_r[i]  <= (GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(nonpivots_r);
+    end
+  end
+
   // SELECT STAGE
   logic                                    sel_valid_r;
   logic                                    sel_w2_r;
   logic                                    sel_last_r;
-  logic        [   GROUP_W-1:0]            sel_group_r;
   logic        [EVALUATORS-1:0][M_MAX-1:0] lane_mask;
   logic signed [  WEIGHT_W-1:0]            lane_weight [EVALUATORS];
   lane_tag_t   [EVALUATORS-1:0]            lane_tag;
@@ -137,39 +167,30 @@ module lbo_osd_cs
     end else begin
       sel_valid_r <= issue_r;
     end
-    sel_w2_r    <= (group_r >= w1_groups_r);
-    sel_last_r  <= (group_r == last_group_r);
-    sel_group_r <= group_r;
+    sel_w2_r   <= (group_r >= w1_groups_r);
+    sel_last_r <= (group_r == last_group_r);
   end
 
   for (genvar i = 0; i < EVALUATORS; i++) begin : g_lane_select
-    logic [         GROUP_W-1:0] pair_group;
-    logic [$clog2(W2_PAIRS)-1:0] pair_index;
-    logic [      PAIR_IDX_W-1:0] first;
-    logic [      PAIR_IDX_W-1:0] second;
-    logic [  GROUP_W+LANE_W-1:0] position;
+    logic [PAIR_IDX_W-1:0] first;
+    logic [PAIR_IDX_W-1:0] second;
 
-    assign pair_group = sel_group_r - w1_groups_r;
-    assign pair_index = (pair_group < GROUP_W'(W2_GROUPS)) ? $clog2(
-        W2_PAIRS
-    )'(pair_group * EVALUATORS + i) : '0;
-    assign first = PAIR_A[pair_index];
-    assign second = PAIR_B[pair_index];
-    assign position = {sel_group_r, LANE_W'(i)};
+    assign first  = sel_first_r[i];
+    assign second = sel_second_r[i];
 
     always_comb begin
       if (sel_w2_r) begin
         lane_mask[i] = i_lbuf[first].col ^ i_lbuf[second].col;
         lane_weight[i]          = WEIGHT_W'(signed'(i_lbuf[first].weight))
                                 + WEIGHT_W'(signed'(i_lbuf[second].weight));
-        lane_tag[i].valid = sel_valid_r && (LAMBDA_W'(second) < lambda_eff_r);
+        lane_tag[i].valid = sel_valid_r && sel_pair_ok_r[i];
         lane_tag[i].flip_valid = 2'b11;
         lane_tag[i].flip_col[0] = i_lbuf[first].idx;
         lane_tag[i].flip_col[1] = i_lbuf[second].idx;
       end else begin
         lane_mask[i] = i_cstore_rd_data[i].col;
         lane_weight[i] = WEIGHT_W'(signed'(i_cstore_rd_data[i].weight));
-        lane_tag[i].valid       = sel_valid_r && ((GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(nonpivots_r));
+        lane_tag[i].valid = sel_valid_r && sel_col_ok_r[i];
         lane_tag[i].flip_valid = 2'b01;
         lane_tag[i].flip_col[0] = i_cstore_rd_data[i].idx;
         lane_tag[i].flip_col[1] = '0;
