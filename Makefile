@@ -94,7 +94,7 @@ synth-unit:
 # The whole build is over 40,000 cells, so every unit is laid out on its own
 # from one config and one SDC, and its routed netlist is proved against its RTL.
 PNR_UNITS ?= lbo_ingress lbo_job_seq lbo_egress lbo_regs lbo_code_store lbo_bp_engine \
-  lbo_osd_engine
+  lbo_osd_engine lbo_time_ref
 
 pnr:
 	@fail=0; for unit in $(PNR_UNITS); do \
