@@ -39,6 +39,59 @@ Conventions
 * Engines get the parameters and priors of their bound bank, selected in
   lbo_top by the bank the sequencer holds for the engine.
 
+Time reference
+--------------
+
+lbo_time_ref holds the only registers of the raw time base. o_time_prev is the
+time base of the previous cycle, so its value plus one is the expected time of
+the current cycle. o_step_now compares the time base with that value and is
+high in a discontinuity t. It is a combinational output and only loads flops.
+o_time_step is o_step_now registered, so it is high in the flush cycle
+f = t + 1. The unit takes the reset input itself rather than the registered
+reset, so that the compare starts in the second cycle after reset.
+
+A timed event at time X is decided in the cycle before it. The unit keeps
+X - 1 in a register and loads the event flop with
+``i_time_base == X - 1 && !i_step_now``. The event then fires from that flop in
+the cycle whose expected time is X, and never in a flush cycle of a
+discontinuity, which has no expected time. The code store decides the
+active-bank change and the switch retirement by the same rule.
+
+================= =========== ======================= ========================
+event             decided in  register compared       flop that fires it
+================= =========== ======================= ========================
+cutoff c = R - 8  c - 1       R - 9 (lbo_slot_rec)    cut_hit_r in lbo_slot_rec
+header at R       R - 1       R - 1 (lbo_egress)      port flops in lbo_egress
+================= =========== ======================= ========================
+
+Magnitude compares on the time base (future, late, floor, arm) use
+o_time_prev, never the input.
+
+Ingress
+-------
+
+The ingress admits or rejects a frame in A = T_L + 2 over two stages. All
+work on the capture time and D that does not need the time base is done in
+the decision beat, so the stage that sees the time base only compares.
+
+* T_L, the decision beat: the frame flags, the low 16 bits of R = T_c + D and
+  their carry, the low 16 bits of the late bound T_c + D - 16 with flags for a
+  negative bound and a carry out of the low part, T_c's upper 48 bits plus
+  one, the packet length of the bound bank, and the floor compares.
+* T_L + 1, where i_time_prev is T_L: the future test (T_c > T_L) and the late
+  test by compares on the 48/16 split. The age T_L - T_c is below 2^16 when
+  the upper parts are equal, or differ by one with a borrow from the low part,
+  and only then does its low part meet the bound. R is completed by a select
+  between T_c's upper part and the stored increment. The collision halves and
+  the rejection time stamp are taken here.
+* A: the busy check, a discontinuity flush in A (i_time_step, reason 6) and the
+  collision. The outcome and o_adm_* come from the stage-two flops through
+  this logic alone.
+
+o_syn_tready is the flop ready_r on the port reset (i_port_rst_n, the reset
+input itself). It is set at the end of the first cycle after reset, while the
+ingress logic on the registered reset leaves reset at the same edge.
+
 Sequencer and engines
 ---------------------
 
@@ -46,6 +99,22 @@ The sequencer keeps for each slot a record (lbo_pkg::slot_rec_t) and a
 column-to-pivot-row map. Every engine write carries a job_tag_t (slot and a
 4-bit admission count). A write is taken only when the slot is busy, the tag
 matches, and the slot has not been cut off, including in the cutoff cycle.
+
+lbo_slot_rec forms R - 9 in halves, the low one in the admission cycle A and
+the high one in A + 1, and the slot is armed from A + 2. cut_hit_r is
+loaded in c - 1 when the slot is busy, armed, not cut and not freed in that
+cycle. In c the cutoff takes effect unless the slot is flushed in c.
+
+An engine is granted to the waiting slot whether or not that slot stops in the
+same cycle, and only the start pulse is held back for a stopping job. This
+keeps the cutoff and the flush off the engine's tag, bank and syndrome.
+
+The flush cycle f is a cycle with i_time_step (reason 8) or the software
+flush pulse (reason 9), and reason 8 wins when both fall in one cycle. In f
+every busy slot is flushed unless its header was sent before f or is on the
+port in f (o_released_valid in f). The record carries i_time_prev, the time
+base of f - 1. A frame admitted in f goes into a free slot and is not
+flushed.
 
 BP engine:
 
@@ -85,11 +154,37 @@ Egress:
 
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
 * The egress samples the frozen record for the NB beats in c + 1 to c + NB
-  into a per-slot buffer,
-  sends the header at R, pulses o_released_valid at R, runs the H.e check and
-  pulses o_free_valid at E. The sequencer frees the slot at the end of E.
-* i_flush in cycle t cancels every cut job whose header is not sent, and the
-  egress sends no header in t.
+  into a per-slot buffer. It stores the header word and R in c + 1, forms
+  R - 1 in c + 2 (low half) and c + 3 (high half), and arms the slot from
+  c + 4.
+* In R - 1 an armed slot whose R - 1 equals the time base, with no
+  discontinuity (i_step_now) and no flush in that cycle, commits its header:
+  the header word is selected into the port flops. Data beat b is loaded in
+  R + b - 1 and is on the port in R + b.
+* o_released_valid is high in R, from the flop that marks the header on the
+  port. The H.e check starts at Q and o_free_valid pulses at E. The sequencer
+  frees the slot at the end of E.
+* i_flush in f disarms every slot and stops a gather whose header is not
+  committed. A committed packet keeps its beats and its check.
+* A beat on the port with i_cor_tready low is lost. o_ev_overflow pulses in
+  the next cycle for the first lost beat of a packet.
+
+The correction port is driven only by flops:
+
+============== ==============
+port           flop
+============== ==============
+o_cor_tvalid   cor_valid_r
+o_cor_tdata    cor_data_r
+o_cor_tuser    cor_user_r
+o_cor_tlast    cor_last_r
+============== ==============
+
+They take the port reset (i_port_rst_n), so a beat shown in the first cycle
+of reset is the last one and the port is quiet from the second cycle of reset.
+The logic behind them runs through that first cycle and is cleared a cycle
+later. An overflow of a beat lost in the first cycle of reset reaches the
+registers while they are in reset and is not counted.
 
 Gather rule for OSD statuses: a column whose map entry is a pivot takes the
 best solution's bit on its row, and any other column is 1 when it is one of the
@@ -102,6 +197,33 @@ Both banks' PARAM and PRIOR are flops, and every bank output is visible at all
 times. SCHED, DENSE and ADJ are lbo_ram_1p instances per bank. The read ports
 carry a bank select. A locked bank is never written, so reads and writes never
 meet on one RAM.
+
+lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
+writes it in the cycle after the unit's last beat, so every write has taken
+effect when BVALID rises two cycles after the last beat. AWREADY, WREADY and
+BVALID are flops loaded with a decode of the next state, and BRESP is the
+error flop itself. lbo_tbl_axi and lbo_regs take both resets: i_port_rst_n
+(the block's reset input) clears the port flops, and i_rst_n (rst_n_r) the
+logic. In the last cycle of the logic reset the port flops load the idle port
+(the readies high except the table port's WREADY, the valids and o_irq low),
+because the state they decode is only cleared at the end of that cycle.
+
+lbo_bank_switch handles an arm in three stages after the request, which comes
+in the cycle the SWITCH_ARM write takes effect:
+
+* The request loads B and D - 1. lbo_regs refuses the write while a switch is
+  pending, so these registers also serve the pending switch.
+* arm1 forms the low halves of B - 1, B - 2 and B + D - 1 and the high half of
+  B plus and less one. arm2 selects the high halves and compares B - 2 with
+  o_time_prev in 16-bit chunks.
+* arm3 merges the chunks and applies the arm. The arm is therefore checked
+  against o_time_prev of arm2 plus two, which is the expected time of arm3. A
+  discontinuity in arm2 makes arm3 a flush cycle, and o_step_now marks a
+  discontinuity in arm3 itself. Both refuse the arm.
+
+The active-bank change and the retirement fire from flops loaded in the cycle
+before with ``i_time_base == X - 1 && !i_step_now`` (X is B or B + D). No event
+is loaded in a flush cycle, where the pending switch is resolved instead.
 
 Timing structure
 ----------------
@@ -123,19 +245,13 @@ Timing structure
 * The sweep's masked sums are carry-save trees, pipelined over the 12-cycle
   issue-to-merge latency.
 * 64-bit additions (R, B + D) take two cycles.
-* The time base reaches only flops. lbo_time_ref registers it once
-  (o_time_prev), compares it with the previous value plus one (o_step_now,
-  used only to load flops) and registers that as o_time_step, which marks the
-  flush cycle of a discontinuity. A unit with a timed event at time X keeps
-  X - 1 in a register and loads its event flop with
-  ``i_time_base == X - 1 && !i_step_now``, so the event fires from a flop in
-  the cycle whose expected time is X. Magnitude compares (age, late, floor,
-  arm) use o_time_prev.
-* Every output port of lbo_top is a flop output. lbo_top registers i_rst_n
-  once and every unit's logic is reset from that register (rst_n_r), while the
-  port flops (readies, valids, responses, o_irq) are reset by i_rst_n itself.
-  The ports are so quiet from the second cycle of reset, and no transfer is
-  taken while the logic behind the port is in reset. The registered reset also
-  gives the reset tree a whole cycle.
+* Every path from i_time_base ends at a flop, through one 64-bit equality
+  compare (see Time reference).
+* Every output port of lbo_top is a flop output, and lbo_top adds no logic on
+  them. lbo_top registers i_rst_n once and every unit's logic is reset from
+  that register (rst_n_r), while the port flops (readies, valids, responses,
+  o_irq) are reset by i_rst_n itself. The ports are so quiet from the second
+  cycle of reset, and no transfer is taken while the logic behind the port is
+  in reset. The registered reset also gives the reset tree a whole cycle.
 * An event flop loaded in a flush cycle is qualified with the flush, so a job
   or switch that the flush removes has no event in the next cycle.
