@@ -375,8 +375,10 @@ module lbo_egress
     end
   end
 
+  // The port flops also idle in the last cycle of the logic reset, because a
+  // reset one cycle long would otherwise let a job it removes commit a header.
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
+    if (!i_port_rst_n || !i_rst_n) begin
       cor_valid_r  <= 1'b0;
       cor_header_r <= 1'b0;
       cor_slot_r   <= '0;
