@@ -47,7 +47,10 @@ on the last frame (a frame decided just before a step becomes late, a busy
 frame can be admitted after a software flush), so the scoreboard takes that
 verdict from the model again after every flush. A pending bank switch that a
 step resolves is still pending for a header, a decision beat or a register
-write in the step cycle and in its flush cycle.
+write in the step cycle and in its flush cycle. The model is given the time
+base of every register write, so that a switch that retired with no frame
+since is seen as retired. The scoreboard also keeps the bank field of each
+header and the time base of the last AR handshake for the tests.
 
 A test passes when it prints its PASS line and no check or assertion has
 failed.
@@ -144,6 +147,19 @@ arm_expected_time    small            arms applied with B equal to the expected
                                       time of the applying cycle and one later,
                                       in a step cycle, in the flush cycle of a
                                       step and in the cycle after it
+flush_eve            small (2 seeds), software flushes and steps whose flush cycle
+                     layout           is just before a release or a cutoff
+switch_resolve_eve   small (2 seeds)  a pending switch cancelled or completed in a
+                                      flush cycle whose next cycle is its
+                                      active-bank change or its retirement
+arm_next_cycle       small (2 seeds)  arms with B one cycle after the applying
+                                      cycle, D of 0 and 1, and B near a 32-bit
+                                      boundary
+switch_step_traffic  small (2 seeds)  a header and a DELAY write in a step cycle
+                                      and its flush cycle while a switch is
+                                      pending
+sw_done_irq          small (2 seeds)  SW_DONE and o_irq around a retirement and a
+                                      completion in a flush cycle
 ==================== ================ =============================================
 
 Unit tests
@@ -210,6 +226,58 @@ each data beat of the packet             step_mid_packet      A sent and
                                                               checked, B flushed
 cycle before, on and after the cutoff    step_at_cutoff       A and B flushed
 ======================================== ==================== ===================
+
+Timed events next to a flush
+----------------------------
+
+A flushed job or a resolved switch has no timed event after its flush cycle f,
+even when f + 1 is its release, cutoff, active-bank change or retirement cycle
+by the expected time of f. We aim the flush cycle at each of these with the
+time base keyed as in the step tests. A software flush is placed by the cycle
+in which its FLUSH write is accepted, which the scoreboard reports, and the
+test fails when the flush cycle misses its aim.
+
+======================================== ==================== ===================
+flush cycle f                            test                 outcome checked
+======================================== ==================== ===================
+FLUSH accepted at R - 2, R - 3, R - 9    flush_eve            A and B each get
+and R - 10 (f + 1 is the release or                           one record of
+cutoff cycle for R - 2 and R - 10, f is                       reason 9, no header
+the cutoff cycle for R - 9)
+step landing on R - 2, R - 3, R - 9 and  flush_eve            A and B each get
+R - 10                                                        one record of
+                                                              reason 8, no header
+step landing on B - 2 before B           switch_resolve_eve   switch cancelled,
+                                                              the active bank and
+                                                              the floor unchanged
+                                                              through B + D
+step landing on B + D - 2 after the      switch_resolve_eve   switch completed,
+active bank changed                                           no floor set in f + 1
+                                                              or later
+the same, SW_DONE cleared in f + 1       sw_done_irq          SW_DONE and
+                                                              TIME_STEP read set
+                                                              in f + 1, and clear
+                                                              after the write
+======================================== ==================== ===================
+
+The arm tests place the applying cycle with the lag from offer to application,
+measured first on a refused arm, and read BANK_STATUS with the AR handshake in
+the cycles B, B + 1 and B + 2. The expected value follows from the cycle that
+the scoreboard saw the handshake in. arm_next_cycle requires the active bank in
+B + 1 and PENDING clear from B + D + 1 for D of 0 and 1, and then moves the time
+base to just below 2^32 and to just below 3 x 2^32 for B = 2^32 (B - 1 borrows
+from the high half) and B = 3 x 2^32 - 8 with D = 16 (B + D - 1 carries). FLOOR
+must read B after each retirement. sw_done_irq repeats the arms with SW_DONE
+enabled and requires the bit set from B + D + 1 and o_irq high from that cycle,
+in step with the bit as read.
+
+switch_step_traffic runs four rounds: the switch cancelled (a forward step from
+before B to after it) or completed (a backward step from after B to before
+it), with the header in the step cycle and the DELAY write in the flush cycle,
+or the other way round. The frame is bound with the pending switch, so it
+leaves with the bank of its capture time against B, and the DELAY write is
+refused. The header field, the records and BANK_STATUS are checked after each
+round.
 
 The late window of a step is covered by step_late_window (decided in t - 2:
 admitted, then flushed with reason 8; decided in t - 1: late with the decision
@@ -364,8 +432,9 @@ Not hit:
 These results were measured before the change to the expected-time rule and
 the flop-driven ports, and before the tests step_before_release,
 step_at_release, step_mid_packet, step_at_cutoff, step_late_window,
-flush_at_release, arm_expected_time, reset_held, reset_mid_packet and
-switch_step and their cover points existed.
+flush_at_release, arm_expected_time, reset_held, reset_mid_packet,
+switch_step, flush_eve, switch_resolve_eve, arm_next_cycle,
+switch_step_traffic and sw_done_irq and their cover points existed.
 Coverage has not been measured again since.
 
 Not measured: the layout and full builds (the tests of those builds run in
