@@ -271,6 +271,13 @@ must read B after each retirement. sw_done_irq repeats the arms with SW_DONE
 enabled and requires the bit set from B + D + 1 and o_irq high from that cycle,
 in step with the bit as read.
 
+sw_done_irq fails on the current RTL and is listed as a known failure. In both
+seeds an IRQ_STATUS read in the cycle after the event (B + D + 1, or f + 1
+for a completion in the flush cycle) finds SW_DONE and TIME_STEP clear, the
+bits are set one cycle later, and o_irq rises one cycle after the bit can be
+read, two cycles after the specification's cycle. BANK_STATUS shows the same
+retirement in the specification's cycle.
+
 switch_step_traffic runs four rounds: the switch cancelled (a forward step from
 before B to after it) or completed (a backward step from after B to before
 it), with the header in the step cycle and the DELAY write in the flush cycle,
