@@ -161,8 +161,15 @@ bit name         event
 7   FLUSH        a job was flushed
 === ============ ==========================================================
 
-o_irq is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event
-and a clearing write to the same bit in one cycle leave the bit set.
+The register file takes every event and error record through an input
+register. An event in cycle t (for example a rejection at its admission cycle,
+a retirement, or the flush cycle of a discontinuity) therefore enters
+IRQ_STATUS, its counter, ERR_STATUS and the record FIFO at the end of t + 1,
+and a read whose AR handshake is in t + 2 or later sees it. o_irq is a flop
+loaded from IRQ_STATUS and IRQ_ENABLE, so it is high in the cycle after a
+cycle in which a bit is set in both, from t + 3 for an event in t. An event
+entering a bit in the same cycle as a write that clears it leaves the bit
+set.
 
 Writes that are refused return SLVERR and change nothing:
 
@@ -307,7 +314,9 @@ lock starts during an accepted burst      the burst completes
 DELAY write while a switch is pending     SLVERR, no change
 DELAY write at a frame's decision beat    the frame uses the old D
 arm while a switch is pending             SLVERR
-counter read in the cycle it increments   returns the old value
+counter read in the cycle it increments   returns the old value (the
+                                          increment enters at the end of
+                                          the cycle after the event)
 two records in one cycle                  both enter, in the fixed order
 IRQ event and W1C on one bit, one cycle   bit stays set
 header due in a discontinuity's flush     cannot meet, that cycle has no
