@@ -142,3 +142,81 @@ Findings
      - B stays as a floor after retirement. Captures before it are late,
        whatever D is, until the next switch or a time-base step.
      - bank_switch
+
+Review of the timing change
+---------------------------
+
+Taking the time base and the reset off every port-to-port path changed the
+timing architecture: timed events are decided a cycle ahead on the expected
+time, a discontinuity acts in its flush cycle, and every output is a flop. A
+reviewer who had no part in the change read only the requirements and the
+changed specification and worked cases through it. Each finding below is fixed
+in the specification, and the RTL follows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - An arm applied in the discontinuity cycle itself passed the check on
+       the expected time and became pending in the flush cycle, after the
+       resolution. Its boundary was on the old time base, so the switch
+       could stay pending and both banks locked.
+     - serious
+     - The arm is also refused in a discontinuity cycle.
+     - arm_expected_time, switch_step_traffic
+   * - T2
+     - A software flush accepted at R - 2 flushed the job in R - 1, while the
+       release flop loaded in R - 1 still sent its header at R, so the job got
+       a record and a packet. A step landing on R - 2, B - 2 or B + D - 2 did
+       the same to a release, an active-bank change or a retirement.
+     - serious
+     - A job flushed, or a switch resolved, in a flush cycle has no timed
+       event after it, and the event flops are qualified with the flush.
+     - flush_eve, switch_resolve_eve
+   * - T3
+     - The flush-record time was the time base of f - 1 in the
+       specification and of the flush cycle in the interface.
+     - serious
+     - The time base of f - 1 in both.
+     - flush_eve, step_before_release, sw_flush
+   * - T4
+     - A ready driven from a flop was still high in the first cycle of
+       reset, so a port took a transfer while the logic behind it was in
+       reset.
+     - serious
+     - The logic is reset from a registered copy of i_rst_n, and the port
+       flops take i_rst_n itself, so a transfer in the first reset cycle
+       meets logic that is not yet in reset. The correction port also idles
+       in the last cycle of the logic reset, which a one-cycle reset needs.
+     - reset_held, reset_mid_packet, reset_midtraffic, make formal
+       (release, one-cycle reset)
+   * - T5
+     - A step in the header's own cycle sends the header in a cycle whose
+       time base is not R.
+     - minor
+     - Stated as the one departure from release at R, which the block cannot
+       avoid for a step it has not seen. The H.e check counts from the
+       header's cycle.
+     - step_at_release
+   * - T6
+     - The text let a frame admitted in a discontinuity's flush cycle
+       survive, said the ingress never stalls, and left an overflow in the
+       first reset cycle open.
+     - minor
+     - Survival in the flush cycle only under a software flush, the ingress
+       stalls only around reset, and a beat lost in the first reset cycle is
+       not counted.
+     - step_late_window, reset_held
+   * - T7
+     - An arm with B one cycle after the expected time and D = 0 needs B - 1
+       and B + D - 1 in registers before the arm is applied.
+     - minor
+     - Both are kept ready from the SWITCH and DELAY registers.
+     - arm_next_cycle
+
