@@ -7,7 +7,12 @@ SIM_RUN = poppy sim --threads 1 --build-threads $(THREADS) --stop-after-errors 1
 SIM_DEFINES = +define+LBO_SIM
 
 # SYNTHESIS READ CHECK
-ELAB_CHECK = gatesyn lint --rules chip --no-latches --check-all
+# The RAM macros are read as black boxes, as synthesis takes them, because
+# their simulation models drive x on an idle read port on purpose. Run in rtl/
+# with the build's file list last.
+ELAB_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
+ELAB_CHECK = gatesyn lint --rules chip --no-latches --check-all --top lbo_top \
+  $(addprefix --blackbox ,$(ELAB_MACROS)) $(addprefix models/,$(addsuffix .sv,$(ELAB_MACROS))) -f
 
 # SYNTHESIS AND LAYOUT
 SYNTH = gatesyn
