@@ -25,8 +25,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(OUT)
-	cd rtl && $(ELAB_CHECK) --top lbo_top --ours models/fakeram7_64x256.sv \
-	  --ours models/fakeram7_256x256.sv --ours models/fakeram7_128x64.sv -f lbo_$*.f
+	cd rtl && $(ELAB_CHECK) lbo_$*.f
 
 # FORMAL, JOB PATH OF THE SMALL BUILD
 # Bounded proofs from reset; dv/formal/README.rst gives each depth.
