@@ -2029,53 +2029,100 @@ class lbo_tb_test;
     measure("flushed", sb.flushed);
   endtask
 
-  // Arms a switch from bank 1 to bank 0, waits past B and steps onto B + D - 2, so that the
-  // switch completes in f and f + 1 has the expected time B + D. With exact_clear SW_DONE is
-  // read and cleared in f + 1, where a retirement would set it again. Else the state is
-  // checked after f + 1, where a retirement would have set the floor.
-  task complete_on_eve(int full, bit exact_clear);
-    longint unsigned b;
-    longint unsigned to;
-    logic     [31:0] irq_status;
+  // INTERRUPT TIMING OF ONE EVENT
+  task irq_prepare(logic [31:0] bits);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+    wr(REG_IRQ_ENABLE, bits, OKAY);
+  endtask
+
+  // Checks the bits of an event in the cycle with time base event_time. The caller clears
+  // IRQ_STATUS, enables the bits and calls this before event_time. IRQ_STATUS is read with its
+  // AR handshake in event_time + offset (1 or 2). With offset 1 a write clearing the bits takes
+  // effect in event_time + 1, the cycle the event enters, and must leave them set.
+  task irq_at(longint unsigned event_time, int offset, logic [31:0] bits, string label);
+    longint unsigned rise;
+    logic     [31:0] status;
+    logic     [31:0] expected;
     logic     [ 1:0] resp;
     logic     [ 1:0] read_resp;
+    if (now() + 1 > event_time) begin
+      sb.fail($sformatf("%s: at %0d, too late for an event at %0d", label, now(), event_time));
+      return;
+    end
+    wait_until(event_time - 1);
+    if (sys.cb.irq) sb.fail($sformatf("%s: interrupt high at %0d before the event", label, now()));
+    rise = 0;
+    fork
+      begin
+        if (offset == 1) ctl.write(REG_IRQ_STATUS, bits, resp, 1);
+      end
+      begin
+        wait_until(event_time + longint'(offset) - 1);
+        ctl.read(REG_IRQ_STATUS, status, read_resp, 1);
+      end
+      begin
+        while (!sys.cb.irq && now() < event_time + 10) cycles(1);
+        if (sys.cb.irq) rise = now();
+      end
+    join
+    cycles(1);
+
+    // Bits as read
+    if (sb.last_read_time != event_time + longint'(offset))
+      sb.fail($sformatf("%s: IRQ_STATUS read at %0d, aimed at %0d", label, sb.last_read_time,
+                        event_time + longint'(offset)));
+    expected = (offset >= 2) ? bits : 32'h0;
+    if ((status & bits) != expected)
+      sb.fail($sformatf("%s: IRQ_STATUS read at %0d for an event at %0d gives %h, expected %h",
+                        label, sb.last_read_time, event_time, status & bits, expected));
+
+    // Clear in the entering cycle
+    if (offset == 1) begin
+      if (sb.last_write_time != event_time + 1)
+        sb.fail($sformatf("%s: clear took effect at %0d, aimed at %0d", label, sb.last_write_time,
+                          event_time + 1));
+      expect_reg(REG_IRQ_STATUS, bits, bits);
+    end
+
+    // Interrupt low through event_time + 2
+    if (rise != event_time + 3)
+      sb.fail($sformatf("%s: interrupt rose at %0d for an event at %0d, expected %0d", label, rise,
+                        event_time, event_time + 3));
+  endtask
+
+  // Arms a switch to the target bank, waits past B and steps onto B + D - 2, so that the switch
+  // completes in f and f + 1 has the expected time B + D. With irq_read of 0 the state is
+  // checked after f + 1, where a retirement would have set the floor. With 1 or 2, SW_DONE and
+  // TIME_STEP are read in f + irq_read (see irq_at), with SW_DONE alone enabled.
+  task complete_on_eve(int full, int target, int irq_read);
+    longint unsigned b;
+    longint unsigned to;
+    string           label;
     b = now() + 300;
     wr(REG_SWITCH_LO, b[31:0], OKAY);
     wr(REG_SWITCH_HI, b[63:32], OKAY);
     wr(REG_SWITCH_ARM, 1, OKAY);
     wait_until(b + 20);
-    expect_reg(REG_BANK_STATUS, 32'h8, 32'h49);
+    expect_reg(REG_BANK_STATUS, 32'h8 | 32'(target), 32'h49);
     to             = b + longint'(full) - 2;
     sys.step_after = now() + 20;
     sys.step_to    = to;
     sys.step_armed = 1'b1;
-    wait_until(to);
-    if (exact_clear) begin
-      fork
-        ctl.write(REG_IRQ_STATUS, 32'h20, resp, 1);
-        begin
-          cycles(1);
-          ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
-        end
-      join
-      cycles(1);
-      if (sb.last_read_time != to + 2 || irq_status[5] != 1'b1 || irq_status[3] != 1'b1)
-        sb.fail($sformatf(
-                "IRQ_STATUS read at %0d gives %h, expected SW_DONE and TIME_STEP of f in f + 1 (%0d)",
-                sb.last_read_time, irq_status, to + 2));
-      if (sb.last_write_time != to + 2)
-        sb.fail($sformatf("SW_DONE clear took effect at %0d, aimed at f + 1 (%0d)",
-                          sb.last_write_time, to + 2));
+    if (irq_read > 0) begin
+      label = $sformatf("switch completed in f, read in f + %0d", irq_read);
+      irq_at(to + 1, irq_read, 32'h28, label);
+      wr(REG_IRQ_STATUS, 32'h20, OKAY);
       expect_reg(REG_IRQ_STATUS, 32'h08, 32'h68);
     end else begin
+      wait_until(to);
       cycles(4);
       expect_reg(REG_IRQ_STATUS, 32'h28, 32'h68);
       wr(REG_IRQ_STATUS, 32'h20, OKAY);
     end
-    expect_reg(REG_BANK_STATUS, 32'h0, 32'h49);
+    expect_reg(REG_BANK_STATUS, 32'(target), 32'h49);
     wait_until(to + 100);
     expect_reg(REG_IRQ_STATUS, 32'h08, 32'h68);
-    expect_reg(REG_BANK_STATUS, 32'h0, 32'h49);
+    expect_reg(REG_BANK_STATUS, 32'(target), 32'h49);
   endtask
 
   // SWITCH RESOLVED ON THE EVE OF ITS EVENTS
@@ -2114,7 +2161,7 @@ class lbo_tb_test;
     wr(REG_IRQ_STATUS, 32'hff, OKAY);
 
     // Completed, no retirement in f + 1
-    complete_on_eve(full, 0);
+    complete_on_eve(full, 0, 0);
     f = make_frame(c0, hard_syndrome(0, c0));
     send(f);
     drain();
@@ -2141,10 +2188,14 @@ class lbo_tb_test;
 
   // Arms a switch applied in the cycle with expected time B - 1 and reads BANK_STATUS near B.
   // The active bank changes in the cycle B and the switch retires in B + D, each visible from
-  // the next cycle, where SW_DONE also raises the interrupt.
-  task arm_ahead(int lag, longint unsigned b, int delay, int sample, bit check_irq,
+  // the next cycle. SW_DONE of the retirement enters IRQ_STATUS a cycle later and raises the
+  // interrupt in B + D + 3. With irq_read of 0 IRQ_STATUS is read after BANK_STATUS and checked
+  // by the cycle it sampled, with 1 or 2 it is read first in B + D + irq_read, and with -1 not
+  // at all.
+  task arm_ahead(int lag, longint unsigned b, int delay, int sample, int irq_read,
                  ref int active, ref bit floor_valid);
     longint unsigned offer;
+    longint unsigned retire;
     longint unsigned read_time;
     longint unsigned rise;
     longint unsigned irq_time;
@@ -2155,6 +2206,8 @@ class lbo_tb_test;
     logic     [ 1:0] read_resp;
     string           label;
     label = $sformatf("arm with B %0h, D %0d, read at B + %0d", b, delay, sample);
+    if (irq_read > 0) label = {label, $sformatf(", IRQ_STATUS at B + D + %0d", irq_read)};
+    retire = b + longint'(delay);
     wr(REG_DELAY, delay, OKAY);
     wr(REG_SWITCH_LO, b[31:0], OKAY);
     wr(REG_SWITCH_HI, b[63:32], OKAY);
@@ -2169,14 +2222,21 @@ class lbo_tb_test;
     fork
       ctl.write(REG_SWITCH_ARM, 1, resp, 1);
       begin
+        if (irq_read > 0) begin
+          wait_until(retire + longint'(irq_read) - 1);
+          ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
+          irq_time = sb.last_read_time;
+        end
         wait_until(b + longint'(sample) - 1);
         ctl.read(REG_BANK_STATUS, status, read_resp, 1);
         read_time = sb.last_read_time;
-        ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
-        irq_time = sb.last_read_time;
+        if (irq_read == 0) begin
+          ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
+          irq_time = sb.last_read_time;
+        end
       end
       begin
-        while (!sys.cb.irq && now() < b + longint'(delay) + 40) cycles(1);
+        while (!sys.cb.irq && now() < retire + 40) cycles(1);
         if (sys.cb.irq) rise = now();
       end
     join
@@ -2188,24 +2248,25 @@ class lbo_tb_test;
       sb.note($sformatf("%s: BANK_STATUS sampled at %0d", label, read_time));
 
     // Expected from the cycle the read sampled
-    if (read_time >= b + longint'(delay) + 1) floor_valid = 1;
+    if (read_time >= retire + 1) floor_valid = 1;
     expected = 32'((read_time >= b + 1) ? 1 - active : active);
-    if (read_time >= b && read_time <= b + longint'(delay)) expected |= 32'h8;
+    if (read_time >= b && read_time <= retire) expected |= 32'h8;
     if (floor_valid) expected |= 32'h40;
     if ((status & 32'h49) != expected)
       sb.fail($sformatf("%s: BANK_STATUS sampled at %0d reads %h, expected %h (mask 49)", label,
                         read_time, status, expected));
 
-    // SW_DONE as read, and the interrupt in the cycle of that read
-    if (check_irq) begin
-      if (irq_status[5] != (irq_time >= b + longint'(delay) + 1))
-        sb.fail($sformatf("%s: IRQ_STATUS sampled at %0d reads %h", label, irq_time, irq_status));
-      if (irq_status[5] != (rise != 0 && irq_time >= rise))
-        sb.fail($sformatf("%s: interrupt %0d in the cycle %0d whose IRQ_STATUS read gives %h",
-                          label, rise != 0 && irq_time >= rise, irq_time, irq_status));
-      if (rise != b + longint'(delay) + 1)
+    // SW_DONE readable from B + D + 2, interrupt from B + D + 3
+    if (irq_read >= 0) begin
+      if (irq_read > 0 && irq_time != retire + longint'(irq_read))
+        sb.fail($sformatf("%s: IRQ_STATUS read at %0d, aimed at %0d", label, irq_time,
+                          retire + longint'(irq_read)));
+      if (irq_status[5] != (irq_time >= retire + 2))
+        sb.fail($sformatf("%s: IRQ_STATUS sampled at %0d reads %h, SW_DONE expected from %0d",
+                          label, irq_time, irq_status, retire + 2));
+      if (rise != retire + 3)
         sb.fail($sformatf("%s: interrupt from SW_DONE rose at %0d, expected %0d", label, rise,
-                          b + longint'(delay) + 1));
+                          retire + 3));
     end
     active      = 1 - active;
     floor_valid = 1;
@@ -2233,20 +2294,20 @@ class lbo_tb_test;
     // D of 0 and 1, BANK_STATUS read in the cycles B, B + 1 and B + 2
     for (int delay = 0; delay <= 1; delay++) begin
       for (int sample = 0; sample <= 2; sample++)
-        arm_ahead(lag, now() + 80, delay, sample, 0, active, floor_valid);
+        arm_ahead(lag, now() + 80, delay, sample, -1, active, floor_valid);
     end
 
     // B - 1 borrows from the high half. A step clears the floor.
     b = 64'h1_0000_0000;
     step_time(now() + 5, b - 200);
     floor_valid = 0;
-    arm_ahead(lag, b, 1, 1, 0, active, floor_valid);
+    arm_ahead(lag, b, 1, 1, -1, active, floor_valid);
 
     // B + D - 1 carries into the high half
     b = 64'h2_FFFF_FFF8;
     step_time(now() + 5, b - 200);
     floor_valid = 0;
-    arm_ahead(lag, b, 16, 1, 0, active, floor_valid);
+    arm_ahead(lag, b, 16, 1, -1, active, floor_valid);
 
     // Decoding on the active bank afterwards
     wr(REG_DELAY, full, OKAY);
@@ -2256,30 +2317,66 @@ class lbo_tb_test;
   endtask
 
   // SW_DONE AND THE INTERRUPT
-  // SW_DONE of a switch completed in the flush cycle f is read in f + 1 and cleared there.
-  // Then arms with B one cycle ahead and D of 0 and 1 retire with SW_DONE enabled: the bit is
-  // read near the retirement and the interrupt must rise in the cycle after it.
+  // An event in cycle t enters IRQ_STATUS at the end of t + 1, so a read in t + 1 finds the bit
+  // clear, a read in t + 2 finds it set, and the interrupt rises in t + 3. SW_DONE of a switch
+  // completed in a flush cycle is read in f + 1, with a clear taking effect there, and in
+  // f + 2. Arms with B one cycle ahead and D of 0 and 1 then retire with SW_DONE enabled,
+  // followed by a TIME_STEP of a step and a REJECT of a framing error, each read in t + 1 and
+  // t + 2.
   task test_sw_done_irq();
-    lbo_tb_case c1;
-    lbo_tb_case c0;
-    int         full;
-    int         lag;
-    int         active;
-    bit         floor_valid;
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_frame     f;
+    int              full;
+    int              lag;
+    int              active;
+    bit              floor_valid;
+    longint unsigned to;
     bring_up_two_banks(c1, c0, full);
     if (aborted) return;
-    complete_on_eve(full, 1);
+
+    // Completed in the flush cycle
+    irq_prepare(32'h20);
+    complete_on_eve(full, 0, 1);
+    irq_prepare(32'h20);
+    complete_on_eve(full, 1, 2);
     wr(REG_IRQ_STATUS, 32'hff, OKAY);
+
+    // Retirement
     measure_arm_lag(lag);
     wr(REG_IRQ_ENABLE, 32'h20, OKAY);
-    active      = 0;
+    active      = 1;
     floor_valid = 0;
     for (int delay = 0; delay <= 1; delay++) begin
       for (int sample = 0; sample <= 2; sample++)
-        arm_ahead(lag, now() + 80, delay, sample, 1, active, floor_valid);
+        arm_ahead(lag, now() + 80, delay, sample, 0, active, floor_valid);
     end
-    wr(REG_IRQ_ENABLE, 32'h0, OKAY);
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int offset = 1; offset <= 2; offset++)
+        arm_ahead(lag, now() + 80, delay, delay + offset + 2, offset, active, floor_valid);
+    end
     wr(REG_DELAY, full, OKAY);
+
+    // TIME_STEP in the flush cycle of a forward step
+    for (int offset = 1; offset <= 2; offset++) begin
+      irq_prepare(32'h08);
+      to             = now() + 1000;
+      sys.step_after = now() + 20;
+      sys.step_to    = to;
+      sys.step_armed = 1'b1;
+      irq_at(to + 1, offset, 32'h08, $sformatf("step, TIME_STEP read in f + %0d", offset));
+    end
+
+    // REJECT in the admission cycle of a frame with TLAST on its header
+    for (int offset = 1; offset <= 2; offset++) begin
+      irq_prepare(32'h01);
+      f       = make_frame(c1, '0);
+      f.fault = lbo_tb_frame::TLAST_ON_HEADER;
+      send(f);
+      irq_at(f.t_last + 2, offset, 32'h01, $sformatf("rejection, REJECT read in A + %0d", offset));
+    end
+    irq_prepare(32'h0);
+
     send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
                     hard_syndrome(0, c0)));
     drain();
