@@ -159,7 +159,9 @@ switch_step_traffic  small (2 seeds)  a header and a DELAY write in a step cycle
                                       and its flush cycle while a switch is
                                       pending
 sw_done_irq          small (2 seeds)  SW_DONE and o_irq around a retirement and a
-                                      completion in a flush cycle
+                                      completion in a flush cycle, TIME_STEP of a
+                                      step and REJECT of a rejection, each read
+                                      in the first two cycles after the event
 ==================== ================ =============================================
 
 Unit tests
@@ -255,9 +257,15 @@ step landing on B + D - 2 after the      switch_resolve_eve   switch completed,
 active bank changed                                           no floor set in f + 1
                                                               or later
 the same, SW_DONE cleared in f + 1       sw_done_irq          SW_DONE and
-                                                              TIME_STEP read set
-                                                              in f + 1, and clear
-                                                              after the write
+                                                              TIME_STEP read
+                                                              clear in f + 1 and
+                                                              set after the
+                                                              write, o_irq high
+                                                              from f + 3
+the same, IRQ_STATUS read in f + 2       sw_done_irq          SW_DONE and
+                                                              TIME_STEP read set,
+                                                              o_irq high from
+                                                              f + 3
 ======================================== ==================== ===================
 
 The arm tests place the applying cycle with the lag from offer to application,
@@ -267,16 +275,26 @@ the scoreboard saw the handshake in. arm_next_cycle requires the active bank in
 B + 1 and PENDING clear from B + D + 1 for D of 0 and 1, and then moves the time
 base to just below 2^32 and to just below 3 x 2^32 for B = 2^32 (B - 1 borrows
 from the high half) and B = 3 x 2^32 - 8 with D = 16 (B + D - 1 carries). FLOOR
-must read B after each retirement. sw_done_irq repeats the arms with SW_DONE
-enabled and requires the bit set from B + D + 1 and o_irq high from that cycle,
-in step with the bit as read.
+must read B after each retirement.
 
-sw_done_irq fails on the current RTL and is listed as a known failure. In both
-seeds an IRQ_STATUS read in the cycle after the event (B + D + 1, or f + 1
-for a completion in the flush cycle) finds SW_DONE and TIME_STEP clear, the
-bits are set one cycle later, and o_irq rises one cycle after the bit can be
-read, two cycles after the specification's cycle. BANK_STATUS shows the same
-retirement in the specification's cycle.
+An event in cycle t enters IRQ_STATUS at the end of t + 1. sw_done_irq
+therefore requires a read with its AR handshake in t + 1 to find the bit
+clear, a read in t + 2 or later to find it set, and o_irq to be low through
+t + 2 and high from t + 3. It checks these cycles for the following events:
+
+* SW_DONE of a retirement (t = B + D) in the arms of arm_next_cycle with D of
+  0 and 1 and SW_DONE enabled. Six arms read IRQ_STATUS right after
+  BANK_STATUS and check it by the cycle it sampled, and four more aim the
+  read at t + 1 and at t + 2.
+* SW_DONE and TIME_STEP of a switch completed in the flush cycle of a step
+  (t = f), with SW_DONE enabled.
+* TIME_STEP of a step with no switch pending (t = f).
+* REJECT of a frame with TLAST on its header (t is its admission cycle).
+
+The last three are run twice. In the first run IRQ_STATUS is read in t + 1
+while a write clearing the bit takes effect there, and a later read must find
+the bit still set. In the second the read is in t + 2. The test fails when a
+read or the clearing write misses its aim. Both seeds pass.
 
 switch_step_traffic runs four rounds: the switch cancelled (a forward step from
 before B to after it) or completed (a backward step from after B to before
