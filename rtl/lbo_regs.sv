@@ -267,7 +267,7 @@ module lbo_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !i_port_rst_n) begin
       wr_state_r <= WR_IDLE;
       aw_held_r  <= 1'b0;
       w_held_r   <= 1'b0;

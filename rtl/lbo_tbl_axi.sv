@@ -302,7 +302,7 @@ module lbo_tbl_axi
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !i_port_rst_n) begin
       state_r <= ST_IDLE;
       burst_ok_r <= 1'b0;
       err_r <= 1'b0;
