@@ -138,14 +138,16 @@ mapfile -t rows < <(select_rows "${ids[@]}")
 
 # BASELINE
 # Every test must pass on the unchanged RTL, or no kill means anything.
+baseline_test() {
+  echo "baseline $*: $(run_test "$1" "$2" "$3" "$4" "$root/rtl" "$out/baseline/$1_$2_$3_$4")"
+}
+export -f baseline_test
+
 fail=0
-for test in $(printf '%s\n' "${rows[@]}" | awk '{print $4 ":" $5 ":" $6 ":" $7}' | sort -u); do
-  IFS=: read -r kind build name seed <<<"$test"
-  verdict=$(run_test "$kind" "$build" "$name" "$seed" "$root/rtl" "$out/baseline/${test//:/_}")
-  echo "baseline $kind $build $name $seed: $verdict"
-  [ "$verdict" = PASS ] || fail=1
-done
-if [ $fail -ne 0 ]; then
+printf '%s\n' "${rows[@]}" | awk '{print $4, $5, $6, $7}' | sort -u |
+  xargs -P "$jobs" -L 1 bash -c 'baseline_test "$@"' _ | sort >"$out/baseline.txt"
+cat "$out/baseline.txt"
+if [ ! -s "$out/baseline.txt" ] || grep -qv ': PASS$' "$out/baseline.txt"; then
   echo "a test fails on the unchanged RTL, mutants not run"
   exit 1
 fi
@@ -163,12 +165,21 @@ prove_row() {
   ln -s "$root/rtl" "$dir/rtl"
   ln -s "$root/dv" "$dir/dv"
   ln -s "$out/$id" "$dir/mutant"
-  if (cd "$dir" && timeout "$limit" eqy -f -j "$jobs" -d work "$root/$config" >eqy.log 2>&1); then
+  if (cd "$dir" && timeout "$limit" eqy -f -j 1 -d work "$root/$config" >eqy.log 2>&1); then
     echo PASS
   else
     echo FAIL
   fi
 }
+export -f prove_row
+
+# PROOFS
+# Survivors recorded as proved rerun their proofs, as many at a time as rows.
+while read -r id unit ci verdict detail; do
+  [ "$verdict" = survived ] && [ -f "$equivalent" ] || continue
+  awk -F'\t' -v id="$id" '$1 == id && $2 == "proved" && $4 != "" {print $1, $4}' "$equivalent"
+done <"$out/summary.txt" |
+  xargs -P "$jobs" -L 1 bash -c 'prove_row "$1" "$2" >"$out/$1/proof.txt"' _
 
 # VERDICTS
 waived=0
@@ -179,7 +190,7 @@ while read -r id unit ci verdict detail; do
     accepted=$(awk -F'\t' -v id="$id" '$1 == id {print $2 ": " $3}' "$equivalent")
     if [ "$kind" = proved ]; then
       config=$(awk -F'\t' -v id="$id" '$1 == id {print $4}' "$equivalent")
-      if [ -n "$config" ] && [ "$(prove_row "$id" "$config")" = PASS ]; then
+      if [ -n "$config" ] && [ "$(cat "$out/$id/proof.txt" 2>/dev/null)" = PASS ]; then
         note=" (proved by eqy, $config)"
         verdict=survived-accepted
       else
