@@ -174,7 +174,7 @@ prove_row() {
 export -f prove_row
 
 # PROOFS
-# Survivors recorded as proved rerun their proofs, as many at a time as rows.
+# Survivors recorded as proved rerun their proofs, JOBS at a time.
 while read -r id unit ci verdict detail; do
   [ "$verdict" = survived ] && [ -f "$equivalent" ] || continue
   awk -F'\t' -v id="$id" '$1 == id && $2 == "proved" && $4 != "" {print $1, $4}' "$equivalent"
