@@ -359,6 +359,11 @@ class lbo_tb_test;
       "reset_mid_packet": test_reset_mid_packet();
       "flush_at_release": test_flush_at_release();
       "arm_expected_time": test_arm_expected_time();
+      "flush_eve":        test_flush_eve();
+      "switch_resolve_eve": test_switch_resolve_eve();
+      "arm_next_cycle":   test_arm_next_cycle();
+      "switch_step_traffic": test_switch_step_traffic();
+      "sw_done_irq":      test_sw_done_irq();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -1972,6 +1977,502 @@ class lbo_tb_test;
     measure("busy_rejections", sb.rejected[5]);
     if (sb.rejected[5] == 0) sb.fail("no follower was refused with both slots busy");
     if (sb.he_fallback == 0) sb.fail("no H.e mismatch was counted");
+  endtask
+
+  // FLUSH ON THE EVE OF A TIMED EVENT
+  // A software flush accepted at R - k, or a step landing on R - k, puts the flush cycle at
+  // R - k + 1. For k of 2 the cycle after it is the release cycle, for k of 10 the cutoff cycle,
+  // and for k of 9 the flush cycle is the cutoff cycle itself. Each job gets one record and no
+  // header.
+  task test_flush_eve();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    int              full;
+    longint unsigned r;
+    longint unsigned at;
+    logic     [ 1:0] resp;
+    string           label;
+    int              ahead  [4] = '{2, 3, 9, 10};
+    bring_up_full(c, full);
+    if (aborted) return;
+
+    // Software flush
+    foreach (ahead[k]) begin
+      step_pair(c, full, a, b, r);
+      at    = r - longint'(ahead[k]);
+      label = $sformatf("flush accepted at R - %0d", ahead[k]);
+      wait_until(at - 1);
+      ctl.write(REG_CTRL, 32'h3, resp, 1);
+      if (sb.last_flush_cycle_time != at + 1)
+        sb.fail($sformatf("%s: flush cycle at %0d, aimed at %0d", label, sb.last_flush_cycle_time,
+                          at + 1));
+      drain();
+      expect_records('{record_of(9, a, at), record_of(9, b, at)}, label);
+      expect_headers(a, 0, label);
+      expect_headers(b, 0, label);
+      after_step(c, full);
+    end
+
+    // Time-base step
+    foreach (ahead[k]) begin
+      step_pair(c, full, a, b, r);
+      at    = r - longint'(ahead[k]);
+      label = $sformatf("step landing on R - %0d", ahead[k]);
+      step_time(r - 40, at);
+      drain();
+      expect_records('{record_of(8, a, at), record_of(8, b, at)}, label);
+      expect_headers(a, 0, label);
+      expect_headers(b, 0, label);
+      after_step(c, full);
+    end
+    measure("flushed", sb.flushed);
+  endtask
+
+  // INTERRUPT TIMING OF ONE EVENT
+  task irq_prepare(logic [31:0] bits);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+    wr(REG_IRQ_ENABLE, bits, OKAY);
+  endtask
+
+  // Checks the bits of an event in the cycle with time base event_time. The caller clears
+  // IRQ_STATUS, enables the bits and calls this before event_time. IRQ_STATUS is read with its
+  // AR handshake in event_time + offset (1 or 2). With offset 1 a write clearing the bits takes
+  // effect in event_time + 1, the cycle the event enters, and must leave them set.
+  task irq_at(longint unsigned event_time, int offset, logic [31:0] bits, string label);
+    longint unsigned rise;
+    logic     [31:0] status;
+    logic     [31:0] expected;
+    logic     [ 1:0] resp;
+    logic     [ 1:0] read_resp;
+    if (now() + 1 > event_time) begin
+      sb.fail($sformatf("%s: at %0d, too late for an event at %0d", label, now(), event_time));
+      return;
+    end
+    wait_until(event_time - 1);
+    if (sys.cb.irq) sb.fail($sformatf("%s: interrupt high at %0d before the event", label, now()));
+    rise = 0;
+    fork
+      begin
+        if (offset == 1) ctl.write(REG_IRQ_STATUS, bits, resp, 1);
+      end
+      begin
+        wait_until(event_time + longint'(offset) - 1);
+        ctl.read(REG_IRQ_STATUS, status, read_resp, 1);
+      end
+      begin
+        while (!sys.cb.irq && now() < event_time + 10) cycles(1);
+        if (sys.cb.irq) rise = now();
+      end
+    join
+    cycles(1);
+
+    // Bits as read
+    if (sb.last_read_time != event_time + longint'(offset))
+      sb.fail($sformatf("%s: IRQ_STATUS read at %0d, aimed at %0d", label, sb.last_read_time,
+                        event_time + longint'(offset)));
+    expected = (offset >= 2) ? bits : 32'h0;
+    if ((status & bits) != expected)
+      sb.fail($sformatf("%s: IRQ_STATUS read at %0d for an event at %0d gives %h, expected %h",
+                        label, sb.last_read_time, event_time, status & bits, expected));
+
+    // Clear in the entering cycle
+    if (offset == 1) begin
+      if (sb.last_write_time != event_time + 1)
+        sb.fail($sformatf("%s: clear took effect at %0d, aimed at %0d", label, sb.last_write_time,
+                          event_time + 1));
+      expect_reg(REG_IRQ_STATUS, bits, bits);
+    end
+
+    // Interrupt low through event_time + 2
+    if (rise != event_time + 3)
+      sb.fail($sformatf("%s: interrupt rose at %0d for an event at %0d, expected %0d", label, rise,
+                        event_time, event_time + 3));
+  endtask
+
+  // Arms a switch to the target bank, waits past B and steps onto B + D - 2, so that the switch
+  // completes in f and f + 1 has the expected time B + D. With irq_read of 0 the state is
+  // checked after f + 1, where a retirement would have set the floor. With 1 or 2, SW_DONE and
+  // TIME_STEP are read in f + irq_read (see irq_at), with SW_DONE alone enabled.
+  task complete_on_eve(int full, int target, int irq_read);
+    longint unsigned b;
+    longint unsigned to;
+    string           label;
+    b = now() + 300;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    wait_until(b + 20);
+    expect_reg(REG_BANK_STATUS, 32'h8 | 32'(target), 32'h49);
+    to             = b + longint'(full) - 2;
+    sys.step_after = now() + 20;
+    sys.step_to    = to;
+    sys.step_armed = 1'b1;
+    if (irq_read > 0) begin
+      label = $sformatf("switch completed in f, read in f + %0d", irq_read);
+      irq_at(to + 1, irq_read, 32'h28, label);
+      wr(REG_IRQ_STATUS, 32'h20, OKAY);
+      expect_reg(REG_IRQ_STATUS, 32'h08, 32'h68);
+    end else begin
+      wait_until(to);
+      cycles(4);
+      expect_reg(REG_IRQ_STATUS, 32'h28, 32'h68);
+      wr(REG_IRQ_STATUS, 32'h20, OKAY);
+    end
+    expect_reg(REG_BANK_STATUS, 32'(target), 32'h49);
+    wait_until(to + 100);
+    expect_reg(REG_IRQ_STATUS, 32'h08, 32'h68);
+    expect_reg(REG_BANK_STATUS, 32'(target), 32'h49);
+  endtask
+
+  // SWITCH RESOLVED ON THE EVE OF ITS EVENTS
+  // A step landing on B - 2 cancels the switch in the flush cycle f, whose next cycle has the
+  // expected time B. A step landing on B + D - 2 after the active bank changed completes it in
+  // f, and f + 1 has the expected time B + D. SW_DONE is cleared by a write that takes effect
+  // in f + 1, so a retirement there would leave it set.
+  task test_switch_resolve_eve();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_frame     f;
+    int              full;
+    longint unsigned b;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+
+    // Cancelled, no active-bank change in f + 1 or at B + D
+    b = now() + 3000;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    step_time(now() + 20, b - 2);
+    cycles(4);
+    expect_reg(REG_BANK_STATUS, 32'h1, 32'h49);
+    wait_until(b + longint'(full) + 4);
+    expect_reg(REG_BANK_STATUS, 32'h1, 32'h49);
+    expect_reg(REG_IRQ_STATUS, 32'h48, 32'h68);
+    f = make_frame(c1, hard_syndrome(1, c1));
+    send(f);
+    if (f.capture < b) sb.fail("frame after the cancel captured before B");
+    drain();
+    expect_headers(f, 1, "frame after the cancelled switch");
+    if (sb.bank_of.exists(f.job_id) && sb.bank_of[f.job_id] != 1)
+      sb.fail("frame captured after B of a cancelled switch left with bank 0");
+    check_records();
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+
+    // Completed, no retirement in f + 1
+    complete_on_eve(full, 0, 0);
+    f = make_frame(c0, hard_syndrome(0, c0));
+    send(f);
+    drain();
+    expect_headers(f, 1, "frame after the completed switch");
+    check_records();
+    measure("time_steps", sb.time_steps);
+  endtask
+
+  // ARM WITH B ONE CYCLE AHEAD
+  // Lag from offering an arm to the cycle it is applied in, from a refused arm offered in a
+  // known cycle.
+  task measure_arm_lag(output int lag);
+    longint unsigned offer;
+    logic     [ 1:0] resp;
+    wr(REG_SWITCH_LO, 32'h0, OKAY);
+    wr(REG_SWITCH_HI, 32'h0, OKAY);
+    offer = now() + 60;
+    wait_until(offer - 1);
+    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+    expect_count("BRESP of an arm with B of 0", resp, SLVERR);
+    cycles(1);
+    lag = int'(sb.last_write_time - offer);
+  endtask
+
+  // Arms a switch applied in the cycle with expected time B - 1 and reads BANK_STATUS near B.
+  // The active bank changes in the cycle B and the switch retires in B + D, each visible from
+  // the next cycle. SW_DONE of the retirement enters IRQ_STATUS a cycle later and raises the
+  // interrupt in B + D + 3. With irq_read of 0 IRQ_STATUS is read after BANK_STATUS and checked
+  // by the cycle it sampled, with 1 or 2 it is read first in B + D + irq_read, and with -1 not
+  // at all.
+  task arm_ahead(int lag, longint unsigned b, int delay, int sample, int irq_read,
+                 ref int active, ref bit floor_valid);
+    longint unsigned offer;
+    longint unsigned retire;
+    longint unsigned read_time;
+    longint unsigned rise;
+    longint unsigned irq_time;
+    logic     [31:0] irq_status;
+    logic     [31:0] status;
+    logic     [31:0] expected;
+    logic     [ 1:0] resp;
+    logic     [ 1:0] read_resp;
+    string           label;
+    label = $sformatf("arm with B %0h, D %0d, read at B + %0d", b, delay, sample);
+    if (irq_read > 0) label = {label, $sformatf(", IRQ_STATUS at B + D + %0d", irq_read)};
+    retire = b + longint'(delay);
+    wr(REG_DELAY, delay, OKAY);
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+    offer = b - longint'(lag) - 1;
+    if (now() + 2 > offer) begin
+      sb.fail({label, ": too late to offer the arm"});
+      return;
+    end
+    wait_until(offer - 1);
+    rise = 0;
+    fork
+      ctl.write(REG_SWITCH_ARM, 1, resp, 1);
+      begin
+        if (irq_read > 0) begin
+          wait_until(retire + longint'(irq_read) - 1);
+          ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
+          irq_time = sb.last_read_time;
+        end
+        wait_until(b + longint'(sample) - 1);
+        ctl.read(REG_BANK_STATUS, status, read_resp, 1);
+        read_time = sb.last_read_time;
+        if (irq_read == 0) begin
+          ctl.read(REG_IRQ_STATUS, irq_status, read_resp, 1);
+          irq_time = sb.last_read_time;
+        end
+      end
+      begin
+        while (!sys.cb.irq && now() < retire + 40) cycles(1);
+        if (sys.cb.irq) rise = now();
+      end
+    join
+    cycles(1);
+    expect_count({label, ": BRESP"}, resp, OKAY);
+    if (sb.last_write_time != b - 1)
+      sb.fail($sformatf("%s: applied at %0d, aimed at %0d", label, sb.last_write_time, b - 1));
+    if (read_time != b + longint'(sample))
+      sb.note($sformatf("%s: BANK_STATUS sampled at %0d", label, read_time));
+
+    // Expected from the cycle the read sampled
+    if (read_time >= retire + 1) floor_valid = 1;
+    expected = 32'((read_time >= b + 1) ? 1 - active : active);
+    if (read_time >= b && read_time <= retire) expected |= 32'h8;
+    if (floor_valid) expected |= 32'h40;
+    if ((status & 32'h49) != expected)
+      sb.fail($sformatf("%s: BANK_STATUS sampled at %0d reads %h, expected %h (mask 49)", label,
+                        read_time, status, expected));
+
+    // SW_DONE readable from B + D + 2, interrupt from B + D + 3
+    if (irq_read >= 0) begin
+      if (irq_read > 0 && irq_time != retire + longint'(irq_read))
+        sb.fail($sformatf("%s: IRQ_STATUS read at %0d, aimed at %0d", label, irq_time,
+                          retire + longint'(irq_read)));
+      if (irq_status[5] != (irq_time >= retire + 2))
+        sb.fail($sformatf("%s: IRQ_STATUS sampled at %0d reads %h, SW_DONE expected from %0d",
+                          label, irq_time, irq_status, retire + 2));
+      if (rise != retire + 3)
+        sb.fail($sformatf("%s: interrupt from SW_DONE rose at %0d, expected %0d", label, rise,
+                          retire + 3));
+    end
+    active      = 1 - active;
+    floor_valid = 1;
+    expect_reg(REG_FLOOR_LO, b[31:0]);
+    expect_reg(REG_FLOOR_HI, b[63:32]);
+  endtask
+
+  // B one cycle after the expected time of the applying cycle, with D of 0 and 1, and with
+  // B - 1 or B + D - 1 across a 32-bit boundary.
+  task test_arm_next_cycle();
+    lbo_tb_case c1;
+    lbo_tb_case c0;
+    int         full;
+    int         lag;
+    int         active;
+    bit         floor_valid;
+    longint unsigned b;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    measure_arm_lag(lag);
+    measure("offer_to_apply_cycles", lag);
+    active      = 1;
+    floor_valid = 0;
+
+    // D of 0 and 1, BANK_STATUS read in the cycles B, B + 1 and B + 2
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int sample = 0; sample <= 2; sample++)
+        arm_ahead(lag, now() + 80, delay, sample, -1, active, floor_valid);
+    end
+
+    // B - 1 borrows from the high half. A step clears the floor.
+    b = 64'h1_0000_0000;
+    step_time(now() + 5, b - 200);
+    floor_valid = 0;
+    arm_ahead(lag, b, 1, 1, -1, active, floor_valid);
+
+    // B + D - 1 carries into the high half
+    b = 64'h2_FFFF_FFF8;
+    step_time(now() + 5, b - 200);
+    floor_valid = 0;
+    arm_ahead(lag, b, 16, 1, -1, active, floor_valid);
+
+    // Decoding on the active bank afterwards
+    wr(REG_DELAY, full, OKAY);
+    send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
+                    hard_syndrome(0, c0)));
+    drain();
+  endtask
+
+  // SW_DONE AND THE INTERRUPT
+  // An event in cycle t enters IRQ_STATUS at the end of t + 1, so a read in t + 1 finds the bit
+  // clear, a read in t + 2 finds it set, and the interrupt rises in t + 3. SW_DONE of a switch
+  // completed in a flush cycle is read in f + 1, with a clear taking effect there, and in
+  // f + 2. Arms with B one cycle ahead and D of 0 and 1 then retire with SW_DONE enabled,
+  // followed by a TIME_STEP of a step and a REJECT of a framing error, each read in t + 1 and
+  // t + 2.
+  task test_sw_done_irq();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_frame     f;
+    int              full;
+    int              lag;
+    int              active;
+    bit              floor_valid;
+    longint unsigned to;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+
+    // Completed in the flush cycle
+    irq_prepare(32'h20);
+    complete_on_eve(full, 0, 1);
+    irq_prepare(32'h20);
+    complete_on_eve(full, 1, 2);
+    wr(REG_IRQ_STATUS, 32'hff, OKAY);
+
+    // Retirement
+    measure_arm_lag(lag);
+    wr(REG_IRQ_ENABLE, 32'h20, OKAY);
+    active      = 1;
+    floor_valid = 0;
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int sample = 0; sample <= 2; sample++)
+        arm_ahead(lag, now() + 80, delay, sample, 0, active, floor_valid);
+    end
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int offset = 1; offset <= 2; offset++)
+        arm_ahead(lag, now() + 80, delay, delay + offset + 2, offset, active, floor_valid);
+    end
+    wr(REG_DELAY, full, OKAY);
+
+    // TIME_STEP in the flush cycle of a forward step
+    for (int offset = 1; offset <= 2; offset++) begin
+      irq_prepare(32'h08);
+      to             = now() + 1000;
+      sys.step_after = now() + 20;
+      sys.step_to    = to;
+      sys.step_armed = 1'b1;
+      irq_at(to + 1, offset, 32'h08, $sformatf("step, TIME_STEP read in f + %0d", offset));
+    end
+
+    // REJECT in the admission cycle of a frame with TLAST on its header
+    for (int offset = 1; offset <= 2; offset++) begin
+      irq_prepare(32'h01);
+      f       = make_frame(c1, '0);
+      f.fault = lbo_tb_frame::TLAST_ON_HEADER;
+      send(f);
+      irq_at(f.t_last + 2, offset, 32'h01, $sformatf("rejection, REJECT read in A + %0d", offset));
+    end
+    irq_prepare(32'h0);
+
+    send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
+                    hard_syndrome(0, c0)));
+    drain();
+  endtask
+
+  // HEADER AND WRITE AROUND A STEP WHILE A SWITCH IS PENDING
+  // A frame whose header beat is in the step cycle t or its flush cycle f is bound with the
+  // pending switch, and a DELAY write taking effect there is refused. One round per pair of
+  // the resolution (cancel, complete) and the header cycle (t with the write in f, f with the
+  // write in t).
+  task test_switch_step_traffic();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              full;
+    int              lead;
+    int              active;
+    int              bound;
+    longint unsigned sent_at;
+    longint unsigned b;
+    longint unsigned step_after;
+    longint unsigned to;
+    logic     [ 1:0] resp;
+    string           label;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    active = 1;
+
+    // Send-to-header lead of the source
+    f       = make_frame(c1, hard_syndrome(1, c1));
+    sent_at = now();
+    send(f);
+    lead = int'(f.t_header - sent_at);
+    drain();
+    if (lead < 1) begin
+      sb.fail($sformatf("source lead of %0d cycles is too short", lead));
+      return;
+    end
+
+    for (int completes = 0; completes <= 1; completes++) begin
+      for (int header_in_flush = 0; header_in_flush <= 1; header_in_flush++) begin
+        label = $sformatf("%s, header in %s", completes ? "completed" : "cancelled",
+                          header_in_flush ? "f" : "t");
+
+        // Arm, and for the completed case wait past B
+        b = now() + (completes ? 200 : 3000);
+        wr(REG_SWITCH_LO, b[31:0], OKAY);
+        wr(REG_SWITCH_HI, b[63:32], OKAY);
+        wr(REG_SWITCH_ARM, 1, OKAY);
+        if (completes) wait_until(b + 10);
+
+        // Capture before B binds to the old bank, at or after B to the new one
+        step_after = now() + 60;
+        to         = completes ? b - 400 : b + 300;
+        bound      = completes ? active : 1 - active;
+        c          = (bound == 1) ? c1 : c0;
+        f          = make_frame(c, hard_syndrome(bound, c));
+        f.capture_fixed = 1;
+        f.capture  = to - 5;
+        sys.step_after = step_after;
+        sys.step_to    = to;
+        sys.step_armed = 1'b1;
+        fork
+          begin
+            wait_until(step_after + 1 - longint'(lead));
+            if (header_in_flush) cycles(1);
+            send(f);
+          end
+          begin
+            wait_until(step_after - 1);
+            if (!header_in_flush) cycles(1);
+            ctl.write(REG_DELAY, full + 1, resp, 1);
+            expect_count({label, ": BRESP of DELAY"}, resp, SLVERR);
+          end
+        join
+        cycles(1);
+        if (f.t_header != to + longint'(header_in_flush))
+          sb.fail($sformatf("%s: header at %0d, aimed at %0d", label, f.t_header,
+                            to + longint'(header_in_flush)));
+        if (sb.last_write_time != to + longint'(!header_in_flush))
+          sb.fail($sformatf("%s: DELAY write took effect at %0d, aimed at %0d", label,
+                            sb.last_write_time, to + longint'(!header_in_flush)));
+        drain();
+        expect_headers(f, 1, label);
+        if (sb.bank_of.exists(f.job_id) && sb.bank_of[f.job_id] != bound)
+          sb.fail($sformatf("%s: job %0d left with bank %0d, expected %0d", label, f.job_id,
+                            sb.bank_of[f.job_id], bound));
+        if (completes) active = 1 - active;
+        expect_reg(REG_BANK_STATUS, 32'(active), 32'h49);
+        expect_reg(REG_DELAY, full);
+        check_records();
+        wr(REG_IRQ_STATUS, 32'hff, OKAY);
+      end
+    end
+    measure("time_steps", sb.time_steps);
   endtask
 
 endclass
