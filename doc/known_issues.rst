@@ -1,8 +1,15 @@
 Known issues
 ============
 
-Each entry is a failing test, a missed target, a feature not yet built or a
-weakness found by review, with its reason. None of them fails CI.
+Each entry is a failing check, a missed target, a limitation an integrator
+must plan for, or a weakness found by review, with its reason. The release has
+every feature of the specification, and no entry is a known data corruption or
+hang. Only the logical-failure entry is a failing check. It is listed in
+dv/tests/known_failures.txt, so make lfr reports it as XFAIL and CI does not
+fail on it.
+
+Open items
+----------
 
 .. list-table::
    :header-rows: 1
@@ -10,57 +17,103 @@ weakness found by review, with its reason. None of them fails CI.
 
    * - issue
      - reason and status
-   * - Combinational path from i_time_base to o_cor_tvalid and o_cor_tdata
-     - A header is due in the cycle the time base equals R, and a
-       discontinuity in that same cycle must suppress it, so the port outputs
-       depend on this cycle's time base through two 64-bit equality compares.
-       With 40 % of the period outside the block on each side, the egress
-       alone meets 2.6 ns with 51 ps to spare (make synth-unit
-       UNIT=lbo_egress). The integrator must budget this port-to-port path.
-   * - Synthesis read check warnings
-     - make elab passes with no latch, loop, undriven or multiply driven net,
-       but reports 35 warnings that an x written in the text could pass into a
-       two-state conversion. They are left as warnings and are not waived.
-   * - Error-record FIFO depth not in the reference model
-     - The model keeps every record. The reject_reasons test checks the drop of
-       records past 16, the OVERFLOW flag and its interrupt in the testbench
-       itself.
-   * - Sweep unit testbench written by the sweep's designer
-     - The reference inside dv/unit/osd_cs is a behavioural implementation of
-       the specification's group order, independent of the RTL but not written
-       by a verifier. The sweep is also checked at the top level against the
-       reference model.
-   * - The block does not check a schedule
-     - A bank whose schedule does not hold every edge exactly once gives
-       undefined BP results, as the interface document states.
-   * - Table-port mutants M30 and M33 survive
-     - Both change a value that is overwritten before any use (the beat
-       counter's reset value, and the unit address of a PARAM burst). An eqy
-       proof of M30 failed on several partitions and none was run for M33, and
-       both waivers are taken by M04 and M10, so the rows of lbo_tbl_axi are
-       not yet in the CI mutant run.
-   * - Full-size synthesis misses 384 MHz
-     - make synth gives lbo_top 1,261,638 cells with a worst setup slack of
-       -131 ps by the layout estimate and -362 ps with an ideal clock at
-       2,604 ps. Every unit alone meets the clock by the layout estimate
-       except lbo_job_seq, lbo_code_store and lbo_err_fifo (-34, -43 and
-       -7 ps with 40 % port budgets). The top-level paths start at
-       i_time_base, whose same-cycle equality compares (time step, cutoff)
-       fan out through the flush and the engine aborts into RAM addresses,
-       and at i_rst_n, which gates the ready outputs. The planned fix
-       registers the time base decisions one cycle ahead (compares against
-       R - 1 and the cutoff - 1, the internal flush one cycle after a step),
-       takes the 64-bit subtracts of the ingress and the bank switch from a
-       registered time base, and drives the ready outputs from flops.
+   * - Logical-failure target missed on qc256
+     - make lfr gives 3,982 fixed-point failures against 4,535 in double
+       precision on the full-build qc256 code (ratio 0.878, target band 0.9
+       to 1.1). The fixed-point build fails less often. The cause is the floor
+       in floor(alpha x min / 16), which from the second variable pass on
+       lowers most message magnitudes and damps BP, so the fixed model
+       converges on 13,609 samples against 12,833. The hard decisions first
+       differ after variable pass 2 or 3 on all 3,093 samples where only one
+       build fails. A diagnostic double build with the floor added fails 3,929
+       times (ratio 1.013), and with saturation, the floor, the sort bins and
+       the start value of 63 added it matches the fixed model on every sample
+       of every code, so the two builds run the same algorithm. The target and
+       the specification's rounding are kept. The other codes lie within the
+       band (make lfr).
+   * - Formal proofs are bounded
+     - Every formal task is a bounded check from reset, with the depths in
+       dv/formal/README.rst. Slot reuse (a third admission into a slot freed
+       by its H.e check, and its header) is reached only in the restricted
+       deep environment, and the full environment is checked to step 20 to
+       24. No unbounded proof was run.
+
+Limitations
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - issue
+     - reason and status
+   * - A header can leave on a stepped time base
+     - The block decides a release a cycle ahead, so a time-base step in the
+       header's own cycle cannot stop it, and that header leaves in a cycle
+       whose time base is not R. The packet and its check complete and the
+       job gets no record. On a time base that advances by one the header is
+       always in the cycle whose time base is R (step_at_release).
+   * - Transfers outstanding at reset are lost
+     - A transfer taken in the first cycle of reset is taken by logic that is
+       reset in the next cycle, so a write response, read data, frame or
+       table burst it started is never completed. AXI masters must be reset
+       with the block or treat such a transfer as lost.
    * - Hold constraints relaxed for layout
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
-       inputs come from flops on the same clock tree. With 20 ps, hold repair
-       on lbo_osd_cs ran out of buffers. These values must be agreed with the
-       integrator of the decoder chip.
+       inputs come from flops on the same clock tree. The best-corner hold
+       margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps. These
+       values must be agreed with the integrator of the decoder chip.
    * - Layout of the whole block
-     - make pnr lays out the 128 x 64 build unit by unit (seven units, all
-       routed with no router DRC violation and no negative slack at both
-       corners, each proved equal to its RTL). lbo_top itself, the paths
-       between units and DRC beyond the router's were not run, and the
-       synthesized netlist was not simulated from an unknown state.
+     - make pnr lays out the 128 x 64 build unit by unit. lbo_top itself and
+       the paths between units were not laid out, so those paths are timed
+       only in the full-size synthesis (make synth), and no DRC beyond the
+       router's was run.
+   * - Gate-level checks on one build and one test
+     - make gates runs the smoke test and the reset check from X on the
+       synthesized small build only. The job checker and the RTL assertions
+       do not run on the netlist, cell timing is not simulated, and the RAMs
+       are the project's simulation models.
+   * - The block does not check a schedule
+     - A bank whose schedule does not hold every edge exactly once gives
+       undefined BP results, as the interface document states.
+   * - o_syn_tready shares its flop with the registered reset
+     - The stream ready and the registered reset are the same function of
+       i_rst_n, so synthesis merges the two flops, and o_syn_tready is driven
+       through the reset fan-out. It is still a flop output and meets timing
+       with about 400 ps to spare in the unit synthesis.
+   * - Two response bits are constants
+     - o_ctl_rresp is always OKAY and bit 0 of o_tbl_bresp is always 0. They
+       are tied off rather than driven from flops, and carry no path.
+
+Verification gaps
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - issue
+     - reason and status
+   * - Mutant M04 waived without a proof
+     - The row changes the reset value of the router's cycle counter, which
+       is overwritten in the first cycle after reset. In that cycle the value
+       reaches the check-node message flop, which has no valid bit, so a
+       proof would need most of the BP engine. M10, M30 and M33 are proved
+       equivalent by eqy on the small build (dv/mutants/README.rst). Those
+       proofs assume that a RAM ignores its pins while it is not enabled and
+       that flops cut into shared inputs start equal, and the M30 proof holds
+       from the first reset.
+   * - Sweep unit testbench written by the sweep's designer
+     - The reference inside dv/unit/osd_cs is a behavioural implementation of
+       the specification's group order, independent of the RTL but not
+       written by a verifier. The sweep is also checked at the top level
+       against the reference model.
+   * - Error-record FIFO depth not in the reference model
+     - The model keeps every record. The reject_reasons test checks the drop
+       of records past 16, the OVERFLOW flag and its interrupt in the
+       testbench itself.
+   * - Most step, flush and reset tests run on one or two seeds
+     - The tests of steps, flushes and resets around a release, a switch and
+       an arm are directed and run on seed 1, some also on seed 2 or on the
+       layout build (dv/tests/tests.txt).
