@@ -161,6 +161,9 @@ module lbo_tb;
     if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
     if (!$value$plusargs("CYCLES=%d", limit)) limit = 400_000;
 
+    // The design's assertions wait for its registered reset, which starts
+    // from an arbitrary value in the first cycle and is low from the second.
+    $assertoff(0, u_dut);
     sys.rst_n       = 1'b0;
     sys.time_base   = 64'd1000;
     sys.step_armed  = 1'b0;
@@ -185,7 +188,9 @@ module lbo_tb;
     join_none
 
     // Reset, then the test, with an overall cycle limit
-    repeat (10) @(sys.cb);
+    repeat (2) @(sys.cb);
+    $asserton(0, u_dut);
+    repeat (8) @(sys.cb);
     sys.rst_n <= 1'b1;
     repeat (2) @(sys.cb);
     fork

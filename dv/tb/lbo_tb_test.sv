@@ -1312,10 +1312,20 @@ class lbo_tb_test;
     longint unsigned after [3];
     longint signed   jump  [3] = '{40_000, -30_000, 0};
     longint unsigned to;
-    string           label [3] = '{"forward step before R", "backward step before R", "step onto R - 1"};
+    string           label;
+    logic     [83:0] want  [$];
     bring_up_full(c, full);
     if (aborted) return;
+
+    // The label and the expected records are plain locals, because Verilator's
+    // coroutines free an element of a local string array, or a pattern passed to
+    // a task that waits, a second time.
     for (int k = 0; k < 3; k++) begin
+      case (k)
+        0: label = "forward step before R";
+        1: label = "backward step before R";
+        default: label = "step onto R - 1";
+      endcase
       step_pair(c, full, a, b, r);
       if (k < 2) begin
         after[k] = r - 2;
@@ -1326,9 +1336,10 @@ class lbo_tb_test;
       end
       step_time(after[k], to);
       drain();
-      expect_records('{record_of(8, a, to), record_of(8, b, to)}, label[k]);
-      expect_headers(a, 0, label[k]);
-      expect_headers(b, 0, label[k]);
+      want = '{record_of(8, a, to), record_of(8, b, to)};
+      expect_records(want, label);
+      expect_headers(a, 0, label);
+      expect_headers(b, 0, label);
       after_step(c, full);
     end
     measure("steps", sb.time_steps);
