@@ -80,8 +80,8 @@ Limitations
    * - o_syn_tready shares its flop with the registered reset
      - The stream ready and the registered reset are the same function of
        i_rst_n, so synthesis merges the two flops, and o_syn_tready is driven
-       through the reset fan-out. It is still a flop output and meets timing
-       with about 400 ps to spare in the unit synthesis.
+       through the reset fan-out. It is still a flop output, with 437 ps of
+       slack in the full-size synthesis (make synth).
    * - Two response bits are constants
      - o_ctl_rresp is always OKAY and bit 0 of o_tbl_bresp is always 0. They
        are tied off rather than driven from flops, and carry no path.

@@ -436,31 +436,28 @@ because the arm is a ``return``. The waiver file gives the reason for each.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the small build, over the 27 small-build
-top-level tests and the 4 small-build unit tests, all passing, with 46 points
-excluded. The run took 166 s on 2 cores.
+Measured by ``make coverage`` on the small build of the release RTL, over the
+51 small-build top-level tests and the 4 small-build unit tests, all passing,
+with 46 points excluded. The run took 293 s with 6 jobs.
 
 ========================== ================== ==================
 file                       lines              branches
 ========================== ================== ==================
-lbo_ingress.sv             116/116, 100 %     29/30, 96.7 %
-21 other files under rtl/  1445/1445, 100 %   473/473, 100 %
-total                      1561/1561, 100 %   502/503, 99.8 %
+lbo_ingress.sv             124/124, 100 %     35/36, 97.2 %
+lbo_tbl_axi.sv             161/161, 100 %     46/47, 97.9 %
+22 other files under rtl/  1442/1442, 100 %   465/465, 100 %
+total                      1727/1727, 100 %   546/548, 99.6 %
 ========================== ================== ==================
 
 Not hit:
 
-* lbo_ingress.sv line 165, the saturation of the beat counter, which needs a
+* lbo_ingress.sv line 183, the saturation of the beat counter, which needs a
   frame that runs far past its expected last beat.
-* The cover point c_step_while_pending (finding S3).
+* lbo_tbl_axi.sv line 334, the arm that drops a unit completed in the first
+  cycle of reset, which needs the last beat of a unit in exactly that cycle.
 
-These results were measured before the change to the expected-time rule and
-the flop-driven ports, and before the tests step_before_release,
-step_at_release, step_mid_packet, step_at_cutoff, step_late_window,
-flush_at_release, arm_expected_time, reset_held, reset_mid_packet,
-switch_step, flush_eve, switch_resolve_eve, arm_next_cycle,
-switch_step_traffic and sw_done_irq and their cover points existed.
-Coverage has not been measured again since.
+Every cover point of lbo_tb_cover.sv is hit, c_step_while_pending (finding
+S3) and the new points of steps and flushes around a release among them.
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.
