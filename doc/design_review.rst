@@ -169,7 +169,7 @@ in the specification, and the RTL follows it.
        could stay pending and both banks locked.
      - serious
      - The arm is also refused in a discontinuity cycle.
-     - arm_expected_time, switch_step_traffic
+     - arm_expected_time
    * - T2
      - A software flush accepted at R - 2 flushed the job in R - 1, while the
        release flop loaded in R - 1 still sent its header at R, so the job got
