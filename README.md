@@ -92,6 +92,7 @@ row. The build is named where a figure depends on it.
 | mutants | 30 rows, at most two waived | 30 rows run: 26 killed by their tests, 3 proved equivalent by eqy (M10, M30, M33), 1 waived (M04) | `make mutants` |
 | formal, job path, small build | proofs of release, order, fallback | six bounded proofs from reset pass: release and ownership to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, and all seven covers; no unbounded proof | `make formal` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,259,962 cells): +114 ps by the layout estimate, +104 ps with an ideal clock | `make synth` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | all twelve units met; tightest lbo_osd_engine +26.8 ps and lbo_slot_rec +44.4 ps by the layout estimate | `make synth-unit` |
 | layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 127,149 cells) routed with no open net and no router DRC violation; worst setup slack +122.9 ps (WC), worst hold slack +7.8 ps (BC); each routed netlist proved equal to its RTL | `make pnr` |
 | gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 172,295 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
