@@ -65,7 +65,7 @@ bits      field  meaning
 15:0      job    job ID of the frame
 19:16     status status code of the specification
 20        bank   bank the job was bound to
-21        --     0
+21        mem    an uncorrectable RAM error stopped part of the job's work
 27:22     iter   iterations
 37:28     rank   rank
 47:38     scored candidates scored
@@ -84,11 +84,14 @@ Error records
 -------------
 
 A record holds the reason code (4 bits), the job ID (16 bits) and a 64-bit
-time. A rejection carries the time of its decision beat, and a flush record the
-time base of the cycle before its flush cycle, with the rest of the rule in the
-specification. The FIFO holds 16 records. When it is full, new
-records are dropped and the overflow flag is set. Records written in one cycle
-enter in the order: rejection, then slot 0 flush, then slot 1 flush.
+time. Reasons 1 to 7 are rejections, 8 and 9 flushes, and 10 to 13 memory
+errors (10 schedule, 11 dense image, 12 column adjacency, 13 column store). A
+rejection carries the time of its decision beat, and a flush or memory-error
+record the time base of the cycle before its flush or act cycle, with the rest
+of the rule in the specification. The FIFO holds 16 records. When it is full,
+new records are dropped and the overflow flag is set. Records written in one
+cycle enter in the order: rejection, then the record of slot 0 (flush or
+memory error), then that of slot 1.
 
 Control registers
 -----------------
@@ -139,12 +142,36 @@ offset  name            type reset    fields
 0x0C8   HE_FALLBACK     RO   0        H.e mismatches under status 4 and 5
 0x0CC   TIME_STEP       RO   0        time-base discontinuities
 0x0D0   FLUSHED         RO   0        flushed jobs
-0x0FC   VERSION         RO   00010000 [15:0] MINOR, [31:16] MAJOR, release
-                                      1.0
+0x0D4   MEM_CE          RO   0        correctable RAM errors reported
+0x0D8   MEM_UE          RO   0        uncorrectable RAM errors reported
+0x0E0   MEM_CE_INFO     RW1C 0        [0] VALID, write 1 to clear; [2:1] RAM,
+                                      [3] BANK, [9:4] CHUNK, [16:10] BIT
+0x0E4   MEM_CE_ADDR     RO   0        [9:0] word address
+0x0E8   MEM_UE_INFO     RW1C 0        [0] VALID, write 1 to clear; [2:1] RAM,
+                                      [3] BANK, [9:4] CHUNK
+0x0EC   MEM_UE_ADDR     RO   0        [9:0] word address
+0x0F0   MEM_INJECT      RW   0        [0] ARM, [1] DONE (RO), [3:2] RAM,
+                                      [4] BANK, [10:5] CHUNK, [17:11] BIT0,
+                                      [24:18] BIT1, [25] TWO
+0x0FC   VERSION         RO   00010001 [15:0] MINOR, [31:16] MAJOR, release
+                                      1.1
 ======= =============== ==== ======== =========================================
 
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.
 Counters are 32 bits and wrap.
+
+RAM codes are 0 schedule, 1 dense image, 2 column adjacency and 3 column
+store. A capture (MEM_CE_INFO with MEM_CE_ADDR, MEM_UE_INFO with MEM_UE_ADDR)
+loads the first event offered to it while VALID is 0, and holds it until
+software writes 1 to VALID. The word address is the schedule slot, the dense
+column, the adjacency word (eight columns) or the column-store word, and the
+chunk and BIT follow the specification's numbering.
+
+MEM_INJECT arms the error injection of the specification. A write with ARM at
+1 arms it with the fields of the same write and clears DONE. A write with ARM
+at 0 disarms it and leaves DONE. ARM reads 1 while armed, and DONE reads 1
+after an armed injection was applied, until the next arm. TWO selects a
+second flip at BIT1.
 
 IRQ_STATUS bits, each set by its event and cleared by writing 1:
 
@@ -159,6 +186,8 @@ bit name         event
 5   SW_DONE      a bank switch retired or completed at a discontinuity
 6   SW_CANCEL    a pending switch was cancelled by a discontinuity
 7   FLUSH        a job was flushed
+8   MEM_CE       a correctable RAM error was reported
+9   MEM_UE       an uncorrectable RAM error was reported
 === ============ ==========================================================
 
 The register file takes every event and error record through an input
@@ -342,4 +371,13 @@ after reset                               reset
 event flop loaded in a flush cycle for a  the flushed job or resolved switch
 job or switch that the flush removes      has no event in the next cycle
 arm applied in a discontinuity cycle      refused (SLVERR)
+injection arm and a stored RAM write in   the write is not injected, the next
+the cycle the arm takes effect            covering write is
+injection arm in the cycle an injection   the new arm holds, with its fields,
+is applied                                and DONE reads 0
+two injected RAM writes in one cycle      cannot meet, the table port and the
+                                          column store never select the same
+                                          RAM
+capture clear and an event in one cycle   the event is captured
+memory records of both slots in one cycle both enter, slot 0 first
 ========================================= =====================================

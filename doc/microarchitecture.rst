@@ -255,3 +255,84 @@ Timing structure
   in reset. The registered reset also gives the reset tree a whole cycle.
 * An event flop loaded in a flush cycle is qualified with the flush, so a job
   or switch that the flush removes has no event in the next cycle.
+
+Memory protection
+-----------------
+
+lbo_ecc_enc, lbo_ecc_dec and lbo_ram_ecc carry the specification's code. The
+encoder sits with each writer, the decoder in the wrapper at the read port.
+
+================= ==========================================================
+unit              job
+================= ==========================================================
+lbo_ecc_enc       check bits of a word, per chunk, combinational
+                  (parameters WIDTH, CHUNK_W)
+lbo_ecc_dec       one chunk: syndrome, corrected data, CE, UE and the bit,
+                  combinational (parameter DATA_W up to 64)
+lbo_ram_ecc       lbo_ram_1p with the check bits as extra width, injection
+                  flips on the write, the decode stage on the read
+================= ==========================================================
+
+lbo_ram_ecc (parameters DEPTH, WIDTH, CHUNK_W, with
+``CHUNKS = ceil(WIDTH / CHUNK_W)``):
+
+* A write stores i_wdata with i_wcheck (8 bits per chunk, from lbo_ecc_enc of
+  the writer). With i_flip_en it flips codeword bits i_flip_bit0 and, with
+  i_flip_two, i_flip_bit1 of chunk i_flip_chunk, by the specification's
+  numbering. Padding bits and numbers above 71 flip nothing.
+* A read in cycle t gives the corrected word on o_rdata from t + 2, held until
+  the data of the next read. The RAM output is decoded and registered in
+  t + 1, so every RAM read of the block has a latency of two cycles.
+* i_use comes with the read and marks the chunks that count. o_flag is valid
+  in t + 2 only and is zero in every other cycle. It gives the read address
+  and, for the lowest counted chunk with a CE and the lowest with a UE, the
+  chunk and (CE) the bit.
+
+Each reader sends its use mask and takes the flags two cycles after the read,
+with the data:
+
+================= =============================== ===========================
+port group        use mask                        flags
+================= =============================== ===========================
+schedule          i_sched_rd_use, one bit, slot   o_sched_rd_flag, chunk is
+                  below L; the code store adds    the table word of the slot
+                  the fixed tail                  (0 to SCHED_SLOT_WORDS - 1)
+dense             i_dense_rd_use, DENSE_UNIT      o_dense_rd_flag, address is
+                  bits                            the column
+adjacency         i_adj_rd_use, eight bits, one   o_adj_rd_flag, chunk is the
+                  per column                      column in the word
+column store      inside lbo_osd0                 inside the OSD engine
+================= =============================== ===========================
+
+The writers and the injection:
+
+* lbo_tbl_axi encodes every assembled unit (o_wr_check, 8 bits per table
+  word, over the bits the RAM stores). lbo_code_store applies a pending
+  injection (i_inject from lbo_regs) to the first stored write it selects and
+  pulses o_inject_used in that cycle.
+* lbo_osd0 encodes the packed column-store word and applies an injection for
+  the column store the same way, through the OSD engine's i_inject and
+  o_inject_used.
+* lbo_regs clears ARM at the end of a cycle with o_inject_used, unless a new
+  arm takes effect in that cycle.
+
+Acts and reports:
+
+* The BP engine gathers the flags of each pass (the first CE and first UE, by
+  read order) and pulses o_mem_ev with o_mem_flag and o_tag at the pass end
+  (C_k or V_k) when either is set. With a UE it drives no o_conv, o_hd_wr or
+  o_done in that cycle and is free from the next.
+* The OSD engine pulses o_mem_ev with o_mem_ram and o_mem_flag at E0 for the
+  load, and at each merge for the group's column-store read. With a UE at E0
+  it drives o_done without o_osd0_wr. With a UE at a merge it drives o_done
+  without o_best_wr.
+* The egress pulses o_mem_ev with o_mem_slot and o_mem_flag at E, the end of
+  a check, and with a UE gives no o_ev_he_error or o_ev_he_fallback. It sets
+  header bit 21 from the record's mem_error.
+* lbo_job_seq takes the engine acts under the tag and cutoff rules of every
+  record write and the egress acts for the released slot, keeps the CE and UE
+  marks per slot and RAM, sets mem_error in the record on an engine UE, sends
+  no handover for a job stopped in BP, and gives lbo_regs one mem_report_t per
+  slot a cycle and one record lane per slot (a flush or a memory error).
+* lbo_regs counts MEM_CE and MEM_UE, loads the captures (slot 0 first) and
+  raises MEM_CE and MEM_UE in IRQ_STATUS, all through its input register.

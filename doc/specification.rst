@@ -166,7 +166,9 @@ code name                released with
 5    OSD inconsistent    s is not in the column space of H
 ==== =================== ===================================================
 
-The correction header also carries iterations, rank and candidates scored:
+The correction header also carries iterations, rank and candidates scored, and
+a memory flag that is set when an uncorrectable RAM error stopped part of the
+job's work (see Memory protection):
 
 * iterations: k for BP converged, the number of completed variable passes for
   BP hard decision, and I for statuses 1, 2, 3 and 5.
@@ -256,14 +258,17 @@ cycle in which the OSD engine is free. The BP engine is free from H + 1.
 OSD timing
 ~~~~~~~~~~
 
-OSD-0 is ready at ``E0 = H + 5 N_MAX / 4 + N + 39`` (sort N_MAX / 4 + 16,
-load N_MAX + 4, elimination N + 4, OSD-0 16). At E0 the record takes status
+OSD-0 is ready at ``E0 = H + 5 N_MAX / 4 + N + 40`` (sort N_MAX / 4 + 16,
+load N_MAX + 5, elimination N + 4, OSD-0 16). At E0 the record takes status
 OSD-0 with the rank, or OSD inconsistent. In the inconsistent case the OSD
 engine is free from E0 + 1.
 
-Sweep group x is merged at ``E0 + 12 + x``. The first merge sets status OSD-CS
+Sweep group x is merged at ``E0 + 13 + x``. The first merge sets status OSD-CS
 partial, and the last (x = G - 1) sets OSD-CS complete. The OSD engine is free
-from ``E0 + 12 + G``.
+from ``E0 + 13 + G``.
+
+The load and the sweep each include the cycle of the RAM read decode (see
+Memory protection).
 
 Cutoff and release
 ~~~~~~~~~~~~~~~~~~
@@ -286,7 +291,7 @@ H.e check and slot release
 After release the egress checks H e against s, in release order. With h the
 cycle of the header (the cycle whose expected time is R), the check of a job
 starts at ``Q = max(h + NB + 1, E_prev + 1)``, where E_prev is the end of
-the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 5``. The slot is
+the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 6``. The slot is
 free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
 mismatch under status 4 or 5 is counted as an expected fallback mismatch.
 
@@ -294,10 +299,10 @@ Budget
 ~~~~~~
 
 With both engines free, the sweep completes at
-``T_L + 2 + BP + 5 N_MAX / 4 + N + 39 + 12 + G`` with
+``T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + 13 + G`` with
 ``BP = I (2L + 16) + L + 8``. At full size with I = 32, L = 12, N = 512 and
-K <= 512 this is T_L + 2,584, so with the cutoff lead of 8 every job completes
-when ``R >= T_L + 2,593``. D = 3,072 leaves 479 cycles for the time between
+K <= 512 this is T_L + 2,586, so with the cutoff lead of 8 every job completes
+when ``R >= T_L + 2,595``. D = 3,072 leaves 477 cycles for the time between
 capture and the decision beat.
 
 Flush and time-base discontinuity
@@ -387,12 +392,206 @@ before the arm is applied.
 A bank is locked against table writes while it is the active bank, while a
 switch is pending (both banks), and while a job in a slot is bound to it.
 
+Memory protection
+-----------------
+
+Every SRAM of the block keeps its words under a single-error-correcting,
+double-error-detecting code, so an upset in a table word never silently
+changes a decode. With no error in any RAM, every correction, status, header
+field and release cycle is as the sections above give.
+
+Code
+~~~~
+
+A RAM word is split into chunks of at most 64 data bits, and each chunk is
+stored with 8 check bits of a (72,64) Hsiao code. The 72 bits of a chunk's
+codeword are numbered as follows:
+
+* bits 0 to 63 are data bits 0 to 63 of the chunk. A chunk with fewer than
+  64 data bits is padded with zeros at the top, and the padding is not
+  stored.
+* bits 64 to 71 are check bits 0 to 7.
+
+The parity-check matrix H has one 8-bit column per codeword bit. The column of
+check bit i is the unit vector with bit i set. The columns of data bits 0 to 55
+are the 56 vectors of weight 3 in ascending numeric order (7, 11, 13, 14, 19,
+21, 22, 25, ..., 224), and the columns of data bits 56 to 63 are the 8 smallest
+vectors of weight 5 in ascending order (31, 47, 55, 59, 61, 62, 79, 87).
+Check bit i is the XOR of the data bits whose column has bit i set.
+
+On a read the decoder forms the 8-bit syndrome of the stored codeword, with
+the padding taken as zero:
+
+* zero: no error.
+* equal to the column of a stored bit: a correctable error (CE) in that bit.
+  A data bit is corrected, and a check bit needs no correction.
+* anything else, including the column of a padding bit: an uncorrectable
+  error (UE).
+
+Every single-bit error is corrected and every double-bit error is detected.
+The priors, the bank parameters and every other register are flops without
+protection.
+
+RAMs and chunks
+~~~~~~~~~~~~~~~
+
+================ ============== ======================= ==========================
+RAM              word           chunk                   reader
+================ ============== ======================= ==========================
+BP schedule      one slot s     table word w of the     BP engine, every pass
+(per bank)                      slot (64 bits)
+dense image      one column c   table word d of the     OSD loader
+(per bank)                      column (rows 64d up)
+column adjacency eight columns  one column, its 60-bit  H.e check
+(per bank)       8w to 8w + 7   ADJ word
+column store     word w of the  bits 64j to 64j + 63    OSD-CS sweep
+(not banked)     packed store   of the packed word
+================ ============== ======================= ==========================
+
+A column-store word packs the non-pivot columns u[8w] to u[8w + 7] as eight
+entries of ``EW = M_MAX + log2(N_MAX) + 8`` bits (reduced column, original
+index, prior), entry e at bits ``e EW`` upward, so it has
+``ceil(8 EW / 64)`` chunks and the last one is partly padding. A chunk with
+fewer than 64 data bits (a dense chunk of the small build, an adjacency chunk,
+the last column-store chunk) is padded as above.
+
+Which reads count
+~~~~~~~~~~~~~~~~~
+
+A flag counts only for a chunk that the reader uses, because RAM powers up
+with any content and some bits are never read:
+
+================ ==========================================================
+RAM              chunks that count
+================ ==========================================================
+BP schedule      slot s < L, table words w < SW + N_MAX / 64 (the unused
+                 tail of a slot counts nowhere)
+dense image      column c < N, chunk d with 64 d < M
+column adjacency column 8w + k < N
+column store     word w < ceil(K / 8), chunk j with 64 j < n EW, where
+                 n = min(8, K - 8w) is the number of live entries
+================ ==========================================================
+
+A chunk that counts always counts, also in a word that is only partly used.
+To keep every counted chunk written, a table load must write, for its bank,
+every SCHED unit of slots 0 to L - 1, every DENSE unit of columns 0 to N - 1
+and every ADJ unit that holds a column below N. The column store is written by
+the elimination of the job that reads it.
+
+Where a flag acts
+~~~~~~~~~~~~~~~~~
+
+A flag travels with its read data and acts where that data would first change
+the job's record. The act is an event of the job, so it follows the rules of
+every engine write: it is dropped when the job no longer holds its slot, at
+the job's cutoff c or later, and in a flush cycle of the job.
+
+================ ======================= ==================================
+RAM              reads                   act
+================ ======================= ==================================
+BP schedule      check pass k            C_k, the convergence decision
+BP schedule      variable pass k         V_k, the hard-decision write
+dense image      the load                E0, the OSD-0 write
+column store     sweep group x < ceil(   the merge of group x,
+                 K / 8)                  ``E0 + 13 + x``
+column adjacency the H.e check           E, the end of the check
+================ ======================= ==================================
+
+Every pass reads every slot below L, so an error in a counted schedule chunk
+acts first at C_0 of every job on the bank. Weight-2 groups read no RAM.
+
+A CE changes nothing in the decode, because the data is corrected. A UE acts
+as follows:
+
+================ ================================= ==========================
+RAM              the job                           engine
+================ ================================= ==========================
+BP schedule at   no convergence decision at C_k,   BP ends, and the BP engine
+C_k or V_k       no hard-decision write at V_k,    is free from the act cycle
+                 no handover to OSD. The record    plus one
+                 keeps the hard decision and
+                 iteration count of the last
+                 completed variable pass, status
+                 BP hard decision
+dense image      no OSD-0 write. The record keeps  the OSD engine is free
+                 the BP hard decision with I       from E0 + 1, as for an
+                 iterations, status BP hard        inconsistent syndrome
+                 decision
+column store at  the merge of group x does not     the sweep ends, and the
+group x          happen. The record keeps the      OSD engine is free from
+                 best candidate of groups 0 to     the merge cycle plus one
+                 x - 1 and its status (OSD-0 when
+                 x = 0, else OSD-CS partial)
+column adjacency the packet has left. The check    unchanged
+                 is void and counts no mismatch
+================ ================================= ==========================
+
+A job whose record took a UE act from the schedule, the dense image or the
+column store leaves with the memory flag set in its header. Its status says,
+as always, which result was sent. Every engine occupancy after a UE is fixed
+by the formulas above and does not depend on the corrupted data, so the other
+slot's timing stays predictable.
+
+Reporting
+~~~~~~~~~
+
+Each slot keeps a CE mark and a UE mark per RAM, cleared at admission. An act
+with a CE whose mark is clear counts once in MEM_CE, raises the MEM_CE
+interrupt bit, offers itself to the CE capture and sets the mark. An act with
+a UE whose mark is clear counts once in MEM_UE, raises MEM_UE, offers itself
+to the UE capture, writes an error record and sets the mark. So a job reports
+at most one CE and one UE per RAM, however many of its reads hit the word.
+
+* The record holds reason ``10 + RAM`` (10 schedule, 11 dense image,
+  12 column adjacency, 13 column store), the job ID and the time base of the
+  cycle before the act cycle.
+* Records written in one cycle enter in the order: rejection, slot 0, slot 1.
+  A slot writes at most one record per cycle, because a flushed job has no
+  act in its flush cycle and a released job is never flushed.
+* A capture holds the RAM, the bank (0 for the column store), the word
+  address (slot, column, adjacency word or column-store word), the chunk
+  and, for a CE, the codeword bit of the first event offered to it since
+  software last cleared it. Within one act the first event is the one of the
+  earliest read, and within a read the lowest chunk. When both slots offer an
+  event in one cycle, slot 0 is captured.
+* Acts enter the counters, IRQ_STATUS, the captures and the record FIFO at the
+  end of the cycle after the act, as every other event does.
+
+There is no scrubber. A locked bank takes no writes by design, and a single
+upset is corrected on every read. Software recovers a bank with an upset by
+loading the same code into the inactive bank, arming a switch to it and, once
+the switch has retired, reloading the old bank.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+The MEM_INJECT register selects a RAM, a bank (ignored for the column store),
+a chunk and one or two codeword bits. While it is armed, the next stored
+write into that RAM and bank whose data covers the selected chunk is stored
+with those codeword bits flipped, and the injection disarms and sets DONE.
+
+* A stored write is a table unit that is written (a unit refused with SLVERR
+  or dropped is not stored) or a column-store word written by the
+  elimination. A SCHED unit covers the four table words of its slot, and
+  every DENSE, ADJ and column-store write covers its whole word. A write that
+  does not cover the selected chunk leaves the injection armed.
+* A flip of a padding bit, or of a bit number above 71, is not stored. An
+  injection of two bits of which one is padding stores a single-bit error.
+* The arm takes effect like any register write, in the cycle after both its
+  handshakes. A write stored in that cycle is not injected, and one stored
+  from the next cycle on can be. The injection disarms at the end of the
+  cycle of the write it is applied to, so it is applied exactly once.
+* Reset disarms it.
+
+This is a test feature of the block. It corrupts only what a write stores.
+
 Reset
 -----
 
 The block has one clock and one synchronous active-low reset. Reset clears
 every job, slot, engine, counter, the error-record FIFO, the register file,
-the bank valid bits and the pending switch, and selects bank 0. Table contents
+the bank valid bits, the pending switch, the memory-error captures and the
+error injection, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid.
 
 Every output port is driven from a flop. The block registers i_rst_n once and

@@ -120,9 +120,66 @@ package lbo_pkg;
     RSN_LATE = 4'd6,
     RSN_COLLISION = 4'd7,
     RSN_FLUSH_TIME = 4'd8,
-    RSN_FLUSH_SW = 4'd9
+    RSN_FLUSH_SW = 4'd9,
+    RSN_MEM_SCHED = 4'd10,
+    RSN_MEM_DENSE = 4'd11,
+    RSN_MEM_ADJ = 4'd12,
+    RSN_MEM_CSTORE = 4'd13
   } reason_e;
   localparam int REJECT_REASONS = 7;  // codes 1..7 have counters
+
+  // MEMORY PROTECTION
+  localparam int ECC_DATA_W = 64;  // data bits of a full chunk
+  localparam int ECC_CHECK_W = 8;
+  localparam int ECC_CODE_W = ECC_DATA_W + ECC_CHECK_W;
+  localparam int ECC_BIT_W = 7;  // codeword bit, 0..71
+  localparam int MEM_ADDR_W = 10;  // word address in a capture
+  localparam int MEM_CHUNK_W = 6;  // chunk of a word
+  localparam int RAMS = 4;
+  localparam int CSTORE_ENTRY_W = M_MAX + COL_W + PRIOR_W;
+  localparam int CSTORE_WORD_W = EVALUATORS * CSTORE_ENTRY_W;
+  localparam int CSTORE_CHUNKS = (CSTORE_WORD_W + ECC_DATA_W - 1) / ECC_DATA_W;
+
+  typedef enum logic [1:0] {
+    RAM_SCHED = 2'd0,
+    RAM_DENSE = 2'd1,
+    RAM_ADJ = 2'd2,
+    RAM_CSTORE = 2'd3
+  } ram_e;
+
+  // FIRST ERROR OF ONE KIND IN A READ OR A RUN OF READS
+  typedef struct packed {
+    logic                   valid;
+    logic [MEM_ADDR_W-1:0]  addr;
+    logic [MEM_CHUNK_W-1:0] chunk;
+    logic [ECC_BIT_W-1:0]   bit_pos;  // corrected bit, 0 for a UE
+  } mem_err_t;
+
+  // FLAGS OF A READ, OR GATHERED UP TO AN ACT
+  typedef struct packed {
+    mem_err_t ce;
+    mem_err_t ue;
+  } mem_flag_t;
+
+  // MEMORY ERROR REPORT, SEQUENCER TO REGISTERS, ONE PER SLOT
+  typedef struct packed {
+    logic      ce;  // count and offer the CE
+    logic      ue;  // count and offer the UE
+    ram_e      ram;
+    logic      bank;
+    mem_flag_t flag;
+  } mem_report_t;
+
+  // ERROR INJECTION, REGISTERS TO THE RAM WRITERS
+  typedef struct packed {
+    logic                   armed;
+    ram_e                   ram;
+    logic                   bank;
+    logic [MEM_CHUNK_W-1:0] chunk;
+    logic [ECC_BIT_W-1:0]   bit0;
+    logic [ECC_BIT_W-1:0]   bit1;
+    logic                   two;
+  } mem_inject_t;
 
   // BANK PARAMETERS, ONE TABLE WORD
   typedef struct packed {
@@ -177,12 +234,14 @@ package lbo_pkg;
     logic [1:0]            flip_valid;
     logic [1:0][COL_W-1:0] flip_col;
     logic [M_MAX-1:0]      syndrome;
+    logic                  mem_error;     // a UE stopped part of the work
   } slot_rec_t;
 
   // CORRECTION HEADER FIELDS
   localparam int HDR_JOB_LSB = 0;
   localparam int HDR_STATUS_LSB = 16;
   localparam int HDR_BANK_LSB = 20;
+  localparam int HDR_MEM_LSB = 21;
   localparam int HDR_ITER_LSB = 22;
   localparam int HDR_RANK_LSB = 28;
   localparam int HDR_SCORED_LSB = 38;

@@ -237,6 +237,7 @@ module lbo_slot_rec
     o_rec.flip_valid = flip_valid_r;
     o_rec.flip_col = flip_col_r;
     o_rec.syndrome = syndrome_r;
+    o_rec.mem_error = 1'b0;
   end
 
   assign o_map = map_r;
