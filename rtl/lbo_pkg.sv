@@ -181,6 +181,32 @@ package lbo_pkg;
     logic                   two;
   } mem_inject_t;
 
+  // SECDED PARITY-CHECK MATRIX, ONE COLUMN PER CODEWORD BIT
+  // Data bits 0 to 55 take the weight-3 columns and data bits 56 to 63 the
+  // eight smallest weight-5 columns, each in ascending order.
+  function automatic logic [ECC_CODE_W-1:0][ECC_CHECK_W-1:0] ecc_columns();
+    int weight3;
+    int weight5;
+    ecc_columns = '0;
+    weight3 = 0;
+    weight5 = 0;
+    for (int v = 1; v < 2 ** ECC_CHECK_W; v++) begin
+      if (($countones(v) == 3) && (weight3 < 56)) begin
+        ecc_columns[weight3] = ECC_CHECK_W'(v);
+        weight3++;
+      end
+      if (($countones(v) == 5) && (weight5 < ECC_DATA_W - 56)) begin
+        ecc_columns[56+weight5] = ECC_CHECK_W'(v);
+        weight5++;
+      end
+    end
+    for (int i = 0; i < ECC_CHECK_W; i++) begin
+      ecc_columns[ECC_DATA_W+i] = ECC_CHECK_W'(1 << i);
+    end
+  endfunction
+
+  localparam logic [ECC_CODE_W-1:0][ECC_CHECK_W-1:0] ECC_H = ecc_columns();
+
   // BANK PARAMETERS, ONE TABLE WORD
   typedef struct packed {
     logic [LAMBDA_W-1:0] lambda;

@@ -1,6 +1,9 @@
 cfg/small/lbo_cfg_pkg.sv
 lbo_pkg.sv
 lbo_ram_1p.sv
+lbo_ecc_enc.sv
+lbo_ecc_dec.sv
+lbo_ram_ecc.sv
 lbo_time_ref.sv
 lbo_ingress.sv
 lbo_slot_rec.sv
