@@ -10,7 +10,7 @@ SIM_DEFINES = +define+LBO_SIM
 # The RAM macros are read as black boxes, as synthesis takes them, because
 # their simulation models drive x on an idle read port on purpose. Run in rtl/
 # with the build's file list last.
-ELAB_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
+ELAB_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32
 ELAB_CHECK = gatesyn lint --rules chip --no-latches --check-all --top lbo_top \
   $(addprefix --blackbox ,$(ELAB_MACROS)) $(addprefix models/,$(addsuffix .sv,$(ELAB_MACROS))) -f
 

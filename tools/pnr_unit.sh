@@ -56,7 +56,7 @@ if has equiv; then
       OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
     libs+="'$lib_dir/asap7sc7p5t_$cells', "
   done
-  for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256; do
+  for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32; do
     libs+="'$lib_dir/$macro.lib', "
   done
   dont_care=""

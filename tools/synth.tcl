@@ -11,7 +11,7 @@ foreach cells {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
     OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
   lappend libs $lib_dir/asap7sc7p5t_$cells
 }
-foreach macro {fakeram7_64x256 fakeram7_256x256 fakeram7_128x64} {
+foreach macro {fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32} {
   lappend libs $lib_dir/$macro.lib
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
