@@ -5,36 +5,37 @@ module lbo_tbl_axi
     localparam int SCHED_CHUNKS = SCHED_SLOT_WORDS / SCHED_UNIT,
     localparam int CHUNK_W = (SCHED_CHUNKS > 1) ? $clog2(SCHED_CHUNKS) : 1
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_port_rst_n,
-  input  logic                                  i_tbl_awvalid,
-  output logic                                  o_tbl_awready,
-  input  logic [  TBL_ID_W-1:0]                 i_tbl_awid,
-  input  logic [TBL_ADDR_W-1:0]                 i_tbl_awaddr,
-  input  logic [           7:0]                 i_tbl_awlen,
-  input  logic [           2:0]                 i_tbl_awsize,
-  input  logic [           1:0]                 i_tbl_awburst,
-  input  logic                                  i_tbl_wvalid,
-  output logic                                  o_tbl_wready,
-  input  logic [TBL_DATA_W-1:0]                 i_tbl_wdata,
-  input  logic [           7:0]                 i_tbl_wstrb,
-  input  logic                                  i_tbl_wlast,
-  output logic                                  o_tbl_bvalid,
-  input  logic                                  i_tbl_bready,
-  output logic [  TBL_ID_W-1:0]                 o_tbl_bid,
-  output logic [           1:0]                 o_tbl_bresp,
-  input  logic [           1:0]                 i_bank_lock,
-  output logic                                  o_wr_param,
-  output logic                                  o_wr_prior,
-  output logic                                  o_wr_adj,
-  output logic                                  o_wr_sched,
-  output logic                                  o_wr_dense,
-  output logic                                  o_wr_bank,
-  output logic [     COL_W-1:0]                 o_wr_addr,
-  output logic [   CHUNK_W-1:0]                 o_wr_chunk,
-  output logic [  ADJ_UNIT-1:0][TBL_DATA_W-1:0] o_wr_data,
-  input  logic                                  i_wr_drop
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_port_rst_n,
+    input  logic                                   i_tbl_awvalid,
+    output logic                                   o_tbl_awready,
+    input  logic [  TBL_ID_W-1:0]                  i_tbl_awid,
+    input  logic [TBL_ADDR_W-1:0]                  i_tbl_awaddr,
+    input  logic [           7:0]                  i_tbl_awlen,
+    input  logic [           2:0]                  i_tbl_awsize,
+    input  logic [           1:0]                  i_tbl_awburst,
+    input  logic                                   i_tbl_wvalid,
+    output logic                                   o_tbl_wready,
+    input  logic [TBL_DATA_W-1:0]                  i_tbl_wdata,
+    input  logic [           7:0]                  i_tbl_wstrb,
+    input  logic                                   i_tbl_wlast,
+    output logic                                   o_tbl_bvalid,
+    input  logic                                   i_tbl_bready,
+    output logic [  TBL_ID_W-1:0]                  o_tbl_bid,
+    output logic [           1:0]                  o_tbl_bresp,
+    input  logic [           1:0]                  i_bank_lock,
+    output logic                                   o_wr_param,
+    output logic                                   o_wr_prior,
+    output logic                                   o_wr_adj,
+    output logic                                   o_wr_sched,
+    output logic                                   o_wr_dense,
+    output logic                                   o_wr_bank,
+    output logic [     COL_W-1:0]                  o_wr_addr,
+    output logic [   CHUNK_W-1:0]                  o_wr_chunk,
+    output logic [  ADJ_UNIT-1:0][ TBL_DATA_W-1:0] o_wr_data,
+    output logic [  ADJ_UNIT-1:0][ECC_CHECK_W-1:0] o_wr_check,
+    input  logic                                   i_wr_drop
 );
 
   // CONSTANTS
@@ -52,6 +53,9 @@ module lbo_tbl_axi
   localparam logic [5:0] ITER_LIMIT = 6'(ITER_MAX);
   localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
   localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
+  localparam int DENSE_WORD_W = (M_MAX < TBL_DATA_W) ? M_MAX : TBL_DATA_W;  // rows in a dense word
+  localparam logic [TBL_DATA_W-1:0] ADJ_KEEP = TBL_DATA_W'((65'd1 << ADJ_ENTRY_W) - 1);
+  localparam logic [TBL_DATA_W-1:0] DENSE_KEEP = TBL_DATA_W'((65'd1 << DENSE_WORD_W) - 1);
 
   localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();  // slot start units
 
@@ -358,6 +362,31 @@ module lbo_tbl_axi
   assign o_wr_chunk = wr_chunk_r;
   assign o_wr_data = buffer_r;
 
+  // CHECK BITS
+  // Each word is encoded over the bits its RAM stores, so the top of an
+  // adjacency word and the rows of a short dense word stay out of the code.
+  logic [  ADJ_UNIT-1:0][TBL_DATA_W-1:0] stored_words;
+  logic [TBL_DATA_W-1:0]                 keep;
+
+  always_comb begin
+    case (table_r)
+      TB_ADJ:   keep = ADJ_KEEP;
+      TB_DENSE: keep = DENSE_KEEP;
+      default:  keep = '1;
+    endcase
+    for (int k = 0; k < ADJ_UNIT; k++) begin
+      stored_words[k] = buffer_r[k] & keep;
+    end
+  end
+
+  lbo_ecc_enc #(
+      .WIDTH  (ADJ_UNIT * TBL_DATA_W),
+      .CHUNK_W(TBL_DATA_W)
+  ) u_enc (
+      .i_data (stored_words),
+      .o_check(o_wr_check)
+  );
+
   // AXI OUTPUTS
   // Readies and BVALID are flops that decode the next state. The reset input
   // clears them, and in the last cycle of the logic reset (i_rst_n, one cycle
@@ -432,6 +461,10 @@ module lbo_tbl_axi
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_r))
   else $error("two table writes in one cycle");
+  a_check_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wr_adj || o_wr_dense || o_wr_sched) |-> (wr_r[table_r] == 1'b1))
+  else $error("table write encoded for another table");
 `endif
 
 endmodule
