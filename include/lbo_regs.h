@@ -28,11 +28,18 @@
 #define LBO_HE_FALLBACK      0x0C8u
 #define LBO_TIME_STEP        0x0CCu
 #define LBO_FLUSHED          0x0D0u
+#define LBO_MEM_CE           0x0D4u
+#define LBO_MEM_UE           0x0D8u
+#define LBO_MEM_CE_INFO      0x0E0u
+#define LBO_MEM_CE_ADDR      0x0E4u
+#define LBO_MEM_UE_INFO      0x0E8u
+#define LBO_MEM_UE_ADDR      0x0ECu
+#define LBO_MEM_INJECT       0x0F0u
 #define LBO_VERSION          0x0FCu
 
 /* RESET AND LIMIT VALUES */
 #define LBO_ID_VALUE         0x4C424F44u
-#define LBO_VERSION_VALUE    0x00010000u
+#define LBO_VERSION_VALUE    0x00010001u
 #define LBO_DELAY_RESET      3072u
 #define LBO_DELAY_MAX        8191u
 #define LBO_ERR_DEPTH        16u
@@ -86,7 +93,9 @@
 #define LBO_IRQ_SW_DONE            0x00000020u
 #define LBO_IRQ_SW_CANCEL          0x00000040u
 #define LBO_IRQ_FLUSH              0x00000080u
-#define LBO_IRQ_ALL                0x000000FFu
+#define LBO_IRQ_MEM_CE             0x00000100u
+#define LBO_IRQ_MEM_UE             0x00000200u
+#define LBO_IRQ_ALL                0x000003FFu
 
 /* ERR_STATUS */
 #define LBO_ERR_STATUS_COUNT_MASK  0x0000001Fu
@@ -102,6 +111,40 @@
 /* ERR_POP */
 #define LBO_ERR_POP_CLR_OVERFLOW   0x00000100u
 
+/* MEM_CE_INFO AND MEM_UE_INFO (BIT IN MEM_CE_INFO ONLY) */
+#define LBO_MEM_INFO_VALID         0x00000001u
+#define LBO_MEM_INFO_RAM_MASK      0x00000006u
+#define LBO_MEM_INFO_RAM_SHIFT     1
+#define LBO_MEM_INFO_BANK          0x00000008u
+#define LBO_MEM_INFO_CHUNK_MASK    0x000003F0u
+#define LBO_MEM_INFO_CHUNK_SHIFT   4
+#define LBO_MEM_INFO_BIT_MASK      0x0001FC00u
+#define LBO_MEM_INFO_BIT_SHIFT     10
+
+/* MEM_CE_ADDR AND MEM_UE_ADDR */
+#define LBO_MEM_ADDR_WORD_MASK     0x000003FFu
+#define LBO_MEM_ADDR_WORD_SHIFT    0
+
+/* MEM_INJECT */
+#define LBO_MEM_INJECT_ARM         0x00000001u
+#define LBO_MEM_INJECT_DONE        0x00000002u
+#define LBO_MEM_INJECT_RAM_MASK    0x0000000Cu
+#define LBO_MEM_INJECT_RAM_SHIFT   2
+#define LBO_MEM_INJECT_BANK        0x00000010u
+#define LBO_MEM_INJECT_CHUNK_MASK  0x000007E0u
+#define LBO_MEM_INJECT_CHUNK_SHIFT 5
+#define LBO_MEM_INJECT_BIT0_MASK   0x0003F800u
+#define LBO_MEM_INJECT_BIT0_SHIFT  11
+#define LBO_MEM_INJECT_BIT1_MASK   0x01FC0000u
+#define LBO_MEM_INJECT_BIT1_SHIFT  18
+#define LBO_MEM_INJECT_TWO         0x02000000u
+
+/* RAM CODES */
+#define LBO_RAM_SCHED              0u
+#define LBO_RAM_DENSE              1u
+#define LBO_RAM_ADJ                2u
+#define LBO_RAM_CSTORE             3u
+
 /* ERROR RECORD REASONS */
 #define LBO_REASON_DISABLED        1u
 #define LBO_REASON_BANK_INVALID    2u
@@ -112,6 +155,10 @@
 #define LBO_REASON_COLLISION       7u
 #define LBO_REASON_FLUSH_TIME      8u
 #define LBO_REASON_FLUSH_SW        9u
+#define LBO_REASON_MEM_SCHED       10u
+#define LBO_REASON_MEM_DENSE       11u
+#define LBO_REASON_MEM_ADJ         12u
+#define LBO_REASON_MEM_CSTORE      13u
 
 /* CORRECTION STATUS CODES */
 #define LBO_STATUS_BP_CONVERGED    0u

@@ -2,72 +2,76 @@
 module lbo_regs
   import lbo_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_port_rst_n,
-    input  logic                      i_ctl_awvalid,
-    output logic                      o_ctl_awready,
-    input  logic     [CTL_ADDR_W-1:0] i_ctl_awaddr,
-    input  logic                      i_ctl_wvalid,
-    output logic                      o_ctl_wready,
-    input  logic     [CTL_DATA_W-1:0] i_ctl_wdata,
-    input  logic     [           3:0] i_ctl_wstrb,
-    output logic                      o_ctl_bvalid,
-    input  logic                      i_ctl_bready,
-    output logic     [           1:0] o_ctl_bresp,
-    input  logic                      i_ctl_arvalid,
-    output logic                      o_ctl_arready,
-    input  logic     [CTL_ADDR_W-1:0] i_ctl_araddr,
-    output logic                      o_ctl_rvalid,
-    input  logic                      i_ctl_rready,
-    output logic     [CTL_DATA_W-1:0] o_ctl_rdata,
-    output logic     [           1:0] o_ctl_rresp,
-    output logic                      o_enable,
-    output logic     [   DELAY_W-1:0] o_delay,
-    output logic                      o_sw_flush,
-    output logic     [           1:0] o_bank_valid_set,
-    output logic     [           1:0] o_bank_valid_clr,
-    output logic                      o_select_wr,
-    output logic                      o_select_bank,
-    output logic                      o_arm_req,
-    output logic     [    TIME_W-1:0] o_arm_boundary,
-    input  logic                      i_arm_ack,
-    input  logic                      i_arm_ok,
-    input  logic                      i_active_bank,
-    input  logic     [           1:0] i_bank_valid,
-    input  logic     [           1:0] i_bank_lock,
-    input  logic                      i_switch_pending,
-    input  logic                      i_floor_valid,
-    input  logic     [    TIME_W-1:0] i_floor_boundary,
-    input  logic     [     SLOTS-1:0] i_slot_busy,
-    input  logic     [       SLOTS:0] i_rec_valid,
-    input  err_rec_t [       SLOTS:0] i_rec,
-    input  logic                      i_ev_accepted,
-    input  logic                      i_ev_released,
-    input  status_e                   i_ev_status,
-    input  logic                      i_ev_overflow,
-    input  logic                      i_ev_he_error,
-    input  logic                      i_ev_he_fallback,
-    input  logic                      i_ev_time_step,
-    input  logic                      i_ev_switch_done,
-    input  logic                      i_ev_switch_cancel,
-    output logic                      o_irq
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_port_rst_n,
+    input  logic                         i_ctl_awvalid,
+    output logic                         o_ctl_awready,
+    input  logic        [CTL_ADDR_W-1:0] i_ctl_awaddr,
+    input  logic                         i_ctl_wvalid,
+    output logic                         o_ctl_wready,
+    input  logic        [CTL_DATA_W-1:0] i_ctl_wdata,
+    input  logic        [           3:0] i_ctl_wstrb,
+    output logic                         o_ctl_bvalid,
+    input  logic                         i_ctl_bready,
+    output logic        [           1:0] o_ctl_bresp,
+    input  logic                         i_ctl_arvalid,
+    output logic                         o_ctl_arready,
+    input  logic        [CTL_ADDR_W-1:0] i_ctl_araddr,
+    output logic                         o_ctl_rvalid,
+    input  logic                         i_ctl_rready,
+    output logic        [CTL_DATA_W-1:0] o_ctl_rdata,
+    output logic        [           1:0] o_ctl_rresp,
+    output logic                         o_enable,
+    output logic        [   DELAY_W-1:0] o_delay,
+    output logic                         o_sw_flush,
+    output logic        [           1:0] o_bank_valid_set,
+    output logic        [           1:0] o_bank_valid_clr,
+    output logic                         o_select_wr,
+    output logic                         o_select_bank,
+    output logic                         o_arm_req,
+    output logic        [    TIME_W-1:0] o_arm_boundary,
+    input  logic                         i_arm_ack,
+    input  logic                         i_arm_ok,
+    input  logic                         i_active_bank,
+    input  logic        [           1:0] i_bank_valid,
+    input  logic        [           1:0] i_bank_lock,
+    input  logic                         i_switch_pending,
+    input  logic                         i_floor_valid,
+    input  logic        [    TIME_W-1:0] i_floor_boundary,
+    input  logic        [     SLOTS-1:0] i_slot_busy,
+    input  logic        [       SLOTS:0] i_rec_valid,
+    input  err_rec_t    [       SLOTS:0] i_rec,
+    input  logic                         i_ev_accepted,
+    input  logic                         i_ev_released,
+    input  status_e                      i_ev_status,
+    input  logic                         i_ev_overflow,
+    input  logic                         i_ev_he_error,
+    input  logic                         i_ev_he_fallback,
+    input  logic                         i_ev_time_step,
+    input  logic                         i_ev_switch_done,
+    input  logic                         i_ev_switch_cancel,
+    input  mem_report_t [     SLOTS-1:0] i_mem_report,
+    input  logic                         i_inject_used,
+    output mem_inject_t                  o_inject,
+    output logic                         o_irq
 );
 
   // EVENT REGISTERS
   // Records and events are registered on entry, so that the FIFO placement and
   // the counters start from flops and not from the other units' decisions.
-  logic     [SLOTS:0] rec_valid_r;
-  err_rec_t [SLOTS:0] rec_r;
-  logic               ev_accepted_r;
-  logic               ev_released_r;
-  status_e            ev_status_r;
-  logic               ev_overflow_r;
-  logic               ev_he_error_r;
-  logic               ev_he_fallback_r;
-  logic               ev_time_step_r;
-  logic               ev_switch_done_r;
-  logic               ev_switch_cancel_r;
+  logic        [  SLOTS:0] rec_valid_r;
+  err_rec_t    [  SLOTS:0] rec_r;
+  logic                    ev_accepted_r;
+  logic                    ev_released_r;
+  status_e                 ev_status_r;
+  logic                    ev_overflow_r;
+  logic                    ev_he_error_r;
+  logic                    ev_he_fallback_r;
+  logic                    ev_time_step_r;
+  logic                    ev_switch_done_r;
+  logic                    ev_switch_cancel_r;
+  mem_report_t [SLOTS-1:0] mem_report_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,6 +84,7 @@ module lbo_regs
       ev_time_step_r     <= 1'b0;
       ev_switch_done_r   <= 1'b0;
       ev_switch_cancel_r <= 1'b0;
+      mem_report_r       <= '0;
     end else begin
       rec_valid_r        <= i_rec_valid;
       ev_accepted_r      <= i_ev_accepted;
@@ -90,6 +95,7 @@ module lbo_regs
       ev_time_step_r     <= i_ev_time_step;
       ev_switch_done_r   <= i_ev_switch_done;
       ev_switch_cancel_r <= i_ev_switch_cancel;
+      mem_report_r       <= i_mem_report;
     end
   end
 
@@ -118,10 +124,15 @@ module lbo_regs
   localparam logic [CTL_ADDR_W-1:0] REG_ERR_TIME_HI = 12'h04C;
   localparam logic [CTL_ADDR_W-1:0] REG_ERR_POP = 12'h050;
   localparam logic [CTL_ADDR_W-1:0] REG_COUNTER_BASE = 12'h080;
+  localparam logic [CTL_ADDR_W-1:0] REG_MEM_CE_INFO = 12'h0E0;
+  localparam logic [CTL_ADDR_W-1:0] REG_MEM_CE_ADDR = 12'h0E4;
+  localparam logic [CTL_ADDR_W-1:0] REG_MEM_UE_INFO = 12'h0E8;
+  localparam logic [CTL_ADDR_W-1:0] REG_MEM_UE_ADDR = 12'h0EC;
+  localparam logic [CTL_ADDR_W-1:0] REG_MEM_INJECT = 12'h0F0;
   localparam logic [CTL_ADDR_W-1:0] REG_VERSION = 12'h0FC;
 
   localparam logic [CTL_DATA_W-1:0] BLOCK_ID = 32'h4C42_4F44;
-  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd1, 16'd0};  // major, minor
+  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd1, 16'd1};  // major, minor
   localparam logic [DELAY_W-1:0] DELAY_RESET = DELAY_W'(3072);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -135,7 +146,9 @@ module lbo_regs
   localparam int IRQ_SW_DONE = 5;
   localparam int IRQ_SW_CANCEL = 6;
   localparam int IRQ_FLUSH = 7;
-  localparam int IRQ_BITS = 8;
+  localparam int IRQ_MEM_CE = 8;
+  localparam int IRQ_MEM_UE = 9;
+  localparam int IRQ_BITS = 10;
 
   // COUNTER INDEX, ADDRESS = REG_COUNTER_BASE + 4 INDEX
   localparam int CNT_ACCEPTED = 0;
@@ -146,7 +159,9 @@ module lbo_regs
   localparam int CNT_HE_FALLBACK = 18;
   localparam int CNT_TIME_STEP = 19;
   localparam int CNT_FLUSHED = 20;
-  localparam int CNT_SLOTS = 21;
+  localparam int CNT_MEM_CE = 21;
+  localparam int CNT_MEM_UE = 22;
+  localparam int CNT_SLOTS = 23;
   localparam int CNT_INDEX_W = $clog2(CNT_SLOTS);
   localparam int CNT_TABLE = 2 ** CNT_INDEX_W;  // read table, unused entries read 0
   localparam int CNT_STEP_W = $clog2(SLOTS + 1);
@@ -160,6 +175,15 @@ module lbo_regs
   localparam int BANK_SELECT = 4;
   localparam int BANK_SELECT_BANK = 5;
   localparam int ERR_CLR_OVERFLOW = 8;
+
+  // MEM_INJECT FIELDS
+  localparam int INJ_ARM = 0;
+  localparam int INJ_RAM_LSB = 2;
+  localparam int INJ_BANK = 4;
+  localparam int INJ_CHUNK_LSB = 5;
+  localparam int INJ_BIT0_LSB = 11;
+  localparam int INJ_BIT1_LSB = 18;
+  localparam int INJ_TWO = 25;
 
   // WRITE CHANNEL
   typedef enum logic [1:0] {
@@ -208,6 +232,9 @@ module lbo_regs
   logic                wr_irq_status;
   logic                wr_irq_enable;
   logic                wr_err_pop;
+  logic                wr_mem_ce_info;
+  logic                wr_mem_ue_info;
+  logic                wr_mem_inject;
   logic                delay_refused;
   logic                select_request;
   logic                select_refused;
@@ -225,6 +252,9 @@ module lbo_regs
     wr_irq_status = wr_exec && (wr_addr_r == REG_IRQ_STATUS);
     wr_irq_enable = wr_exec && (wr_addr_r == REG_IRQ_ENABLE);
     wr_err_pop = wr_exec && (wr_addr_r == REG_ERR_POP);
+    wr_mem_ce_info = wr_exec && (wr_addr_r == REG_MEM_CE_INFO);
+    wr_mem_ue_info = wr_exec && (wr_addr_r == REG_MEM_UE_INFO);
+    wr_mem_inject = wr_exec && (wr_addr_r == REG_MEM_INJECT);
 
     delay_refused = (wr_data_r[DELAY_W-1:0] > DELAY_W'(DELAY_MAX)) || i_switch_pending;
     select_request = wr_bank_ctrl && wr_data_r[BANK_SELECT];
@@ -362,6 +392,149 @@ module lbo_regs
       .o_drop        (err_drop)
   );
 
+  // SLOT RECORD KINDS
+  // The slot lanes carry flush and memory-error records, told apart by reason.
+  logic [SLOTS-1:0] flush_valid;
+  logic [SLOTS-1:0] mem_ce_valid;
+  logic [SLOTS-1:0] mem_ue_valid;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      flush_valid[s] = rec_valid_r[s+1]
+          && ((rec_r[s+1].reason == RSN_FLUSH_TIME) || (rec_r[s+1].reason == RSN_FLUSH_SW));
+      mem_ce_valid[s] = mem_report_r[s].ce;
+      mem_ue_valid[s] = mem_report_r[s].ue;
+    end
+  end
+
+  // MEMORY ERROR CAPTURES
+  // A capture loads while VALID is clear, and also in the cycle software
+  // clears it, so an event that meets the clear is kept. Slot 0 goes first.
+  ram_e                       ce_ram;
+  ram_e                       ue_ram;
+  logic                       ce_bank;
+  logic                       ue_bank;
+  mem_err_t                   ce_err;
+  logic                       ue_known;
+  logic     [ MEM_ADDR_W-1:0] ue_addr;
+  logic     [MEM_CHUNK_W-1:0] ue_chunk;
+  logic                       ce_valid_r;
+  logic                       ue_valid_r;
+  ram_e                       ce_ram_r;
+  ram_e                       ue_ram_r;
+  logic                       ce_bank_r;
+  logic                       ue_bank_r;
+  logic     [ MEM_ADDR_W-1:0] ce_addr_r;
+  logic     [ MEM_ADDR_W-1:0] ue_addr_r;
+  logic     [MEM_CHUNK_W-1:0] ce_chunk_r;
+  logic     [MEM_CHUNK_W-1:0] ue_chunk_r;
+  logic     [  ECC_BIT_W-1:0] ce_bit_r;
+  logic                       ce_clear;
+  logic                       ue_clear;
+  logic                       ce_load;
+  logic                       ue_load;
+
+  always_comb begin
+    ce_ram   = RAM_SCHED;
+    ue_ram   = RAM_SCHED;
+    ce_bank  = 1'b0;
+    ue_bank  = 1'b0;
+    ce_err   = '0;
+    ue_known = 1'b0;
+    ue_addr  = '0;
+    ue_chunk = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (mem_ce_valid[s]) begin
+        ce_ram  = mem_report_r[s].ram;
+        ce_bank = mem_report_r[s].bank;
+        ce_err  = mem_report_r[s].flag.ce;
+      end
+      if (mem_ue_valid[s]) begin
+        ue_ram   = mem_report_r[s].ram;
+        ue_bank  = mem_report_r[s].bank;
+        ue_known = mem_report_r[s].flag.ue.valid;
+        ue_addr  = mem_report_r[s].flag.ue.addr;
+        ue_chunk = mem_report_r[s].flag.ue.chunk;
+      end
+    end
+    ce_clear = wr_mem_ce_info && wr_data_r[0];
+    ue_clear = wr_mem_ue_info && wr_data_r[0];
+    ce_load  = (|mem_ce_valid) && (!ce_valid_r || ce_clear);
+    ue_load  = (|mem_ue_valid) && (!ue_valid_r || ue_clear);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_valid_r <= 1'b0;
+      ue_valid_r <= 1'b0;
+      ce_ram_r   <= RAM_SCHED;
+      ue_ram_r   <= RAM_SCHED;
+      ce_bank_r  <= 1'b0;
+      ue_bank_r  <= 1'b0;
+      ce_addr_r  <= '0;
+      ue_addr_r  <= '0;
+      ce_chunk_r <= '0;
+      ue_chunk_r <= '0;
+      ce_bit_r   <= '0;
+    end else begin
+      if (ce_load) begin
+        ce_valid_r <= 1'b1;
+        ce_ram_r   <= ce_ram;
+        ce_bank_r  <= ce_bank;
+        ce_addr_r  <= ce_err.addr;
+        ce_chunk_r <= ce_err.chunk;
+        ce_bit_r   <= ce_err.bit_pos;
+      end else if (ce_clear) begin
+        ce_valid_r <= 1'b0;
+      end
+      if (ue_load) begin
+        ue_valid_r <= 1'b1;
+        ue_ram_r   <= ue_ram;
+        ue_bank_r  <= ue_bank;
+        ue_addr_r  <= ue_addr;
+        ue_chunk_r <= ue_chunk;
+      end else if (ue_clear) begin
+        ue_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // ERROR INJECTION
+  // A new arm wins over the disarm of an injection applied in the same cycle.
+  // The armed bit reaches the writers a cycle after the write, so a RAM write
+  // in the cycle the arm takes effect is never injected.
+  mem_inject_t inject_r;
+  logic        inject_done_r;
+  logic        inject_arm;
+
+  assign inject_arm = wr_mem_inject && wr_data_r[INJ_ARM];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_r      <= '0;
+      inject_done_r <= 1'b0;
+    end else begin
+      if (wr_mem_inject) begin
+        inject_r.armed <= wr_data_r[INJ_ARM];
+        inject_r.ram   <= ram_e'(wr_data_r[INJ_RAM_LSB+:2]);
+        inject_r.bank  <= wr_data_r[INJ_BANK];
+        inject_r.chunk <= wr_data_r[INJ_CHUNK_LSB+:MEM_CHUNK_W];
+        inject_r.bit0  <= wr_data_r[INJ_BIT0_LSB+:ECC_BIT_W];
+        inject_r.bit1  <= wr_data_r[INJ_BIT1_LSB+:ECC_BIT_W];
+        inject_r.two   <= wr_data_r[INJ_TWO];
+      end else if (i_inject_used) begin
+        inject_r.armed <= 1'b0;
+      end
+      if (inject_arm) begin
+        inject_done_r <= 1'b0;
+      end else if (i_inject_used) begin
+        inject_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_inject = inject_r;
+
   // INTERRUPT
   logic [IRQ_BITS-1:0] irq_event;
   logic [IRQ_BITS-1:0] irq_clear;
@@ -375,7 +548,9 @@ module lbo_regs
     irq_event[IRQ_ERR_OVF]   = err_drop;
     irq_event[IRQ_SW_DONE]   = ev_switch_done_r;
     irq_event[IRQ_SW_CANCEL] = ev_switch_cancel_r;
-    irq_event[IRQ_FLUSH]     = |rec_valid_r[SLOTS:1];
+    irq_event[IRQ_FLUSH]     = |flush_valid;
+    irq_event[IRQ_MEM_CE]    = |mem_ce_valid;
+    irq_event[IRQ_MEM_UE]    = |mem_ue_valid;
     irq_clear                = wr_irq_status ? wr_data_r[IRQ_BITS-1:0] : '0;
   end
 
@@ -414,8 +589,10 @@ module lbo_regs
     cnt_step[CNT_HE_ERROR] = CNT_STEP_W'(ev_he_error_r);
     cnt_step[CNT_HE_FALLBACK] = CNT_STEP_W'(ev_he_fallback_r);
     cnt_step[CNT_TIME_STEP] = CNT_STEP_W'(ev_time_step_r);
-    for (int s = 1; s <= SLOTS; s++) begin
-      cnt_step[CNT_FLUSHED] = cnt_step[CNT_FLUSHED] + CNT_STEP_W'(rec_valid_r[s]);
+    for (int s = 0; s < SLOTS; s++) begin
+      cnt_step[CNT_FLUSHED] = cnt_step[CNT_FLUSHED] + CNT_STEP_W'(flush_valid[s]);
+      cnt_step[CNT_MEM_CE]  = cnt_step[CNT_MEM_CE] + CNT_STEP_W'(mem_ce_valid[s]);
+      cnt_step[CNT_MEM_UE]  = cnt_step[CNT_MEM_UE] + CNT_STEP_W'(mem_ue_valid[s]);
     end
   end
 
@@ -473,6 +650,24 @@ module lbo_regs
       REG_ERR_HEAD: read_word = CTL_DATA_W'({err_head.reason, err_head.job_id});
       REG_ERR_TIME_LO: read_word = err_head.time_stamp[31:0];
       REG_ERR_TIME_HI: read_word = err_head.time_stamp[63:32];
+      REG_MEM_CE_INFO: begin
+        read_word = CTL_DATA_W'({ce_bit_r, ce_chunk_r, ce_bank_r, ce_ram_r, ce_valid_r});
+      end
+      REG_MEM_CE_ADDR: read_word = CTL_DATA_W'(ce_addr_r);
+      REG_MEM_UE_INFO: read_word = CTL_DATA_W'({ue_chunk_r, ue_bank_r, ue_ram_r, ue_valid_r});
+      REG_MEM_UE_ADDR: read_word = CTL_DATA_W'(ue_addr_r);
+      REG_MEM_INJECT: begin
+        read_word = CTL_DATA_W'({
+          inject_r.two,
+          inject_r.bit1,
+          inject_r.bit0,
+          inject_r.chunk,
+          inject_r.bank,
+          inject_r.ram,
+          inject_done_r,
+          inject_r.armed
+        });
+      end
       REG_VERSION: read_word = BLOCK_VERSION;
       default: begin
         if ((read_addr >= REG_COUNTER_BASE) && (cnt_offset < CTL_ADDR_W'(4 * CNT_SLOTS))) begin
@@ -574,6 +769,13 @@ module lbo_regs
   a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_ack |-> wr_state_r == WR_ARM)
   else $error("arm acknowledge without a request");
+  a_inject_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inject_used |-> o_inject.armed)
+  else $error("injection applied while disarmed");
+  a_mem_report_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((mem_ce_valid != '0) |-> ce_err.valid) and ((mem_ue_valid != '0) |-> ue_known))
+  else $error("memory report without its error");
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_enable, o_sw_flush, o_select_wr, o_arm_req, o_irq, o_ctl_bvalid, o_ctl_rvalid}

@@ -167,6 +167,17 @@ module lbo_top
   logic                                                       ev_he_error;
   logic                                                       ev_he_fallback;
 
+  // MEMORY PROTECTION
+  logic                                                       sched_rd_use;
+  mem_flag_t                                                  sched_rd_flag;
+  logic        [DENSE_UNIT-1:0]                               dense_rd_use;
+  mem_flag_t                                                  dense_rd_flag;
+  logic        [  ADJ_UNIT-1:0]                               adj_rd_use;
+  mem_flag_t                                                  adj_rd_flag;
+  mem_report_t [     SLOTS-1:0]                               mem_report;
+  mem_inject_t                                                inject;
+  logic                                                       inject_used;
+
   // RESET
   logic                                                       rst_n_r;
 
@@ -179,7 +190,13 @@ module lbo_top
   err_rec_t    [       SLOTS:0]                               rec_word;
 
   assign rec_valid = {flush_valid, rej_valid};
-  assign rec_word  = {flush_rec, rej_rec};
+  assign rec_word = {flush_rec, rej_rec};
+
+  // No reader sends a use mask or acts on a flag yet, so no read counts.
+  assign sched_rd_use = 1'b0;
+  assign dense_rd_use = '0;
+  assign adj_rd_use = '0;
+  assign mem_report = '0;
 
   // RESET
   // The logic is reset from a registered copy of i_rst_n, a cycle behind the
@@ -440,15 +457,23 @@ module lbo_top
       .i_sched_rd_en     (sched_rd_en),
       .i_sched_rd_bank   (bp_bank),
       .i_sched_rd_addr   (sched_rd_addr),
+      .i_sched_rd_use    (sched_rd_use),
       .o_sched_rd_data   (sched_rd_data),
+      .o_sched_rd_flag   (sched_rd_flag),
       .i_dense_rd_en     (dense_rd_en),
       .i_dense_rd_bank   (osd_bank),
       .i_dense_rd_addr   (dense_rd_addr),
+      .i_dense_rd_use    (dense_rd_use),
       .o_dense_rd_data   (dense_rd_data),
+      .o_dense_rd_flag   (dense_rd_flag),
       .i_adj_rd_en       (adj_rd_en),
       .i_adj_rd_bank     (adj_rd_bank),
       .i_adj_rd_addr     (adj_rd_addr),
-      .o_adj_rd_data     (adj_rd_data)
+      .i_adj_rd_use      (adj_rd_use),
+      .o_adj_rd_data     (adj_rd_data),
+      .o_adj_rd_flag     (adj_rd_flag),
+      .i_inject          (inject),
+      .o_inject_used     (inject_used)
   );
 
   // REGISTERS, COUNTERS AND INTERRUPT
@@ -502,6 +527,9 @@ module lbo_top
       .i_ev_time_step    (time_step),
       .i_ev_switch_done  (ev_switch_done),
       .i_ev_switch_cancel(ev_switch_cancel),
+      .i_mem_report      (mem_report),
+      .i_inject_used     (inject_used),
+      .o_inject          (inject),
       .o_irq             (o_irq)
   );
 
