@@ -24,9 +24,10 @@ lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
 lbo_time_ref      registered time base, discontinuity detection
 lbo_ram_1p        one-port RAM wrapper, flops up to 4,096 bits, else ASAP7
-                  fakeram macros: fakeram7_64x256 up to 64 words,
-                  fakeram7_128x64 for widths up to 64, else
-                  fakeram7_256x256, with a hold register on the read data
+                  fakeram macros: fakeram7_256x32 for widths up to 32,
+                  fakeram7_64x256 up to 64 words, fakeram7_128x64 for
+                  widths up to 96, else fakeram7_256x256, with an optional
+                  hold register on the read data
 ================= ==========================================================
 
 Conventions
@@ -194,9 +195,11 @@ Code store
 ----------
 
 Both banks' PARAM and PRIOR are flops, and every bank output is visible at all
-times. SCHED, DENSE and ADJ are lbo_ram_1p instances per bank. The read ports
-carry a bank select. A locked bank is never written, so reads and writes never
-meet on one RAM.
+times. SCHED, DENSE and ADJ are lbo_ram_ecc instances per bank, and SCHED is
+split into sub-RAMs of four table words (one table unit), so a schedule unit
+is written without a write mask. The read ports carry a bank select, and data
+and flags come back two cycles after the read. A locked bank is never written,
+so reads and writes never meet on one RAM.
 
 lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
 writes it in the cycle after the unit's last beat, so every write has taken
@@ -315,6 +318,30 @@ The writers and the injection:
   o_inject_used.
 * lbo_regs clears ARM at the end of a cycle with o_inject_used, unless a new
   arm takes effect in that cycle.
+
+lbo_ram_1p places a word that overhangs its last full macro slice by at most
+32 bits (the check bits, mostly) apart from the slices: in flops when that
+array is at most 4,096 bits, else in fakeram7_256x32. The decode stage reads
+the macros directly (the wrapper's hold register is off), because its own
+register holds the word. The RAMs of the three builds are placed as follows:
+
+================= ============ ========== ======================================
+RAM               build        word       placement, per bank
+================= ============ ========== ======================================
+schedule sub-RAM  all          64 x 288   fakeram7_64x256, 32 bits in flops
+dense image       small        64 x 40    flops
+dense image       layout       128 x 72   fakeram7_128x64, 8 bits in flops
+dense image       full         512 x 288  two fakeram7_256x256, two
+                                          fakeram7_256x32
+column adjacency  all          N/8 x 544  two fakeram7_64x256, 32 bits in flops
+column store      small        8 x 416    flops
+column store      layout       16 x 712   three fakeram7_64x256
+column store      full         64 x 2464  ten fakeram7_64x256
+================= ============ ========== ======================================
+
+The schedule has one sub-RAM in the small build, two in the layout build and
+ten in the full build, and the column store has one instance. The layout
+build so has 13 macros, as in release 1.0.
 
 Acts and reports:
 
