@@ -276,6 +276,11 @@ lbo_ram_ecc       lbo_ram_1p with the check bits as extra width, injection
                   flips on the write, the decode stage on the read
 ================= ==========================================================
 
+lbo_ecc_enc takes i_data and gives o_check, 8 bits per chunk with chunk j at
+bits 8j upward. lbo_ecc_dec takes i_data and i_check and gives o_data,
+o_syndrome, o_ce, o_ue and o_bit (the codeword bit of a CE, else 0). The
+parity-check matrix is ``lbo_pkg::ECC_H``, one 8-bit column per codeword bit.
+
 lbo_ram_ecc (parameters DEPTH, WIDTH, CHUNK_W, with
 ``CHUNKS = ceil(WIDTH / CHUNK_W)``):
 
