@@ -13,7 +13,9 @@ module lbo_bp_engine
     input  logic        [     N_MAX-1:0][PRIOR_W-1:0] i_prior,
     output logic                                      o_sched_rd_en,
     output logic        [    SLOT_W-1:0]              o_sched_rd_addr,
+    output logic                                      o_sched_rd_use,
     input  logic        [SCHED_BITS-1:0]              i_sched_rd_data,
+    input  mem_flag_t                                 i_sched_rd_flag,
     output logic                                      o_busy,
     output job_tag_t                                  o_tag,
     output logic                                      o_hd_wr,
@@ -21,6 +23,8 @@ module lbo_bp_engine
     output logic        [    ITER_W-1:0]              o_iters,
     output logic                                      o_conv,
     output logic                                      o_done,
+    output logic                                      o_mem_ev,
+    output mem_flag_t                                 o_mem_flag,
     output logic        [     N_MAX-1:0][ POST_W-1:0] o_post
 );
 
@@ -37,6 +41,7 @@ module lbo_bp_engine
   logic [SLOT_W-1:0] old_slot;
   logic add;
   logic update;
+  logic direct;
   logic [SLOT_W-1:0] update_slot;
   logic begin_pass;
   logic first;
@@ -59,12 +64,15 @@ module lbo_bp_engine
       .i_all_ok       (all_ok),
       .o_sched_rd_en  (o_sched_rd_en),
       .o_sched_rd_addr(o_sched_rd_addr),
+      .o_sched_rd_use (o_sched_rd_use),
+      .i_sched_rd_flag(i_sched_rd_flag),
       .o_capture      (capture),
       .o_send         (send),
       .o_msg_slot     (msg_slot),
       .o_old_slot     (old_slot),
       .o_add          (add),
       .o_update       (update),
+      .o_direct       (direct),
       .o_update_slot  (update_slot),
       .o_begin        (begin_pass),
       .o_first        (first),
@@ -77,7 +85,9 @@ module lbo_bp_engine
       .o_hd_wr        (o_hd_wr),
       .o_iters        (o_iters),
       .o_conv         (o_conv),
-      .o_done         (o_done)
+      .o_done         (o_done),
+      .o_mem_ev       (o_mem_ev),
+      .o_mem_flag     (o_mem_flag)
   );
 
   // SCHEDULE ROW
@@ -146,6 +156,7 @@ module lbo_bp_engine
         .i_old_slot   (old_slot),
         .i_post       (lane_post[l]),
         .i_update     (update),
+        .i_direct     (direct),
         .i_update_slot(update_slot),
         .i_finish     (finish),
         .i_alpha      (alpha),
@@ -206,6 +217,15 @@ module lbo_bp_engine
       o_iters
   ))
   else $error("BP event with unknown tag or iteration count");
+  a_mem_ev_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_ev |-> !$isunknown(
+      {o_tag, o_mem_flag}
+  ))
+  else $error("memory event with unknown tag or flag");
+  a_ue_act_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_ev && o_mem_flag.ue.valid) |-> !(o_conv || o_hd_wr || o_done))
+  else $error("BP result in the cycle of a UE act");
   a_hd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_hd))
   else $error("BP hard decision unknown");

@@ -14,12 +14,15 @@ module lbo_bp_router
     input  logic                      i_all_ok,
     output logic                      o_sched_rd_en,
     output logic        [ SLOT_W-1:0] o_sched_rd_addr,
+    output logic                      o_sched_rd_use,
+    input  mem_flag_t                 i_sched_rd_flag,
     output logic                      o_capture,
     output logic                      o_send,
     output logic        [ SLOT_W-1:0] o_msg_slot,
     output logic        [ SLOT_W-1:0] o_old_slot,
     output logic                      o_add,
     output logic                      o_update,
+    output logic                      o_direct,
     output logic        [ SLOT_W-1:0] o_update_slot,
     output logic                      o_begin,
     output logic                      o_first,
@@ -32,16 +35,24 @@ module lbo_bp_router
     output logic                      o_hd_wr,
     output logic        [ ITER_W-1:0] o_iters,
     output logic                      o_conv,
-    output logic                      o_done
+    output logic                      o_done,
+    output logic                      o_mem_ev,
+    output mem_flag_t                 o_mem_flag
 );
 
-  // Cycles from a schedule read to the stages that use it. A pass ends
-  // CP_FILL or VP_FILL cycles after its last read, which these must fit.
-  localparam int AT_CAPTURE = 1;  // row on the read port, banks send
+  // Cycles from a schedule read to the stages that use it. Every pass but the
+  // first check pass of a job reads each row a cycle ahead of its slot in the
+  // pass, so its stages land as they would with a one-cycle read. The first
+  // check pass cannot read before i_start, so its rows update straight from
+  // the network (AT_DIRECT) and skip the extrinsic register, whose old
+  // message is zero in that pass anyway.
+  localparam int READ_LAT = 2;  // read enable to data and flag
+  localparam int AT_CAPTURE = READ_LAT;  // row on the read port, banks send
   localparam int AT_NET = AT_CAPTURE + 1 + NET_LATENCY;  // network output
   localparam int AT_OLD = AT_NET - 1;  // lanes regenerate the old message
   localparam int AT_ADD = AT_NET;  // banks add the messages
   localparam int AT_UPDATE = AT_NET + 1;  // lanes update min1, min2, idx, signs
+  localparam int AT_DIRECT = AT_NET;  // first check pass, no extrinsic register
   localparam int DEPTH = AT_UPDATE;
   localparam int CYC_W = 5;
   localparam logic [CYC_W-1:0] CP_DECIDE = CYC_W'(CP_FILL - 2);
@@ -68,10 +79,15 @@ module lbo_bp_router
   logic [NCNT_W-1:0] n_r;
   job_tag_t tag_r;
   logic [DEPTH:1] issue_r;
+  logic [DEPTH:1] issue_use_r;
+  logic [DEPTH:1] issue_direct_r;
   logic [DEPTH:1][SLOT_W-1:0] issue_slot_r;
   logic conv_r;
   logic done_r;
   logic hd_wr_r;
+  mem_flag_t pass_flag_r;
+  logic mem_ev_r;
+  mem_flag_t mem_flag_r;
 
   // Only the BP fields of the parameter word are used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,7 +95,17 @@ module lbo_bp_router
   /* verilator lint_on UNUSEDSIGNAL */
   logic kill;
   logic issue;
+  logic issue_ahead;
+  logic issue_direct;
+  logic issue_use;
   logic [SLOT_W-1:0] issue_slot;
+  logic [SLOT_W-1:0] issue_len;
+  logic flag_take;
+  logic cp_end;
+  logic vp_end;
+  logic pass_decide;
+  logic pass_ue;
+  logic stop;
   logic [CYC_W-1:0] cp_decide;
   logic [CYC_W-1:0] cp_last;
   logic [CYC_W-1:0] vp_decide;
@@ -93,10 +119,18 @@ module lbo_bp_router
   assign vp_last = CYC_W'(len_r) + VP_LAST;
 
   // SCHEDULE READS
-  // The first row is read in the start cycle, from the parameters on the port.
-  assign issue = i_start ||
-      (((phase_r == PH_CHECK) || (phase_r == PH_VAR)) && (cyc_r < CYC_W'(len_r)) && !kill);
-  assign issue_slot = i_start ? '0 : cyc_r[SLOT_W-1:0];
+  // The first check pass reads in its own slot cycles, from slot 0 in the
+  // start cycle on the parameters at the port. Every later pass reads the row
+  // of the next cycle, so the pass that follows is read from the last cycle
+  // of the one before, once its decision is known.
+  assign issue_direct = i_start ||
+      ((phase_r == PH_CHECK) && (iter_r == '0) && (cyc_r < CYC_W'(len_r)) && !kill);
+  assign issue_ahead = ((phase_nxt == PH_VAR) || ((phase_nxt == PH_CHECK) && (iter_nxt != '0))) &&
+      (cyc_nxt < CYC_W'(len_r));
+  assign issue = issue_direct || issue_ahead;
+  assign issue_slot = i_start ? '0 : issue_ahead ? cyc_nxt[SLOT_W-1:0] : cyc_r[SLOT_W-1:0];
+  assign issue_len = i_start ? param.sched_len : len_r;
+  assign issue_use = issue && (issue_slot < issue_len);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill) begin
@@ -108,8 +142,12 @@ module lbo_bp_router
 
   always_ff @(posedge i_clk) begin
     issue_slot_r[1] <= issue_slot;
+    issue_use_r[1] <= issue_use;
+    issue_direct_r[1] <= issue_direct;
     for (int d = 2; d <= DEPTH; d++) begin
       issue_slot_r[d] <= issue_slot_r[d-1];
+      issue_use_r[d] <= issue_use_r[d-1];
+      issue_direct_r[d] <= issue_direct_r[d-1];
     end
   end
 
@@ -130,7 +168,7 @@ module lbo_bp_router
       PH_CHECK: begin
         if (cyc_r == cp_last) begin
           cyc_nxt = '0;
-          if (conv_r) begin
+          if (conv_r || stop) begin
             phase_nxt = PH_IDLE;
           end else if (done_r) begin
             phase_nxt = PH_HOLD;
@@ -140,12 +178,12 @@ module lbo_bp_router
         end
       end
       PH_VAR: begin
-        if (cyc_r == vp_decide) begin
+        if (cyc_r == vp_decide && !pass_ue) begin
           iter_nxt = iter_r + 1'b1;
         end
         if (cyc_r == vp_last) begin
           cyc_nxt   = '0;
-          phase_nxt = PH_CHECK;
+          phase_nxt = stop ? PH_IDLE : PH_CHECK;
         end
       end
       PH_HOLD: begin
@@ -194,29 +232,66 @@ module lbo_bp_router
     end
   end
 
+  // MEMORY FLAGS
+  // A flag comes with its row and is gathered into the pass it belongs to.
+  // No row of a pass arrives in its decision cycle, so the gather is cleared
+  // there.
+  assign flag_take = issue_r[AT_CAPTURE] && issue_use_r[AT_CAPTURE];
+  assign cp_end = (phase_r == PH_CHECK) && (cyc_r == cp_decide);
+  assign vp_end = (phase_r == PH_VAR) && (cyc_r == vp_decide);
+  assign pass_decide = cp_end || vp_end;
+  assign pass_ue = pass_flag_r.ue.valid;
+  assign stop = mem_ev_r && mem_flag_r.ue.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill || pass_decide) begin
+      pass_flag_r <= '0;
+    end else if (flag_take) begin
+      if (!pass_flag_r.ce.valid) begin
+        pass_flag_r.ce <= i_sched_rd_flag.ce;
+      end
+      if (!pass_flag_r.ue.valid) begin
+        pass_flag_r.ue <= i_sched_rd_flag.ue;
+      end
+    end
+  end
+
   // EVENTS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill) begin
-      conv_r  <= 1'b0;
-      done_r  <= 1'b0;
-      hd_wr_r <= 1'b0;
+      conv_r   <= 1'b0;
+      done_r   <= 1'b0;
+      hd_wr_r  <= 1'b0;
+      mem_ev_r <= 1'b0;
     end else begin
-      conv_r  <= (phase_r == PH_CHECK) && (cyc_r == cp_decide) && i_all_ok;
-      done_r  <= (phase_r == PH_CHECK) && (cyc_r == cp_decide) && !i_all_ok && (iter_r == iters_r);
-      hd_wr_r <= (phase_r == PH_VAR) && (cyc_r == vp_decide);
+      conv_r   <= cp_end && i_all_ok && !pass_ue;
+      done_r   <= cp_end && !i_all_ok && (iter_r == iters_r) && !pass_ue;
+      hd_wr_r  <= vp_end && !pass_ue;
+      mem_ev_r <= pass_decide && (pass_flag_r.ce.valid || pass_ue);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_flag_r <= '0;
+    end else if (pass_decide) begin
+      mem_flag_r <= pass_flag_r;
     end
   end
 
   // LANE AND BANK CONTROL
   assign o_sched_rd_en = issue;
   assign o_sched_rd_addr = issue_slot;
+  assign o_sched_rd_use = issue_use;
   assign o_capture = issue_r[AT_CAPTURE];
   assign o_send = issue_r[AT_CAPTURE] && (phase_r == PH_CHECK);
   assign o_msg_slot = issue_slot_r[AT_CAPTURE];
   assign o_old_slot = issue_slot_r[AT_OLD];
   assign o_add = issue_r[AT_ADD] && (phase_r == PH_VAR);
-  assign o_update = issue_r[AT_UPDATE] && (phase_r == PH_CHECK);
-  assign o_update_slot = issue_slot_r[AT_UPDATE];
+  assign o_direct = issue_r[AT_DIRECT] && issue_direct_r[AT_DIRECT];
+  assign o_update = (o_direct || (issue_r[AT_UPDATE] && !issue_direct_r[AT_UPDATE])) &&
+      (phase_r == PH_CHECK);
+  assign o_update_slot = o_direct ? issue_slot_r[AT_DIRECT] : issue_slot_r[AT_UPDATE];
   assign o_begin = i_start || ((phase_r == PH_CHECK) && (cyc_r == '0));
   assign o_first = (iter_r == '0);
   assign o_finish = (phase_r == PH_CHECK) && (cyc_r == cp_decide);
@@ -230,10 +305,13 @@ module lbo_bp_router
   assign o_iters = iter_r;
   assign o_conv = conv_r;
   assign o_done = done_r;
+  assign o_mem_ev = mem_ev_r;
+  assign o_mem_flag = mem_flag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (AT_UPDATE + 2 > CP_FILL || AT_ADD + 2 > VP_FILL) begin : g_bad_fill
+  if (AT_UPDATE + 1 > CP_FILL || AT_DIRECT + 2 > CP_FILL || AT_ADD + 1 > VP_FILL ||
+      READ_LAT + 2 > CP_FILL || READ_LAT < 2) begin : g_bad_fill
     $error("lbo_bp_router: the pass pipeline does not fit the pass length");
   end
   a_start_idle :
@@ -258,6 +336,34 @@ module lbo_bp_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (phase_r == PH_HOLD) |-> !(issue || o_add || o_load))
   else $error("posteriors change while held");
+  a_read_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_direct && issue_ahead))
+  else $error("schedule read both in its slot cycle and ahead of it");
+  a_read_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched_rd_en |-> o_sched_rd_use)
+  else $error("schedule read past the schedule length");
+  a_direct_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_direct |-> (phase_r == PH_CHECK) && (iter_r == '0))
+  else $error("direct update outside the first check pass");
+  a_update_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_direct && issue_r[AT_UPDATE] && !issue_direct_r[AT_UPDATE]))
+  else $error("two rows update the lanes in one cycle");
+  a_flag_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flag_take |-> !pass_decide)
+  else $error("schedule flag in a pass decision cycle");
+  a_mem_ev_pass_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mem_ev_r |-> ((phase_r == PH_CHECK) && (cyc_r == cp_last)) ||
+        ((phase_r == PH_VAR) && (cyc_r == vp_last)))
+  else $error("memory event outside a pass end");
+  a_ue_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !(conv_r || done_r || hd_wr_r))
+  else $error("BP result with a UE act");
+  a_ue_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_busy && !issue_r[1])
+  else $error("BP engine runs on after a UE act");
   a_tag_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_busy && !i_start) |=> (!o_busy || $stable(

@@ -11,6 +11,7 @@ module lbo_cnp
     input  logic [ SLOT_W-1:0] i_old_slot,
     input  logic [   POST_W:0] i_post,         // {valid, posterior}
     input  logic               i_update,
+    input  logic               i_direct,
     input  logic [ SLOT_W-1:0] i_update_slot,
     input  logic               i_finish,
     input  logic [ALPHA_W-1:0] i_alpha,
@@ -68,6 +69,11 @@ module lbo_cnp
   logic parity_nxt;
   logic signed [DIFF_W-1:0] diff;
   logic [MSG_W-1:0] q_nxt;
+  logic signed [POST_W-1:0] post_in;
+  logic [MSG_W-1:0] q_direct;
+  logic [MSG_W-1:0] q_now;
+  logic q_valid_now;
+  logic q_hd_now;
   logic [MAG_W-1:0] q_mag;
 
   // EXTRINSIC INPUT
@@ -82,6 +88,20 @@ module lbo_cnp
     end
   end
 
+  // The first check pass subtracts no old message, so its input is only
+  // clamped, which leaves room to update in the network output cycle.
+  assign post_in = i_post[POST_W-1:0];
+
+  always_comb begin
+    if (post_in > POST_W'(MSG_MAX)) begin
+      q_direct = MSG_W'(MSG_MAX);
+    end else if (post_in < -POST_W'(MSG_MAX)) begin
+      q_direct = -MSG_W'(MSG_MAX);
+    end else begin
+      q_direct = i_post[MSG_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     old_msg_r <= i_first ? '0 : message(
         old_min1_r, old_min2_r, old_idx_r, old_sgn_r, old_sign_r, i_old_slot
@@ -93,7 +113,10 @@ module lbo_cnp
   end
 
   // STATE UPDATE
-  assign q_mag = q_r[MSG_W-1] ? MAG_W'(-q_r) : q_r[MAG_W-1:0];
+  assign q_now = i_direct ? q_direct : q_r;
+  assign q_valid_now = i_direct ? i_post[POST_W] : q_valid_r;
+  assign q_hd_now = i_direct ? i_post[POST_W-1] : q_hd_r;
+  assign q_mag = q_now[MSG_W-1] ? MAG_W'(-q_now) : q_now[MAG_W-1:0];
 
   always_comb begin
     min1_nxt = min1_r;
@@ -109,10 +132,10 @@ module lbo_cnp
       sgn_nxt = 1'b0;
       sign_nxt = '0;
       parity_nxt = 1'b0;
-    end else if (i_update && q_valid_r) begin
-      sign_nxt[i_update_slot] = q_r[MSG_W-1];
-      sgn_nxt = sgn_r ^ q_r[MSG_W-1];
-      parity_nxt = parity_r ^ q_hd_r;
+    end else if (i_update && q_valid_now) begin
+      sign_nxt[i_update_slot] = q_now[MSG_W-1];
+      sgn_nxt = sgn_r ^ q_now[MSG_W-1];
+      parity_nxt = parity_r ^ q_hd_now;
       if (q_mag < min1_r) begin
         min1_nxt = q_mag;
         min2_nxt = min1_r;
@@ -153,9 +176,12 @@ module lbo_cnp
 `ifndef SYNTHESIS
   a_update_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |-> !$isunknown(
-      {q_valid_r, q_hd_r, q_r}
+      {q_valid_now, q_hd_now, q_now}
   ))
   else $error("lane update with unknown input");
+  a_direct_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_direct |-> i_update)
+  else $error("direct lane input without an update");
   a_update_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_update |-> int'(i_update_slot) < SCHED_SLOTS)
