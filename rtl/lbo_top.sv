@@ -121,6 +121,13 @@ module lbo_top
   logic                                                       sched_rd_en;
   logic        [    SLOT_W-1:0]                               sched_rd_addr;
   logic        [SCHED_BITS-1:0]                               sched_rd_data;
+  mem_flag_t                                                  sched_rd_flag;
+  // The code store and the sequencer do not take these yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                       sched_rd_use;
+  logic                                                       bp_mem_ev;
+  mem_flag_t                                                  bp_mem_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // OSD ENGINE
   logic                                                       osd_start;
@@ -299,6 +306,8 @@ module lbo_top
   );
 
   // BP ENGINE
+  assign sched_rd_flag = '0;
+
   lbo_bp_engine u_bp_engine (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n_r),
@@ -311,7 +320,9 @@ module lbo_top
       .i_prior        (bank_prior[bp_bank]),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
+      .o_sched_rd_use (sched_rd_use),
       .i_sched_rd_data(sched_rd_data),
+      .i_sched_rd_flag(sched_rd_flag),
       .o_busy         (bp_busy),
       .o_tag          (bp_tag_out),
       .o_hd_wr        (bp_hd_wr),
@@ -319,6 +330,8 @@ module lbo_top
       .o_iters        (bp_iters),
       .o_conv         (bp_conv),
       .o_done         (bp_done),
+      .o_mem_ev       (bp_mem_ev),
+      .o_mem_flag     (bp_mem_flag),
       .o_post         (bp_post)
   );
 
