@@ -23,7 +23,9 @@ module tb_lbo_bp;
   logic [N_MAX-1:0][PRIOR_W-1:0] prior;
   logic sched_rd_en;
   logic [SLOT_W-1:0] sched_rd_addr;
+  logic sched_rd_use;
   logic [SCHED_BITS-1:0] sched_rd_data;
+  mem_flag_t sched_rd_flag;
   logic busy;
   job_tag_t tag_out;
   logic hd_wr;
@@ -31,6 +33,8 @@ module tb_lbo_bp;
   logic [ITER_W-1:0] iters_out;
   logic conv;
   logic done;
+  logic mem_ev;
+  mem_flag_t mem_flag;
   logic [N_MAX-1:0][POST_W-1:0] post;
 
   // CASE DATA
@@ -42,6 +46,7 @@ module tb_lbo_bp;
   int case_alpha;
   int case_iters;
   int case_lambda;
+  int job_len;
   string case_name;
   string names[$] = '{"tiny", "qc32", "hgp", "qc32_flat", "qc64", "qc256"};
 
@@ -53,10 +58,22 @@ module tb_lbo_bp;
   int jobs_abort = 0;
   int jobs_last_iter = 0;
   int jobs_reset = 0;
+  int jobs_ce = 0;
+  int jobs_ue = 0;
+  int jobs_ue_aborted = 0;
   int cases_run = 0;
   int case_iter_time;
+  int iter_time_l12 = -1;
   longint cycle = 0;
   bit reset_ends = 1'b0;
+
+  // SCHEDULE FLAGS PLANTED BY READ INDEX WITHIN THE JOB
+  localparam int INJECT_MAX = 4;
+  int inject_count = 0;
+  int inject_read[INJECT_MAX];
+  bit inject_ue[INJECT_MAX];
+  mem_err_t inject_err[INJECT_MAX];
+  int read_index = 0;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -73,7 +90,9 @@ module tb_lbo_bp;
       .i_prior        (prior),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
+      .o_sched_rd_use (sched_rd_use),
       .i_sched_rd_data(sched_rd_data),
+      .i_sched_rd_flag(sched_rd_flag),
       .o_busy         (busy),
       .o_tag          (tag_out),
       .o_hd_wr        (hd_wr),
@@ -81,14 +100,50 @@ module tb_lbo_bp;
       .o_iters        (iters_out),
       .o_conv         (conv),
       .o_done         (done),
+      .o_mem_ev       (mem_ev),
+      .o_mem_flag     (mem_flag),
       .o_post         (post)
   );
 
-  // SCHEDULE MEMORY, ONE CYCLE READ LATENCY
+  // SCHEDULE MEMORY, TWO-CYCLE READ WITH FLAGS
+  // The data of a read is held until the data of the next one, as the RAM
+  // wrapper holds it, and the flag is valid for one cycle only.
+  logic read_1_en = 1'b0;
+  logic [SLOT_W-1:0] read_1_addr;
+  mem_flag_t read_1_flag;
+
   always @(posedge clk) begin
-    if (sched_rd_en) begin
-      sched_rd_data <= sched_mem[sched_rd_addr];
+    int index;
+    mem_flag_t flag;
+    index = (start === 1'b1) ? 0 : read_index;
+    flag  = '0;
+    if (sched_rd_en === 1'b1) begin
+      if (sched_rd_use !== (int'(sched_rd_addr) < job_len)) begin
+        fail($sformatf(
+             "o_sched_rd_use %b on a read of slot %0d at L = %0d",
+             sched_rd_use,
+             sched_rd_addr,
+             job_len
+             ));
+      end
+      if (int'(sched_rd_addr) != index % job_len) begin
+        fail($sformatf("read %0d of the job is of slot %0d", index, sched_rd_addr));
+      end
+      for (int i = 0; i < inject_count; i++) begin
+        if (inject_read[i] == index) begin
+          if (inject_ue[i]) flag.ue = inject_err[i];
+          else flag.ce = inject_err[i];
+        end
+      end
+      read_index <= index + 1;
     end
+    read_1_en   <= sched_rd_en;
+    read_1_addr <= sched_rd_addr;
+    read_1_flag <= flag;
+    if (read_1_en === 1'b1) begin
+      sched_rd_data <= sched_mem[read_1_addr];
+    end
+    sched_rd_flag <= (read_1_en === 1'b1) ? read_1_flag : '0;
   end
 
   // CHECKING
@@ -237,11 +292,61 @@ module tb_lbo_bp;
     param.n = NCNT_W'($urandom_range(1, N_MAX));
   endtask
 
+  // PLANTED FLAGS
+  function automatic void inject_clear();
+    inject_count = 0;
+  endfunction
+
+  // A flag on read r of the job, which is slot r % L of pass r / L. Passes
+  // alternate check and variable, from check pass 0.
+  function automatic void inject(input int read, input bit ue);
+    mem_err_t err;
+    err.valid = 1'b1;
+    err.addr = MEM_ADDR_W'(read % job_len);
+    err.chunk = MEM_CHUNK_W'($urandom_range(0, SCHED_SLOT_WORDS - 1));
+    err.bit_pos = ue ? '0 : ECC_BIT_W'($urandom_range(0, ECC_CODE_W - 1));
+    inject_read[inject_count] = read;
+    inject_ue[inject_count] = ue;
+    inject_err[inject_count] = err;
+    inject_count++;
+  endfunction
+
+  // Last cycle of linear pass p: check pass p / 2 when p is even, else
+  // variable pass (p - 1) / 2.
+  function automatic longint pass_end(input longint s_cycle, input int p, input int t_cp,
+                                      input int t_it);
+    if (p % 2 == 0) return s_cycle + (p / 2) * t_it + t_cp - 1;
+    return s_cycle + ((p - 1) / 2 + 1) * t_it - 1;
+  endfunction
+
+  // First CE and first UE planted in pass p, by read order.
+  function automatic mem_flag_t pass_flag(input int p);
+    mem_flag_t flag;
+    int ce_read;
+    int ue_read;
+    flag = '0;
+    ce_read = -1;
+    ue_read = -1;
+    for (int i = 0; i < inject_count; i++) begin
+      if (inject_read[i] / job_len != p) continue;
+      if (inject_ue[i] && (ue_read < 0 || inject_read[i] < ue_read)) begin
+        ue_read = inject_read[i];
+        flag.ue = inject_err[i];
+      end
+      if (!inject_ue[i] && (ce_read < 0 || inject_read[i] < ce_read)) begin
+        ce_read = inject_read[i];
+        flag.ce = inject_err[i];
+      end
+    end
+    return flag;
+  endfunction
+
   // ONE JOB
   // The job starts at the next negedge. Every cycle is sampled and driven at the
   // negedge, so the values seen belong to that cycle. The task returns in the
   // last cycle the engine serves the job, so the engine must be free in the
-  // cycle the next job is driven.
+  // cycle the next job is driven. The job runs at L = job_len, which may pad
+  // the case's schedule with empty slots, and with the planted flags.
   //   abort_at: cycles after S of an abort, or -1
   //   hold: cycles from done to release
   //   reset_at: cycles after S of a two-cycle reset, or -1
@@ -254,8 +359,12 @@ module tb_lbo_bp;
     bit [POST_BITS-1:0] post_scratch;
     logic [N_MAX-1:0][POST_W-1:0] post_held;
     job_tag_t job_tag;
+    mem_flag_t flag_expected;
     int conv_k;
     int last_k;
+    int last_pass;
+    int ue_pass;
+    bit stopped;
     int len;
     int t_cp;
     int t_it;
@@ -265,6 +374,7 @@ module tb_lbo_bp;
     bit kind_conv;
     bit kind_hd;
     bit kind_done;
+    bit kind_mem;
     int k_hd;
     int first_hd;
     bit is_abort;
@@ -279,10 +389,21 @@ module tb_lbo_bp;
     end
     void'(lbo_model_bp_trace(0, s_wide, iters, hd_scratch, post_model));
 
-    len = case_len;
+    len = job_len;
     t_cp = len + 8;
     t_it = 2 * len + 16;
     job_tag = job_tag_t'($urandom);
+
+    // The first pass with a UE stops the job at its end, if the job gets there.
+    last_pass = 2 * last_k;
+    ue_pass = -1;
+    for (int i = 0; i < inject_count; i++) begin
+      if (inject_ue[i] && (ue_pass < 0 || inject_read[i] / len < ue_pass)) begin
+        ue_pass = inject_read[i] / len;
+      end
+    end
+    stopped = (ue_pass >= 0) && (ue_pass <= last_pass);
+    if (stopped) last_pass = ue_pass;
 
     @(negedge clk);
     s_cycle = cycle;
@@ -296,12 +417,13 @@ module tb_lbo_bp;
     syndrome = s;
     param.n = NCNT_W'(case_n);
     param.m = MCNT_W'(case_m);
-    param.sched_len = SLOT_W'(case_len);
+    param.sched_len = SLOT_W'(len);
     param.alpha = ALPHA_W'(alpha);
     param.iters = ITER_W'(iters);
     param.lambda = LAMBDA_W'(case_lambda);
 
-    if (conv_k >= 0) end_cycle = s_cycle + conv_k * t_it + t_cp - 1;
+    if (stopped) end_cycle = pass_end(s_cycle, ue_pass, t_cp, t_it);
+    else if (conv_k >= 0) end_cycle = s_cycle + conv_k * t_it + t_cp - 1;
     else end_cycle = s_cycle + iters * t_it + t_cp - 1 + ((hold < 1) ? 1 : hold);
     is_abort = (abort_at >= 0) && (s_cycle + abort_at <= end_cycle);
     if (is_abort) end_cycle = s_cycle + abort_at;
@@ -320,9 +442,10 @@ module tb_lbo_bp;
         if (t == s_cycle + reset_at) begin
           rst_n = 1'b0;
         end else begin
-          if (conv || done || hd_wr || busy) fail("event or busy in reset");
+          if (conv || done || hd_wr || busy || mem_ev) fail("event or busy in reset");
           reset_ends = 1'b1;
           jobs_reset++;
+          inject_clear();
           return;
         end
         continue;
@@ -338,21 +461,27 @@ module tb_lbo_bp;
       kind_conv = 1'b0;
       kind_hd = 1'b0;
       kind_done = 1'b0;
+      kind_mem = 1'b0;
+      flag_expected = '0;
       k_hd = 0;
-      for (int k = 0; k <= last_k; k++) begin
-        if (t == s_cycle + k * t_it + t_cp - 1) begin
-          kind_conv = (conv_k == k);
-          kind_done = (conv_k < 0) && (k == iters);
-        end
-        if (k < last_k && t == s_cycle + (k + 1) * t_it - 1) begin
+      for (int p = 0; p <= last_pass; p++) begin
+        if (t != pass_end(s_cycle, p, t_cp, t_it)) continue;
+        flag_expected = pass_flag(p);
+        kind_mem = flag_expected.ce.valid || flag_expected.ue.valid;
+        if (stopped && p == ue_pass) continue;
+        if (p % 2 == 0) begin
+          kind_conv = (conv_k == p / 2);
+          kind_done = (conv_k < 0) && (p / 2 == iters);
+        end else begin
           kind_hd = 1'b1;
-          k_hd = k;
+          k_hd = (p - 1) / 2;
         end
       end
       if (t > end_cycle) begin
         kind_conv = 1'b0;
         kind_hd   = 1'b0;
         kind_done = 1'b0;
+        kind_mem  = 1'b0;
       end
 
       // An abort cycle may or may not show the event already registered for it.
@@ -360,6 +489,7 @@ module tb_lbo_bp;
         if (!conv) kind_conv = 1'b0;
         if (!done) kind_done = 1'b0;
         if (!hd_wr) kind_hd = 1'b0;
+        if (!mem_ev) kind_mem = 1'b0;
       end
 
       if (conv !== kind_conv)
@@ -368,7 +498,16 @@ module tb_lbo_bp;
         fail($sformatf("o_done %b at S + %0d, expected %b", done, t - s_cycle, kind_done));
       if (hd_wr !== kind_hd)
         fail($sformatf("o_hd_wr %b at S + %0d, expected %b", hd_wr, t - s_cycle, kind_hd));
+      if (mem_ev !== kind_mem)
+        fail($sformatf("o_mem_ev %b at S + %0d, expected %b", mem_ev, t - s_cycle, kind_mem));
 
+      if (mem_ev === 1'b1 && kind_mem) begin
+        if (mem_flag !== flag_expected) begin
+          fail($sformatf(
+               "o_mem_flag %h at S + %0d, expected %h", mem_flag, t - s_cycle, flag_expected));
+        end
+        if (tag_out !== job_tag) fail("o_tag wrong at o_mem_ev");
+      end
       if (conv === 1'b1 && kind_conv) begin
         if (iters_out !== ITER_W'(conv_k))
           fail($sformatf("o_iters %0d at convergence %0d", iters_out, conv_k));
@@ -384,8 +523,10 @@ module tb_lbo_bp;
         end
         if (k_hd == 0) first_hd = int'(t - s_cycle);
         if (k_hd == 1) begin
-          case_iter_time = int'(t - s_cycle) - first_hd;
-          if (case_iter_time != t_it) fail($sformatf("iteration time %0d", case_iter_time));
+          if (int'(t - s_cycle) - first_hd != t_it)
+            fail($sformatf("iteration time %0d at L = %0d", int'(t - s_cycle) - first_hd, len));
+          if (len == case_len) case_iter_time = int'(t - s_cycle) - first_hd;
+          if (len == SCHED_SLOTS) iter_time_l12 = int'(t - s_cycle) - first_hd;
         end
       end
       if (done === 1'b1 && kind_done) begin
@@ -410,7 +551,7 @@ module tb_lbo_bp;
       end
 
       // posteriors held from done to release
-      if (conv_k < 0 && t > s_cycle + iters * t_it + t_cp - 1 && t <= end_cycle) begin
+      if (conv_k < 0 && !stopped && t > s_cycle + iters * t_it + t_cp - 1 && t <= end_cycle) begin
         if (post !== post_held) fail("o_post changed while held");
       end
 
@@ -418,7 +559,8 @@ module tb_lbo_bp;
         if (is_abort) begin
           abort = 1'b1;
           jobs_abort++;
-        end else if (conv_k < 0) begin
+          if (ue_pass >= 0) jobs_ue_aborted++;
+        end else if (conv_k < 0 && !stopped) begin
           release_post = 1'b1;
         end
       end
@@ -428,7 +570,10 @@ module tb_lbo_bp;
       if (t == end_cycle) break;
     end
     jobs++;
-    if (conv_k >= 0 && conv_k == iters && !is_abort) jobs_last_iter++;
+    if (conv_k >= 0 && conv_k == iters && !is_abort && !stopped) jobs_last_iter++;
+    if (stopped && !is_abort) jobs_ue++;
+    else if (inject_count > 0 && !is_abort) jobs_ce++;
+    inject_clear();
   endtask
 
   // ONE CASE
@@ -443,13 +588,17 @@ module tb_lbo_bp;
     if (!$value$plusargs("RANDOM_JOBS=%d", random_jobs)) random_jobs = (N_MAX <= 64) ? 12 : 3;
 
     case_iter_time = -1;
+    job_len = case_len;
+    inject_clear();
 
     // zero syndrome
     run_job('0, case_alpha, case_iters, -1, 0, -1);
 
-    // random errors at the case parameters
+    // random errors at the case parameters, some with a flag in the first passes
     for (int r = 0; r < random_jobs; r++) begin
       s = random_syndrome($urandom_range(1, 1 + case_n / 12));
+      if ($urandom_range(0, 3) == 0)
+        inject($urandom_range(0, 4 * job_len - 1), $urandom_range(0, 1));
       run_job(s, case_alpha, case_iters, -1, $urandom_range(0, 4), -1);
       repeat ($urandom_range(0, 2)) @(negedge clk);
     end
@@ -493,6 +642,55 @@ module tb_lbo_bp;
     s = random_syndrome($urandom_range(1, 1 + case_n / 8));
     run_job(s, case_alpha, case_iters, -1, 0, -1);
 
+    // schedule flags on a job that runs at least two iterations
+    s = '0;
+    for (int tries = 0; tries < 200; tries++) begin
+      s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+      conv_k = model_conv(s, case_alpha, case_iters);
+      if (conv_k < 0 || conv_k >= 2) break;
+    end
+
+    // CE on the first read of check pass 0 and the last of variable pass 0
+    inject(0, 1'b0);
+    inject(2 * job_len - 1, 1'b0);
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+
+    // CE only in variable pass 1
+    inject(3 * job_len + job_len / 2, 1'b0);
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+
+    // UE in check pass 1 behind two CEs, the later CE planted first
+    inject(2 * job_len + job_len - 1, 1'b0);
+    inject(2 * job_len + job_len - 1, 1'b1);
+    inject(2 * job_len, 1'b0);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+    run_job(random_syndrome(1), case_alpha, case_iters, -1, 0, -1);
+
+    // UE in variable pass 0 after a CE in the same pass
+    inject(job_len, 1'b0);
+    inject(job_len + job_len / 2, 1'b1);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+
+    // UE on the first read of the job, stop at C_0
+    inject(0, 1'b1);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+    run_job(random_syndrome(2), case_alpha, case_iters, -1, 0, -1);
+
+    // UE in check pass 1, aborted before C_1, so it never acts
+    inject(2 * job_len + 1, 1'b1);
+    run_job(s, case_alpha, case_iters, 2 * job_len + 16 + job_len + 2, 0, -1);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+
+    // the same schedule padded with empty slots to L = 12
+    if (case_len < SCHED_SLOTS) begin
+      job_len = SCHED_SLOTS;
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      inject(SCHED_SLOTS + 1, 1'b1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
+      job_len = case_len;
+    end
+
     if (case_iter_time < 0) begin
       fail("no iteration time measured");
     end else begin
@@ -532,10 +730,19 @@ module tb_lbo_bp;
     if (cases_run == 0) fail("no case folder could be loaded");
     if (jobs_last_iter == 0) fail("no job converged in its last allowed check pass");
     if (jobs_abort == 0) fail("no job was aborted");
+    if (jobs_ce == 0 || jobs_ue == 0 || jobs_ue_aborted == 0) fail("memory flag cases missing");
+    if (iter_time_l12 < 0) begin
+      fail("no iteration measured at L = 12");
+    end else if (iter_time_l12 > 40) begin
+      fail($sformatf("iteration time %0d at L = 12 exceeds 40 cycles", iter_time_l12));
+    end
+    $display("MEASURE bp iteration_cycles_L12 %0d", iter_time_l12);
 
     $display("cases %0d, jobs %0d: converged %0d (last allowed pass %0d), done %0d, aborted %0d,",
              cases_run, jobs, jobs_conv, jobs_last_iter, jobs_done, jobs_abort);
-    $display("reset in mid-job %0d, cycles %0d", jobs_reset, cycle);
+    $display("reset in mid-job %0d, with a CE %0d, stopped by a UE %0d, UE then abort %0d,",
+             jobs_reset, jobs_ce, jobs_ue, jobs_ue_aborted);
+    $display("cycles %0d", cycle);
     if (errors == 0) begin
       $display("TEST bp PASS");
       $finish;
