@@ -129,6 +129,14 @@ BP engine:
 * After o_done the engine holds o_post until i_release (in cycle H, the same
   cycle as the OSD i_start) and is free from H + 1. After o_conv it is free
   from C_k + 1. i_abort in any cycle makes it free from the next cycle.
+* Schedule reads take two cycles. The first check pass of a job reads slot s
+  in S + s, and its lanes update straight from the network output, skipping
+  the extrinsic register, because that pass has no old message to subtract.
+  Every later pass reads each row a cycle ahead, the first one in the last
+  cycle of the pass before, so every pass sees its rows in the same cycles
+  as with a one-cycle read. The engine reads no slot at or above L, so
+  o_sched_rd_use is high with every read.
+* Flags of an aborted job are dropped with it, and no read follows a UE act.
 
 OSD engine:
 
@@ -229,8 +237,8 @@ Timing structure
 ----------------
 
 * The Beneš networks are registered every few stages. The check pass is
-  L + 8 cycles from the first schedule read to the convergence decision, and
-  the variable pass L + 8 cycles to the new hard decision.
+  L + 8 cycles from its start to the convergence decision, and the variable
+  pass L + 8 cycles to the new hard decision.
 * The loader shifts in all N_MAX sorted positions, and positions at or above N
   enter as zero columns, so sorted column 0 reaches the retire position. The
   sorter's histogram pass counts, for every key, the columns below it, so no

@@ -171,7 +171,7 @@ Unit tests
 test      builds                reference
 ========= ===================== ===============================================
 bp        small (2 seeds),      the reference model's BP trace, with reset and
-          layout, full          abort in mid-job
+          layout, full          abort in mid-job, and planted schedule flags
 gf2_elim  small, layout, full   vectors generated with galois
 osd_cs    small, layout, full   a behavioural model of the sweep's group order
 ========= ===================== ===============================================
