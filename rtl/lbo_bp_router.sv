@@ -79,7 +79,6 @@ module lbo_bp_router
   logic [NCNT_W-1:0] n_r;
   job_tag_t tag_r;
   logic [DEPTH:1] issue_r;
-  logic [DEPTH:1] issue_use_r;
   logic [DEPTH:1] issue_direct_r;
   logic [DEPTH:1][SLOT_W-1:0] issue_slot_r;
   logic conv_r;
@@ -97,9 +96,9 @@ module lbo_bp_router
   logic issue;
   logic issue_ahead;
   logic issue_direct;
-  logic issue_use;
+  logic ahead_in_pass;
+  logic ahead_next_pass;
   logic [SLOT_W-1:0] issue_slot;
-  logic [SLOT_W-1:0] issue_len;
   logic flag_take;
   logic cp_end;
   logic vp_end;
@@ -120,17 +119,22 @@ module lbo_bp_router
 
   // SCHEDULE READS
   // The first check pass reads in its own slot cycles, from slot 0 in the
-  // start cycle on the parameters at the port. Every later pass reads the row
-  // of the next cycle, so the pass that follows is read from the last cycle
-  // of the one before, once its decision is known.
+  // start cycle. Every later pass reads the row of the next cycle, so the
+  // pass that follows is read from the last cycle of the one before, once its
+  // decision is known. The ahead terms leave i_start out, because no start
+  // comes while a pass runs, and cyc_r is zero in the start cycle, which keeps
+  // i_start off the address.
   assign issue_direct = i_start ||
       ((phase_r == PH_CHECK) && (iter_r == '0) && (cyc_r < CYC_W'(len_r)) && !kill);
-  assign issue_ahead = ((phase_nxt == PH_VAR) || ((phase_nxt == PH_CHECK) && (iter_nxt != '0))) &&
-      (cyc_nxt < CYC_W'(len_r));
+  assign ahead_in_pass = (((phase_r == PH_CHECK) && (iter_r != '0)) || (phase_r == PH_VAR)) &&
+      (cyc_r + 1'b1 < CYC_W'(len_r));
+  assign ahead_next_pass =
+      ((phase_r == PH_CHECK) && (cyc_r == cp_last) && !conv_r && !done_r && !stop) ||
+      ((phase_r == PH_VAR) && (cyc_r == vp_last) && !stop);
+  assign issue_ahead = (ahead_in_pass || ahead_next_pass) && !kill;
   assign issue = issue_direct || issue_ahead;
-  assign issue_slot = i_start ? '0 : issue_ahead ? cyc_nxt[SLOT_W-1:0] : cyc_r[SLOT_W-1:0];
-  assign issue_len = i_start ? param.sched_len : len_r;
-  assign issue_use = issue && (issue_slot < issue_len);
+  assign issue_slot = !issue_ahead ? cyc_r[SLOT_W-1:0] :
+      ahead_next_pass ? '0 : cyc_r[SLOT_W-1:0] + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill) begin
@@ -141,12 +145,10 @@ module lbo_bp_router
   end
 
   always_ff @(posedge i_clk) begin
-    issue_slot_r[1] <= issue_slot;
-    issue_use_r[1] <= issue_use;
+    issue_slot_r[1]   <= issue_slot;
     issue_direct_r[1] <= issue_direct;
     for (int d = 2; d <= DEPTH; d++) begin
-      issue_slot_r[d] <= issue_slot_r[d-1];
-      issue_use_r[d] <= issue_use_r[d-1];
+      issue_slot_r[d]   <= issue_slot_r[d-1];
       issue_direct_r[d] <= issue_direct_r[d-1];
     end
   end
@@ -236,7 +238,7 @@ module lbo_bp_router
   // A flag comes with its row and is gathered into the pass it belongs to.
   // No row of a pass arrives in its decision cycle, so the gather is cleared
   // there.
-  assign flag_take = issue_r[AT_CAPTURE] && issue_use_r[AT_CAPTURE];
+  assign flag_take = issue_r[AT_CAPTURE];
   assign cp_end = (phase_r == PH_CHECK) && (cyc_r == cp_decide);
   assign vp_end = (phase_r == PH_VAR) && (cyc_r == vp_decide);
   assign pass_decide = cp_end || vp_end;
@@ -282,7 +284,7 @@ module lbo_bp_router
   // LANE AND BANK CONTROL
   assign o_sched_rd_en = issue;
   assign o_sched_rd_addr = issue_slot;
-  assign o_sched_rd_use = issue_use;
+  assign o_sched_rd_use = issue;
   assign o_capture = issue_r[AT_CAPTURE];
   assign o_send = issue_r[AT_CAPTURE] && (phase_r == PH_CHECK);
   assign o_msg_slot = issue_slot_r[AT_CAPTURE];
@@ -340,8 +342,17 @@ module lbo_bp_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_direct && issue_ahead))
   else $error("schedule read both in its slot cycle and ahead of it");
   a_read_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched_rd_en |-> o_sched_rd_use)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sched_rd_en |-> (o_sched_rd_addr < (i_start ? i_param.sched_len : len_r)))
   else $error("schedule read past the schedule length");
+  a_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_start |-> (issue_ahead == (((phase_nxt == PH_VAR) || ((phase_nxt == PH_CHECK) &&
+        (iter_nxt != '0))) && (cyc_nxt < CYC_W'(len_r)))))
+  else $error("schedule read ahead does not match the next cycle");
+  a_idle_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_IDLE) |-> (cyc_r == '0))
+  else $error("cycle count not zero while idle");
   a_direct_first_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_direct |-> (phase_r == PH_CHECK) && (iter_r == '0))
