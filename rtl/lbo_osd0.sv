@@ -2,42 +2,49 @@
 module lbo_osd0
   import lbo_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_start,
-    input  logic                                        i_abort,
-    input  logic          [    NCNT_W-1:0]              i_n,
-    input  logic                                        i_retire_valid,
-    input  logic                                        i_retire_pivot,
-    input  logic          [     ROW_W-1:0]              i_retire_row,
-    input  logic          [     M_MAX-1:0]              i_retire_row_oh,
-    input  logic          [     M_MAX-1:0]              i_retire_col,
-    input  logic          [     COL_W-1:0]              i_retire_idx,
-    input  logic          [   PRIOR_W-1:0]              i_retire_prior,
-    input  logic                                        i_finish,
-    input  logic          [     M_MAX-1:0]              i_pivot_rows,
-    input  logic          [    MCNT_W-1:0]              i_rank,
-    input  logic          [     M_MAX-1:0]              i_syndrome,
-    output logic                                        o_map_wr,
-    output logic          [     COL_W-1:0]              o_map_col,
-    output map_entry_t                                  o_map_entry,
-    output logic                                        o_ready,
-    output logic          [    MCNT_W-1:0]              o_rank,
-    output logic                                        o_inconsistent,
-    output logic          [     M_MAX-1:0]              o_sol0,
-    output logic          [    NCNT_W-1:0]              o_nonpivots,
-    output logic          [     M_MAX-1:0][DELTA_W-1:0] o_delta,
-    input  logic                                        i_cstore_rd_en,
-    input  logic          [     COL_W-4:0]              i_cstore_rd_addr,
-    output cstore_entry_t [EVALUATORS-1:0]              o_cstore_rd_data,
-    output cstore_entry_t [LAMBDA_MAX-1:0]              o_lbuf
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_start,
+    input  logic                                           i_abort,
+    input  logic          [       NCNT_W-1:0]              i_n,
+    input  logic                                           i_retire_valid,
+    input  logic                                           i_retire_pivot,
+    input  logic          [        ROW_W-1:0]              i_retire_row,
+    input  logic          [        M_MAX-1:0]              i_retire_row_oh,
+    input  logic          [        M_MAX-1:0]              i_retire_col,
+    input  logic          [        COL_W-1:0]              i_retire_idx,
+    input  logic          [      PRIOR_W-1:0]              i_retire_prior,
+    input  logic                                           i_finish,
+    input  logic          [        M_MAX-1:0]              i_pivot_rows,
+    input  logic          [       MCNT_W-1:0]              i_rank,
+    input  logic          [        M_MAX-1:0]              i_syndrome,
+    output logic                                           o_map_wr,
+    output logic          [        COL_W-1:0]              o_map_col,
+    output map_entry_t                                     o_map_entry,
+    output logic                                           o_ready,
+    output logic          [       MCNT_W-1:0]              o_rank,
+    output logic                                           o_inconsistent,
+    output logic          [        M_MAX-1:0]              o_sol0,
+    output logic          [       NCNT_W-1:0]              o_nonpivots,
+    output logic          [        M_MAX-1:0][DELTA_W-1:0] o_delta,
+    input  logic                                           i_cstore_rd_en,
+    input  logic          [        COL_W-4:0]              i_cstore_rd_addr,
+    input  logic          [CSTORE_CHUNKS-1:0]              i_cstore_rd_use,
+    output cstore_entry_t [   EVALUATORS-1:0]              o_cstore_rd_data,
+    output mem_flag_t                                      o_cstore_rd_flag,
+    output cstore_entry_t [   LAMBDA_MAX-1:0]              o_lbuf,
+    // The column store is not banked, so the injection's bank is ignored.
+    // verilator lint_off UNUSEDSIGNAL
+    input  mem_inject_t                                    i_inject,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                           o_inject_used
 );
 
   localparam int WORD_ENTRIES = EVALUATORS;
   localparam int ENTRY_SEL_W = $clog2(WORD_ENTRIES);
   localparam int CSTORE_DEPTH = N_MAX / WORD_ENTRIES;
   localparam int CSTORE_ADDR_W = COL_W - ENTRY_SEL_W;
-  localparam int CSTORE_WIDTH = WORD_ENTRIES * $bits(cstore_entry_t);
+  localparam int CHECK_W = CSTORE_CHUNKS * ECC_CHECK_W;
   localparam int READY_LAT = 2;
   localparam logic [NCNT_W-1:0] LBUF_END = NCNT_W'(LAMBDA_MAX);
 
@@ -98,31 +105,72 @@ module lbo_osd0
   end
 
   // COLUMN STORE
-  logic                     flush_part;
-  logic                     cstore_we;
-  logic                     cstore_ce;
-  logic [CSTORE_ADDR_W-1:0] cstore_addr;
-  logic [ CSTORE_WIDTH-1:0] cstore_rdata;
+  // A part word is written with its dead entries zeroed, so that the stored
+  // word and its check bits depend on the job alone and never on what the
+  // packing register held before.
+  logic                             flush_part;
+  logic                             cstore_we;
+  logic                             cstore_ce;
+  logic         [CSTORE_ADDR_W-1:0] cstore_addr;
+  cstore_word_t                     cstore_wdata;
+  logic         [      CHECK_W-1:0] cstore_wcheck;
+  logic         [CSTORE_WORD_W-1:0] cstore_rdata;
+  logic                             inject;
 
   assign flush_part  = i_finish && nonpivot_cnt_r[ENTRY_SEL_W-1:0] != '0;
-  assign cstore_we   = word_full_r || flush_part;
+  assign cstore_we   = (word_full_r || flush_part) && !i_abort;
   assign cstore_ce   = cstore_we || i_cstore_rd_en;
   assign cstore_addr = cstore_we ? word_addr_r : i_cstore_rd_addr;
 
-  lbo_ram_1p #(
-      .DEPTH(CSTORE_DEPTH),
-      .WIDTH(CSTORE_WIDTH)
+  always_comb begin
+    for (int e = 0; e < WORD_ENTRIES; e++) begin
+      if (word_full_r || ENTRY_SEL_W'(e) < nonpivot_cnt_r[ENTRY_SEL_W-1:0]) begin
+        cstore_wdata[e] = pack_r[e];
+      end else begin
+        cstore_wdata[e] = '0;
+      end
+    end
+  end
+
+  lbo_ecc_enc #(
+      .WIDTH  (CSTORE_WORD_W),
+      .CHUNK_W(ECC_DATA_W)
+  ) u_cstore_enc (
+      .i_data (CSTORE_WORD_W'(cstore_wdata)),
+      .o_check(cstore_wcheck)
+  );
+
+  // INJECTION
+  // Every column store write covers the whole word, so any chunk of the word
+  // takes the flip. The first word written after the arm uses it up.
+  assign inject = cstore_we && i_inject.armed && i_inject.ram == RAM_CSTORE
+      && i_inject.chunk < MEM_CHUNK_W'(CSTORE_CHUNKS);
+
+  lbo_ram_ecc #(
+      .DEPTH  (CSTORE_DEPTH),
+      .WIDTH  (CSTORE_WORD_W),
+      .CHUNK_W(ECC_DATA_W)
   ) u_cstore (
-      .i_clk  (i_clk),
-      .i_ce   (cstore_ce),
-      .i_we   (cstore_we),
-      .i_addr (cstore_addr),
-      .i_wdata(CSTORE_WIDTH'(pack_r)),
-      .o_rdata(cstore_rdata)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ce        (cstore_ce),
+      .i_we        (cstore_we),
+      .i_addr      (cstore_addr),
+      .i_wdata     (CSTORE_WORD_W'(cstore_wdata)),
+      .i_wcheck    (cstore_wcheck),
+      .i_flip_en   (inject),
+      .i_flip_chunk(i_inject.chunk),
+      .i_flip_bit0 (i_inject.bit0),
+      .i_flip_bit1 (i_inject.bit1),
+      .i_flip_two  (i_inject.two),
+      .i_use       (i_cstore_rd_use),
+      .o_rdata     (cstore_rdata),
+      .o_flag      (o_cstore_rd_flag)
   );
 
   assign o_cstore_rd_data = cstore_word_t'(cstore_rdata);
   assign o_lbuf           = lbuf_r;
+  assign o_inject_used    = inject;
 
   // PRIOR OF EACH PIVOT ROW
   logic [M_MAX-1:0][PRIOR_W-1:0] row_prior_r;
@@ -200,6 +248,29 @@ module lbo_osd0
   a_cstore_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cstore_we && i_cstore_rd_en))
   else $error("column store read during a write");
+
+  a_read_use_only_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cstore_rd_en |-> i_cstore_rd_use == '0)
+  else $error("column store use mask without a read");
+
+  a_inject_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_used |-> cstore_we && i_inject.armed)
+  else $error("injection used without a column store write");
+
+  logic [CSTORE_ADDR_W:0] next_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      next_word <= '0;
+    end else if (cstore_we) begin
+      next_word <= next_word + 1'b1;
+    end
+  end
+
+  a_words_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cstore_we |-> {1'b0, cstore_addr} == next_word)
+  else $error("column store word written out of order");
 
   a_nonpivot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

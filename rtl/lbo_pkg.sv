@@ -59,11 +59,11 @@ package lbo_pkg;
   localparam int CP_FILL = 8;  // check pass = L + CP_FILL
   localparam int VP_FILL = 8;  // variable pass = L + VP_FILL
   localparam int SORT_CYCLES = N_MAX / 4 + 16;
-  localparam int LOAD_CYCLES = N_MAX + 4;
+  localparam int LOAD_CYCLES = N_MAX + 5;
   localparam int ELIM_FILL = 4;  // elimination = N + ELIM_FILL
   localparam int OSD0_CYCLES = 16;
   localparam int OSD_FIXED = SORT_CYCLES + LOAD_CYCLES + ELIM_FILL + OSD0_CYCLES;
-  localparam int CS_LAT = 12;  // sweep group issue to merge
+  localparam int CS_LAT = 13;  // sweep start to merge of group 0
   localparam int HE_FILL = 6;  // H.e check = ceil(N/8) + HE_FILL
 
   // PORT AND PACKET SHAPES
