@@ -2,25 +2,30 @@
 module lbo_osd_cs
   import lbo_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_start,
-    input  logic                                        i_abort,
-    input  logic          [    NCNT_W-1:0]              i_nonpivots,
-    input  logic          [  LAMBDA_W-1:0]              i_lambda,
-    input  logic          [     M_MAX-1:0][DELTA_W-1:0] i_delta,
-    input  logic          [     M_MAX-1:0]              i_sol0,
-    output logic                                        o_cstore_rd_en,
-    output logic          [     COL_W-4:0]              o_cstore_rd_addr,
-    input  cstore_entry_t [EVALUATORS-1:0]              i_cstore_rd_data,
-    input  cstore_entry_t [LAMBDA_MAX-1:0]              i_lbuf,
-    output logic                                        o_busy,
-    output logic                                        o_best_wr,
-    output logic          [     M_MAX-1:0]              o_best_sol,
-    output logic          [           1:0]              o_best_flip_valid,
-    output logic          [           1:0][  COL_W-1:0] o_best_flip_col,
-    output logic          [  SCORED_W-1:0]              o_best_scored,
-    output logic                                        o_best_complete
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_start,
+    input  logic                                           i_abort,
+    input  logic          [       NCNT_W-1:0]              i_nonpivots,
+    input  logic          [     LAMBDA_W-1:0]              i_lambda,
+    input  logic          [        M_MAX-1:0][DELTA_W-1:0] i_delta,
+    input  logic          [        M_MAX-1:0]              i_sol0,
+    output logic                                           o_cstore_rd_en,
+    output logic          [        COL_W-4:0]              o_cstore_rd_addr,
+    output logic          [CSTORE_CHUNKS-1:0]              o_cstore_rd_use,
+    input  cstore_entry_t [   EVALUATORS-1:0]              i_cstore_rd_data,
+    input  mem_flag_t                                      i_cstore_rd_flag,
+    input  cstore_entry_t [   LAMBDA_MAX-1:0]              i_lbuf,
+    output logic                                           o_busy,
+    output logic                                           o_best_wr,
+    output logic          [        M_MAX-1:0]              o_best_sol,
+    output logic          [              1:0]              o_best_flip_valid,
+    output logic          [              1:0][  COL_W-1:0] o_best_flip_col,
+    output logic          [     SCORED_W-1:0]              o_best_scored,
+    output logic                                           o_best_complete,
+    output logic                                           o_mem_ev,
+    output mem_flag_t                                      o_mem_flag,
+    output logic                                           o_done
 );
 
   localparam int EVAL_LAT = 4;
@@ -31,6 +36,7 @@ module lbo_osd_cs
   localparam int PAIR_IDX_W = $clog2(LAMBDA_MAX);
   localparam int COUNT_W = LANE_W + 1;
   localparam int ISSUE_DELAY = 3;  // start to first column store read
+  localparam int LIVE_W = LANE_W + 1;  // live entries of a word, 1..8
 
   // PAIR TABLE
   // Pairs a < b < LAMBDA_MAX in lexicographic order; entry p of group y is lane p - 8y.
@@ -53,6 +59,21 @@ module lbo_osd_cs
   localparam pair_table_t PAIR_A = pair_table(1'b0);
   localparam pair_table_t PAIR_B = pair_table(1'b1);
 
+  // FIRST ENTRY OF EACH COLUMN STORE CHUNK
+  // Chunk j counts when the word has more live entries than the entry that
+  // holds bit 64 j.
+  typedef logic [CSTORE_CHUNKS-1:0][LANE_W-1:0] chunk_entry_t;
+
+  function automatic chunk_entry_t chunk_entry_table();
+    chunk_entry_t table_value;
+    for (int j = 0; j < CSTORE_CHUNKS; j++) begin
+      table_value[j] = LANE_W'((j * ECC_DATA_W) / CSTORE_ENTRY_W);
+    end
+    return table_value;
+  endfunction
+
+  localparam chunk_entry_t CHUNK_ENTRY = chunk_entry_table();
+
   // CANDIDATE LANE
   typedef struct packed {
     logic                  valid;
@@ -72,6 +93,8 @@ module lbo_osd_cs
   logic        [      M_MAX-1:0]            sol0_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff;
   logic        [    GROUP_W-1:0]            w1_groups;
+  logic                                     stop;  // merge with an uncorrectable read
+  logic                                     flush;
 
   // BEST RECORD
   logic signed [     COST_W-1:0]            best_cost_r;
@@ -82,9 +105,10 @@ module lbo_osd_cs
 
   assign lambda_eff = (NCNT_W'(i_lambda) < i_nonpivots) ? i_lambda : LAMBDA_W'(i_nonpivots);
   assign w1_groups  = GROUP_W'((i_nonpivots + NCNT_W'(EVALUATORS - 1)) >> LANE_W);
+  assign flush      = !i_rst_n || i_abort || stop;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
+    if (flush) begin
       run_r     <= 1'b0;
       issue_r   <= 1'b0;
       start_d_r <= '0;
@@ -93,7 +117,7 @@ module lbo_osd_cs
       start_d_r <= {start_d_r[ISSUE_DELAY-2:0], i_start};
       if (i_start) begin
         run_r <= 1'b1;
-      end else if (o_best_complete) begin
+      end else if (o_done) begin
         run_r <= 1'b0;
       end
       if (start_d_r[ISSUE_DELAY-2]) begin
@@ -119,20 +143,51 @@ module lbo_osd_cs
   end
 
   // COLUMN STORE READ
+  // Only weight-1 groups read. The use mask counts a chunk when it holds a
+  // bit of a live entry, u[8x + e] with 8x + e < K.
+  logic [NCNT_W-1:0] remaining;
+  logic [LIVE_W-1:0] live;
+  logic [CSTORE_CHUNKS-1:0] chunk_use;
+
+  assign remaining = nonpivots_r - NCNT_W'({group_r, LANE_W'(0)});
+  assign live      = (remaining >= NCNT_W'(EVALUATORS)) ? LIVE_W'(EVALUATORS) : LIVE_W'(remaining);
+
+  always_comb begin
+    for (int j = 0; j < CSTORE_CHUNKS; j++) begin
+      chunk_use[j] = live > LIVE_W'(CHUNK_ENTRY[j]);
+    end
+  end
+
   assign o_cstore_rd_en   = issue_r && (group_r < w1_groups_r);
   assign o_cstore_rd_addr = (COL_W - 3)'(group_r);
+  assign o_cstore_rd_use  = o_cstore_rd_en ? chunk_use : '0;
+
+  // READ WAIT
+  // The column store answers two cycles after the read, so the group waits a
+  // cycle here before its lookup.
+  logic               look_valid_r;
+  logic [GROUP_W-1:0] look_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (flush) begin
+      look_valid_r <= 1'b0;
+    end else begin
+      look_valid_r <= issue_r;
+    end
+    look_group_r <= group_r;
+  end
 
   // PAIR LOOKUP
-  // The pair table and the candidate limits are read in the issue cycle and
+  // The pair table and the candidate limits are read in the wait cycle and
   // registered per lane, so the select stage only has the buffer read and the
   // weight sum behind its flops.
-  logic [    GROUP_W-1:0]                 pair_group;
-  logic [ EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_first_r;
-  logic [ EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_second_r;
-  logic [ EVALUATORS-1:0]                 sel_pair_ok_r;  // b < lambda'
-  logic [ EVALUATORS-1:0]                 sel_col_ok_r;  // u < K
+  logic [   GROUP_W-1:0]                 pair_group;
+  logic [EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_first_r;
+  logic [EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_second_r;
+  logic [EVALUATORS-1:0]                 sel_pair_ok_r;  // b < lambda'
+  logic [EVALUATORS-1:0]                 sel_col_ok_r;  // u < K
 
-  assign pair_group = group_r - w1_groups_r;
+  assign pair_group = look_group_r - w1_groups_r;
 
   for (genvar i = 0; i < EVALUATORS; i++) begin : g_pair_lookup
     logic [$clog2(W2_PAIRS)-1:0] pair_index;
@@ -143,7 +198,7 @@ module lbo_osd_cs
     assign pair_index = $clog2(W2_PAIRS)'({pair_group, LANE_W'(i)});
     assign first = PAIR_A[pair_index];
     assign second = PAIR_B[pair_index];
-    assign position = {group_r, LANE_W'(i)};
+    assign position = {look_group_r, LANE_W'(i)};
 
     always_ff @(posedge i_clk) begin
       sel_first_r[i]   <= first;
@@ -160,16 +215,19 @@ module lbo_osd_cs
   logic        [EVALUATORS-1:0][M_MAX-1:0] lane_mask;
   logic signed [  WEIGHT_W-1:0]            lane_weight [EVALUATORS];
   lane_tag_t   [EVALUATORS-1:0]            lane_tag;
+  mem_flag_t                               sel_flag;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
+    if (flush) begin
       sel_valid_r <= 1'b0;
     end else begin
-      sel_valid_r <= issue_r;
+      sel_valid_r <= look_valid_r;
     end
-    sel_w2_r   <= (group_r >= w1_groups_r);
-    sel_last_r <= (group_r == last_group_r);
+    sel_w2_r   <= (look_group_r >= w1_groups_r);
+    sel_last_r <= (look_group_r == last_group_r);
   end
+
+  assign sel_flag = (sel_valid_r && !sel_w2_r) ? i_cstore_rd_flag : '0;
 
   for (genvar i = 0; i < EVALUATORS; i++) begin : g_lane_select
     logic [PAIR_IDX_W-1:0] first;
@@ -207,6 +265,7 @@ module lbo_osd_cs
 
   logic        [COST_STAGE:0]                            pipe_valid_r;
   logic        [COST_STAGE:0]                            pipe_last_r;
+  mem_flag_t   [COST_STAGE:0]                            pipe_flag_r;
   lane_tag_t   [COST_STAGE:0][EVALUATORS-1:0]            pipe_tag_r;
   logic        [COST_STAGE:0][EVALUATORS-1:0][M_MAX-1:0] pipe_mask_r;
   logic signed [WEIGHT_W-1:0]                            pipe_weight_r[EVAL_LAT+1] [EVALUATORS];
@@ -214,12 +273,13 @@ module lbo_osd_cs
   logic signed [  COST_W-1:0]                            cost_r       [EVALUATORS];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
+    if (flush) begin
       pipe_valid_r <= '0;
     end else begin
       pipe_valid_r <= {pipe_valid_r[COST_STAGE-1:0], sel_valid_r};
     end
     pipe_last_r      <= {pipe_last_r[COST_STAGE-1:0], sel_last_r};
+    pipe_flag_r      <= {pipe_flag_r[COST_STAGE-1:0], sel_flag};
     pipe_tag_r[0]    <= lane_tag;
     pipe_mask_r[0]   <= lane_mask;
     pipe_weight_r[0] <= lane_weight;
@@ -254,6 +314,7 @@ module lbo_osd_cs
 
   logic                                 min_valid_r;
   logic                                 min_last_r;
+  mem_flag_t                            min_flag_r;
   logic        [   HALF-1:0]            pair_ok_r;
   logic signed [ COST_W-1:0]            pair_cost_r  [HALF];
   lane_tag_t   [   HALF-1:0]            pair_tag_r;
@@ -261,6 +322,7 @@ module lbo_osd_cs
   logic        [COUNT_W-1:0]            pair_count_r;
   logic                                 win_valid_r;
   logic                                 win_last_r;
+  mem_flag_t                            win_flag_r;
   logic                                 win_ok_r;
   logic signed [ COST_W-1:0]            win_cost_r;
   lane_tag_t                            win_tag_r;
@@ -274,7 +336,7 @@ module lbo_osd_cs
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
+    if (flush) begin
       min_valid_r <= 1'b0;
       win_valid_r <= 1'b0;
     end else begin
@@ -311,6 +373,7 @@ module lbo_osd_cs
     pair_ok_r    <= pair_ok;
     pair_count_r <= lane_count;
     min_last_r   <= pipe_last_r[COST_STAGE];
+    min_flag_r   <= pipe_flag_r[COST_STAGE];
   end
 
   logic        [       1:0]      quad_pick_hi;
@@ -339,14 +402,20 @@ module lbo_osd_cs
     win_ok_r    <= quad_ok[0] || quad_ok[1];
     win_count_r <= pair_count_r;
     win_last_r  <= min_last_r;
+    win_flag_r  <= min_flag_r;
   end
 
   // MERGE
-  // Strictly lower cost only, so the best so far, an earlier candidate, keeps a tie.
+  // Strictly lower cost only, so the best so far, an earlier candidate, keeps a
+  // tie. A group whose read was uncorrectable is not merged and ends the
+  // sweep, and the groups behind it in the pipeline are dropped with it.
+  logic merge;
   logic improve;
 
+  assign merge             = win_valid_r && run_r && !i_abort;
+  assign stop              = merge && win_flag_r.ue.valid;
   assign improve           = win_valid_r && win_ok_r && (win_cost_r < best_cost_r);
-  assign o_best_wr         = win_valid_r && run_r && !i_abort;
+  assign o_best_wr         = merge && !win_flag_r.ue.valid;
   assign o_best_complete   = o_best_wr && win_last_r;
   assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
   assign o_best_flip_valid = improve ? win_tag_r.flip_valid : best_flip_valid_r;
@@ -354,6 +423,9 @@ module lbo_osd_cs
   assign unused_win_valid = win_tag_r.valid;
   assign o_best_flip_col  = improve ? win_tag_r.flip_col : best_flip_col_r;
   assign o_best_scored    = scored_r + SCORED_W'(win_count_r);
+  assign o_mem_ev         = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
+  assign o_mem_flag       = win_flag_r;
+  assign o_done           = o_best_complete || stop;
   assign o_busy           = run_r;
 
   always_ff @(posedge i_clk) begin
@@ -388,6 +460,26 @@ module lbo_osd_cs
   a_merge_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_valid_r |-> run_r || $past(i_abort))
   else $error("merge outside a sweep");
+  a_use_with_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cstore_rd_en |-> o_cstore_rd_use[0])
+  else $error("column store read without its first chunk counted");
+  a_use_only_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cstore_rd_en |-> o_cstore_rd_use == '0)
+  else $error("use mask without a column store read");
+  a_no_flag_on_w2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r && sel_w2_r |-> !i_cstore_rd_flag.ce.valid && !i_cstore_rd_flag.ue.valid)
+  else $error("flag on a weight-2 group, which reads no RAM");
+  a_ue_drops_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !o_best_wr && o_done && o_mem_ev)
+  else $error("uncorrectable group merged or the sweep went on");
+  a_ue_ends_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop |=> !run_r && !issue_r && !look_valid_r && !sel_valid_r && pipe_valid_r == '0
+        && !min_valid_r && !win_valid_r)
+  else $error("sweep still running after an uncorrectable group");
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
+  else $error("sweep ended twice");
 `endif
 
 endmodule
