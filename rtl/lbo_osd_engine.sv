@@ -2,37 +2,44 @@
 module lbo_osd_engine
   import lbo_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_start,
-    input  job_tag_t                                i_tag,
-    input  logic        [   M_MAX-1:0]              i_syndrome,
-    input  logic        [   N_MAX-1:0][ POST_W-1:0] i_post,
-    input  logic                                    i_abort,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_start,
+    input  job_tag_t                                  i_tag,
+    input  logic        [     M_MAX-1:0]              i_syndrome,
+    input  logic        [     N_MAX-1:0][ POST_W-1:0] i_post,
+    input  logic                                      i_abort,
     // The iteration limit, scaling and schedule length are the BP engine's.
     // verilator lint_off UNUSEDSIGNAL
-    input  bank_param_t                             i_param,
+    input  bank_param_t                               i_param,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [   N_MAX-1:0][PRIOR_W-1:0] i_prior,
-    output logic                                    o_dense_rd_en,
-    output logic        [   COL_W-1:0]              o_dense_rd_addr,
-    input  logic        [   M_MAX-1:0]              i_dense_rd_data,
-    output logic                                    o_busy,
-    output job_tag_t                                o_tag,
-    output logic                                    o_map_wr,
-    output logic        [   COL_W-1:0]              o_map_col,
-    output map_entry_t                              o_map_entry,
-    output logic                                    o_osd0_wr,
-    output logic        [  MCNT_W-1:0]              o_rank,
-    output logic                                    o_inconsistent,
-    output logic        [   M_MAX-1:0]              o_sol0,
-    output logic                                    o_best_wr,
-    output logic        [   M_MAX-1:0]              o_best_sol,
-    output logic        [         1:0]              o_best_flip_valid,
-    output logic        [         1:0][  COL_W-1:0] o_best_flip_col,
-    output logic        [SCORED_W-1:0]              o_best_scored,
-    output logic                                    o_best_complete,
-    output logic                                    o_done
+    input  logic        [     N_MAX-1:0][PRIOR_W-1:0] i_prior,
+    output logic                                      o_dense_rd_en,
+    output logic        [     COL_W-1:0]              o_dense_rd_addr,
+    output logic        [DENSE_UNIT-1:0]              o_dense_rd_use,
+    input  logic        [     M_MAX-1:0]              i_dense_rd_data,
+    input  mem_flag_t                                 i_dense_rd_flag,
+    input  mem_inject_t                               i_inject,
+    output logic                                      o_inject_used,
+    output logic                                      o_busy,
+    output job_tag_t                                  o_tag,
+    output logic                                      o_map_wr,
+    output logic        [     COL_W-1:0]              o_map_col,
+    output map_entry_t                                o_map_entry,
+    output logic                                      o_osd0_wr,
+    output logic        [    MCNT_W-1:0]              o_rank,
+    output logic                                      o_inconsistent,
+    output logic        [     M_MAX-1:0]              o_sol0,
+    output logic                                      o_best_wr,
+    output logic        [     M_MAX-1:0]              o_best_sol,
+    output logic        [           1:0]              o_best_flip_valid,
+    output logic        [           1:0][  COL_W-1:0] o_best_flip_col,
+    output logic        [  SCORED_W-1:0]              o_best_scored,
+    output logic                                      o_best_complete,
+    output logic                                      o_mem_ev,
+    output ram_e                                      o_mem_ram,
+    output mem_flag_t                                 o_mem_flag,
+    output logic                                      o_done
 );
 
   localparam int CNT_W = $clog2(LOAD_CYCLES + 1) + 1;
@@ -130,27 +137,41 @@ module lbo_osd_engine
   // LOADER
   // Every position of the permutation is loaded, and positions at or above N
   // go in as zero columns. This pads the load so that sorted column 0 always
-  // reaches the retire position.
-  logic             load_issue;
-  logic             rd_en_r;
-  logic [COL_W-1:0] rd_addr_r;
-  logic             rd_keep_r;
-  logic             data_valid_r;
-  logic             data_keep_r;
-  logic             shift_r;
-  logic [M_MAX-1:0] shift_col_r;
-  logic [M_MAX-1:0] row_mask_r;
+  // reaches the retire position. A read in t returns its column and flags in
+  // t + 2.
+  logic                  load_issue;
+  logic                  rd_en_r;
+  logic [     COL_W-1:0] rd_addr_r;
+  logic                  rd_keep_r;
+  logic [DENSE_UNIT-1:0] rd_use_r;
+  logic                  wait_valid_r;
+  logic                  wait_keep_r;
+  logic                  data_valid_r;
+  logic                  data_keep_r;
+  logic                  shift_r;
+  logic [     M_MAX-1:0] shift_col_r;
+  logic [     M_MAX-1:0] row_mask_r;
+  logic [DENSE_UNIT-1:0] dense_use;
 
   assign load_issue = phase_r == PH_LOAD && cnt_r < LOAD_COLUMNS;
+
+  // Table word d of a column counts when row 64 d is below M.
+  always_comb begin
+    for (int d = 0; d < DENSE_UNIT; d++) begin
+      dense_use[d] = row_mask_r[d*64];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_start) begin
       rd_en_r      <= 1'b0;
+      wait_valid_r <= 1'b0;
       data_valid_r <= 1'b0;
       shift_r      <= 1'b0;
     end else begin
       rd_en_r      <= load_issue;
-      data_valid_r <= rd_en_r;
+      wait_valid_r <= rd_en_r;
+      data_valid_r <= wait_valid_r;
       shift_r      <= data_valid_r;
     end
   end
@@ -160,13 +181,36 @@ module lbo_osd_engine
     if (load_issue) begin
       rd_addr_r <= perm[cnt_r[COL_W-1:0]];
       rd_keep_r <= NCNT_W'(cnt_r) < n_r;
+      rd_use_r  <= (NCNT_W'(cnt_r) < n_r) ? dense_use : '0;
     end
-    data_keep_r <= rd_keep_r;
+    wait_keep_r <= rd_keep_r;
+    data_keep_r <= wait_keep_r;
     shift_col_r <= data_keep_r ? (i_dense_rd_data & row_mask_r) : '0;
   end
 
   assign o_dense_rd_en   = rd_en_r;
   assign o_dense_rd_addr = rd_addr_r;
+  assign o_dense_rd_use  = rd_en_r ? rd_use_r : '0;
+
+  // DENSE FLAGS
+  // The first CE and the first UE of the load, by read order, are kept for the
+  // act at E0. Flags are taken only in the return cycle of this job's own
+  // reads, so a read left in flight by an abort cannot mark the next job.
+  mem_flag_t dense_flag_r;
+  logic      dense_ue;
+  logic      dense_ev;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      dense_flag_r <= '0;
+    end else if (data_valid_r) begin
+      if (!dense_flag_r.ce.valid && i_dense_rd_flag.ce.valid) dense_flag_r.ce <= i_dense_rd_flag.ce;
+      if (!dense_flag_r.ue.valid && i_dense_rd_flag.ue.valid) dense_flag_r.ue <= i_dense_rd_flag.ue;
+    end
+  end
+
+  assign dense_ue = dense_flag_r.ue.valid;
+  assign dense_ev = e0 && (dense_flag_r.ce.valid || dense_flag_r.ue.valid);
 
   // ELIMINATION
   logic              elim_start;
@@ -235,14 +279,16 @@ module lbo_osd_engine
   assign finish = phase_r == PH_ELIM && cnt_r == CNT_W'(n_r) + 1'b1;
 
   // OSD-0 AND COLUMN STORE
-  logic                                        osd0_ready;
-  logic          [    NCNT_W-1:0]              nonpivots;
-  logic          [     M_MAX-1:0][DELTA_W-1:0] delta;
-  logic                                        cstore_rd_en;
-  logic          [     COL_W-4:0]              cstore_rd_addr;
-  cstore_entry_t [EVALUATORS-1:0]              cstore_rd_data;
-  cstore_entry_t [LAMBDA_MAX-1:0]              lbuf;
-  logic                                        map_wr;
+  logic                                           osd0_ready;
+  logic          [       NCNT_W-1:0]              nonpivots;
+  logic          [        M_MAX-1:0][DELTA_W-1:0] delta;
+  logic                                           cstore_rd_en;
+  logic          [        COL_W-4:0]              cstore_rd_addr;
+  logic          [CSTORE_CHUNKS-1:0]              cstore_rd_use;
+  cstore_entry_t [   EVALUATORS-1:0]              cstore_rd_data;
+  mem_flag_t                                      cstore_rd_flag;
+  cstore_entry_t [   LAMBDA_MAX-1:0]              lbuf;
+  logic                                           map_wr;
 
   lbo_osd0 u_osd0 (
       .i_clk           (i_clk),
@@ -272,20 +318,28 @@ module lbo_osd_engine
       .o_delta         (delta),
       .i_cstore_rd_en  (cstore_rd_en),
       .i_cstore_rd_addr(cstore_rd_addr),
+      .i_cstore_rd_use (cstore_rd_use),
       .o_cstore_rd_data(cstore_rd_data),
-      .o_lbuf          (lbuf)
+      .o_cstore_rd_flag(cstore_rd_flag),
+      .o_lbuf          (lbuf),
+      .i_inject        (i_inject),
+      .o_inject_used   (o_inject_used)
   );
 
+  // A UE in the load stops the job at E0 with no OSD-0 write.
   assign o_map_wr  = map_wr && phase_r == PH_ELIM;
-  assign o_osd0_wr = e0;
+  assign o_osd0_wr = e0 && !dense_ue;
 
   // CANDIDATE SWEEP
-  logic cs_start;
-  logic cs_busy;
-  logic cs_best_wr;
-  logic cs_best_complete;
+  logic      cs_start;
+  logic      cs_busy;
+  logic      cs_best_wr;
+  logic      cs_best_complete;
+  logic      cs_mem_ev;
+  mem_flag_t cs_mem_flag;
+  logic      cs_done;
 
-  assign cs_start = e0 && !o_inconsistent;
+  assign cs_start = e0 && !o_inconsistent && !dense_ue;
 
   lbo_osd_cs u_cs (
       .i_clk            (i_clk),
@@ -298,7 +352,9 @@ module lbo_osd_engine
       .i_sol0           (o_sol0),
       .o_cstore_rd_en   (cstore_rd_en),
       .o_cstore_rd_addr (cstore_rd_addr),
+      .o_cstore_rd_use  (cstore_rd_use),
       .i_cstore_rd_data (cstore_rd_data),
+      .i_cstore_rd_flag (cstore_rd_flag),
       .i_lbuf           (lbuf),
       .o_busy           (cs_busy),
       .o_best_wr        (cs_best_wr),
@@ -306,7 +362,10 @@ module lbo_osd_engine
       .o_best_flip_valid(o_best_flip_valid),
       .o_best_flip_col  (o_best_flip_col),
       .o_best_scored    (o_best_scored),
-      .o_best_complete  (cs_best_complete)
+      .o_best_complete  (cs_best_complete),
+      .o_mem_ev         (cs_mem_ev),
+      .o_mem_flag       (cs_mem_flag),
+      .o_done           (cs_done)
   );
 
   always_ff @(posedge i_clk) begin
@@ -314,14 +373,18 @@ module lbo_osd_engine
       sweep_r <= 1'b0;
     end else if (cs_start) begin
       sweep_r <= 1'b1;
-    end else if (cs_best_wr && cs_best_complete) begin
+    end else if (cs_done) begin
       sweep_r <= 1'b0;
     end
   end
 
+  // MEMORY ACTS AND DONE
   assign o_best_wr       = cs_best_wr && sweep_r;
   assign o_best_complete = cs_best_complete && sweep_r;
-  assign o_done          = (e0 && o_inconsistent) || (cs_best_wr && cs_best_complete && sweep_r);
+  assign o_mem_ev        = dense_ev || (cs_mem_ev && sweep_r);
+  assign o_mem_ram       = e0 ? RAM_DENSE : RAM_CSTORE;
+  assign o_mem_flag      = e0 ? dense_flag_r : cs_mem_flag;
+  assign o_done          = (e0 && (o_inconsistent || dense_ue)) || (cs_done && sweep_r);
   assign o_busy          = phase_r != PH_IDLE || sweep_r;
   assign o_tag           = tag_r;
 
@@ -360,6 +423,35 @@ module lbo_osd_engine
   a_sweep_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_r && !cs_start |-> !cs_busy)
   else $error("sweep busy outside its phase");
+
+  a_dense_use_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_dense_rd_en |-> o_dense_rd_use == '0)
+  else $error("dense use mask without a read");
+
+  a_dense_flag_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_valid_r && (i_dense_rd_flag.ce.valid || i_dense_rd_flag.ue.valid) |-> $past(
+      o_dense_rd_use != '0, 2
+  ))
+  else $error("dense flag on a read with no counted chunk");
+
+  a_dense_ue_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    e0 && dense_ue |-> o_done && o_mem_ev && !o_osd0_wr && !cs_start)
+  else $error("dense UE at E0 did not stop the job");
+
+  a_dense_ue_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e0 && dense_ue |=> !o_busy)
+  else $error("engine held after a dense UE");
+
+  a_mem_ev_at_act :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_ev |-> e0 || o_best_wr || o_done)
+  else $error("memory event outside E0 and the merges");
+
+  a_cstore_ue_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_ev && o_mem_ram == RAM_CSTORE && o_mem_flag.ue.valid |-> o_done && !o_best_wr ##1 !o_busy)
+  else $error("sweep went on after a column store UE");
 
   a_map_in_elim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_wr |-> phase_r == PH_ELIM || $past(
