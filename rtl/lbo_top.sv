@@ -147,6 +147,18 @@ module lbo_top
   logic                                                       dense_rd_en;
   logic        [     COL_W-1:0]                               dense_rd_addr;
   logic        [     M_MAX-1:0]                               dense_rd_data;
+  mem_flag_t                                                  dense_rd_flag;
+  mem_inject_t                                                osd_inject;
+  // The dense use mask, the OSD memory acts and the injection handshake have
+  // no taker until the code store, the sequencer and the registers carry
+  // memory protection.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [DENSE_UNIT-1:0]                               dense_rd_use;
+  logic                                                       osd_inject_used;
+  logic                                                       osd_mem_ev;
+  ram_e                                                       osd_mem_ram;
+  mem_flag_t                                                  osd_mem_flag;
+  // verilator lint_on UNUSEDSIGNAL
 
   // EGRESS
   logic                                                       cut_valid;
@@ -335,7 +347,11 @@ module lbo_top
       .i_prior          (bank_prior[osd_bank]),
       .o_dense_rd_en    (dense_rd_en),
       .o_dense_rd_addr  (dense_rd_addr),
+      .o_dense_rd_use   (dense_rd_use),
       .i_dense_rd_data  (dense_rd_data),
+      .i_dense_rd_flag  (dense_rd_flag),
+      .i_inject         (osd_inject),
+      .o_inject_used    (osd_inject_used),
       .o_busy           (osd_busy),
       .o_tag            (osd_tag_out),
       .o_map_wr         (osd_map_wr),
@@ -351,8 +367,14 @@ module lbo_top
       .o_best_flip_col  (best_flip_col),
       .o_best_scored    (best_scored),
       .o_best_complete  (best_complete),
+      .o_mem_ev         (osd_mem_ev),
+      .o_mem_ram        (osd_mem_ram),
+      .o_mem_flag       (osd_mem_flag),
       .o_done           (osd_done)
   );
+
+  assign dense_rd_flag = '0;
+  assign osd_inject    = '0;
 
   // CORRECTION EGRESS
   lbo_egress u_egress (
