@@ -4,33 +4,39 @@ module tb_lbo_osd_cs;
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int TRIALS = 40;
+  localparam int TRIALS = 60;
   localparam int CS_WORDS = N_MAX / EVALUATORS;
+  localparam int READ_LAT = 2;
 
-  logic                                        clk = 1'b0;
-  logic                                        rst_n;
-  logic                                        start;
-  logic                                        abort;
-  logic          [    NCNT_W-1:0]              nonpivots;
-  logic          [  LAMBDA_W-1:0]              lambda;
-  logic signed   [    COST_W-1:0]              cost0;
-  logic          [     M_MAX-1:0][DELTA_W-1:0] delta;
-  logic          [     M_MAX-1:0]              sol0;
-  logic                                        rd_en;
-  logic          [     COL_W-4:0]              rd_addr;
-  cstore_entry_t [EVALUATORS-1:0]              rd_data;
-  cstore_entry_t [LAMBDA_MAX-1:0]              lbuf;
-  logic                                        busy;
-  logic                                        best_wr;
-  logic          [     M_MAX-1:0]              best_sol;
-  logic          [           1:0]              best_flip_valid;
-  logic          [           1:0][  COL_W-1:0] best_flip_col;
-  logic          [  SCORED_W-1:0]              best_scored;
-  logic                                        best_complete;
+  logic                                           clk = 1'b0;
+  logic                                           rst_n;
+  logic                                           start;
+  logic                                           abort;
+  logic          [       NCNT_W-1:0]              nonpivots;
+  logic          [     LAMBDA_W-1:0]              lambda;
+  logic signed   [       COST_W-1:0]              cost0;
+  logic          [        M_MAX-1:0][DELTA_W-1:0] delta;
+  logic          [        M_MAX-1:0]              sol0;
+  logic                                           rd_en;
+  logic          [        COL_W-4:0]              rd_addr;
+  logic          [CSTORE_CHUNKS-1:0]              rd_use;
+  cstore_entry_t [   EVALUATORS-1:0]              rd_data;
+  mem_flag_t                                      rd_flag;
+  cstore_entry_t [   LAMBDA_MAX-1:0]              lbuf;
+  logic                                           busy;
+  logic                                           best_wr;
+  logic          [        M_MAX-1:0]              best_sol;
+  logic          [              1:0]              best_flip_valid;
+  logic          [              1:0][  COL_W-1:0] best_flip_col;
+  logic          [     SCORED_W-1:0]              best_scored;
+  logic                                           best_complete;
+  logic                                           mem_ev;
+  mem_flag_t                                      mem_flag;
+  logic                                           done;
 
-  cstore_entry_t                               store           [N_MAX];
-  int                                          errors = 0;
-  longint                                      cycle = 0;
+  cstore_entry_t                                  store           [N_MAX];
+  int                                             errors = 0;
+  longint                                         cycle = 0;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -46,7 +52,9 @@ module tb_lbo_osd_cs;
       .i_sol0           (sol0),
       .o_cstore_rd_en   (rd_en),
       .o_cstore_rd_addr (rd_addr),
+      .o_cstore_rd_use  (rd_use),
       .i_cstore_rd_data (rd_data),
+      .i_cstore_rd_flag (rd_flag),
       .i_lbuf           (lbuf),
       .o_busy           (busy),
       .o_best_wr        (best_wr),
@@ -54,13 +62,71 @@ module tb_lbo_osd_cs;
       .o_best_flip_valid(best_flip_valid),
       .o_best_flip_col  (best_flip_col),
       .o_best_scored    (best_scored),
-      .o_best_complete  (best_complete)
+      .o_best_complete  (best_complete),
+      .o_mem_ev         (mem_ev),
+      .o_mem_flag       (mem_flag),
+      .o_done           (done)
   );
 
   // COLUMN STORE MODEL
+  // Data and flags come two cycles after the read, as from the protected RAM.
+  // An error planted in a word shows as a flag only where the read counts its
+  // chunk, and the use mask is checked against the specification's rule.
+  int                       plant_kind        [CS_WORDS];  // 0 none, 1 CE, 2 UE
+  int                       plant_chunk       [CS_WORDS];
+  int                       plant_bit         [CS_WORDS];
+  int                       trial_k;
+  int                       ce_merges = 0;
+  int                       ue_stops = 0;
+  int                       unused_plants = 0;
+  logic                     rd_valid_r;
+  logic [        COL_W-4:0] rd_addr_r;
+  logic [CSTORE_CHUNKS-1:0] rd_use_r;
+
+  function automatic logic [CSTORE_CHUNKS-1:0] expected_use(input int word, input int k);
+    int live;
+    logic [CSTORE_CHUNKS-1:0] use_mask;
+    live = k - word * EVALUATORS;
+    if (live > EVALUATORS) live = EVALUATORS;
+    for (int j = 0; j < CSTORE_CHUNKS; j++) use_mask[j] = (64 * j) < (live * CSTORE_ENTRY_W);
+    return use_mask;
+  endfunction
+
   always @(posedge clk) begin
-    if (rd_en) begin
-      for (int i = 0; i < EVALUATORS; i++) rd_data[i] <= store[rd_addr*EVALUATORS+i];
+    rd_valid_r <= rst_n && rd_en;
+    rd_addr_r  <= rd_addr;
+    rd_use_r   <= rd_use;
+    rd_flag    <= '0;
+    if (rd_en && rd_use != expected_use(int'(rd_addr), trial_k)) begin
+      $display("ERROR word %0d: use mask %b, expected %b", rd_addr, rd_use, expected_use(
+               int'(rd_addr), trial_k));
+      errors++;
+    end
+    if (!rd_en && rd_use != '0) begin
+      $display("ERROR use mask %b without a read", rd_use);
+      errors++;
+    end
+    if (rd_valid_r) begin
+      for (int i = 0; i < EVALUATORS; i++) rd_data[i] <= store[rd_addr_r*EVALUATORS+i];
+      if (plant_kind[rd_addr_r] != 0 && rd_use_r[plant_chunk[rd_addr_r]]) begin
+        if (plant_kind[rd_addr_r] == 1) begin
+          rd_flag.ce.valid   <= 1'b1;
+          rd_flag.ce.addr    <= MEM_ADDR_W'(rd_addr_r);
+          rd_flag.ce.chunk   <= MEM_CHUNK_W'(plant_chunk[rd_addr_r]);
+          rd_flag.ce.bit_pos <= ECC_BIT_W'(plant_bit[rd_addr_r]);
+        end else begin
+          rd_flag.ue.valid <= 1'b1;
+          rd_flag.ue.addr  <= MEM_ADDR_W'(rd_addr_r);
+          rd_flag.ue.chunk <= MEM_CHUNK_W'(plant_chunk[rd_addr_r]);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && mem_ev && !(best_wr || done)) begin
+      $display("ERROR memory event away from a merge");
+      errors++;
     end
   end
 
@@ -84,9 +150,12 @@ module tb_lbo_osd_cs;
     int exp_scored;
     longint t0;
     int cut;
+    int plant_x;
+    bit stopped;
 
     k = (trial % 5 == 0) ? $urandom_range(0, 20) : $urandom_range(0, N_MAX - 1);
     nonpivots = NCNT_W'(k);
+    trial_k = k;
     lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
     cost0 = COST_W'($signed($urandom_range(0, 4000)) - 2000);
     for (int r = 0; r < M_MAX; r++) begin
@@ -112,22 +181,54 @@ module tb_lbo_osd_cs;
     exp_fc = '0;
     exp_scored = 1;
 
+    // Plant errors: trial % 4 is 1 for a CE, 2 for a UE with a second UE in
+    // the next word that must never act, and 3 for a UE in a chunk of the last
+    // word that no read counts.
+    for (int w = 0; w < CS_WORDS; w++) plant_kind[w] = 0;
+    plant_x = -1;
+    if (groups_w1 > 0 && trial % 4 != 0) begin
+      logic [CSTORE_CHUNKS-1:0] use_mask;
+      plant_x = (trial % 4 == 3) ? groups_w1 - 1 : $urandom_range(0, groups_w1 - 1);
+      use_mask = expected_use(plant_x, k);
+      plant_kind[plant_x] = (trial % 4 == 1) ? 1 : 2;
+      plant_bit[plant_x] = $urandom_range(0, ECC_CODE_W - 1);
+      if (trial % 4 == 3) begin
+        plant_chunk[plant_x] = CSTORE_CHUNKS - 1;
+        if (use_mask[CSTORE_CHUNKS-1]) plant_kind[plant_x] = 0;
+        else unused_plants++;
+        plant_x = -1;
+      end else begin
+        do
+        plant_chunk[plant_x] = $urandom_range(0, CSTORE_CHUNKS - 1);
+        while (!use_mask[plant_chunk[plant_x]]);
+      end
+      if (trial % 4 == 2 && plant_x + 1 < groups_w1) begin
+        plant_kind[plant_x+1]  = 2;
+        plant_chunk[plant_x+1] = 0;
+      end
+    end
+
     @(negedge clk);
     start = 1'b1;
     t0 = cycle;
     @(negedge clk);
-    start = 1'b0;
+    start   = 1'b0;
+    stopped = 1'b0;
 
     for (int x = 0; x < groups; x++) begin
       longint gbest;
       int glane;
       int count;
+      bit ce_here;
+      bit ue_here;
       logic [M_MAX-1:0] gmask[EVALUATORS];
       logic [1:0][COL_W-1:0] gcol[EVALUATORS];
       logic [1:0] gfv[EVALUATORS];
-      gbest = 0;
-      glane = -1;
-      count = 0;
+      gbest   = 0;
+      glane   = -1;
+      count   = 0;
+      ce_here = (x == plant_x) && plant_kind[x] == 1;
+      ue_here = (x == plant_x) && plant_kind[x] == 2;
       for (int i = 0; i < EVALUATORS; i++) begin
         longint c;
         bit ok;
@@ -168,20 +269,13 @@ module tb_lbo_osd_cs;
           end
         end
       end
-      exp_scored += count;
-      if (glane >= 0 && gbest < best) begin
-        best = gbest;
-        exp_sol = sol0 ^ gmask[glane];
-        exp_fv = gfv[glane];
-        exp_fc = gcol[glane];
-      end
 
-      // wait for the merge of group x at start + 12 + x
+      // wait for the merge of group x at start + CS_LAT + x
       forever begin
         abort = (cut >= 0) && (cycle == t0 + cut);
         #0.1;
         if (cycle == t0 + CS_LAT + x) break;
-        if (best_wr) begin
+        if (best_wr || mem_ev || done) begin
           $display("ERROR trial %0d: merge at %0d, expected group %0d at %0d", trial, cycle - t0,
                    x, CS_LAT + x);
           errors++;
@@ -189,7 +283,7 @@ module tb_lbo_osd_cs;
         @(negedge clk);
       end
       if (cut >= 0 && cut <= CS_LAT + x) begin
-        if (best_wr) begin
+        if (best_wr || mem_ev || done) begin
           $display("ERROR trial %0d: merge in or after the abort cycle", trial);
           errors++;
         end
@@ -197,21 +291,62 @@ module tb_lbo_osd_cs;
         abort = 1'b0;
         break;
       end
+
+      if (ue_here) begin
+        if (best_wr || !done || !mem_ev || !mem_flag.ue.valid || mem_flag.ce.valid
+            || int'(mem_flag.ue.addr) != x || int'(mem_flag.ue.chunk) != plant_chunk[x]) begin
+          $display("ERROR trial %0d group %0d: UE merge wr %0b done %0b ev %0b flag %p", trial, x,
+                   best_wr, done, mem_ev, mem_flag);
+          errors++;
+        end
+        stopped = 1'b1;
+        ue_stops++;
+        @(negedge clk);
+        break;
+      end
+
+      exp_scored += count;
+      if (glane >= 0 && gbest < best) begin
+        best = gbest;
+        exp_sol = sol0 ^ gmask[glane];
+        exp_fv = gfv[glane];
+        exp_fc = gcol[glane];
+      end
       if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
           || best_flip_valid != exp_fv
           || (exp_fv[0] && best_flip_col[0] != exp_fc[0])
           || (exp_fv[1] && best_flip_col[1] != exp_fc[1])
-          || best_complete != (x == groups - 1)) begin
+          || best_complete != (x == groups - 1) || done != (x == groups - 1)) begin
         $display(
             "ERROR trial %0d group %0d: wr %0b scored %0d/%0d flips %b/%b cols %0d,%0d/%0d,%0d sol %0s",
             trial, x, best_wr, best_scored, exp_scored, best_flip_valid, exp_fv, best_flip_col[0],
             best_flip_col[1], exp_fc[0], exp_fc[1], (best_sol == exp_sol) ? "ok" : "differs");
         errors++;
       end
+      if (ce_here != mem_ev || (ce_here && (!mem_flag.ce.valid || mem_flag.ue.valid
+          || int'(mem_flag.ce.addr) != x || int'(mem_flag.ce.chunk) != plant_chunk[x]
+          || int'(mem_flag.ce.bit_pos) != plant_bit[x]))) begin
+        $display("ERROR trial %0d group %0d: memory event %0b, expected %0b, flag %p", trial, x,
+                 mem_ev, ce_here, mem_flag);
+        errors++;
+      end
+      if (ce_here) ce_merges++;
       @(negedge clk);
       abort = 1'b0;
     end
-    repeat (3) @(negedge clk);
+
+    // Nothing acts after the sweep ends, and the sweep is free at once
+    if (stopped && busy) begin
+      $display("ERROR trial %0d: busy in the cycle after a UE merge", trial);
+      errors++;
+    end
+    repeat (CS_LAT + 3) begin
+      if (best_wr || mem_ev || done) begin
+        $display("ERROR trial %0d: merge or event after the sweep ended", trial);
+        errors++;
+      end
+      @(negedge clk);
+    end
     if (busy) begin
       $display("ERROR trial %0d: still busy", trial);
       errors++;
@@ -225,6 +360,12 @@ module tb_lbo_osd_cs;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     for (int t = 0; t < TRIALS; t++) run_trial(t);
+    $display("%0d CE merges, %0d UE stops, %0d errors in uncounted chunks", ce_merges, ue_stops,
+             unused_plants);
+    if (ce_merges == 0 || ue_stops == 0 || unused_plants == 0) begin
+      $display("ERROR a memory error case was never reached");
+      errors++;
+    end
     if (errors == 0) $display("TEST osd_cs PASS");
     else begin
       $display("TEST osd_cs FAIL %0d errors", errors);
