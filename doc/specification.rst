@@ -583,6 +583,13 @@ with those codeword bits flipped, and the injection disarms and sets DONE.
   cycle of the write it is applied to, so it is applied exactly once.
 * Reset disarms it.
 
+The elimination writes the column-store words in order of w, whatever the
+outcome at E0. A full word w is written in cycle ``E0 - N - 17 + k``, where k
+is the sorted position of u[8w + 7] (``perm[k] = u[8w + 7]``), and a last word
+with fewer than eight entries is written in ``E0 - 18``. A word whose write
+cycle is at or after the job's cutoff, or in or after a flush cycle of the job,
+is not written.
+
 This is a test feature of the block. It corrupts only what a write stores.
 
 Reset
