@@ -134,19 +134,35 @@ OSD engine:
 
 * i_start in cycle H samples i_post. o_busy is high from H + 1 until the
   engine is free.
+* The loader reads one dense column a cycle with o_dense_rd_use (table word d
+  of a column below N counts when 64 d < M) and takes the column and
+  i_dense_rd_flag two cycles later. It keeps the first CE and the first UE of
+  the load for E0.
 * o_map_wr writes map entries as sorted columns retire, before E0.
 * o_osd0_wr at E0 with o_rank, o_inconsistent and o_sol0 (the solution on the
-  pivot rows).
-* o_best_wr at every merge, E0 + 12 + x, with the current best pivot-row
+  pivot rows). A load with a flag pulses o_mem_ev at E0 with o_mem_ram =
+  RAM_DENSE and the kept flags. With a UE there is no o_osd0_wr, o_done is at
+  E0 and the engine is free from E0 + 1.
+* o_best_wr at every merge, E0 + 13 + x, with the current best pivot-row
   solution, flipped columns (original indices) and the count scored.
   o_best_complete with the last merge. o_done with the last merge, or at E0
-  when inconsistent.
+  when inconsistent or after a dense UE.
+* Weight-1 group x reads its column-store word at E0 + 3 + x, with a use mask
+  that counts the chunks holding a live entry, and the word's flags travel
+  with the group. A merge with a flag pulses o_mem_ev with RAM_CSTORE. With a
+  UE that merge has no o_best_wr, o_done is in its cycle, the groups behind it
+  are dropped and the engine is free from the next cycle.
+* A column-store injection in i_inject (chunk below CSTORE_CHUNKS) is applied
+  to the next word written, and o_inject_used pulses in that cycle.
 
 Inside the OSD engine lbo_osd0 hands the sweep its inputs at E0: K, the
 signed per-pivot-row deltas (``-p`` of the pivot column where the
 OSD-0 bit is 1, ``+p`` where it is 0, 0 on non-pivot rows), the column store
 read port (eight reduced columns with original index and prior per word) and
-the buffer of the first 16 non-pivot columns. The sweep ranks candidates by
+the buffer of the first 16 non-pivot columns. The column store is an
+lbo_ram_ecc of CSTORE_WORD_W bits in 64-bit chunks, encoded by lbo_ecc_enc at
+the write. A part word is written with its dead entries zeroed, so its check
+bits never depend on an earlier word. The sweep ranks candidates by
 their cost minus the OSD-0 cost, which orders them exactly as their costs, so
 the OSD-0 cost itself is not computed.
 
@@ -242,8 +258,8 @@ Timing structure
   search for the next column runs for both values of the pivot row's bit, and
   the one-hot pivot that fans out to the array is a separate register from the
   one in the loop.
-* The sweep's masked sums are carry-save trees, pipelined over the 12-cycle
-  issue-to-merge latency.
+* The sweep's masked sums are carry-save trees, pipelined over the 13-cycle
+  start-to-merge latency.
 * 64-bit additions (R, B + D) take two cycles.
 * Every path from i_time_base ends at a flop, through one 64-bit equality
   compare (see Time reference).
