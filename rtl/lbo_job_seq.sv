@@ -20,8 +20,9 @@ module lbo_job_seq
     output logic        [     SLOTS-1:0]                         o_slot_busy,
     output logic        [     SLOTS-1:0]                         o_slot_bank,
     output logic                                                 o_flush,
-    output logic        [     SLOTS-1:0]                         o_flush_valid,
-    output err_rec_t    [     SLOTS-1:0]                         o_flush_rec,
+    output logic        [     SLOTS-1:0]                         o_err_valid,
+    output err_rec_t    [     SLOTS-1:0]                         o_err_rec,
+    output mem_report_t [     SLOTS-1:0]                         o_mem_report,
     output logic                                                 o_bp_start,
     output job_tag_t                                             o_bp_tag,
     output logic                                                 o_bp_bank,
@@ -34,6 +35,8 @@ module lbo_job_seq
     input  logic        [    ITER_W-1:0]                         i_bp_iters,
     input  logic                                                 i_bp_conv,
     input  logic                                                 i_bp_done,
+    input  logic                                                 i_bp_mem_ev,
+    input  mem_flag_t                                            i_bp_mem_flag,
     output logic                                                 o_osd_start,
     output job_tag_t                                             o_osd_tag,
     output logic                                                 o_osd_bank,
@@ -54,6 +57,12 @@ module lbo_job_seq
     input  logic        [  SCORED_W-1:0]                         i_best_scored,
     input  logic                                                 i_best_complete,
     input  logic                                                 i_osd_done,
+    input  logic                                                 i_osd_mem_ev,
+    input  ram_e                                                 i_osd_mem_ram,
+    input  mem_flag_t                                            i_osd_mem_flag,
+    input  logic                                                 i_egr_mem_ev,
+    input  logic        [SLOT_IDX_W-1:0]                         i_egr_mem_slot,
+    input  mem_flag_t                                            i_egr_mem_flag,
     output logic                                                 o_cut_valid,
     output logic        [SLOT_IDX_W-1:0]                         o_cut_slot,
     output slot_rec_t   [     SLOTS-1:0]                         o_rec,
@@ -74,58 +83,71 @@ module lbo_job_seq
   } phase_e;
 
   // SLOTS
-  slot_rec_t [SLOTS-1:0]            rec;
-  logic      [SLOTS-1:0][TAG_W-1:0] slot_tag;
-  logic      [SLOTS-1:0]            busy;
-  logic      [SLOTS-1:0]            released;
-  logic      [SLOTS-1:0]            cut_done;
-  logic      [SLOTS-1:0]            cut_hit;
-  phase_e    [SLOTS-1:0]            phase_r;
-  phase_e    [SLOTS-1:0]            phase_nxt;
-  logic      [TAG_W-1:0]            adm_count_r;
+  slot_rec_t   [SLOTS-1:0]            rec;
+  logic        [SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic        [SLOTS-1:0]            busy;
+  logic        [SLOTS-1:0]            released;
+  logic        [SLOTS-1:0]            cut_done;
+  logic        [SLOTS-1:0]            cut_hit;
+  phase_e      [SLOTS-1:0]            phase_r;
+  phase_e      [SLOTS-1:0]            phase_nxt;
+  logic        [TAG_W-1:0]            adm_count_r;
 
   // ADMISSION
-  logic                             adm_slot;
-  logic      [SLOTS-1:0]            admit;
-  logic      [N_MAX-1:0]            prior_hd;
-  logic      [      1:0][N_MAX-1:0] col_mask;
+  logic                               adm_slot;
+  logic        [SLOTS-1:0]            admit;
+  logic        [N_MAX-1:0]            prior_hd;
+  logic        [      1:0][N_MAX-1:0] col_mask;
 
   // FLUSH AND CUTOFF
-  logic      [SLOTS-1:0]            releasing;
-  logic      [SLOTS-1:0]            flush_slot;
-  logic      [SLOTS-1:0]            cut_now;
-  logic      [SLOTS-1:0]            stop;
-  logic      [SLOTS-1:0]            free;
-  reason_e                          flush_reason;
+  logic        [SLOTS-1:0]            releasing;
+  logic        [SLOTS-1:0]            flush_slot;
+  logic        [SLOTS-1:0]            cut_now;
+  logic        [SLOTS-1:0]            stop;
+  logic        [SLOTS-1:0]            free;
+  reason_e                            flush_reason;
 
   // ENGINES
-  logic                             bp_busy_r;
-  logic                             bp_busy_nxt;
-  logic                             bp_owner_r;
-  logic                             bp_owner_nxt;
-  logic                             osd_busy_r;
-  logic                             osd_busy_nxt;
-  logic                             osd_owner_r;
-  logic                             osd_owner_nxt;
-  logic      [SLOTS-1:0]            bp_queued;
-  logic      [SLOTS-1:0]            osd_queued;
-  logic      [SLOTS-1:0]            bp_waiting;
-  logic      [SLOTS-1:0]            osd_waiting;
-  logic                             bp_grant_slot;
-  logic                             osd_grant_slot;
-  logic                             bp_sel;
-  logic                             osd_sel;
+  logic                               bp_busy_r;
+  logic                               bp_busy_nxt;
+  logic                               bp_owner_r;
+  logic                               bp_owner_nxt;
+  logic                               osd_busy_r;
+  logic                               osd_busy_nxt;
+  logic                               osd_owner_r;
+  logic                               osd_owner_nxt;
+  logic        [SLOTS-1:0]            bp_queued;
+  logic        [SLOTS-1:0]            osd_queued;
+  logic        [SLOTS-1:0]            bp_waiting;
+  logic        [SLOTS-1:0]            osd_waiting;
+  logic                               bp_grant_slot;
+  logic                               osd_grant_slot;
+  logic                               bp_sel;
+  logic                               osd_sel;
 
   // ENGINE EVENTS
-  logic                             bp_event_slot;
-  logic                             bp_event_ok;
-  logic                             osd_event_slot;
-  logic                             osd_event_ok;
-  logic                             bp_hd_take;
-  logic                             bp_conv_take;
-  logic                             bp_done_take;
-  logic                             osd_done_take;
-  logic      [N_MAX-1:0]            bp_hd_masked;
+  logic                               bp_event_slot;
+  logic                               bp_event_ok;
+  logic                               osd_event_slot;
+  logic                               osd_event_ok;
+  logic                               bp_hd_take;
+  logic                               bp_conv_take;
+  logic                               bp_done_take;
+  logic                               osd_done_take;
+  logic        [N_MAX-1:0]            bp_hd_masked;
+  logic                               bp_ue_take;
+  logic                               osd_ue_take;
+
+  // MEMORY ERROR ACTS
+  logic        [SLOTS-1:0]            act;
+  ram_e        [SLOTS-1:0]            act_ram;
+  mem_flag_t   [SLOTS-1:0]            act_flag;
+  logic        [SLOTS-1:0]            act_engine_ue;
+  logic        [SLOTS-1:0][ RAMS-1:0] mark_ce;
+  logic        [SLOTS-1:0][ RAMS-1:0] mark_ue;
+  logic        [SLOTS-1:0][ RAMS-1:0] mark_ce_set;
+  logic        [SLOTS-1:0][ RAMS-1:0] mark_ue_set;
+  mem_report_t [SLOTS-1:0]            report;
 
   // FLUSH
   assign o_flush = i_time_step || i_sw_flush;
@@ -143,12 +165,17 @@ module lbo_job_seq
     end
   end
 
+  // RECORD LANES
+  // A slot has at most one record a cycle: a flushed job takes no act in its
+  // flush cycle, and the egress act comes after the header, when no flush
+  // reaches the job.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      o_flush_valid[s] = flush_slot[s];
-      o_flush_rec[s].reason = flush_reason;
-      o_flush_rec[s].job_id = rec[s].job_id;
-      o_flush_rec[s].time_stamp = i_time_prev;
+      o_err_valid[s] = flush_slot[s] || report[s].ue;
+      o_err_rec[s].reason = flush_slot[s] ? flush_reason
+          : reason_e'(4'(RSN_MEM_SCHED) + 4'(act_ram[s]));
+      o_err_rec[s].job_id = rec[s].job_id;
+      o_err_rec[s].time_stamp = i_time_prev;
     end
   end
 
@@ -242,6 +269,56 @@ module lbo_job_seq
       && !stop[osd_event_slot];
   assign osd_done_take = i_osd_done && osd_event_ok;
 
+  // A UE act stops the engine's work on the job. The BP engine frees itself
+  // from the next cycle, and the OSD engine signals it with o_done.
+  assign bp_ue_take = i_bp_mem_ev && i_bp_mem_flag.ue.valid && bp_event_ok;
+  assign osd_ue_take = i_osd_mem_ev && i_osd_mem_flag.ue.valid && osd_event_ok;
+
+  // MEMORY ERROR ACTS
+  // The egress act belongs to a released job and is always taken.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic bp_act;
+      logic osd_act;
+      logic egr_act;
+      bp_act = i_bp_mem_ev && bp_event_ok && (bp_event_slot == SLOT_IDX_W'(s));
+      osd_act = i_osd_mem_ev && osd_event_ok && (osd_event_slot == SLOT_IDX_W'(s));
+      egr_act = i_egr_mem_ev && (i_egr_mem_slot == SLOT_IDX_W'(s));
+      act[s] = bp_act || osd_act || egr_act;
+      act_engine_ue[s] = (bp_act && i_bp_mem_flag.ue.valid) || (osd_act && i_osd_mem_flag.ue.valid);
+      if (bp_act) begin
+        act_ram[s]  = RAM_SCHED;
+        act_flag[s] = i_bp_mem_flag;
+      end else if (osd_act) begin
+        act_ram[s]  = i_osd_mem_ram;
+        act_flag[s] = i_osd_mem_flag;
+      end else if (egr_act) begin
+        act_ram[s]  = RAM_ADJ;
+        act_flag[s] = i_egr_mem_flag;
+      end else begin
+        act_ram[s]  = RAM_SCHED;
+        act_flag[s] = '0;
+      end
+    end
+  end
+
+  // REPORTS AND MARKS
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int r = 0; r < RAMS; r++) begin
+        mark_ce_set[s][r] = act[s] && act_flag[s].ce.valid && (act_ram[s] == ram_e'(r));
+        mark_ue_set[s][r] = act[s] && act_flag[s].ue.valid && (act_ram[s] == ram_e'(r));
+      end
+      report[s].ce   = act[s] && act_flag[s].ce.valid && !mark_ce[s][act_ram[s]];
+      report[s].ue   = act[s] && act_flag[s].ue.valid && !mark_ue[s][act_ram[s]];
+      report[s].ram  = act_ram[s];
+      report[s].bank = (act_ram[s] == RAM_CSTORE) ? 1'b0 : rec[s].bank;
+      report[s].flag = act_flag[s];
+    end
+  end
+
+  assign o_mem_report = report;
+
   // ENGINE OWNERSHIP
   always_comb begin
     bp_busy_nxt  = bp_busy_r;
@@ -249,7 +326,7 @@ module lbo_job_seq
     if (o_bp_start) begin
       bp_busy_nxt  = 1'b1;
       bp_owner_nxt = bp_grant_slot;
-    end else if (o_bp_abort || bp_conv_take || o_bp_release) begin
+    end else if (o_bp_abort || bp_conv_take || bp_ue_take || o_bp_release) begin
       bp_busy_nxt = 1'b0;
     end
 
@@ -291,7 +368,7 @@ module lbo_job_seq
         phase_nxt[s] = PH_BP;
       end else if (o_osd_start && (osd_grant_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_OSD;
-      end else if (bp_conv_take && (bp_event_slot == SLOT_IDX_W'(s))) begin
+      end else if ((bp_conv_take || bp_ue_take) && (bp_event_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_DONE;
       end else if (bp_done_take && (bp_event_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_WAIT_OSD;
@@ -349,12 +426,17 @@ module lbo_job_seq
         .i_best_flip_col    (i_best_flip_col),
         .i_best_scored      (i_best_scored),
         .i_best_complete    (i_best_complete),
+        .i_mem_error        (act_engine_ue[s]),
+        .i_mark_ce          (mark_ce_set[s]),
+        .i_mark_ue          (mark_ue_set[s]),
         .i_cut              (cut_now[s]),
         .i_released         (releasing[s]),
         .i_free             (free[s]),
         .o_rec              (rec[s]),
         .o_map              (o_rec_map[s]),
         .o_tag              (slot_tag[s]),
+        .o_mark_ce          (mark_ce[s]),
+        .o_mark_ue          (mark_ue[s]),
         .o_cut_done         (cut_done[s]),
         .o_cut_hit          (cut_hit[s])
     );
@@ -436,6 +518,69 @@ module lbo_job_seq
   a_one_bp_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_queued))
   else $error("two jobs wait for the BP engine");
+
+  a_bp_ue_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_bp_mem_ev && i_bp_mem_flag.ue.valid) |-> !(i_bp_hd_wr || i_bp_conv || i_bp_done))
+  else $error("BP result with a UE act");
+
+  a_osd_ue_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_osd_mem_ev && i_osd_mem_flag.ue.valid) |-> (i_osd_done && !i_osd0_wr && !i_best_wr))
+  else $error("OSD UE act without o_done or with a result write");
+
+  a_bp_ue_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bp_ue_take |=> !bp_busy_r)
+  else $error("BP engine still held after a UE");
+
+  a_osd_ue_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_ue_take |=> !osd_busy_r)
+  else $error("OSD engine still held after a UE");
+
+  a_no_handover_after_ue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_osd_start |-> !rec[osd_grant_slot].mem_error)
+  else $error("OSD handover of a job stopped by a UE");
+
+  a_egr_act_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_egr_mem_ev |-> (busy[i_egr_mem_slot] && released[i_egr_mem_slot]))
+  else $error("H.e check act for a slot not released");
+
+  a_osd_act_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_osd_mem_ev |-> (i_osd_mem_ram inside {RAM_DENSE, RAM_CSTORE}))
+  else $error("OSD act for a RAM it does not read");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_report_checks
+    a_one_act :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {
+          i_bp_mem_ev && bp_event_ok && (bp_event_slot == SLOT_IDX_W'(s)),
+          i_osd_mem_ev && osd_event_ok && (osd_event_slot == SLOT_IDX_W'(s)),
+          i_egr_mem_ev && (i_egr_mem_slot == SLOT_IDX_W'(s))
+        }
+    ))
+    else $error("two memory acts for slot %0d in one cycle", s);
+
+    a_one_record :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(flush_slot[s] && report[s].ue))
+    else $error("flush and memory records for slot %0d in one cycle", s);
+
+    a_report_unmarked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (report[s].ce || report[s].ue) |-> (busy[s] && act[s]
+        && (!report[s].ce || !mark_ce[s][report[s].ram])
+        && (!report[s].ue || !mark_ue[s][report[s].ram])))
+    else $error("slot %0d reports a marked kind or without an act", s);
+
+    a_report_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report[s].ue |=> !(report[s].ue && (report[s].ram == $past(
+        report[s].ram
+    ))))
+    else $error("slot %0d reports one UE twice", s);
+  end
 `endif
 
 endmodule

@@ -31,12 +31,17 @@ module lbo_slot_rec
     input  logic       [         1:0][COL_W-1:0] i_best_flip_col,
     input  logic       [SCORED_W-1:0]            i_best_scored,
     input  logic                                 i_best_complete,
+    input  logic                                 i_mem_error,
+    input  logic       [    RAMS-1:0]            i_mark_ce,
+    input  logic       [    RAMS-1:0]            i_mark_ue,
     input  logic                                 i_cut,
     input  logic                                 i_released,
     input  logic                                 i_free,
     output slot_rec_t                            o_rec,
     output map_entry_t [   N_MAX-1:0]            o_map,
     output logic       [   TAG_W-1:0]            o_tag,
+    output logic       [    RAMS-1:0]            o_mark_ce,
+    output logic       [    RAMS-1:0]            o_mark_ue,
     output logic                                 o_cut_done,
     output logic                                 o_cut_hit
 );
@@ -71,6 +76,11 @@ module lbo_slot_rec
   logic       [   M_MAX-1:0]            syndrome_r;
   logic       [   TAG_W-1:0]            tag_r;
   map_entry_t [   N_MAX-1:0]            map_r;
+
+  // MEMORY ERROR STATE
+  logic                                 mem_error_r;
+  logic       [    RAMS-1:0]            mark_ce_r;
+  logic       [    RAMS-1:0]            mark_ue_r;
 
   // CUTOFF DECISION TIME, R - CUTOFF_LEAD - 1 IN TWO HALVES
   logic       [    HALF_W:0]            cut_lo_diff;
@@ -202,6 +212,23 @@ module lbo_slot_rec
     end
   end
 
+  // MEMORY ERROR FLAG AND MARKS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_error_r <= 1'b0;
+      mark_ce_r   <= '0;
+      mark_ue_r   <= '0;
+    end else if (i_admit) begin
+      mem_error_r <= 1'b0;
+      mark_ce_r   <= '0;
+      mark_ue_r   <= '0;
+    end else begin
+      mem_error_r <= mem_error_r || i_mem_error;
+      mark_ce_r   <= mark_ce_r | i_mark_ce;
+      mark_ue_r   <= mark_ue_r | i_mark_ue;
+    end
+  end
+
   // PIVOT MAP
   // Pivot flags are cleared at admission so that a map never shows a
   // previous job's pivots. Row fields take no admission term, which keeps the
@@ -237,11 +264,13 @@ module lbo_slot_rec
     o_rec.flip_valid = flip_valid_r;
     o_rec.flip_col = flip_col_r;
     o_rec.syndrome = syndrome_r;
-    o_rec.mem_error = 1'b0;
+    o_rec.mem_error = mem_error_r;
   end
 
   assign o_map = map_r;
   assign o_tag = tag_r;
+  assign o_mark_ce = mark_ce_r;
+  assign o_mark_ue = mark_ue_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -274,6 +303,15 @@ module lbo_slot_rec
   a_armed_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> ##2 armed_r)
   else $error("cutoff time not ready two cycles after admission");
+
+  a_mem_error_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_mem_error || (|i_mark_ce) || (|i_mark_ue)) |-> (busy_r && !i_admit))
+  else $error("memory error taken by a free slot");
+
+  a_mem_error_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_r |-> !i_mem_error)
+  else $error("memory error set after the cutoff");
 
   a_hit_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_hit |-> (busy_r && !cut_r))
