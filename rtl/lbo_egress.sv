@@ -20,7 +20,9 @@ module lbo_egress
     output logic                                          o_adj_rd_en,
     output logic                                          o_adj_rd_bank,
     output logic        [     COL_W-4:0]                  o_adj_rd_addr,
+    output logic        [           7:0]                  o_adj_rd_use,
     input  logic        [           7:0][ADJ_ENTRY_W-1:0] i_adj_rd_data,
+    input  mem_flag_t                                     i_adj_rd_flag,
     output logic                                          o_cor_tvalid,
     input  logic                                          i_cor_tready,
     output logic        [    AXIS_W-1:0]                  o_cor_tdata,
@@ -30,7 +32,10 @@ module lbo_egress
     output status_e                                       o_ev_status,
     output logic                                          o_ev_overflow,
     output logic                                          o_ev_he_error,
-    output logic                                          o_ev_he_fallback
+    output logic                                          o_ev_he_fallback,
+    output logic                                          o_mem_ev,
+    output logic        [SLOT_IDX_W-1:0]                  o_mem_slot,
+    output mem_flag_t                                     o_mem_flag
 );
 
   // LOCAL SIZES
@@ -49,10 +54,10 @@ module lbo_egress
   localparam int DIFF_GROUP_W = 16;
   localparam int DIFF_GROUPS = M_MAX / DIFF_GROUP_W;
 
-  // Check pipeline, counted from the cycle after Q: read data, decode,
-  // accumulate, group compare, final compare, end.
-  localparam int CHECK_TAIL_CMP = 3;
-  localparam int CHECK_TAIL_OR = 4;
+  // Check pipeline, counted from the cycle after Q: RAM decode, read data,
+  // row decode, accumulate, group compare, final compare, end.
+  localparam int CHECK_TAIL_CMP = 4;
+  localparam int CHECK_TAIL_OR = 5;
   localparam int CHECK_TAIL_END = HE_FILL - 1;
 
   typedef struct packed {
@@ -224,6 +229,7 @@ module lbo_egress
     header_word[HDR_JOB_LSB+:JOB_ID_W] = gather_rec.job_id;
     header_word[HDR_STATUS_LSB+:4] = gather_rec.status;
     header_word[HDR_BANK_LSB] = gather_rec.bank;
+    header_word[HDR_MEM_LSB] = gather_rec.mem_error;
     header_word[HDR_ITER_LSB+:ITER_W] = gather_rec.iters;
     header_word[HDR_RANK_LSB+:MCNT_W] = gather_rec.rank;
     header_word[HDR_SCORED_LSB+:SCORED_W] = gather_rec.scored;
@@ -468,6 +474,7 @@ module lbo_egress
   logic      [ CHECK_CNT_W-1:0] check_words;
   logic      [       M_MAX-1:0] check_rows_r;
   logic      [       M_MAX-1:0] check_rows;
+  logic      [      NCNT_W-1:0] check_n;
   /* verilator lint_off UNUSEDSIGNAL */
   slot_rec_t                    check_rec;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -483,7 +490,8 @@ module lbo_egress
 
   always_comb begin
     logic [MCNT_W-1:0] m;
-    check_words = CHECK_CNT_W'(word_count(i_bank_param[check_rec.bank].n));
+    check_n     = i_bank_param[check_rec.bank].n;
+    check_words = CHECK_CNT_W'(word_count(check_n));
     m           = i_bank_param[check_rec.bank].m;
     for (int r = 0; r < M_MAX; r++) check_rows[r] = (MCNT_W'(r) < m);
   end
@@ -529,7 +537,17 @@ module lbo_egress
   assign o_adj_rd_bank = check_rec.bank;
   assign o_adj_rd_addr = check_word;
 
+  always_comb begin
+    for (int k = 0; k < CHECK_COLS; k++) begin
+      o_adj_rd_use[k] = check_issue && ({1'b0, check_word, CHECK_SHIFT'(k)} < check_n);
+    end
+  end
+
   // CHECK DATAPATH
+  // The RAM decodes its read in the cycle after the issue, so read data and
+  // flags arrive two cycles after it.
+  logic                                    fetch_valid_r;
+  logic [ CHECK_COLS-1:0]                  fetch_bits_r;
   logic                                    read_valid_r;
   logic [ CHECK_COLS-1:0]                  read_bits_r;
   logic                                    decode_valid_r;
@@ -546,11 +564,13 @@ module lbo_egress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      fetch_valid_r  <= 1'b0;
       read_valid_r   <= 1'b0;
       decode_valid_r <= 1'b0;
       accum_valid_r  <= 1'b0;
     end else begin
-      read_valid_r   <= check_issue;
+      fetch_valid_r  <= check_issue;
+      read_valid_r   <= fetch_valid_r;
       decode_valid_r <= read_valid_r;
       accum_valid_r  <= decode_valid_r;
     end
@@ -574,7 +594,8 @@ module lbo_egress
   assign difference = (accum_rows_r ^ syndrome_r) & check_rows_r;
 
   always_ff @(posedge i_clk) begin
-    if (check_issue) read_bits_r <= buffer_r[check_slot][check_word*CHECK_COLS+:CHECK_COLS];
+    if (check_issue) fetch_bits_r <= buffer_r[check_slot][check_word*CHECK_COLS+:CHECK_COLS];
+    if (fetch_valid_r) read_bits_r <= fetch_bits_r;
     if (read_valid_r) begin
       decode_bits_r <= read_bits_r;
       decode_adj_r  <= i_adj_rd_data;
@@ -594,11 +615,30 @@ module lbo_egress
     if (check_or) mismatch_r <= |diff_group_r;
   end
 
+  // CHECK MEMORY FLAGS
+  // The first CE and the first UE of the check are kept in read order.
+  mem_flag_t check_flag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || check_start) begin
+      check_flag_r <= '0;
+    end else if (read_valid_r) begin
+      if (!check_flag_r.ce.valid) check_flag_r.ce <= i_adj_rd_flag.ce;
+      if (!check_flag_r.ue.valid) check_flag_r.ue <= i_adj_rd_flag.ue;
+    end
+  end
+
   // CHECK RESULT
-  assign o_free_valid     = check_end;
-  assign o_free_slot      = check_slot_r;
-  assign o_ev_he_error    = check_end && mismatch_r && (check_rec.status < ST_BP_HD);
-  assign o_ev_he_fallback = check_end && mismatch_r && (check_rec.status >= ST_BP_HD);
+  // A UE voids the check, so it counts no mismatch.
+  assign o_free_valid = check_end;
+  assign o_free_slot = check_slot_r;
+  assign o_ev_he_error    = check_end && mismatch_r && !check_flag_r.ue.valid
+      && (check_rec.status < ST_BP_HD);
+  assign o_ev_he_fallback = check_end && mismatch_r && !check_flag_r.ue.valid
+      && (check_rec.status >= ST_BP_HD);
+  assign o_mem_ev = check_end && (check_flag_r.ce.valid || check_flag_r.ue.valid);
+  assign o_mem_slot = check_slot_r;
+  assign o_mem_flag = check_flag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -630,6 +670,20 @@ module lbo_egress
       {o_cor_tvalid, o_cor_tlast, o_cor_tuser, o_released_valid, o_free_valid}
   ))
   else $error("egress control output unknown");
+  a_flag_in_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_adj_rd_flag.ce.valid || i_adj_rd_flag.ue.valid) |-> read_valid_r)
+  else $error("adjacency flag outside the read data cycle");
+  a_mem_ev_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_ev |-> o_free_valid)
+  else $error("H.e check act outside the end of a check");
+  a_void_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_ev && o_mem_flag.ue.valid) |-> !(o_ev_he_error || o_ev_he_fallback))
+  else $error("mismatch counted for a check with a UE");
+  a_use_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_adj_rd_use) |-> o_adj_rd_en)
+  else $error("adjacency use mask without a read");
   a_tvalid_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_cor_tvalid)
   else $error("correction beat after the first cycle of reset");

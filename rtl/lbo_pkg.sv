@@ -64,7 +64,7 @@ package lbo_pkg;
   localparam int OSD0_CYCLES = 16;
   localparam int OSD_FIXED = SORT_CYCLES + LOAD_CYCLES + ELIM_FILL + OSD0_CYCLES;
   localparam int CS_LAT = 12;  // sweep group issue to merge
-  localparam int HE_FILL = 6;  // H.e check = ceil(N/8) + HE_FILL
+  localparam int HE_FILL = 7;  // H.e check = ceil(N/8) + HE_FILL
 
   // PORT AND PACKET SHAPES
   localparam int AXIS_W = 64;
