@@ -100,8 +100,15 @@ module lbo_top
   logic        [     SLOTS-1:0]                               slot_bank;
   logic                                                       flush;
   logic                                                       time_step;
-  logic        [     SLOTS-1:0]                               flush_valid;
-  err_rec_t    [     SLOTS-1:0]                               flush_rec;
+  logic        [     SLOTS-1:0]                               slot_err_valid;
+  err_rec_t    [     SLOTS-1:0]                               slot_err_rec;
+
+  // MEMORY PROTECTION
+  mem_report_t [     SLOTS-1:0]                               mem_report;
+  mem_inject_t                                                inject;
+  logic                                                       inject_used;
+  logic                                                       store_inject_used;
+  logic                                                       osd_inject_used;
 
   // BP ENGINE
   logic                                                       bp_start;
@@ -120,7 +127,11 @@ module lbo_top
   logic        [     N_MAX-1:0][     POST_W-1:0]              bp_post;
   logic                                                       sched_rd_en;
   logic        [    SLOT_W-1:0]                               sched_rd_addr;
+  logic                                                       sched_rd_use;
   logic        [SCHED_BITS-1:0]                               sched_rd_data;
+  mem_flag_t                                                  sched_rd_flag;
+  logic                                                       bp_mem_ev;
+  mem_flag_t                                                  bp_mem_flag;
 
   // OSD ENGINE
   logic                                                       osd_start;
@@ -146,7 +157,12 @@ module lbo_top
   logic                                                       osd_done;
   logic                                                       dense_rd_en;
   logic        [     COL_W-1:0]                               dense_rd_addr;
+  logic        [DENSE_UNIT-1:0]                               dense_rd_use;
   logic        [     M_MAX-1:0]                               dense_rd_data;
+  mem_flag_t                                                  dense_rd_flag;
+  logic                                                       osd_mem_ev;
+  ram_e                                                       osd_mem_ram;
+  mem_flag_t                                                  osd_mem_flag;
 
   // EGRESS
   logic                                                       cut_valid;
@@ -160,12 +176,17 @@ module lbo_top
   logic                                                       adj_rd_en;
   logic                                                       adj_rd_bank;
   logic        [     COL_W-4:0]                               adj_rd_addr;
+  logic        [           7:0]                               adj_rd_use;
   logic        [           7:0][ADJ_ENTRY_W-1:0]              adj_rd_data;
+  mem_flag_t                                                  adj_rd_flag;
   logic                                                       ev_released;
   status_e                                                    ev_status;
   logic                                                       ev_overflow;
   logic                                                       ev_he_error;
   logic                                                       ev_he_fallback;
+  logic                                                       egr_mem_ev;
+  logic        [SLOT_IDX_W-1:0]                               egr_mem_slot;
+  mem_flag_t                                                  egr_mem_flag;
 
   // RESET
   logic                                                       rst_n_r;
@@ -178,8 +199,13 @@ module lbo_top
   logic        [       SLOTS:0]                               rec_valid;
   err_rec_t    [       SLOTS:0]                               rec_word;
 
-  assign rec_valid = {flush_valid, rej_valid};
-  assign rec_word  = {flush_rec, rej_rec};
+  assign rec_valid = {slot_err_valid, rej_valid};
+  assign rec_word = {slot_err_rec, rej_rec};
+
+  // INJECTION USE
+  // The table port and the column store never take one injection in the same
+  // cycle, because it selects one RAM.
+  assign inject_used = store_inject_used || osd_inject_used;
 
   // RESET
   // The logic is reset from a registered copy of i_rst_n, a cycle behind the
@@ -254,8 +280,9 @@ module lbo_top
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
       .o_flush            (flush),
-      .o_flush_valid      (flush_valid),
-      .o_flush_rec        (flush_rec),
+      .o_err_valid        (slot_err_valid),
+      .o_err_rec          (slot_err_rec),
+      .o_mem_report       (mem_report),
       .o_bp_start         (bp_start),
       .o_bp_tag           (bp_tag_in),
       .o_bp_bank          (bp_bank),
@@ -268,6 +295,8 @@ module lbo_top
       .i_bp_iters         (bp_iters),
       .i_bp_conv          (bp_conv),
       .i_bp_done          (bp_done),
+      .i_bp_mem_ev        (bp_mem_ev),
+      .i_bp_mem_flag      (bp_mem_flag),
       .o_osd_start        (osd_start),
       .o_osd_tag          (osd_tag_in),
       .o_osd_bank         (osd_bank),
@@ -288,6 +317,12 @@ module lbo_top
       .i_best_scored      (best_scored),
       .i_best_complete    (best_complete),
       .i_osd_done         (osd_done),
+      .i_osd_mem_ev       (osd_mem_ev),
+      .i_osd_mem_ram      (osd_mem_ram),
+      .i_osd_mem_flag     (osd_mem_flag),
+      .i_egr_mem_ev       (egr_mem_ev),
+      .i_egr_mem_slot     (egr_mem_slot),
+      .i_egr_mem_flag     (egr_mem_flag),
       .o_cut_valid        (cut_valid),
       .o_cut_slot         (cut_slot),
       .o_rec              (rec),
@@ -311,7 +346,9 @@ module lbo_top
       .i_prior        (bank_prior[bp_bank]),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
+      .o_sched_rd_use (sched_rd_use),
       .i_sched_rd_data(sched_rd_data),
+      .i_sched_rd_flag(sched_rd_flag),
       .o_busy         (bp_busy),
       .o_tag          (bp_tag_out),
       .o_hd_wr        (bp_hd_wr),
@@ -319,6 +356,8 @@ module lbo_top
       .o_iters        (bp_iters),
       .o_conv         (bp_conv),
       .o_done         (bp_done),
+      .o_mem_ev       (bp_mem_ev),
+      .o_mem_flag     (bp_mem_flag),
       .o_post         (bp_post)
   );
 
@@ -335,7 +374,11 @@ module lbo_top
       .i_prior          (bank_prior[osd_bank]),
       .o_dense_rd_en    (dense_rd_en),
       .o_dense_rd_addr  (dense_rd_addr),
+      .o_dense_rd_use   (dense_rd_use),
       .i_dense_rd_data  (dense_rd_data),
+      .i_dense_rd_flag  (dense_rd_flag),
+      .i_inject         (inject),
+      .o_inject_used    (osd_inject_used),
       .o_busy           (osd_busy),
       .o_tag            (osd_tag_out),
       .o_map_wr         (osd_map_wr),
@@ -351,7 +394,10 @@ module lbo_top
       .o_best_flip_col  (best_flip_col),
       .o_best_scored    (best_scored),
       .o_best_complete  (best_complete),
-      .o_done           (osd_done)
+      .o_done           (osd_done),
+      .o_mem_ev         (osd_mem_ev),
+      .o_mem_ram        (osd_mem_ram),
+      .o_mem_flag       (osd_mem_flag)
   );
 
   // CORRECTION EGRESS
@@ -374,7 +420,9 @@ module lbo_top
       .o_adj_rd_en     (adj_rd_en),
       .o_adj_rd_bank   (adj_rd_bank),
       .o_adj_rd_addr   (adj_rd_addr),
+      .o_adj_rd_use    (adj_rd_use),
       .i_adj_rd_data   (adj_rd_data),
+      .i_adj_rd_flag   (adj_rd_flag),
       .o_cor_tvalid    (o_cor_tvalid),
       .i_cor_tready    (i_cor_tready),
       .o_cor_tdata     (o_cor_tdata),
@@ -384,7 +432,10 @@ module lbo_top
       .o_ev_status     (ev_status),
       .o_ev_overflow   (ev_overflow),
       .o_ev_he_error   (ev_he_error),
-      .o_ev_he_fallback(ev_he_fallback)
+      .o_ev_he_fallback(ev_he_fallback),
+      .o_mem_ev        (egr_mem_ev),
+      .o_mem_slot      (egr_mem_slot),
+      .o_mem_flag      (egr_mem_flag)
   );
 
   // CODE STORE
@@ -440,15 +491,23 @@ module lbo_top
       .i_sched_rd_en     (sched_rd_en),
       .i_sched_rd_bank   (bp_bank),
       .i_sched_rd_addr   (sched_rd_addr),
+      .i_sched_rd_use    (sched_rd_use),
       .o_sched_rd_data   (sched_rd_data),
+      .o_sched_rd_flag   (sched_rd_flag),
       .i_dense_rd_en     (dense_rd_en),
       .i_dense_rd_bank   (osd_bank),
       .i_dense_rd_addr   (dense_rd_addr),
+      .i_dense_rd_use    (dense_rd_use),
       .o_dense_rd_data   (dense_rd_data),
+      .o_dense_rd_flag   (dense_rd_flag),
       .i_adj_rd_en       (adj_rd_en),
       .i_adj_rd_bank     (adj_rd_bank),
       .i_adj_rd_addr     (adj_rd_addr),
-      .o_adj_rd_data     (adj_rd_data)
+      .i_adj_rd_use      (adj_rd_use),
+      .o_adj_rd_data     (adj_rd_data),
+      .o_adj_rd_flag     (adj_rd_flag),
+      .i_inject          (inject),
+      .o_inject_used     (store_inject_used)
   );
 
   // REGISTERS, COUNTERS AND INTERRUPT
@@ -502,6 +561,9 @@ module lbo_top
       .i_ev_time_step    (time_step),
       .i_ev_switch_done  (ev_switch_done),
       .i_ev_switch_cancel(ev_switch_cancel),
+      .i_mem_report      (mem_report),
+      .i_inject_used     (inject_used),
+      .o_inject          (inject),
       .o_irq             (o_irq)
   );
 
@@ -513,6 +575,9 @@ module lbo_top
   a_osd_start_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) !(osd_start && osd_busy))
   else $error("OSD engine started while busy");
+  a_one_inject_use :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(store_inject_used && osd_inject_used))
+  else $error("one injection applied by two writers");
   a_cor_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_cor_tvalid))
   else $error("correction valid unknown");
