@@ -203,7 +203,7 @@ module lbo_job_checker
     header_word[HDR_CAPTURE_LSB+:16] = capture_r[header_slot];
   end
 
-  // END OF THE H.E CHECK, Q = max(R + NB + 1, E_prev + 1), E = Q + ceil(N/8) + 5
+  // END OF THE H.E CHECK, Q = max(R + NB + 1, E_prev + 1), E = Q + ceil(N/8) + 6
   always_comb begin
     logic [COUNT_W-1:0] beats;
     header_n = i_bank_param[bank_r[header_slot]].n;
@@ -212,7 +212,7 @@ module lbo_job_checker
     if (check_valid_r && (check_left_r + 1'b1 > queue_offset)) begin
       queue_offset = check_left_r + 1'b1;
     end
-    end_offset = queue_offset + COUNT_W'((32'(header_n) + 7) / 8) + COUNT_W'(5);
+    end_offset = queue_offset + COUNT_W'((32'(header_n) + 7) / 8) + COUNT_W'(6);
   end
 
   // ENGINE GRANTS IN ADMISSION ORDER
