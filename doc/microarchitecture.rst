@@ -116,6 +116,20 @@ port in f (o_released_valid in f). The record carries i_time_prev, the time
 base of f - 1. A frame admitted in f goes into a free slot and is not
 flushed.
 
+Memory-error acts of the engines are taken under the same rule as every
+engine write. The act of the H.e check belongs to a released job and is always
+taken. lbo_slot_rec keeps mem_error and, per RAM, a CE mark and a UE mark, all
+cleared at admission. A slot's report sets ce or ue only when the mark of that
+kind for the act's RAM is clear. A UE with a clear mark also writes a record
+(reason 10 + RAM, the job ID and i_time_prev) on the slot's record lane, which
+otherwise carries its flush record.
+
+* A taken BP act with a UE sets mem_error and moves the slot to its done
+  phase, where it waits for its cutoff with no handover. The BP engine is free
+  from the next cycle and is granted to a waiting job then.
+* A taken OSD act with a UE sets mem_error. It comes with o_done, which frees
+  the OSD engine as an inconsistent OSD-0 or the last merge does.
+
 BP engine:
 
 * i_start in cycle S with the tag and syndrome. o_busy is high from S + 1 until
@@ -164,6 +178,14 @@ Egress:
 * o_released_valid is high in R, from the flop that marks the header on the
   port. The H.e check starts at Q and o_free_valid pulses at E. The sequencer
   frees the slot at the end of E.
+* The check issues one adjacency read a cycle, with o_adj_rd_use set for each
+  column below N. Data and flags arrive two cycles after the issue, and the
+  check then takes a cycle each to decode the rows, accumulate, compare in
+  groups and merge the compare, so E = Q + ceil(N/8) + 6 (HE_FILL = 7).
+* The first CE and the first UE of the check leave at E on o_mem_ev with
+  o_mem_slot and o_mem_flag. A UE voids the check, so o_ev_he_error and
+  o_ev_he_fallback stay low.
+* The header word takes bit 21 from mem_error of the frozen record.
 * i_flush in f disarms every slot and stops a gather whose header is not
   committed. A committed packet keeps its beats and its check.
 * A beat on the port with i_cor_tready low is lost. o_ev_overflow pulses in
