@@ -21,6 +21,7 @@ module lbo_job_checker
     input logic        [    ITER_W-1:0]             i_bp_iters,
     input logic                                     i_bp_conv,
     input logic                                     i_bp_done,
+    input logic                                     i_bp_mem_ue,
     input logic                                     i_osd_busy,
     input logic                                     i_osd_start,
     input job_tag_t                                 i_osd_start_tag,
@@ -33,6 +34,7 @@ module lbo_job_checker
     input logic        [  SCORED_W-1:0]             i_best_scored,
     input logic                                     i_best_complete,
     input logic                                     i_osd_done,
+    input logic                                     i_osd_mem_ue,
     input slot_rec_t   [     SLOTS-1:0]             i_rec,
     input map_entry_t  [     SLOTS-1:0][N_MAX-1:0]  i_rec_map,
     input logic                                     i_cor_tvalid,
@@ -119,6 +121,7 @@ module lbo_job_checker
   logic      [  SLOTS-1:0]              inconsistent_r;
   logic      [  SLOTS-1:0]              merged_r;
   logic      [  SLOTS-1:0]              complete_r;
+  logic      [  SLOTS-1:0]              mem_r;  // a UE stopped part of the work
   logic      [  SLOTS-1:0][  ITER_W-1:0] iters_r;
   logic      [  SLOTS-1:0][  MCNT_W-1:0] rank_r;
   logic      [  SLOTS-1:0][SCORED_W-1:0] scored_r;
@@ -197,6 +200,7 @@ module lbo_job_checker
         complete_r[header_slot]
     );
     header_word[HDR_BANK_LSB] = bank_r[header_slot];
+    header_word[HDR_MEM_LSB] = mem_r[header_slot];
     header_word[HDR_ITER_LSB+:ITER_W] = iters_r[header_slot];
     header_word[HDR_RANK_LSB+:MCNT_W] = rank_r[header_slot];
     header_word[HDR_SCORED_LSB+:SCORED_W] = scored_r[header_slot];
@@ -234,8 +238,8 @@ module lbo_job_checker
       bp_take_slot[s] = bp_take && (int'(bp_holder_r) == s);
       osd_take_slot[s] = osd_take && (int'(osd_holder_r) == s);
       touched[s] = (i_adm_valid && (int'(adm_slot) == s))
-          || (bp_take_slot[s] && (i_bp_hd_wr || i_bp_conv))
-          || (osd_take_slot[s] && (i_osd_map_wr || i_osd0_wr || i_best_wr));
+          || (bp_take_slot[s] && (i_bp_hd_wr || i_bp_conv || i_bp_mem_ue))
+          || (osd_take_slot[s] && (i_osd_map_wr || i_osd0_wr || i_best_wr || i_osd_mem_ue));
       map_touched[s] = (i_adm_valid && (int'(adm_slot) == s)) || (osd_take_slot[s] && i_osd_map_wr);
     end
   end
@@ -271,11 +275,12 @@ module lbo_job_checker
         check_left_r <= end_offset - 1'b1;
       end
 
-      // engine holders
-      if (bp_held_r && (stop[bp_holder_r] || (bp_take && i_bp_conv) || osd_start_due)) begin
+      // engine holders, a UE ends BP with no handover
+      if (bp_held_r && (stop[bp_holder_r] || (bp_take && (i_bp_conv || i_bp_mem_ue))
+                        || osd_start_due)) begin
         bp_held_r <= 1'b0;
       end
-      if (bp_take && i_bp_done) begin
+      if (bp_take && (i_bp_done || i_bp_mem_ue)) begin
         bp_running_r <= 1'b0;
       end
       if (bp_start_due) begin
@@ -322,6 +327,9 @@ module lbo_job_checker
           rank_r[s] <= i_osd0_rank;
           if (!i_osd0_inconsistent) scored_r[s] <= SCORED_W'(1);
         end
+        if ((bp_take_slot[s] && i_bp_mem_ue) || (osd_take_slot[s] && i_osd_mem_ue)) begin
+          mem_r[s] <= 1'b1;
+        end
         if (osd_take_slot[s] && i_best_wr) begin
           merged_r[s] <= 1'b1;
           complete_r[s] <= complete_r[s] || i_best_complete;
@@ -347,6 +355,7 @@ module lbo_job_checker
         inconsistent_r[adm_slot] <= 1'b0;
         merged_r[adm_slot] <= 1'b0;
         complete_r[adm_slot] <= 1'b0;
+        mem_r[adm_slot] <= 1'b0;
         iters_r[adm_slot] <= '0;
         rank_r[adm_slot] <= '0;
         scored_r[adm_slot] <= '0;
