@@ -136,7 +136,7 @@ module lbo_job_formal
     // A deep run keeps only what slot reuse needs: no reset after the start,
     // both banks valid and enabled, no flush, no stray engine write, a fixed
     // D, well-formed frames captured on their header beat and codes of at most
-    // eight columns, so that an H.e check takes seven cycles.
+    // eight columns, so that an H.e check takes eight cycles.
     if (deep) begin
       if (started_r && (step_r != '0)) assume (i_rst_n);
       assume (i_enable && (i_bank_valid == 2'b11) && !i_bind_split && !i_floor_valid);
@@ -182,6 +182,7 @@ module lbo_job_formal
   logic                        time_step;
   logic       [   SLOTS-1:0]   flush_valid;
   err_rec_t   [   SLOTS-1:0]   flush_rec;
+  mem_report_t [  SLOTS-1:0]   mem_report;
   logic                        bp_start;
   job_tag_t                    bp_tag_in;
   logic                        bp_bank;
@@ -204,6 +205,7 @@ module lbo_job_formal
   logic                        adj_rd_en;
   logic                        adj_rd_bank;
   logic       [   COL_W-4:0]   adj_rd_addr;
+  logic       [         7:0]   adj_rd_use;
   logic                        cor_tvalid;
   logic       [  AXIS_W-1:0]   cor_tdata;
   logic       [BEAT_IDX_W-1:0] cor_tuser;
@@ -213,6 +215,9 @@ module lbo_job_formal
   logic                        ev_overflow;
   logic                        ev_he_error;
   logic                        ev_he_fallback;
+  logic                        egr_mem_ev;
+  logic       [SLOT_IDX_W-1:0] egr_mem_slot;
+  mem_flag_t                   egr_mem_flag;
 
   // BP ENGINE CONTRACT
   logic     bp_busy_r;
@@ -363,8 +368,9 @@ module lbo_job_formal
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
       .o_flush            (flush),
-      .o_flush_valid      (flush_valid),
-      .o_flush_rec        (flush_rec),
+      .o_err_valid        (flush_valid),
+      .o_err_rec          (flush_rec),
+      .o_mem_report       (mem_report),
       .o_bp_start         (bp_start),
       .o_bp_tag           (bp_tag_in),
       .o_bp_bank          (bp_bank),
@@ -377,6 +383,8 @@ module lbo_job_formal
       .i_bp_iters         (i_bp_iters),
       .i_bp_conv          (i_bp_conv),
       .i_bp_done          (i_bp_done),
+      .i_bp_mem_ev        (1'b0),
+      .i_bp_mem_flag      ('0),
       .o_osd_start        (osd_start),
       .o_osd_tag          (osd_tag_in),
       .o_osd_bank         (osd_bank),
@@ -397,6 +405,12 @@ module lbo_job_formal
       .i_best_scored      (i_best_scored),
       .i_best_complete    (i_best_complete),
       .i_osd_done         (i_osd_done),
+      .i_osd_mem_ev       (1'b0),
+      .i_osd_mem_ram      (RAM_DENSE),
+      .i_osd_mem_flag     ('0),
+      .i_egr_mem_ev       (egr_mem_ev),
+      .i_egr_mem_slot     (egr_mem_slot),
+      .i_egr_mem_flag     (egr_mem_flag),
       .o_cut_valid        (cut_valid),
       .o_cut_slot         (cut_slot),
       .o_rec              (rec),
@@ -426,7 +440,9 @@ module lbo_job_formal
       .o_adj_rd_en     (adj_rd_en),
       .o_adj_rd_bank   (adj_rd_bank),
       .o_adj_rd_addr   (adj_rd_addr),
+      .o_adj_rd_use    (adj_rd_use),
       .i_adj_rd_data   (i_adj_rd_data),
+      .i_adj_rd_flag   ('0),
       .o_cor_tvalid    (cor_tvalid),
       .i_cor_tready    (i_cor_tready),
       .o_cor_tdata     (cor_tdata),
@@ -436,7 +452,10 @@ module lbo_job_formal
       .o_ev_status     (ev_status),
       .o_ev_overflow   (ev_overflow),
       .o_ev_he_error   (ev_he_error),
-      .o_ev_he_fallback(ev_he_fallback)
+      .o_ev_he_fallback(ev_he_fallback),
+      .o_mem_ev        (egr_mem_ev),
+      .o_mem_slot      (egr_mem_slot),
+      .o_mem_flag      (egr_mem_flag)
   );
 
   // CHECKER
@@ -460,6 +479,7 @@ module lbo_job_formal
       .i_bp_iters         (i_bp_iters),
       .i_bp_conv          (i_bp_conv),
       .i_bp_done          (i_bp_done),
+      .i_bp_mem_ue        (1'b0),
       .i_osd_busy         (osd_busy_r),
       .i_osd_start        (osd_start),
       .i_osd_start_tag    (osd_tag_in),
@@ -472,6 +492,7 @@ module lbo_job_formal
       .i_best_scored      (i_best_scored),
       .i_best_complete    (i_best_complete),
       .i_osd_done         (i_osd_done),
+      .i_osd_mem_ue       (1'b0),
       .i_rec              (rec),
       .i_rec_map          (rec_map),
       .i_cor_tvalid       (cor_tvalid),
