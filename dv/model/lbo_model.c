@@ -36,6 +36,7 @@ typedef struct {
   int rank, k_nonpivot, inconsistent;
   int pivot_col[LBO_M_LIMIT];
   int nonpivot[LBO_N_LIMIT];                     /* u[a], original column */
+  int nonpivot_pos[LBO_N_LIMIT];                 /* u[a], sorted position */
   uint64_t reduced[LBO_N_LIMIT][LBO_MW];         /* reduced u[a] over pivot rows */
   uint64_t sol0[LBO_MW];                         /* OSD-0 on pivot rows */
   llr_t cost0;
@@ -242,6 +243,7 @@ static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
     memset(dec.reduced[a], 0, sizeof(dec.reduced[a]));
     for (int t = 0; t < rank; t++)
       if (bit_get(elim_rows[order[t]], k)) bit_set(dec.reduced[a], t);
+    dec.nonpivot_pos[a] = k;
     dec.nonpivot[a] = dec.perm[k];
   }
 }
@@ -573,6 +575,32 @@ static void to_sv(const uint64_t *v, int bits, svBitVecVal *sv)
 
 typedef unsigned long long u64;
 
+/* First error of one kind in an act, by the specification's read order. */
+typedef struct {
+  int valid;
+  int ram, bank, addr, chunk, bit;
+} mem_event_t;
+
+/* A reported act: one count, one capture offer and, for a UE, one record. */
+typedef struct {
+  u64 cycle;
+  int ue, slot, id;
+  mem_event_t ev;
+  int popped;
+} mem_report_t;
+
+/* One write of MEM_INJECT, in force from the cycle after t. */
+typedef struct {
+  u64 t;
+  int arm, ram, bank, chunk, bit0, bit1, two;
+  int used;
+  u64 t_used;
+  long long user;                     /* job serial of a column-store write, -1 for a table */
+} inject_t;
+
+#define INJECT_MAX 256
+#define CLEARS_MAX 256
+
 typedef struct {
   int id, slot, bank, n;
   u64 capture, t_last, admit, release, cutoff;
@@ -584,11 +612,20 @@ typedef struct {
   u64 check_end;
   int status, iters, rank, scored;
   uint64_t cor[LBO_NW];
+  long long serial;                   /* admission number, names the injection it used */
+  int mem_flag;                       /* header bit 21 */
+  mem_event_t adj_ce, adj_ue;         /* counted adjacency errors, acting at the check end */
+  u64 cs_last_write;                  /* last column-store write, 0 without one */
+  int mark[4][2];                     /* CE and UE marks per RAM */
+  int report_count;
+  mem_report_t reports[10];
 } job_t;
 
 typedef struct {
   int reason, id;
   u64 t;
+  u64 cycle;                          /* cycle of the event, for the order against acts */
+  int lane;                           /* 0 rejection, 1 + slot for a flush */
 } record_t;
 
 typedef struct {
@@ -614,6 +651,7 @@ typedef struct {
   int coll_valid;
   u64 coll_release;
   int coll_n;
+  long long serial_next;
 } timing_t;
 
 static struct {
@@ -643,7 +681,27 @@ static struct {
   frame_t last;
   timing_t last_saved;
   int last_reason;                     /* decision of the last frame as it stands */
+  inject_t inj[INJECT_MAX];
+  int inj_count;
+  u64 clear_t[4][CLEARS_MAX];          /* CE capture, UE capture, IRQ bit 8, IRQ bit 9 */
+  int clear_count[4];
+  int pop_flag, pop_adj_void;          /* memory outcome of the job popped last */
+  int unpredicted;                     /* injections the model could not place */
 } g;
+
+/* RAM contents outlive a reset, like the tables themselves. */
+typedef struct {
+  int ram, bank, word, chunk, flips;
+  int bit[2];
+} fault_t;
+
+#define FAULTS_MAX 1024
+static fault_t faults[FAULTS_MAX];
+static int fault_count;
+
+/* Reports of jobs that compaction dropped. */
+static mem_report_t *archive;
+static int archive_count, archive_size;
 
 static bank_t spare_banks[2];
 static int model_ready;
@@ -659,6 +717,16 @@ static void compact(void)
   for (int s = 0; s < 2; s++)
     if (g.tm.slot_job[s] >= 0 && g.tm.slot_job[s] < keep) keep = g.tm.slot_job[s];
   if (keep > 0 && g.tm.job_count > JOBS_MAX / 2) {
+    for (int x = 0; x < keep; x++) {
+      job_t *j = &g.jobs[x];
+      if (archive_count + j->report_count > archive_size) {
+        archive_size = 2 * (archive_size + j->report_count);
+        archive = realloc(archive, sizeof(mem_report_t) * (size_t)archive_size);
+      }
+      if (!j->report_count) continue;
+      memcpy(archive + archive_count, j->reports, sizeof(mem_report_t) * (size_t)j->report_count);
+      archive_count += j->report_count;
+    }
     memmove(g.jobs, g.jobs + keep, sizeof(job_t) * (size_t)(g.tm.job_count - keep));
     g.tm.job_count -= keep;
     g.job_head -= keep;
@@ -676,7 +744,7 @@ static void compact(void)
   }
 }
 
-static void add_record(int reason, int id, u64 t)
+static void add_record(int reason, int id, u64 t, u64 cycle, int lane)
 {
   if (g.tm.record_count >= RECORDS_MAX) {
     fprintf(stderr, "lbo_model: error records are not being popped\n");
@@ -685,7 +753,232 @@ static void add_record(int reason, int id, u64 t)
   g.records[g.tm.record_count].reason = reason;
   g.records[g.tm.record_count].id = id;
   g.records[g.tm.record_count].t = t;
+  g.records[g.tm.record_count].cycle = cycle;
+  g.records[g.tm.record_count].lane = lane;
   g.tm.record_count++;
+}
+
+/* MEMORY PROTECTION */
+enum { RAM_SCHED, RAM_DENSE, RAM_ADJ, RAM_CSTORE };
+
+/* Column of codeword bit b in the Hsiao parity-check matrix. */
+static int hsiao_column(int b)
+{
+  if (b >= 64) return 1 << (b - 64);
+  int weight = b < 56 ? 3 : 5;
+  int rank = b < 56 ? b : b - 56;
+  for (int v = 0; v < 256; v++)
+    if (__builtin_popcount((unsigned)v) == weight && rank-- == 0) return v;
+  return 0;
+}
+
+static int switch_words(void)
+{
+  int log2m = 0;
+  while ((1 << log2m) < g.m_max) log2m++;
+  return ((2 * log2m - 1) * g.m_max / 2 + 63) / 64;
+}
+
+static int slot_words(void) { return (switch_words() + g.n_max / 64 + 3) / 4 * 4; }
+static int dense_unit(void) { return (g.m_max + 63) / 64; }
+
+static int cstore_entry_w(void)
+{
+  int log2n = 0;
+  while ((1 << log2n) < g.n_max) log2n++;
+  return g.m_max + log2n + 8;
+}
+
+static int cstore_chunks(void) { return (8 * cstore_entry_w() + 63) / 64; }
+
+static int chunks_of(int ram)
+{
+  switch (ram) {
+    case RAM_SCHED: return slot_words();
+    case RAM_DENSE: return dense_unit();
+    case RAM_ADJ: return 8;
+    default: return cstore_chunks();
+  }
+}
+
+/* Data bits of a chunk; the rest of its 64 is padding that is not stored. */
+static int chunk_width(int ram, int chunk)
+{
+  int rest;
+  switch (ram) {
+    case RAM_SCHED: return 64;
+    case RAM_DENSE: rest = g.m_max - 64 * chunk; break;
+    case RAM_ADJ: return 60;
+    default: rest = 8 * cstore_entry_w() - 64 * chunk; break;
+  }
+  return rest > 64 ? 64 : rest;
+}
+
+/* 0 when clean, 1 for a CE with its bit, 2 for a UE. */
+static int ecc_decode(int ram, int chunk, int flips, const int *bits, int *bit)
+{
+  int syn = 0;
+  int width = chunk_width(ram, chunk);
+  for (int i = 0; i < flips; i++) syn ^= hsiao_column(bits[i]);
+  if (!syn) return 0;
+  for (int b = 0; b < 72; b++)
+    if ((b < width || b >= 64) && hsiao_column(b) == syn) {
+      *bit = b;
+      return 1;
+    }
+  return 2;
+}
+
+/* Bits of an injection that are stored. A padding bit or a number above 71 is dropped,
+   and the same bit twice cancels. */
+static int inject_bits(const inject_t *e, int ram, int *bits)
+{
+  int want[2] = {e->bit0, e->bit1};
+  int width = chunk_width(ram, e->chunk);
+  int n = 0;
+  for (int i = 0; i < (e->two ? 2 : 1); i++) {
+    int b = want[i];
+    if (b > 71 || (b < 64 && b >= width)) continue;
+    if (n == 1 && bits[0] == b) {
+      n = 0;
+      continue;
+    }
+    bits[n++] = b;
+  }
+  return n;
+}
+
+/* The injection in force during cycle s, if armed and not yet applied there. */
+static inject_t *inject_in_force(u64 s)
+{
+  for (int i = g.inj_count - 1; i >= 0; i--) {
+    inject_t *e = &g.inj[i];
+    if (e->t >= s) continue;
+    if (!e->arm || (e->used && e->t_used < s)) return NULL;
+    return e;
+  }
+  return NULL;
+}
+
+/* Applies the injection in force to a stored write of chunks lo to hi of a word. Returns
+   the stored flips and sets chunk, or 0. */
+static int inject_write(u64 s, int ram, int bank, int lo, int hi, long long user, int *chunk,
+                        int *bits)
+{
+  inject_t *e = inject_in_force(s);
+  if (!e || e->ram != ram || (ram != RAM_CSTORE && e->bank != bank)) return 0;
+  if (e->chunk < lo || e->chunk > hi || e->chunk >= chunks_of(ram)) return 0;
+  e->used = 1;
+  e->t_used = s;
+  e->user = user;
+  *chunk = e->chunk;
+  return inject_bits(e, ram, bits);
+}
+
+static void inject_release(long long user, u64 from)
+{
+  for (int i = 0; i < g.inj_count; i++)
+    if (g.inj[i].used && g.inj[i].user == user && g.inj[i].t_used >= from) g.inj[i].used = 0;
+}
+
+static void fault_clear(int ram, int bank, int word, int lo, int hi)
+{
+  int k = 0;
+  for (int i = 0; i < fault_count; i++) {
+    fault_t *x = &faults[i];
+    if (x->ram == ram && x->bank == bank && x->word == word && x->chunk >= lo && x->chunk <= hi)
+      continue;
+    faults[k++] = *x;
+  }
+  fault_count = k;
+}
+
+static void fault_add(int ram, int bank, int word, int chunk, int flips, const int *bits)
+{
+  if (!flips) return;
+  if (fault_count >= FAULTS_MAX) {
+    fprintf(stderr, "lbo_model: too many RAM faults\n");
+    return;
+  }
+  fault_t *x = &faults[fault_count++];
+  x->ram = ram;
+  x->bank = bank;
+  x->word = word;
+  x->chunk = chunk;
+  x->flips = flips;
+  x->bit[0] = bits[0];
+  x->bit[1] = flips > 1 ? bits[1] : 0;
+}
+
+/* Keeps the earlier of two events by their order key. */
+static void event_take(mem_event_t *ev, int *best_key, int key, int ram, int bank, int addr,
+                       int chunk, int bit)
+{
+  if (ev->valid && key >= *best_key) return;
+  ev->valid = 1;
+  ev->ram = ram;
+  ev->bank = bank;
+  ev->addr = addr;
+  ev->chunk = chunk;
+  ev->bit = bit;
+  *best_key = key;
+}
+
+/* First CE and first UE among the counted chunks of a table RAM, for the job's bank and
+   code. The order key follows the reads: slots and adjacency words in address order, dense
+   columns in sorted order, then the chunk. */
+static void table_events(int ram, int bank, const lbo_code_t *code, const int *sorted_pos,
+                         mem_event_t *ce, mem_event_t *ue)
+{
+  int ce_key = 0, ue_key = 0;
+  memset(ce, 0, sizeof(*ce));
+  memset(ue, 0, sizeof(*ue));
+  for (int i = 0; i < fault_count; i++) {
+    const fault_t *x = &faults[i];
+    int key;
+    if (x->ram != ram || x->bank != bank) continue;
+    if (ram == RAM_SCHED) {
+      if (x->word >= code->sched_len || x->chunk >= switch_words() + g.n_max / 64) continue;
+      key = x->word * 64 + x->chunk;
+    } else if (ram == RAM_DENSE) {
+      if (x->word >= code->n || 64 * x->chunk >= code->m) continue;
+      key = sorted_pos[x->word] * 8 + x->chunk;
+    } else {
+      if (8 * x->word + x->chunk >= code->n) continue;
+      key = x->word * 8 + x->chunk;
+    }
+    int bit = 0;
+    int kind = ecc_decode(ram, x->chunk, x->flips, x->bit, &bit);
+    if (kind == 1) event_take(ce, &ce_key, key, ram, bank, x->word, x->chunk, bit);
+    if (kind == 2) event_take(ue, &ue_key, key, ram, bank, x->word, x->chunk, 0);
+  }
+}
+
+/* An act of a job in cycle t: reports each kind whose mark is clear. */
+static void job_act(job_t *j, u64 t, const mem_event_t *ce, const mem_event_t *ue)
+{
+  const mem_event_t *ev[2] = {ce, ue};
+  for (int kind = 0; kind < 2; kind++) {
+    if (!ev[kind]->valid || j->mark[ev[kind]->ram][kind]) continue;
+    j->mark[ev[kind]->ram][kind] = 1;
+    mem_report_t *r = &j->reports[j->report_count++];
+    memset(r, 0, sizeof(*r));
+    r->cycle = t;
+    r->ue = kind;
+    r->slot = j->slot;
+    r->id = j->id;
+    r->ev = *ev[kind];
+  }
+}
+
+/* COLUMN-STORE WRITES */
+/* Cycle in which the elimination writes column-store word w, with H the OSD start: a full
+   word when its eighth non-pivot column retires, the last word at the end of elimination. */
+static u64 cstore_write_cycle(u64 handover, int n, int k_count, int w)
+{
+  u64 elim_start = handover + (u64)g.n_max / 4 + 16 + (u64)g.n_max + 5;
+  if (8 * w + 8 <= k_count) return elim_start + (u64)dec.nonpivot_pos[8 * w + 7] + 2;
+  return elim_start + (u64)n + 4;
 }
 
 /* Schedules the H.e check of every job released at or before t. */
@@ -699,8 +992,9 @@ static void advance_releases(u64 t)
     }
     if (j->release > t) break;
     u64 start = max_u64(j->release + (u64)(j->n + 63) / 64 + 1, g.check_prev + 1);
-    j->check_end = start + (u64)(j->n + 7) / 8 + 5;
+    j->check_end = start + (u64)(j->n + 7) / 8 + 6;
     j->released = 1;
+    job_act(j, j->check_end, &j->adj_ce, &j->adj_ue);
     g.check_prev = j->check_end;
     g.release_next++;
   }
@@ -736,6 +1030,8 @@ static void schedule_job(job_t *j)
   u64 it = 2 * (u64)code->sched_len + 16;
   int iters = code->iters;
   u64 start = max_u64(j->admit + 1, j->bp_in);
+  static int sorted_pos[LBO_N_LIMIT];
+  mem_event_t ce, ue;
 
   int conv = bp_run(code, code->prior, j->syndrome, LBO_ITER_LIMIT);
   if (conv < 0) osd_run(code, code->prior, dec.post, j->syndrome);
@@ -746,10 +1042,26 @@ static void schedule_job(job_t *j)
   j->scored = 0;
   j->bp_out = j->bp_in;
   j->osd_out = j->osd_in;
+  j->mem_flag = 0;
+  j->cs_last_write = 0;
+  j->report_count = 0;
+  memset(j->mark, 0, sizeof(j->mark));
+  inject_release(j->serial, 0);
+  table_events(RAM_ADJ, j->bank, code, NULL, &j->adj_ce, &j->adj_ue);
   memcpy(j->cor, dec.hd[0], sizeof(j->cor));
   if (start >= cut) return;
 
-  /* BP */
+  /* BP, whose every pass reads every slot below L, so a schedule error acts at C_0 */
+  u64 check0 = start + cp - 1;
+  table_events(RAM_SCHED, j->bank, code, NULL, &ce, &ue);
+  if (check0 < cut) {
+    job_act(j, check0, &ce, &ue);
+    if (ue.valid) {
+      j->mem_flag = 1;
+      j->bp_out = check0 + 1;
+      return;
+    }
+  }
   int last = conv >= 0 ? conv : iters;
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
@@ -771,10 +1083,31 @@ static void schedule_job(job_t *j)
   }
   j->bp_out = handover + 1;
 
-  /* OSD */
-  u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 39;
+  /* Column-store writes of the elimination, which a cutoff stops */
+  int k_count = dec.k_nonpivot;
+  int words = (k_count + 7) / 8;
+  static int cs_flips[LBO_N_LIMIT / 8], cs_chunk[LBO_N_LIMIT / 8], cs_bits[LBO_N_LIMIT / 8][2];
+  for (int w = 0; w < words; w++) {
+    u64 t = cstore_write_cycle(handover, code->n, k_count, w);
+    cs_flips[w] = 0;
+    if (t >= cut) break;
+    j->cs_last_write = t;
+    cs_flips[w] = inject_write(t, RAM_CSTORE, 0, 0, cstore_chunks() - 1, j->serial, &cs_chunk[w],
+                               cs_bits[w]);
+  }
+
+  /* OSD-0 and the dense image, read in sorted order by the load */
+  u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 40;
   if (osd0 >= cut) {
     j->osd_out = cut + 1;
+    return;
+  }
+  for (int k = 0; k < code->n; k++) sorted_pos[dec.perm[k]] = k;
+  table_events(RAM_DENSE, j->bank, code, sorted_pos, &ce, &ue);
+  job_act(j, osd0, &ce, &ue);
+  if (ue.valid) {
+    j->mem_flag = 1;
+    j->osd_out = osd0 + 1;
     return;
   }
   j->rank = dec.rank;
@@ -783,8 +1116,38 @@ static void schedule_job(job_t *j)
     j->osd_out = osd0 + 1;
     return;
   }
+
+  /* Sweep: weight-1 group x reads column-store word x and acts at its merge */
   int merged = 0;
-  while (merged < dec.groups && osd0 + 12 + (u64)merged < cut) merged++;
+  int ew = cstore_entry_w();
+  j->osd_out = min_u64(osd0 + 13 + (u64)dec.groups, cut + 1);
+  while (merged < dec.groups && osd0 + 13 + (u64)merged < cut) {
+    u64 merge = osd0 + 13 + (u64)merged;
+    if (merged < words) {
+      int live = k_count - 8 * merged < 8 ? k_count - 8 * merged : 8;
+      int bit = 0;
+      int kind = 0;
+      memset(&ce, 0, sizeof(ce));
+      memset(&ue, 0, sizeof(ue));
+      if (cs_flips[merged] && 64 * cs_chunk[merged] < live * ew)
+        kind = ecc_decode(RAM_CSTORE, cs_chunk[merged], cs_flips[merged], cs_bits[merged], &bit);
+      if (kind) {
+        mem_event_t *ev = kind == 1 ? &ce : &ue;
+        ev->valid = 1;
+        ev->ram = RAM_CSTORE;
+        ev->addr = merged;
+        ev->chunk = cs_chunk[merged];
+        ev->bit = kind == 1 ? bit : 0;
+      }
+      job_act(j, merge, &ce, &ue);
+      if (ue.valid) {
+        j->mem_flag = 1;
+        j->osd_out = merge + 1;
+        break;
+      }
+    }
+    merged++;
+  }
   if (merged == 0) {
     j->status = LBO_ST_OSD0;
     j->scored = 1;
@@ -794,7 +1157,6 @@ static void schedule_job(job_t *j)
     j->scored = dec.group_scored[merged - 1];
     candidate_vector(dec.group_a[merged - 1], dec.group_b[merged - 1], j->cor);
   }
-  j->osd_out = min_u64(osd0 + 12 + (u64)dec.groups, cut + 1);
 }
 
 /* ADMISSION */
@@ -815,8 +1177,12 @@ static int decide(const frame_t *f)
       release < g.tm.coll_release + 1 + (u64)(g.tm.coll_n + 63) / 64)
     reason = LBO_RSN_COLLISION;
   g.last_reason = reason;
+
+  /* A frame decided again gives back what its earlier decision took */
+  for (int i = 0; i < g.inj_count; i++)
+    if (g.inj[i].used && g.inj[i].user >= g.tm.serial_next) g.inj[i].used = 0;
   if (reason) {
-    add_record(reason, f->id, f->t_last);
+    add_record(reason, f->id, f->t_last, admit, 0);
     return reason;
   }
   if (g.tm.job_count >= JOBS_MAX) {
@@ -835,6 +1201,7 @@ static int decide(const frame_t *f)
   j->admit = admit;
   j->release = release;
   j->cutoff = release - 8;
+  j->serial = g.tm.serial_next;
   memcpy(j->syndrome, f->syndrome, sizeof(j->syndrome));
   j->bp_in = g.tm.bp_free;
   j->osd_in = g.tm.osd_free;
@@ -845,6 +1212,7 @@ static int decide(const frame_t *f)
   g.tm.coll_valid = 1;
   g.tm.coll_release = release;
   g.tm.coll_n = j->n;
+  g.tm.serial_next++;
   return 0;
 }
 
@@ -865,6 +1233,9 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     for (int x = 0; x < g.tm.job_count; x++) {
       job_t *j = &g.jobs[x];
       if (j->released) j->check_end = j->check_end >= step_cycle ? j->check_end + (u64)shift : 0;
+      for (int r = 0; r < j->report_count; r++)
+        if (j->reports[r].ev.ram == RAM_ADJ && j->reports[r].cycle >= step_cycle)
+          j->reports[r].cycle += (u64)shift;
       if (j->flushed) j->flush_t = 0;
     }
     g.check_prev = g.check_prev >= step_cycle ? g.check_prev + (u64)shift : 0;
@@ -883,7 +1254,14 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     if (j == survivor || j->flushed || !slot_busy(s, f) || j->release <= hdr_last) continue;
     j->flushed = 1;
     j->flush_t = f + (u64)shift;
-    add_record(reason, j->id, record_t);
+
+    /* No act in the flush cycle or after it, and no column-store write */
+    int keep = 0;
+    for (int r = 0; r < j->report_count; r++)
+      if (j->reports[r].cycle < f) j->reports[keep++] = j->reports[r];
+    j->report_count = keep;
+    inject_release(j->serial, f);
+    add_record(reason, j->id, record_t, f, 1 + s);
   }
 
   u64 free_from = f + (u64)shift + 1;
@@ -970,6 +1348,7 @@ void lbo_model_init(int n_max, int m_max)
   g.delay = 3072;
   g.tm.slot_job[0] = -1;
   g.tm.slot_job[1] = -1;
+  archive_count = 0;
 }
 
 int lbo_model_load_bank(int bank, const char *case_dir)
@@ -1107,6 +1486,8 @@ int lbo_model_next_release(int *job_id, unsigned long long *release, int *status
   *rank = j->rank;
   *scored = j->scored;
   to_sv(j->cor, LBO_N_LIMIT, correction);
+  g.pop_flag = j->mem_flag;
+  g.pop_adj_void = j->adj_ue.valid;
   return 1;
 }
 
@@ -1118,15 +1499,223 @@ int lbo_model_peek_release_time(unsigned long long *release)
   return 1;
 }
 
+/* Gathers every report that stands, archived or in a live job. */
+static int reports_all(mem_report_t ***out)
+{
+  static mem_report_t **list;
+  static int size;
+  int n = archive_count;
+  advance_releases(g.now);
+  for (int x = 0; x < g.tm.job_count; x++) n += g.jobs[x].report_count;
+  if (n > size) {
+    size = 2 * n;
+    list = realloc(list, sizeof(*list) * (size_t)size);
+  }
+  n = 0;
+  for (int i = 0; i < archive_count; i++) list[n++] = &archive[i];
+  for (int x = 0; x < g.tm.job_count; x++)
+    for (int r = 0; r < g.jobs[x].report_count; r++) list[n++] = &g.jobs[x].reports[r];
+  *out = list;
+  return n;
+}
+
+static int report_before(const mem_report_t *a, const mem_report_t *b)
+{
+  return a->cycle < b->cycle || (a->cycle == b->cycle && a->slot < b->slot);
+}
+
 int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t)
 {
-  if (g.record_head >= g.tm.record_count) return 0;
-  record_t *r = &g.records[g.record_head++];
+  mem_report_t **list;
+  mem_report_t *mem = NULL;
+  int n = reports_all(&list);
+  for (int i = 0; i < n; i++)
+    if (list[i]->ue && !list[i]->popped && (!mem || report_before(list[i], mem))) mem = list[i];
+  record_t *r = g.record_head < g.tm.record_count ? &g.records[g.record_head] : NULL;
+  if (mem && (!r || mem->cycle < r->cycle || (mem->cycle == r->cycle && 1 + mem->slot < r->lane))) {
+    mem->popped = 1;
+    *reason = 10 + mem->ev.ram;
+    *job_id = mem->id;
+    *t = mem->cycle - 1;
+    return 1;
+  }
+  if (!r) return 0;
+  g.record_head++;
   *reason = r->reason;
   *job_id = r->id;
   *t = r->t;
   return 1;
 }
+
+/* MEMORY-ERROR REGISTERS */
+/* An act in cycle c enters the registers at the end of c + 1, so a read in t sees it when
+   c + 1 < t, and a clear taking effect in w leaves it standing when c + 1 >= w. */
+static u64 last_clear(int which, u64 t)
+{
+  u64 w = 0;
+  for (int i = 0; i < g.clear_count[which]; i++)
+    if (g.clear_t[which][i] < t) w = g.clear_t[which][i];
+  return w;
+}
+
+static void clear_add(int which, u64 t)
+{
+  if (g.clear_count[which] == CLEARS_MAX) {
+    memmove(g.clear_t[which], g.clear_t[which] + 1, sizeof(u64) * (CLEARS_MAX - 1));
+    g.clear_count[which]--;
+  }
+  g.clear_t[which][g.clear_count[which]++] = t;
+}
+
+int lbo_model_mem_count(unsigned long long t, int ue)
+{
+  mem_report_t **list;
+  int n = reports_all(&list);
+  int count = 0;
+  for (int i = 0; i < n; i++)
+    if (list[i]->ue == (ue != 0) && list[i]->cycle + 1 < t) count++;
+  return count;
+}
+
+int lbo_model_mem_capture(unsigned long long t, int ue, int *info, int *addr)
+{
+  mem_report_t **list;
+  mem_report_t *first = NULL;
+  int n = reports_all(&list);
+  u64 w = last_clear(ue ? 1 : 0, t);
+  for (int i = 0; i < n; i++) {
+    mem_report_t *r = list[i];
+    if (r->ue != (ue != 0) || r->cycle + 1 >= t || r->cycle + 1 < w) continue;
+    if (!first || report_before(r, first)) first = r;
+  }
+  *info = 0;
+  *addr = 0;
+  if (!first) return 0;
+  *info = 1 | first->ev.ram << 1 | first->ev.bank << 3 | first->ev.chunk << 4;
+  if (!ue) *info |= first->ev.bit << 10;
+  *addr = first->ev.addr;
+  return 1;
+}
+
+int lbo_model_mem_irq(unsigned long long t)
+{
+  mem_report_t **list;
+  int n = reports_all(&list);
+  int bits = 0;
+  for (int kind = 0; kind < 2; kind++) {
+    u64 w = last_clear(2 + kind, t);
+    for (int i = 0; i < n; i++)
+      if (list[i]->ue == kind && list[i]->cycle + 1 < t && list[i]->cycle + 1 >= w)
+        bits |= 1 << (8 + kind);
+  }
+  return bits;
+}
+
+void lbo_model_mem_clear(unsigned long long t, int ue) { clear_add(ue ? 1 : 0, t); }
+
+void lbo_model_irq_clear(unsigned long long t, int bits)
+{
+  for (int kind = 0; kind < 2; kind++)
+    if (bits >> (8 + kind) & 1) clear_add(2 + kind, t);
+}
+
+int lbo_model_job_mem(int *adj_void)
+{
+  *adj_void = g.pop_adj_void;
+  return g.pop_flag;
+}
+
+int lbo_model_unpredicted(void) { return g.unpredicted; }
+
+/* INJECTION AND TABLE WRITES */
+void lbo_model_inject(unsigned long long t, unsigned data)
+{
+  inject_t *prev = NULL;
+  for (int i = g.inj_count - 1; i >= 0 && !prev; i--)
+    if (g.inj[i].arm) prev = &g.inj[i];
+  int touches_cstore = (data & 1 && (data >> 2 & 3) == RAM_CSTORE) ||
+                       (prev && prev->ram == RAM_CSTORE && (!prev->used || prev->t_used > t));
+  if (g.inj_count == INJECT_MAX) {
+    memmove(g.inj, g.inj + 1, sizeof(inject_t) * (INJECT_MAX - 1));
+    g.inj_count--;
+  }
+  inject_t *e = &g.inj[g.inj_count++];
+  memset(e, 0, sizeof(*e));
+  e->t = t;
+  e->arm = data & 1;
+  e->ram = data >> 2 & 3;
+  e->bank = data >> 4 & 1;
+  e->chunk = data >> 5 & 0x3f;
+  e->bit0 = data >> 11 & 0x7f;
+  e->bit1 = data >> 18 & 0x7f;
+  e->two = data >> 25 & 1;
+  if (!touches_cstore) return;
+
+  /* Jobs whose column-store writes come after t are planned again. Only the last one can
+     be, because the engines it frees would move every later job. */
+  for (int x = 0; x < g.tm.job_count; x++) {
+    job_t *j = &g.jobs[x];
+    if (j->flushed || j->cs_last_write <= t) continue;
+    if (x != g.tm.job_count - 1) {
+      fprintf(stderr, "lbo_model: MEM_INJECT write at %llu while job %d writes the column store\n",
+              t, j->id);
+      g.unpredicted++;
+      continue;
+    }
+    schedule_job(j);
+    g.tm.bp_free = j->bp_out;
+    g.tm.osd_free = j->osd_out;
+  }
+}
+
+int lbo_model_inject_status(unsigned long long t)
+{
+  for (int i = g.inj_count - 1; i >= 0; i--) {
+    inject_t *e = &g.inj[i];
+    if (e->t >= t || !e->arm) continue;
+    int applied = e->used && e->t_used < t;
+    int armed = 1;
+    for (int k = i + 1; k < g.inj_count; k++)
+      if (g.inj[k].t < t) armed = 0;
+    return (armed && !applied) | applied << 1;
+  }
+  return 0;
+}
+
+void lbo_model_table_store(unsigned long long t, int bank, int offset, int words)
+{
+  int ram, word, lo, hi, chunk = 0;
+  int bits[2];
+  int index = (offset & 0xfff) / 8;
+  switch (offset & 0xf000) {
+    case 0x2000:
+      ram = RAM_ADJ;
+      word = index / 8;
+      lo = 0;
+      hi = 7;
+      break;
+    case 0x3000:
+      ram = RAM_SCHED;
+      word = index / slot_words();
+      lo = index % slot_words();
+      hi = lo + words - 1;
+      break;
+    default:
+      if (offset < 0x4000) return;
+      ram = RAM_DENSE;
+      index = (offset - 0x4000) / 8;
+      word = index / dense_unit();
+      lo = 0;
+      hi = dense_unit() - 1;
+      break;
+  }
+  bank &= 1;
+  fault_clear(ram, bank, word, lo, hi);
+  int flips = inject_write(t, ram, bank, lo, hi, -1, &chunk, bits);
+  fault_add(ram, bank, word, chunk, flips, bits);
+}
+
+void lbo_model_forget_faults(void) { fault_count = 0; }
 
 int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
                        svBitVecVal *post)

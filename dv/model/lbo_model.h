@@ -44,7 +44,11 @@ enum {
   LBO_RSN_LATE = 6,
   LBO_RSN_COLLISION = 7,
   LBO_RSN_FLUSH_TIME = 8,
-  LBO_RSN_FLUSH_SW = 9
+  LBO_RSN_FLUSH_SW = 9,
+  LBO_RSN_MEM_SCHED = 10,
+  LBO_RSN_MEM_DENSE = 11,
+  LBO_RSN_MEM_ADJ = 12,
+  LBO_RSN_MEM_CSTORE = 13
 };
 
 /* TESTBENCH INTERFACE */
@@ -80,6 +84,29 @@ int lbo_model_cost(int bank, const svBitVecVal *correction);
    Packets and checks that go on are moved onto the new time base. Call it before
    the frame decided in the step cycle, if any. */
 void lbo_model_time_step(unsigned long long t_prev, unsigned long long t);
+
+/* MEMORY PROTECTION
+   Times are time-base values of the cycle in which a write takes effect or a unit is
+   stored, or of the AR handshake of a read. */
+/* A MEM_INJECT write with its register value. */
+void lbo_model_inject(unsigned long long t, unsigned data);
+/* A table unit stored in cycle t, with its byte offset in the bank and its words. */
+void lbo_model_table_store(unsigned long long t, int bank, int offset, int words);
+/* A write of 1 to VALID of the CE (ue 0) or UE capture, and a write to IRQ_STATUS. */
+void lbo_model_mem_clear(unsigned long long t, int ue);
+void lbo_model_irq_clear(unsigned long long t, int bits);
+/* What a read in cycle t sees: MEM_CE or MEM_UE, a capture (returns VALID), IRQ_STATUS
+   bits 8 and 9, and MEM_INJECT bits ARM and DONE. */
+int lbo_model_mem_count(unsigned long long t, int ue);
+int lbo_model_mem_capture(unsigned long long t, int ue, int *info, int *addr);
+int lbo_model_mem_irq(unsigned long long t);
+int lbo_model_inject_status(unsigned long long t);
+/* Header bit 21 of the job next_release gave last, and whether its H.e check is void. */
+int lbo_model_job_mem(int *adj_void);
+/* MEM_INJECT writes that the model could not place against planned column-store writes. */
+int lbo_model_unpredicted(void);
+/* RAM contents outlive lbo_model_init, as the tables do a reset; this empties them. */
+void lbo_model_forget_faults(void);
 
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
 typedef struct {

@@ -33,5 +33,18 @@ import "DPI-C" function int lbo_model_bp_trace(input int bank, input bit [255:0]
                                               input int k, output bit [511:0] hd,
                                               output bit [5119:0] post);
 import "DPI-C" function int lbo_model_cost(input int bank, input bit [511:0] correction);
+import "DPI-C" function void lbo_model_inject(input longint unsigned t, input int unsigned data);
+import "DPI-C" function void lbo_model_table_store(input longint unsigned t, input int bank,
+                                                  input int offset, input int words);
+import "DPI-C" function void lbo_model_mem_clear(input longint unsigned t, input int ue);
+import "DPI-C" function void lbo_model_irq_clear(input longint unsigned t, input int bits);
+import "DPI-C" function int lbo_model_mem_count(input longint unsigned t, input int ue);
+import "DPI-C" function int lbo_model_mem_capture(input longint unsigned t, input int ue,
+                                                 output int info, output int addr);
+import "DPI-C" function int lbo_model_mem_irq(input longint unsigned t);
+import "DPI-C" function int lbo_model_inject_status(input longint unsigned t);
+import "DPI-C" function int lbo_model_job_mem(output int adj_void);
+import "DPI-C" function int lbo_model_unpredicted();
+import "DPI-C" function void lbo_model_forget_faults();
 
 `endif

@@ -237,15 +237,16 @@ static void setup_wide(void)
 
 static void test_cutoff(void)
 {
-  /* S = 1004, C_1 = 1030, H = 1031, E0 = 1162, merge x at 1174 + x, G = 17 */
+  /* S = 1004, C_1 = 1030, H = 1031, E0 = 1163, merge x at 1176 + x, G = 17 */
   const struct {
     int delay, status, iters, rank, scored;
     const char *cor;
   } cases[] = {
       {29, 4, 0, 0, 0, "111100000000"},   {30, 4, 1, 0, 0, "111100000000"},
       {170, 4, 1, 0, 0, "111100000000"},  {182, 3, 1, 1, 1, "100000000000"},
-      {184, 2, 1, 1, 12, "100000000000"}, {185, 2, 1, 1, 15, "111000000000"},
-      {198, 2, 1, 1, 18, "111000000000"}, {199, 1, 1, 1, 18, "111000000000"},
+      {184, 3, 1, 1, 1, "100000000000"},  {186, 2, 1, 1, 12, "100000000000"},
+      {187, 2, 1, 1, 15, "111000000000"}, {200, 2, 1, 1, 18, "111000000000"},
+      {201, 1, 1, 1, 18, "111000000000"},
   };
   packet_t p;
 
@@ -278,7 +279,7 @@ static void test_engines(void)
   memset(syn_sv, 0, sizeof(syn_sv));
   syn_sv[0] = 1;
 
-  /* B: S = 1032 after A's handover at 1031, H = 1191 when A's sweep ends */
+  /* B: S = 1032 after A's handover at 1031, H = 1193 when A's sweep ends */
   setup_wide();
   lbo_model_set_delay(400);
   CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "engines: job A");
@@ -303,6 +304,206 @@ static void test_engines(void)
   /* A: cut at 1037 after H = 1031, BP free 1032; B: S = 1032, V_0 = 1049, cut at 1047 */
   CHECK(pop(&p) == 1 && p.id == 1 && p.status == 4 && p.iters == 1, "engines: A in OSD");
   CHECK(pop(&p) == 1 && p.id == 2 && p.status == 4 && p.iters == 0, "engines: B in BP");
+}
+
+
+/* MEMORY PROTECTION */
+/* MEM_INJECT value for one RAM, bank, chunk and one or two bits. */
+static unsigned inject_word(int ram, int bank, int chunk, int bit0, int bit1)
+{
+  return 1u | (unsigned)ram << 2 | (unsigned)bank << 4 | (unsigned)chunk << 5 |
+         (unsigned)bit0 << 11 | (unsigned)(bit1 < 0 ? 0 : bit1) << 18 | (bit1 < 0 ? 0u : 1u << 25);
+}
+
+/* One frame of the wide code decided at 1001 with the given D, popped. */
+static void wide_job(int id, int delay, packet_t *p, int *flag, int *adj_void)
+{
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  lbo_model_set_delay(delay);
+  CHECK(lbo_model_frame(id, 1000, 1000, 1001, 0, syn_sv) == 0, "memory job %d admitted", id);
+  CHECK(pop(p) == 1, "memory job %d: no packet", id);
+  *flag = lbo_model_job_mem(adj_void);
+}
+
+static int next_rec(int *reason, int *id)
+{
+  unsigned long long t;
+  if (!lbo_model_next_record(reason, id, &t)) return -1;
+  return (int)t;
+}
+
+static void test_memory(void)
+{
+  packet_t p;
+  int flag, adj_void, info, addr, reason, id;
+
+  /* Every single flip of a full chunk is a CE at its bit */
+  lbo_model_init(64, 32);
+  lbo_model_forget_faults();
+  int wrong = 0;
+  for (int b = 0; b < 72; b++) {
+    lbo_model_init(64, 32);
+    lbo_model_set_bank_valid(0, 1);
+    lbo_model_set_enable(1);
+    lbo_model_inject(10, inject_word(0, 0, 2, b, -1));
+    lbo_model_table_store(11, 0, 0x3000, 4);
+    wide_job(100 + b, 400, &p, &flag, &adj_void);
+    if (p.status != 1 || flag || lbo_model_mem_capture(5000, 0, &info, &addr) != 1 ||
+        info != (1 | 2 << 4 | b << 10))
+      wrong++;
+  }
+  CHECK(wrong == 0, "%d single flips not corrected at their bit", wrong);
+
+  /* Double error in schedule slot 0: the job stops at C_0 = 1012 with the priors' hard
+     decision, and the next job starts BP at 1013 and stops at its own C_0 = 1021. */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(0, 0, 0, 3, 5));
+  lbo_model_table_store(11, 0, 0x3000, 4);
+  CHECK(lbo_model_inject_status(12) == 2, "injection DONE, status %d", lbo_model_inject_status(12));
+  wide_job(1, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 4 && p.iters == 0 && p.rank == 0 && flag == 1 &&
+            sv_is(cor_sv, "111100000000"),
+        "schedule UE: status %d iters %d flag %d", p.status, p.iters, flag);
+  CHECK(next_rec(&reason, &id) == 1011 && reason == 10 && id == 1, "schedule UE record");
+  lbo_model_set_delay(410);
+  CHECK(lbo_model_frame(2, 1001, 1001, 1002, 0, syn_sv) == 0, "second job admitted");
+  CHECK(next_rec(&reason, &id) == 1020 && reason == 10 && id == 2,
+        "second job starts at 1013, record %d", reason);
+  CHECK(lbo_model_mem_count(1013, 1) == 0 && lbo_model_mem_count(1014, 1) == 1 &&
+            lbo_model_mem_count(5000, 1) == 2 && lbo_model_mem_count(5000, 0) == 0,
+        "MEM_UE counts");
+  CHECK(lbo_model_mem_capture(5000, 1, &info, &addr) == 1 && info == 1 && addr == 0,
+        "UE capture %x %d", info, addr);
+  CHECK(lbo_model_mem_irq(5000) == 0x200, "IRQ bits %x", lbo_model_mem_irq(5000));
+  lbo_model_irq_clear(5000, 0x300);
+  CHECK(lbo_model_mem_irq(5001) == 0, "IRQ bit 9 cleared");
+
+  /* A rewrite of the slot clears it, and a single error is corrected and reported once */
+  setup_wide();
+  lbo_model_table_store(20, 0, 0x3000, 4);
+  lbo_model_inject(30, inject_word(0, 0, 1, 70, -1));
+  lbo_model_table_store(40, 0, 0x3000, 4);
+  wide_job(3, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 1 && p.scored == 18 && flag == 0, "schedule CE: status %d", p.status);
+  CHECK(lbo_model_mem_count(5000, 0) == 1 && lbo_model_mem_count(5000, 1) == 0, "one CE");
+  CHECK(lbo_model_mem_capture(5000, 0, &info, &addr) == 1 &&
+            info == (1 | 1 << 4 | 70 << 10) && addr == 0,
+        "CE capture %x", info);
+  CHECK(next_rec(&reason, &id) < 0, "no record for a CE");
+
+  /* Slot 1 is at or above L, so nothing counts */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(0, 0, 0, 3, 5));
+  lbo_model_table_store(11, 0, 0x3020, 4);
+  wide_job(4, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 1 && flag == 0 && lbo_model_mem_count(5000, 1) == 0, "slot at L");
+
+  /* Dense double error in column 3: no OSD-0 at E0 = 1163, BP's result with I iterations */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(1, 0, 0, 0, 1));
+  lbo_model_table_store(11, 0, 0x4018, 1);
+  wide_job(5, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 4 && p.iters == 1 && p.rank == 0 && p.scored == 0 && flag == 1,
+        "dense UE: status %d iters %d", p.status, p.iters);
+  CHECK(next_rec(&reason, &id) == 1162 && reason == 11, "dense UE record");
+  CHECK(lbo_model_mem_capture(5000, 1, &info, &addr) == 1 && info == (1 | 1 << 1) && addr == 3,
+        "dense capture %x %d", info, addr);
+
+  /* Dense column at or above N, and a padding flip that is not stored */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(1, 0, 0, 0, 1));
+  lbo_model_table_store(11, 0, 0x4000 + 8 * 20, 1);
+  lbo_model_inject(20, inject_word(1, 0, 0, 40, -1));
+  lbo_model_table_store(21, 0, 0x4000, 1);
+  CHECK(lbo_model_inject_status(22) == 2, "padding flip still applies the injection");
+  wide_job(6, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 1 && flag == 0 && lbo_model_mem_count(5000, 0) == 0 &&
+            lbo_model_mem_count(5000, 1) == 0,
+        "dense chunks no reader uses");
+
+  /* Column-store double error in word 0, written after the arm: group 0 does not merge */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(3, 1, 0, 0, 1));
+  wide_job(7, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 3 && p.scored == 1 && flag == 1, "column store UE at group 0: status %d",
+        p.status);
+  CHECK(next_rec(&reason, &id) == 1175 && reason == 13, "column store record %d", reason);
+  CHECK(lbo_model_mem_capture(5000, 1, &info, &addr) == 1 && info == (1 | 3 << 1) && addr == 0,
+        "column store capture %x", info);
+
+  /* The same with the cutoff on merge 0: dropped, so no flag and no report */
+  setup_wide();
+  lbo_model_inject(10, inject_word(3, 0, 0, 0, 1));
+  wide_job(8, 184, &p, &flag, &adj_void);
+  CHECK(p.status == 3 && flag == 0 && lbo_model_mem_count(5000, 1) == 0, "merge after cutoff");
+
+  /* Word 1 holds u[8] to u[10], so chunks 0 to 2 count and chunk 3 does not. The arm comes
+     after the frame, between the writes of word 0 and word 1. */
+  setup_wide();
+  wide_job(9, 400, &p, &flag, &adj_void);
+  setup_wide();
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  lbo_model_set_delay(400);
+  CHECK(lbo_model_frame(10, 1000, 1000, 1001, 0, syn_sv) == 0, "job 10");
+  lbo_model_inject(1146, inject_word(3, 0, 2, 5, 6));
+  CHECK(pop(&p) == 1 && p.status == 2 && p.scored == 9 && lbo_model_job_mem(&adj_void) == 1,
+        "last word, live chunk: status %d scored %d", p.status, p.scored);
+  CHECK(next_rec(&reason, &id) == 1176 && reason == 13, "last word record");
+  setup_wide();
+  CHECK(lbo_model_frame(11, 1000, 1000, 1001, 0, syn_sv) == 0, "job 11");
+  lbo_model_inject(1146, inject_word(3, 0, 3, 5, 6));
+  CHECK(pop(&p) == 1 && p.status == 1 && lbo_model_job_mem(&adj_void) == 0 &&
+            lbo_model_inject_status(2000) == 2,
+        "last word, chunk past the live entries: status %d", p.status);
+
+  /* Adjacency: column 2 counts and voids the check, column 13 does not */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(2, 0, 2, 7, 9));
+  lbo_model_table_store(11, 0, 0x2000, 8);
+  lbo_model_inject(20, inject_word(2, 0, 5, 7, 9));
+  lbo_model_table_store(21, 0, 0x2040, 8);
+  wide_job(12, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 1 && flag == 0 && adj_void == 1, "adjacency UE voids the check");
+  lbo_model_set_time(2000);
+  CHECK(next_rec(&reason, &id) == 1409 && reason == 12, "adjacency record at E - 1 = R + 9");
+  CHECK(lbo_model_mem_count(2000, 1) == 1, "one adjacency UE");
+
+  /* Injection rules: the arm cycle's own write is not injected, a non-covering SCHED unit
+     leaves it armed, and a disarm keeps DONE */
+  lbo_model_init(512, 256);
+  lbo_model_forget_faults();
+  lbo_model_inject(100, inject_word(0, 1, 5, 3, -1));
+  lbo_model_table_store(100, 1, 0x3000 + 8 * 4, 4);
+  lbo_model_table_store(101, 1, 0x3000, 4);
+  CHECK(lbo_model_inject_status(102) == 1, "armed after the arm cycle's write and a miss");
+  lbo_model_table_store(103, 1, 0x3000 + 8 * 4, 4);
+  CHECK(lbo_model_inject_status(103) == 1 && lbo_model_inject_status(104) == 2, "applied at 103");
+  lbo_model_inject(110, 0);
+  CHECK(lbo_model_inject_status(111) == 2, "disarm keeps DONE");
+  lbo_model_inject(120, inject_word(0, 1, 5, 3, -1));
+  lbo_model_inject(130, 0);
+  lbo_model_table_store(131, 1, 0x3000 + 8 * 4, 4);
+  CHECK(lbo_model_inject_status(132) == 0, "disarmed before any write");
+
+  /* Capture clears: an event entering in the clear's own cycle is captured */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(0, 0, 0, 3, 5));
+  lbo_model_table_store(11, 0, 0x3000, 4);
+  wide_job(13, 400, &p, &flag, &adj_void);
+  lbo_model_mem_clear(1013, 1);
+  CHECK(lbo_model_mem_capture(1014, 1, &info, &addr) == 1, "clear in the entering cycle");
+  lbo_model_mem_clear(1014, 1);
+  CHECK(lbo_model_mem_capture(1015, 1, &info, &addr) == 0, "clear after the event");
+  lbo_model_forget_faults();
 }
 
 static void test_admission(void)
@@ -349,14 +550,14 @@ static void test_admission(void)
   CHECK(pop(&p) == 1 && p.id == 10 && pop(&p) == 1 && p.id == 13 && pop(&p) == 0,
         "two packets in order");
 
-  /* a slot frees after the H.e check: R + NB + 1 .. + ceil(12/8) + 5 */
+  /* a slot frees after the H.e check: R + NB + 1 .. + ceil(12/8) + 6 */
   setup_wide();
   lbo_model_set_delay(200);
   CHECK(lbo_model_frame(20, 1000, 1000, 1001, 0, syn_sv) == 0, "job A");
   CHECK(lbo_model_frame(21, 1010, 1010, 1011, 0, syn_sv) == 0, "job B");
-  /* A: R 1200, check 1202 .. 1209, slot 0 free from 1210 */
-  CHECK(lbo_model_frame(22, 1206, 1206, 1207, 0, syn_sv) == 5, "slot 0 busy at 1209");
-  CHECK(lbo_model_frame(23, 1207, 1207, 1208, 0, syn_sv) == 0, "slot 0 free at 1210");
+  /* A: R 1200, check 1202 .. 1210, slot 0 free from 1211 */
+  CHECK(lbo_model_frame(22, 1207, 1207, 1208, 0, syn_sv) == 5, "slot 0 busy at 1210");
+  CHECK(lbo_model_frame(23, 1208, 1208, 1209, 0, syn_sv) == 0, "slot 0 free at 1211");
 
   /* software flush takes both slots, records in slot order */
   setup_wide();
@@ -387,7 +588,7 @@ static void test_admission(void)
 
   /* a job admitted in the flush cycle survives and starts at once */
   setup_wide();
-  lbo_model_set_delay(199);
+  lbo_model_set_delay(201);
   CHECK(lbo_model_frame(50, 1000, 1000, 1001, 0, syn_sv) == 0, "job 50");
   lbo_model_flush(1003, 9);
   CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "survivor has no record");
@@ -480,10 +681,10 @@ static void test_step(void)
   CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "header cycle: no record of A");
   CHECK(pop(&p) == 1 && p.id == 1 && p.release == 1200 && pop(&p) == 0, "header cycle: A only");
 
-  /* A's check ends at 1209 on the old time base, 5009 after the step */
+  /* A's check ends at 1210 on the old time base, 5010 after the step */
   CHECK(lbo_model_frame(3, 5001, 5002, 5002, 0, syn_sv) == 0, "after step: slot 1 free");
   CHECK(lbo_model_frame(4, 5003, 5004, 5004, 0, syn_sv) == 5, "after step: both busy at 5006");
-  CHECK(lbo_model_frame(5, 5007, 5008, 5008, 0, syn_sv) == 0, "after step: slot 0 free at 5010");
+  CHECK(lbo_model_frame(5, 5008, 5009, 5009, 0, syn_sv) == 0, "after step: slot 0 free at 5011");
 
   /* step in the cycle before the header */
   two_jobs();
@@ -656,6 +857,7 @@ int main(int argc, char **argv)
   test_admission();
   test_bank_switch();
   test_step();
+  test_memory();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
