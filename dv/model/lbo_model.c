@@ -616,6 +616,7 @@ typedef struct {
   int mem_flag;                       /* header bit 21 */
   mem_event_t adj_ce, adj_ue;         /* counted adjacency errors, acting at the check end */
   u64 cs_last_write;                  /* last column-store write, 0 without one */
+  u64 cs_write[LBO_N_LIMIT / 8];      /* planned write of each column-store word, 0 for none */
   int mark[4][2];                     /* CE and UE marks per RAM */
   int report_count;
   mem_report_t reports[10];
@@ -1044,6 +1045,7 @@ static void schedule_job(job_t *j)
   j->osd_out = j->osd_in;
   j->mem_flag = 0;
   j->cs_last_write = 0;
+  memset(j->cs_write, 0, sizeof(j->cs_write));
   j->report_count = 0;
   memset(j->mark, 0, sizeof(j->mark));
   inject_release(j->serial, 0);
@@ -1092,6 +1094,7 @@ static void schedule_job(job_t *j)
     cs_flips[w] = 0;
     if (t >= cut) break;
     j->cs_last_write = t;
+    j->cs_write[w] = t;
     cs_flips[w] = inject_write(t, RAM_CSTORE, 0, 0, cstore_chunks() - 1, j->serial, &cs_chunk[w],
                                cs_bits[w]);
   }
@@ -1626,6 +1629,12 @@ int lbo_model_job_mem(int *adj_void)
 }
 
 int lbo_model_unpredicted(void) { return g.unpredicted; }
+
+unsigned long long lbo_model_cstore_write(int word)
+{
+  if (g.tm.job_count == 0 || word < 0 || word >= LBO_N_LIMIT / 8) return 0;
+  return g.jobs[g.tm.job_count - 1].cs_write[word];
+}
 
 /* INJECTION AND TABLE WRITES */
 void lbo_model_inject(unsigned long long t, unsigned data)

@@ -105,6 +105,8 @@ int lbo_model_inject_status(unsigned long long t);
 int lbo_model_job_mem(int *adj_void);
 /* MEM_INJECT writes that the model could not place against planned column-store writes. */
 int lbo_model_unpredicted(void);
+/* Planned write cycle of a column-store word by the last admitted job, 0 for none. */
+unsigned long long lbo_model_cstore_write(int word);
 /* RAM contents outlive lbo_model_init, as the tables do a reset; this empties them. */
 void lbo_model_forget_faults(void);
 

@@ -45,6 +45,7 @@ import "DPI-C" function int lbo_model_mem_irq(input longint unsigned t);
 import "DPI-C" function int lbo_model_inject_status(input longint unsigned t);
 import "DPI-C" function int lbo_model_job_mem(output int adj_void);
 import "DPI-C" function int lbo_model_unpredicted();
+import "DPI-C" function longint unsigned lbo_model_cstore_write(input int word);
 import "DPI-C" function void lbo_model_forget_faults();
 
 `endif

@@ -115,6 +115,12 @@ module lbo_tb;
   assign mon.tbl_wready  = tbl.wready;
   assign mon.tbl_bvalid  = tbl.bvalid;
   assign mon.tbl_bready  = tbl.bready;
+  assign mon.tbl_awaddr  = tbl.awaddr;
+  assign mon.tbl_awlen   = tbl.awlen;
+  assign mon.tbl_awsize  = tbl.awsize;
+  assign mon.tbl_awburst = tbl.awburst;
+  assign mon.tbl_wstrb   = tbl.wstrb;
+  assign mon.tbl_bresp   = tbl.bresp;
 
   // HANDSHAKES AROUND RESET
   // Bits and entries 0 to 5 are the syndrome stream, control AW, W and AR, and table AW and

@@ -86,11 +86,11 @@ module lbo_tb_cover
   endfunction
 
   function automatic int osd0_ready(lbo_tb_case c);
-    return check_pass_end(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 39;
+    return check_pass_end(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 40;
   endfunction
 
   function automatic int last_merge(lbo_tb_case c);
-    return osd0_ready(c) + 11 + (c.n - c.rank + 7) / 8 + 15;
+    return osd0_ready(c) + 12 + (c.n - c.rank + 7) / 8 + 15;
   endfunction
 
   // JOBS IN FLIGHT

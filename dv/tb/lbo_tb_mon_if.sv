@@ -43,6 +43,12 @@ interface lbo_tb_mon_if (
   logic        tbl_wready;
   logic        tbl_bvalid;
   logic        tbl_bready;
+  logic [19:0] tbl_awaddr;
+  logic [ 7:0] tbl_awlen;
+  logic [ 2:0] tbl_awsize;
+  logic [ 1:0] tbl_awburst;
+  logic [ 7:0] tbl_wstrb;
+  logic [ 1:0] tbl_bresp;
 
   clocking cb @(posedge clk);
     default input #1step;
@@ -78,6 +84,12 @@ interface lbo_tb_mon_if (
     input tbl_wready;
     input tbl_bvalid;
     input tbl_bready;
+    input tbl_awaddr;
+    input tbl_awlen;
+    input tbl_awsize;
+    input tbl_awburst;
+    input tbl_wstrb;
+    input tbl_bresp;
   endclocking
 
 endinterface

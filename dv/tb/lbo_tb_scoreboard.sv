@@ -81,6 +81,22 @@ class lbo_tb_scoreboard;
   bit [511:0]           pkt_seen;
   job_t                 pkt_entry;
   int                   consumer_next;
+  int                   pkt_mem;  // header bit 21 from the model
+  int                   pkt_adj_void;  // the model voids this job's H.e check
+
+  // TABLE PORT, FOR THE MODEL'S RAM CONTENTS
+  logic        [19:0]   tb_addr;
+  int                   tb_beat;
+  int                   tb_unit;
+  bit                   tb_shape_ok;  // accepted unless the bank is locked
+  bit                   tb_locked;
+  bit                   tb_unit_bad;
+  bit                   tb_any_bad;
+  longint unsigned      tb_store_time[$];
+  int                   tb_store_offset[$];
+  bit                   tb_store_good[$];
+  int                   table_units_stored;
+  int                   mem_flags_seen;
 
   // JOBS AND TIME
   job_t                 jobs[$];
@@ -159,6 +175,10 @@ class lbo_tb_scoreboard;
     dropping      = 0;
     pkt_active    = 0;
     consumer_next = -1;
+    tb_store_time.delete();
+    tb_store_offset.delete();
+    tb_store_good.delete();
+    tb_beat = 0;
     jobs.delete();
     last_reason         = 0;
     prev_valid          = 0;
@@ -217,6 +237,10 @@ class lbo_tb_scoreboard;
           else expect_resp = 2'd2;
         end
       end
+      12'h030: lbo_model_irq_clear(prev_time, int'(data));
+      12'h0E0: if (data[0]) lbo_model_mem_clear(prev_time, 0);
+      12'h0E8: if (data[0]) lbo_model_mem_clear(prev_time, 1);
+      12'h0F0: lbo_model_inject(prev_time, data);
       12'h018: switch_reg[31:0] = data;
       12'h01C: switch_reg[63:32] = data;
       12'h020: begin
@@ -397,6 +421,8 @@ class lbo_tb_scoreboard;
       return;
     end
     pkt_job = job_id;
+    pkt_mem = lbo_model_job_mem(pkt_adj_void);
+    if (hdr[21]) mem_flags_seen++;
     headers_of[hdr[15:0]] = headers_of.exists(hdr[15:0]) ? headers_of[hdr[15:0]] + 1 : 1;
     bank_of[hdr[15:0]]    = int'(hdr[20]);
     if (!t_valid) fail($sformatf("header of job %0d in a cycle with no expected time", job_id));
@@ -445,22 +471,25 @@ class lbo_tb_scoreboard;
 
     // Header fields against the model
     if (hdr[15:0] != 16'(job_id) || hdr[19:16] != 4'(pkt_status) || hdr[20] != 1'(pkt_bank) ||
-        hdr[21] != 1'b0 || hdr[27:22] != 6'(pkt_iters) || hdr[37:28] != 10'(pkt_rank) ||
+        hdr[21] != 1'(pkt_mem) || hdr[27:22] != 6'(pkt_iters) || hdr[37:28] != 10'(pkt_rank) ||
         hdr[47:38] != 10'(pkt_scored) || hdr[63:48] != pkt_entry.capture[15:0])
       fail($sformatf(
            {
-             "header job %0d: seen status %0d bank %0d iter %0d rank %0d scored %0d",
-             " time %h, expected status %0d bank %0d iter %0d rank %0d scored %0d time %h"
+             "header job %0d: seen status %0d bank %0d mem %0d iter %0d rank %0d scored %0d",
+             " time %h, expected status %0d bank %0d mem %0d iter %0d rank %0d scored %0d",
+             " time %h"
            },
            hdr[15:0],
            hdr[19:16],
            hdr[20],
+           hdr[21],
            hdr[27:22],
            hdr[37:28],
            hdr[47:38],
            hdr[63:48],
            pkt_status,
            pkt_bank,
+           pkt_mem,
            pkt_iters,
            pkt_rank,
            pkt_scored,
@@ -517,7 +546,7 @@ class lbo_tb_scoreboard;
     if (s_seen != s_mask) begin
       if (pkt_status <= 3)
         fail($sformatf("job %0d status %0d: H e differs from s", pkt_job, pkt_status));
-      else he_fallback++;
+      else if (!pkt_adj_void) he_fallback++;
     end
 
     // Cost against OSD-0
@@ -630,6 +659,87 @@ class lbo_tb_scoreboard;
     end
   endfunction
 
+  // TABLE PORT
+  // Every unit is stored in the cycle after its last beat. The model learns of the stored
+  // units at the response, when BRESP tells a refused burst from a written one.
+  function void watch_table(longint unsigned t);
+    logic [15:0] offset;
+    int          base;
+    int          words;
+    int          index;
+    if (vif.cb.tbl_awvalid && vif.cb.tbl_awready) begin
+      tb_addr = vif.cb.tbl_awaddr;
+      offset  = tb_addr[15:0];
+      case (offset[15:12])
+        4'h0: begin
+          base = 16'h0000;
+          tb_unit = 1;
+          words = 1;
+        end
+        4'h1: begin
+          base = 16'h1000;
+          tb_unit = 1;
+          words = lbo_pkg::N_MAX / 8;
+        end
+        4'h2: begin
+          base = 16'h2000;
+          tb_unit = 8;
+          words = lbo_pkg::N_MAX;
+        end
+        4'h3: begin
+          base = 16'h3000;
+          tb_unit = 4;
+          words = 12 * lbo_pkg::SCHED_SLOT_WORDS;
+        end
+        default: begin
+          base = 16'h4000;
+          tb_unit = lbo_pkg::DENSE_UNIT;
+          words = lbo_pkg::N_MAX * lbo_pkg::DENSE_UNIT;
+        end
+      endcase
+      index = (int'(offset) - base) / 8;
+      tb_shape_ok = vif.cb.tbl_awburst == 2'd1 && vif.cb.tbl_awsize == 3'd3 &&
+          tb_addr[19:17] == 3'd0 && offset[2:0] == 3'd0 && int'(offset) >= base &&
+          index % tb_unit == 0 && (int'(vif.cb.tbl_awlen) + 1) % tb_unit == 0 &&
+          index + int'(vif.cb.tbl_awlen) + 1 <= words;
+      tb_locked = pending || int'(tb_addr[16]) == active_bank;
+      tb_beat = 0;
+      tb_unit_bad = 0;
+      tb_any_bad = 0;
+      tb_store_time.delete();
+      tb_store_offset.delete();
+      tb_store_good.delete();
+    end
+    if (vif.cb.tbl_wvalid && vif.cb.tbl_wready) begin
+      if (vif.cb.tbl_wstrb != 8'hff) begin
+        tb_unit_bad = 1;
+        tb_any_bad  = 1;
+      end
+      tb_beat++;
+      if (tb_beat % tb_unit == 0) begin
+        tb_store_time.push_back(t + 1);
+        tb_store_offset.push_back(int'(tb_addr[15:0]) + 8 * (tb_beat - tb_unit));
+        tb_store_good.push_back(!tb_unit_bad);
+        tb_unit_bad = 0;
+      end
+    end
+    if (vif.cb.tbl_bvalid && vif.cb.tbl_bready) begin
+      // SLVERR on a well-formed burst with clean strobes can only be the lock
+      bit written;
+      written = (vif.cb.tbl_bresp == 2'd0) ||
+          (tb_shape_ok && tb_any_bad && !tb_locked);
+      if (written)
+        foreach (tb_store_time[k]) begin
+          if (!tb_store_good[k]) continue;
+          lbo_model_table_store(tb_store_time[k], int'(tb_addr[16]), tb_store_offset[k], tb_unit);
+          table_units_stored++;
+        end
+      tb_store_time.delete();
+      tb_store_offset.delete();
+      tb_store_good.delete();
+    end
+  endfunction
+
   // MAIN LOOP
   task run();
     clear_state();
@@ -682,6 +792,7 @@ class lbo_tb_scoreboard;
         flush_jobs(cycle, prev_time + 1);
       end
       watch_syndrome(t);
+      watch_table(t);
       watch_correction(expected_valid, expected);
 
       // A software flush acts in the next cycle, whose header still goes out. When that cycle

@@ -29,6 +29,13 @@ class lbo_tb_test;
   localparam logic [11:0] REG_HE_FALLBACK = 12'h0C8;
   localparam logic [11:0] REG_TIME_STEP = 12'h0CC;
   localparam logic [11:0] REG_FLUSHED = 12'h0D0;
+  localparam logic [11:0] REG_MEM_CE = 12'h0D4;
+  localparam logic [11:0] REG_MEM_UE = 12'h0D8;
+  localparam logic [11:0] REG_MEM_CE_INFO = 12'h0E0;
+  localparam logic [11:0] REG_MEM_CE_ADDR = 12'h0E4;
+  localparam logic [11:0] REG_MEM_UE_INFO = 12'h0E8;
+  localparam logic [11:0] REG_MEM_UE_ADDR = 12'h0EC;
+  localparam logic [11:0] REG_MEM_INJECT = 12'h0F0;
 
   localparam int OKAY = 0;
   localparam int SLVERR = 2;
@@ -135,7 +142,7 @@ class lbo_tb_test;
   endfunction
 
   function int rel_osd0(lbo_tb_case c);
-    return rel_check_pass(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 39;
+    return rel_check_pass(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 40;
   endfunction
 
   function int groups(lbo_tb_case c);
@@ -143,7 +150,7 @@ class lbo_tb_test;
   endfunction
 
   function int rel_complete(lbo_tb_case c);
-    return rel_osd0(c) + 11 + groups(c);
+    return rel_osd0(c) + 12 + groups(c);
   endfunction
 
   // D that puts the cutoff R - 8 at the given time after the decision beat
@@ -297,6 +304,13 @@ class lbo_tb_test;
     check_counter(REG_HE_FALLBACK, sb.he_fallback, "HE_FALLBACK");
     check_counter(REG_TIME_STEP, sb.time_steps, "TIME_STEP");
     check_counter(REG_FLUSHED, sb.flushed, "FLUSHED");
+    for (int ue = 0; ue < 2; ue++) begin
+      logic [31:0] data;
+      rd(ue ? REG_MEM_UE : REG_MEM_CE, data);
+      if (data != 32'(lbo_model_mem_count(sb.last_read_time, ue)))
+        sb.fail($sformatf("counter %s reads %0d at %0d, expected %0d", ue ? "MEM_UE" : "MEM_CE",
+                          data, sb.last_read_time, lbo_model_mem_count(sb.last_read_time, ue)));
+    end
   endtask
 
   task finish();
@@ -305,6 +319,7 @@ class lbo_tb_test;
     check_records();
     check_no_records_left();
     check_counters();
+    check_mem_regs();
     rejections = 0;
     for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
     measure("packets", sb.packets);
@@ -364,6 +379,17 @@ class lbo_tb_test;
       "arm_next_cycle":   test_arm_next_cycle();
       "switch_step_traffic": test_switch_step_traffic();
       "sw_done_irq":      test_sw_done_irq();
+      "mem_single_double": test_mem_single_double();
+      "mem_sched_two_banks": test_mem_sched_two_banks();
+      "mem_dense_paths":  test_mem_dense_paths();
+      "mem_cstore_groups": test_mem_cstore_groups();
+      "mem_unused_chunks": test_mem_unused_chunks();
+      "mem_adj_check":    test_mem_adj_check();
+      "mem_inject_traffic": test_mem_inject_traffic();
+      "mem_inject_switch": test_mem_inject_switch();
+      "mem_cutoff_mark":  test_mem_cutoff_mark();
+      "mem_record_flood": test_mem_record_flood();
+      "mem_registers":    test_mem_registers();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -373,6 +399,8 @@ class lbo_tb_test;
   endtask
 
   // TESTS
+  `include "lbo_tb_test_mem.sv"
+
   // CASE OF THE BUILD
   function string default_case();
     string name_arg;
@@ -829,7 +857,7 @@ class lbo_tb_test;
       send(make_frame(c, hard_syndrome(1, c)));
       drain();
     end
-    send_cut(c, hard_syndrome(1, c), rel_osd0(c) + 12 + (c.n - c.rank + 7) / 8 + 3);
+    send_cut(c, hard_syndrome(1, c), rel_osd0(c) + 13 + (c.n - c.rank + 7) / 8 + 3);
     drain();
   endtask
 
@@ -872,7 +900,7 @@ class lbo_tb_test;
         rel_check_pass(c, conv_k),
         rel_check_pass(c, c.iters) + 1,
         rel_osd0(c),
-        rel_osd0(c) + 12,
+        rel_osd0(c) + 13,
         rel_complete(c)
     };
     labels = '{"convergence", "handover", "osd0", "first_merge", "engine_finish"};
@@ -1789,7 +1817,7 @@ class lbo_tb_test;
     // Reset values
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
-    expect_reg(REG_VERSION, 32'h0001_0000);
+    expect_reg(REG_VERSION, 32'h0001_0001);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
         REG_CTRL,
@@ -1810,10 +1838,21 @@ class lbo_tb_test;
     };
     for (int k = 0; k <= (REG_FLUSHED - REG_ACCEPTED) / 4; k++)
       zero_regs.push_back(REG_ACCEPTED + 12'(4 * k));
+    zero_regs = {
+      zero_regs,
+      REG_MEM_CE,
+      REG_MEM_UE,
+      REG_MEM_CE_INFO,
+      REG_MEM_CE_ADDR,
+      REG_MEM_UE_INFO,
+      REG_MEM_UE_ADDR,
+      REG_MEM_INJECT
+    };
     // LOCK0 follows the lock rule, bank 0 being active from reset
     foreach (zero_regs[k])
       expect_reg(zero_regs[k], 32'h0, (zero_regs[k] == REG_BANK_STATUS) ? 32'hFFFF_FFCF : '1);
-    unmapped = '{12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0D4, 12'h100, 12'hFFC};
+    unmapped = '{12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0DC, 12'h0F4, 12'h0F8, 12'h100,
+                 12'hFFC};
     foreach (unmapped[k]) expect_reg(unmapped[k], 32'h0);
 
     // Read-write registers
@@ -1824,7 +1863,7 @@ class lbo_tb_test;
       expect_reg(REG_SWITCH_LO, patterns[k]);
       expect_reg(REG_SWITCH_HI, ~patterns[k]);
       wr(REG_IRQ_ENABLE, patterns[k], OKAY);
-      expect_reg(REG_IRQ_ENABLE, patterns[k] & 32'hFF);
+      expect_reg(REG_IRQ_ENABLE, patterns[k] & 32'h3FF);
       if (sys.cb.irq !== 1'b0) sb.fail("interrupt high with IRQ_STATUS clear");
     end
     wr(REG_IRQ_ENABLE, 32'h0, OKAY);
@@ -1861,9 +1900,13 @@ class lbo_tb_test;
     wr(REG_ERR_STATUS, 32'hFFFF_FFFF, OKAY);
     wr(REG_ACCEPTED, 32'hFFFF_FFFF, OKAY);
     wr(REG_HE_ERROR, 32'hFFFF_FFFF, OKAY);
+    wr(REG_MEM_CE, 32'hFFFF_FFFF, OKAY);
+    wr(REG_MEM_UE_ADDR, 32'hFFFF_FFFF, OKAY);
+    expect_reg(REG_MEM_CE, 32'h0);
+    expect_reg(REG_MEM_UE_ADDR, 32'h0);
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
-    expect_reg(REG_VERSION, 32'h0001_0000);
+    expect_reg(REG_VERSION, 32'h0001_0001);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);
     expect_reg(REG_ACCEPTED, 32'h0);

@@ -1,0 +1,643 @@
+  // MEMORY PROTECTION
+  // Included in the test class. RAM codes follow the register map.
+  localparam int RAM_SCHED = 0;
+  localparam int RAM_DENSE = 1;
+  localparam int RAM_ADJ = 2;
+  localparam int RAM_CSTORE = 3;
+
+  function logic [31:0] inject_value(int ram, int bank, int chunk, int bit0, int bit1 = -1);
+    logic [31:0] value;
+    value = 32'h1;
+    value[3:2] = 2'(ram);
+    value[4] = 1'(bank);
+    value[10:5] = 6'(chunk);
+    value[17:11] = 7'(bit0);
+    if (bit1 >= 0) begin
+      value[24:18] = 7'(bit1);
+      value[25]    = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // The scoreboard hands every MEM_INJECT write to the model.
+  task inject_arm(int ram, int bank, int chunk, int bit0, int bit1 = -1);
+    wr(REG_MEM_INJECT, inject_value(ram, bank, chunk, bit0, bit1), OKAY);
+  endtask
+
+  task inject_disarm();
+    wr(REG_MEM_INJECT, 32'h0, OKAY);
+  endtask
+
+  // Byte offset and length of the table unit that holds a chunk of a RAM word
+  function int unit_offset(int ram, int word, int chunk);
+    case (ram)
+      RAM_SCHED: return 16'h3000 + 8 * (word * lbo_pkg::SCHED_SLOT_WORDS + chunk / 4 * 4);
+      RAM_DENSE: return 16'h4000 + 8 * word * lbo_pkg::DENSE_UNIT;
+      default:   return 16'h2000 + 64 * word;
+    endcase
+  endfunction
+
+  function int unit_words(int ram);
+    case (ram)
+      RAM_SCHED: return 4;
+      RAM_DENSE: return lbo_pkg::DENSE_UNIT;
+      default:   return 8;
+    endcase
+  endfunction
+
+  // Writes one unit of a bank again with the case's words, zero where the case has none.
+  task rewrite_unit(lbo_tb_case c, int bank, int ram, int word, int chunk,
+                    int expect_resp = OKAY);
+    bit   [63:0] words[$];
+    int          offset;
+    logic [ 1:0] resp;
+    offset = unit_offset(ram, word, chunk);
+    for (int k = 0; k < unit_words(ram); k++) begin
+      bit [63:0] value;
+      value = '0;
+      foreach (c.tbl_offset[x]) if (c.tbl_offset[x] == offset + 8 * k) value = c.tbl_word[x];
+      words.push_back(value);
+    end
+    tbl.burst(20'(offset) | (20'(bank) << 16), words, resp);
+    if (resp != 2'(expect_resp))
+      sb.fail($sformatf("table unit %h of bank %0d: BRESP %0d, expected %0d", offset, bank, resp,
+                        expect_resp));
+  endtask
+
+  // Arms an injection and stores it into one word of an inactive, unlocked bank.
+  task inject_word(lbo_tb_case c, int bank, int ram, int word, int chunk, int bit0,
+                   int bit1 = -1);
+    logic [31:0] value;
+    inject_arm(ram, bank, chunk, bit0, bit1);
+    rewrite_unit(c, bank, ram, word, chunk);
+    rd(REG_MEM_INJECT, value);
+    if (value[1:0] != 2'b10)
+      sb.fail($sformatf("MEM_INJECT reads %h after its write, expected DONE", value));
+  endtask
+
+  // Active bank for the next frames, from a state with both slots free.
+  task use_bank(int bank);
+    wr(REG_CTRL, 32'h0, OKAY);
+    wr(REG_BANK_CTRL, (32'h1 << bank) | 32'h10 | (32'(bank) << 5), OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+  endtask
+
+  task mem_clear_all();
+    wr(REG_MEM_CE_INFO, 32'h1, OKAY);
+    wr(REG_MEM_UE_INFO, 32'h1, OKAY);
+    wr(REG_IRQ_STATUS, 32'h300, OKAY);
+  endtask
+
+  // Lag from offering a MEM_INJECT write to the cycle it takes effect.
+  task measure_write_lag(output int lag);
+    longint unsigned offer;
+    logic     [ 1:0] resp;
+    offer = now() + 20;
+    wait_until(offer - 1);
+    ctl.write(REG_MEM_INJECT, 32'h0, resp, 1);
+    cycles(1);
+    lag = int'(sb.last_write_time - offer);
+  endtask
+
+  // Arms an injection that takes effect in cycle t.
+  task inject_at(longint unsigned t, int lag, logic [31:0] value);
+    logic [1:0] resp;
+    if (now() + longint'(lag) + 1 > t) begin
+      sb.fail($sformatf("injection aimed at %0d is too late at %0d", t, now()));
+      return;
+    end
+    wait_until(t - longint'(lag) - 1);
+    ctl.write(REG_MEM_INJECT, value, resp, 1);
+    cycles(1);
+    if (sb.last_write_time != t)
+      sb.fail($sformatf("injection took effect at %0d, aimed at %0d", sb.last_write_time, t));
+  endtask
+
+  // Captures, IRQ bits 8 and 9 and the injection status against the model.
+  task check_mem_regs();
+    logic [31:0] info;
+    logic [31:0] addr;
+    logic [31:0] value;
+    int          want_info;
+    int          want_addr;
+    for (int ue = 0; ue < 2; ue++) begin
+      rd(ue ? REG_MEM_UE_INFO : REG_MEM_CE_INFO, info);
+      void'(lbo_model_mem_capture(sb.last_read_time, ue, want_info, want_addr));
+      rd(ue ? REG_MEM_UE_ADDR : REG_MEM_CE_ADDR, addr);
+      if (info != 32'(want_info) || (want_info[0] && addr != 32'(want_addr)))
+        sb.fail($sformatf("%s capture reads %h addr %0d, expected %h addr %0d",
+                          ue ? "UE" : "CE", info, addr, want_info, want_addr));
+    end
+    rd(REG_IRQ_STATUS, value);
+    if ((value & 32'h300) != 32'(lbo_model_mem_irq(sb.last_read_time)))
+      sb.fail($sformatf("IRQ_STATUS bits 9:8 read %h, expected %h", value[9:8],
+                        lbo_model_mem_irq(sb.last_read_time) >> 8));
+    rd(REG_MEM_INJECT, value);
+    if (value[1:0] != 2'(lbo_model_inject_status(sb.last_read_time)))
+      sb.fail($sformatf("MEM_INJECT ARM and DONE read %b, expected %b", value[1:0],
+                        2'(lbo_model_inject_status(sb.last_read_time))));
+    if (lbo_model_unpredicted() != 0)
+      sb.fail("an injection met planned column-store writes that the model cannot place");
+  endtask
+
+  task expect_mem(string what, int flags, int ce, int ue);
+    expect_count({what, ": headers with the memory flag"}, sb.mem_flags_seen, flags);
+    expect_count({what, ": MEM_CE"}, lbo_model_mem_count(now() + 1, 0), ce);
+    expect_count({what, ": MEM_UE"}, lbo_model_mem_count(now() + 1, 1), ue);
+  endtask
+
+  // A random counted chunk of a RAM word for the code, and the word
+  task pick_target(lbo_tb_case c, int ram, output int word, output int chunk);
+    int column;
+    case (ram)
+      RAM_SCHED: begin
+        word  = $urandom_range(c.sched_len - 1);
+        chunk = $urandom_range(lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64 - 1);
+      end
+      RAM_DENSE: begin
+        word  = $urandom_range(c.n - 1);
+        chunk = $urandom_range((c.m + 63) / 64 - 1);
+      end
+      RAM_ADJ: begin
+        column = $urandom_range(c.n - 1);
+        word   = column / 8;
+        chunk  = column % 8;
+      end
+      default: begin
+        word  = 0;
+        chunk = 0;
+      end
+    endcase
+  endtask
+
+  // SINGLE AND DOUBLE ERRORS IN EVERY RAM AND BANK
+  task test_mem_single_double();
+    lbo_tb_case         c[2];
+    bit         [255:0] hard;
+    int                 full;
+    int                 flags;
+    int                 ce;
+    int                 ue;
+    load_case(0, default_case(), c[0]);
+    if (aborted) return;
+    load_case(1, default_case(), c[1]);
+    if (aborted) return;
+    full = delay_full(c[1]);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h3, OKAY);
+    hard  = hard_syndrome(1, c[1]);
+    flags = 0;
+    ce    = 0;
+    ue    = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int ram = 0; ram < 4; ram++) begin
+        for (int two = 0; two < 2; two++) begin
+          int word;
+          int chunk;
+          int bit0;
+          int bit1;
+          pick_target(c[bank], ram, word, chunk);
+          bit0 = $urandom_range(ram == RAM_ADJ ? 59 : 31);
+          bit1 = two ? 64 + $urandom_range(7) : -1;
+          $display("MEM bank %0d RAM %0d word %0d chunk %0d bits %0d %0d", bank, ram, word, chunk,
+                   bit0, bit1);
+          use_bank(1 - bank);
+          if (ram == RAM_CSTORE) inject_arm(ram, bank, chunk, bit0, bit1);
+          else inject_word(c[bank], bank, ram, word, chunk, bit0, bit1);
+          use_bank(bank);
+          send(make_frame(c[bank], hard));
+          drain();
+          check_mem_regs();
+          mem_clear_all();
+          if (two) ue++;
+          else ce++;
+          if (two && ram != RAM_ADJ) flags++;
+          expect_mem($sformatf("bank %0d RAM %0d", bank, ram), flags, ce, ue);
+
+          // Clean the word again
+          if (ram != RAM_CSTORE) begin
+            use_bank(1 - bank);
+            rewrite_unit(c[bank], bank, ram, word, chunk);
+          end
+        end
+      end
+    end
+  endtask
+
+  // SCHEDULE ERROR WITH BOTH BANKS IN FLIGHT
+  // Bank 0 carries a double error in slot 0. Each round arms a switch and sends a frame to
+  // each bank around B, the bank-0 frame first in the second round, so the other bank's job
+  // waits on an engine that the stopped job frees.
+  task test_mem_sched_two_banks();
+    lbo_tb_case                 c1;
+    lbo_tb_case                 c0;
+    int                         full;
+    longint unsigned            b;
+    lbo_tb_frame                f;
+    bit              [255:0] hard1;
+    bit              [255:0] hard0;
+    load_case(1, default_case(), c1, 32);
+    if (aborted) return;
+    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0, 32);
+    if (aborted) return;
+    full = delay_full(c1);
+    if (delay_full(c0) > full) full = delay_full(c0);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h3, OKAY);
+    use_bank(1);
+    inject_word(c0, 0, RAM_SCHED, 0, 0, 5, 9);
+    hard1 = hard_syndrome(1, c1);
+    hard0 = hard_syndrome(0, c0);
+
+    for (int round = 0; round < 2; round++) begin
+      int first_bank;
+      first_bank = 1 - round;  // the old bank, bound by a capture before B
+      b = now() + 100;
+      wr(REG_SWITCH_LO, b[31:0], OKAY);
+      wr(REG_SWITCH_HI, b[63:32], OKAY);
+      wr(REG_SWITCH_ARM, 1, OKAY);
+      wait_until(b + 2);
+      f = make_frame(first_bank ? c1 : c0, first_bank ? hard1 : hard0);
+      f.capture_fixed = 1;
+      f.capture = b - 1;
+      send(f);
+      f = make_frame(first_bank ? c0 : c1, first_bank ? hard0 : hard1);
+      f.capture_fixed = 1;
+      f.capture = b + 1 + lbo_pkg::COR_BEATS_MAX;
+      send(f);
+      drain();
+      wait_until(b + full + 4);
+      check_mem_regs();
+    end
+    expect_mem("schedule on one bank", 2, 0, 2);
+  endtask
+
+  // DENSE ERROR WITH A JOB THAT CONVERGES AND ONE THAT RUNS OSD
+  task test_mem_dense_paths();
+    lbo_tb_case         c;
+    int                 full;
+    bit         [255:0] easy;
+    int                 conv_k;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    inject_word(c, 1, RAM_DENSE, $urandom_range(c.n - 1), 0, 2, 3);
+    use_bank(1);
+    conv_k = -1;
+    for (int tries = 0; tries < 200 && conv_k < 0; tries++) begin
+      easy   = c.syndrome_of(c.random_error(1 + tries % 3));
+      conv_k = conv_iter(1, c, easy);
+    end
+    if (conv_k < 0) sb.fail("no syndrome converges");
+
+    // One at a time, then both in flight
+    send(make_frame(c, easy));
+    drain();
+    expect_mem("converging job", 0, 0, 0);
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+    expect_mem("job in OSD", 1, 0, 1);
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(40);
+    send(make_frame(c, easy));
+    drain();
+    expect_mem("both in flight", 2, 0, 2);
+  endtask
+
+  // COLUMN-STORE ERRORS BY GROUP
+  task test_mem_cstore_groups();
+    lbo_tb_case             c;
+    bit              [255:0] hard;
+    int                     full;
+    int                     lag;
+    int                     k_count;
+    int                     last_word;
+    int                     live;
+    int                     entry_w;
+    longint unsigned        w_prev;
+    longint unsigned        w_last;
+    lbo_tb_frame            f;
+    bring_up((lbo_pkg::N_MAX == 64) ? "tiny" : default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    hard = hard_syndrome(1, c);
+
+    // Group 0 merges: OSD-0 with the flag
+    inject_arm(RAM_CSTORE, 0, 0, 1, 2);
+    send_d(c, hard, full);
+    drain();
+    expect_mem("group 0 merged", 1, 0, 1);
+
+    // Group 0 would merge at the cutoff: dropped
+    inject_arm(RAM_CSTORE, 0, 0, 1, 2);
+    send_cut(c, hard, rel_osd0(c) + 13);
+    drain();
+    expect_mem("group 0 after the cutoff", 1, 0, 1);
+    check_mem_regs();
+
+    // The last word, armed between the writes of the word before it and its own
+    k_count   = c.n - c.rank;
+    last_word = (k_count + 7) / 8 - 1;
+    live      = k_count - 8 * last_word;
+    entry_w   = lbo_pkg::CSTORE_ENTRY_W;
+    if (last_word < 1) begin
+      sb.fail("the code has one column-store word");
+      return;
+    end
+    measure_write_lag(lag);
+    for (int past = 0; past < 2; past++) begin
+      int chunk;
+      chunk = past ? (live * entry_w + 63) / 64 : (live * entry_w - 1) / 64;
+      if (chunk >= lbo_pkg::CSTORE_CHUNKS) continue;
+      wr(REG_DELAY, full, OKAY);
+      f = make_frame(c, hard);
+      send(f);
+      w_prev = lbo_model_cstore_write(last_word - 1);
+      w_last = lbo_model_cstore_write(last_word);
+      $display("MEM column-store words %0d and %0d written at %0d and %0d, live %0d, chunk %0d",
+               last_word - 1, last_word, w_prev, w_last, live, chunk);
+      if (w_prev == 0 || w_last <= w_prev) sb.fail("no column-store write window");
+      else inject_at(w_last - 1, lag, inject_value(RAM_CSTORE, 0, chunk, 0, 1));
+      drain();
+      check_mem_regs();
+    end
+    expect_mem("last word", 2, 0, 2);
+  endtask
+
+  // CHUNKS NO READER USES
+  task test_mem_unused_chunks();
+    lbo_tb_case c;
+    lbo_tb_case short_code;
+    int         full;
+    int         unused_column;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    load_case(0, (lbo_pkg::N_MAX == 64) ? "tiny" : "hgp", short_code);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h3, OKAY);
+    use_bank(0);
+
+    // Slots at and above L, and the padding of a short dense chunk
+    if (c.sched_len < lbo_pkg::SCHED_SLOTS) begin
+      inject_word(c, 1, RAM_SCHED, c.sched_len, 0, 4, 7);
+      inject_word(c, 1, RAM_SCHED, lbo_pkg::SCHED_SLOTS - 1, 0, 1, 2);
+    end
+    if (lbo_pkg::M_MAX < 64) inject_word(c, 1, RAM_DENSE, 0, 0, 50, 60);
+    use_bank(1);
+    for (int k = 0; k < 3; k++) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+    end
+    expect_mem("slots past L", 0, 0, 0);
+
+    // A smaller code: dense columns and adjacency columns at or above its N
+    use_bank(1);
+    unused_column = short_code.n + $urandom_range(lbo_pkg::N_MAX - short_code.n - 1);
+    inject_word(short_code, 0, RAM_DENSE, unused_column, 0, 3, 4);
+    if (short_code.n % 8 != 0) inject_word(short_code, 0, RAM_ADJ, short_code.n / 8, short_code.n % 8, 3, 4);
+    use_bank(0);
+    wr(REG_DELAY, delay_full(short_code), OKAY);
+    for (int k = 0; k < 3; k++) begin
+      send(make_frame(short_code, hard_syndrome(0, short_code)));
+      drain();
+    end
+    expect_mem("columns at or above N", 0, 0, 0);
+    check_mem_regs();
+  endtask
+
+  // ADJACENCY ERROR UNDER THE H.E CHECK
+  task test_mem_adj_check();
+    lbo_tb_case         c;
+    int                 full;
+    int                 column;
+    bit         [255:0] hard;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 11, 12);
+    use_bank(1);
+    hard = hard_syndrome(1, c);
+
+    // Complete, converged and cut to BP's hard decision, whose mismatch the void check hides
+    send(make_frame(c, hard));
+    drain();
+    send(make_frame(c, '0));
+    drain();
+    for (int k = 0; k < 3; k++) begin
+      send_cut(c, hard, 40 + 10 * k);
+      drain();
+    end
+    expect_mem("adjacency UE", 0, 0, 5);
+    expect_count("H.e fallback mismatches", sb.he_fallback, 0);
+
+    // A single error is corrected and the check works
+    use_bank(0);
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 11);
+    use_bank(1);
+    mem_clear_all();
+    for (int k = 0; k < 2; k++) begin
+      send_cut(c, hard, 40);
+      drain();
+    end
+    check_mem_regs();
+    expect_mem("adjacency CE", 0, 2, 5);
+  endtask
+
+  // INJECTION DURING TABLE TRAFFIC
+  task test_mem_inject_traffic();
+    lbo_tb_case         c;
+    int                 full;
+    bit                 tables_done;
+    logic        [31:0] value;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    load_case(0, default_case(), c);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    tbl.delay_max    = 3;
+    tbl.beat_gap_max = 2;
+    background_stop  = 0;
+    fork
+      background_tables(c, 0, tables_done);
+    join_none
+
+    // Arms land while bursts go on and jobs decode from the other bank
+    for (int ram = 0; ram < 3; ram++) begin
+      int tries;
+      cycles($urandom_range(50, 400));
+      inject_arm(ram, 0, 0, $urandom_range(31), 64 + $urandom_range(7));
+      send(make_frame(c, hard_syndrome(1, c)));
+      tries = 0;
+      do begin
+        cycles(100);
+        rd(REG_MEM_INJECT, value);
+        tries++;
+      end while (value[0] && tries < 200);
+      if (value[1:0] != 2'b10) sb.fail($sformatf("injection %0d never applied", ram));
+    end
+    background_stop = 1;
+    wait (tables_done);
+    drain();
+
+    // Decode from the bank the bursts wrote
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+    use_bank(0);
+    for (int k = 0; k < 3; k++) begin
+      send(make_frame(c, hard_syndrome(0, c)));
+      drain();
+    end
+    measure("table_units_stored", sb.table_units_stored);
+  endtask
+
+  // INJECTION ARMED DURING A BANK SWITCH
+  // Bank 1 is locked while the switch is pending, so its refused writes leave the injection
+  // armed, and the first write after retirement takes it.
+  task test_mem_inject_switch();
+    lbo_tb_case             c1;
+    lbo_tb_case             c0;
+    int                     full;
+    longint unsigned        b;
+    logic            [31:0] value;
+    bring_up_two_banks(c1, c0, full);
+    if (aborted) return;
+    send(make_frame(c1, hard_syndrome(1, c1)));
+    b = now() + 300;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    inject_arm(RAM_SCHED, 1, 0, 6, 7);
+    rewrite_unit(c1, 1, RAM_SCHED, 0, 0, SLVERR);
+    rewrite_unit(c1, 0, RAM_SCHED, 0, 0, SLVERR);
+    expect_reg(REG_MEM_INJECT, 32'h1, 32'h3);
+    wait_until(b + full + 4);
+    drain();
+    rewrite_unit(c1, 1, RAM_SCHED, 0, 0);
+    rd(REG_MEM_INJECT, value);
+    if (value[1:0] != 2'b10) sb.fail($sformatf("MEM_INJECT reads %h after the write", value));
+
+    // Back to bank 1, which now stops every job at C_0
+    use_bank(1);
+    for (int k = 0; k < 2; k++) begin
+      send(make_frame(c1, hard_syndrome(1, c1)));
+      drain();
+    end
+    expect_mem("switch", 2, 0, 2);
+  endtask
+
+  // D BELOW THE WORST CASE AROUND EVERY ACT
+  task test_mem_cutoff_mark();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 acts[3];
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    inject_word(c, 1, RAM_DENSE, $urandom_range(c.n - 1), 0, 0, 5);
+    use_bank(1);
+    hard = hard_syndrome(1, c);
+    acts = '{rel_check_pass(c, 0), rel_osd0(c), rel_osd0(c) + 13};
+
+    // The dense UE acts at E0, dropped at the cutoff
+    for (int d = -1; d <= 1; d++) begin
+      send_cut(c, hard, acts[1] + d);
+      drain();
+    end
+
+    // The column-store UE at merge 0, with the dense image clean
+    use_bank(0);
+    for (int w = 0; w < c.n; w++) rewrite_unit(c, 1, RAM_DENSE, w, 0);
+    use_bank(1);
+    for (int d = -1; d <= 1; d++) begin
+      inject_arm(RAM_CSTORE, 0, 0, 0, 1);
+      send_cut(c, hard, acts[2] + d);
+      drain();
+    end
+    inject_disarm();
+
+    // The schedule UE at C_0
+    use_bank(0);
+    inject_word(c, 1, RAM_SCHED, 0, 0, 8, 70);
+    use_bank(1);
+    for (int d = -1; d <= 1; d++) begin
+      send_cut(c, hard, acts[0] + d);
+      drain();
+    end
+    expect_mem("acts around the cutoff", 3, 0, 3);
+  endtask
+
+  // ONE RECORD PER JOB AT 32 ITERATIONS
+  task test_mem_record_flood();
+    lbo_tb_case         c;
+    int                 jobs;
+    logic        [31:0] status;
+    load_case(1, default_case(), c, 32);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    inject_word(c, 1, RAM_SCHED, c.sched_len - 1, 0, 20, 21);
+    wr(REG_DELAY, 120, OKAY);
+    use_bank(1);
+    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
+    for (int k = 0; k < jobs; k++) begin
+      send(make_frame(c, c.syndrome_of(c.random_error($urandom_range(1, 4)))));
+      cycles($urandom_range(150, 250));
+      if (k % 8 == 7) begin
+        rd(REG_ERR_STATUS, status);
+        if (status[8]) sb.fail("error-record FIFO overflowed");
+        check_records();
+      end
+    end
+    drain();
+    rd(REG_ERR_STATUS, status);
+    if (status[8]) sb.fail("error-record FIFO overflowed");
+    expect_mem("flood", jobs, 0, jobs);
+  endtask
+
+  // MEMORY-ERROR REGISTERS
+  task test_mem_registers();
+    lbo_tb_case        c;
+    logic       [31:0] value;
+    logic       [31:0] fields;
+
+    // MEM_INJECT keeps its fields, DONE is read-only and ARM follows the arm
+    fields = inject_value(RAM_ADJ, 1, 5, 70, 71) & ~32'h1;
+    wr(REG_MEM_INJECT, fields | 32'h2, OKAY);
+    expect_reg(REG_MEM_INJECT, fields);
+    wr(REG_MEM_INJECT, fields | 32'h1, OKAY);
+    expect_reg(REG_MEM_INJECT, fields | 32'h1);
+    inject_disarm();
+    expect_reg(REG_MEM_INJECT, 32'h0);
+
+    // A decode, a capture, then its clear
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    inject_word(c, 1, RAM_SCHED, 0, 1, 66);
+    wr(REG_MEM_INJECT, 32'h0, OKAY);
+    expect_reg(REG_MEM_INJECT, 32'h2, 32'h3);
+    use_bank(1);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_IRQ_ENABLE, 32'h300, OKAY);
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+    check_mem_regs();
+    expect_reg(REG_MEM_CE_INFO, 32'h1 | (32'd1 << 3) | (32'd1 << 4) | (32'd66 << 10));
+    if (sys.cb.irq !== 1'b1) sb.fail("interrupt low with MEM_CE set and enabled");
+    wr(REG_MEM_CE_INFO, 32'h1, OKAY);
+    expect_reg(REG_MEM_CE_INFO, 32'h0);
+    wr(REG_IRQ_STATUS, 32'h100, OKAY);
+    cycles(2);
+    if (sys.cb.irq !== 1'b0) sb.fail("interrupt high after MEM_CE was cleared");
+    wr(REG_IRQ_ENABLE, 32'h0, OKAY);
+  endtask
