@@ -46,9 +46,8 @@
   endfunction
 
   // Writes one unit of a bank again with the case's words, zero where the case has none.
-  task rewrite_unit(lbo_tb_case c, int bank, int ram, int word, int chunk,
-                    int expect_resp = OKAY);
-    bit   [63:0] words[$];
+  task rewrite_unit(lbo_tb_case c, int bank, int ram, int word, int chunk, int expect_resp = OKAY);
+    bit   [63:0] words  [$];
     int          offset;
     logic [ 1:0] resp;
     offset = unit_offset(ram, word, chunk);
@@ -60,13 +59,13 @@
     end
     tbl.burst(20'(offset) | (20'(bank) << 16), words, resp);
     if (resp != 2'(expect_resp))
-      sb.fail($sformatf("table unit %h of bank %0d: BRESP %0d, expected %0d", offset, bank, resp,
-                        expect_resp));
+      sb.fail($sformatf(
+              "table unit %h of bank %0d: BRESP %0d, expected %0d", offset, bank, resp, expect_resp
+              ));
   endtask
 
   // Arms an injection and stores it into one word of an inactive, unlocked bank.
-  task inject_word(lbo_tb_case c, int bank, int ram, int word, int chunk, int bit0,
-                   int bit1 = -1);
+  task inject_word(lbo_tb_case c, int bank, int ram, int word, int chunk, int bit0, int bit1 = -1);
     logic [31:0] value;
     inject_arm(ram, bank, chunk, bit0, bit1);
     rewrite_unit(c, bank, ram, word, chunk);
@@ -90,8 +89,8 @@
 
   // Lag from offering a MEM_INJECT write to the cycle it takes effect.
   task measure_write_lag(output int lag);
-    longint unsigned offer;
-    logic     [ 1:0] resp;
+    longint unsigned       offer;
+    logic            [1:0] resp;
     offer = now() + 20;
     wait_until(offer - 1);
     ctl.write(REG_MEM_INJECT, 32'h0, resp, 1);
@@ -125,17 +124,33 @@
       void'(lbo_model_mem_capture(sb.last_read_time, ue, want_info, want_addr));
       rd(ue ? REG_MEM_UE_ADDR : REG_MEM_CE_ADDR, addr);
       if (info != 32'(want_info) || (want_info[0] && addr != 32'(want_addr)))
-        sb.fail($sformatf("%s capture reads %h addr %0d, expected %h addr %0d",
-                          ue ? "UE" : "CE", info, addr, want_info, want_addr));
+        sb.fail($sformatf(
+                "%s capture reads %h addr %0d, expected %h addr %0d",
+                ue ? "UE" : "CE",
+                info,
+                addr,
+                want_info,
+                want_addr
+                ));
     end
     rd(REG_IRQ_STATUS, value);
     if ((value & 32'h300) != 32'(lbo_model_mem_irq(sb.last_read_time)))
-      sb.fail($sformatf("IRQ_STATUS bits 9:8 read %h, expected %h", value[9:8],
-                        lbo_model_mem_irq(sb.last_read_time) >> 8));
+      sb.fail($sformatf(
+              "IRQ_STATUS bits 9:8 read %h, expected %h",
+              value[9:8],
+              lbo_model_mem_irq(
+                  sb.last_read_time
+              ) >> 8
+              ));
     rd(REG_MEM_INJECT, value);
     if (value[1:0] != 2'(lbo_model_inject_status(sb.last_read_time)))
-      sb.fail($sformatf("MEM_INJECT ARM and DONE read %b, expected %b", value[1:0],
-                        2'(lbo_model_inject_status(sb.last_read_time))));
+      sb.fail($sformatf(
+              "MEM_INJECT ARM and DONE read %b, expected %b",
+              value[1:0],
+              2'(lbo_model_inject_status(
+                  sb.last_read_time
+              ))
+              ));
     if (lbo_model_unpredicted() != 0)
       sb.fail("an injection met planned column-store writes that the model cannot place");
   endtask
@@ -172,7 +187,7 @@
 
   // SINGLE AND DOUBLE ERRORS IN EVERY RAM AND BANK
   task test_mem_single_double();
-    lbo_tb_case         c[2];
+    lbo_tb_case         c     [2];
     bit         [255:0] hard;
     int                 full;
     int                 flags;
@@ -229,11 +244,11 @@
   // each bank around B, the bank-0 frame first in the second round, so the other bank's job
   // waits on an engine that the stopped job frees.
   task test_mem_sched_two_banks();
-    lbo_tb_case                 c1;
-    lbo_tb_case                 c0;
-    int                         full;
-    longint unsigned            b;
-    lbo_tb_frame                f;
+    lbo_tb_case              c1;
+    lbo_tb_case              c0;
+    int                      full;
+    longint unsigned         b;
+    lbo_tb_frame             f;
     bit              [255:0] hard1;
     bit              [255:0] hard0;
     load_case(1, default_case(), c1, 32);
@@ -309,17 +324,17 @@
 
   // COLUMN-STORE ERRORS BY GROUP
   task test_mem_cstore_groups();
-    lbo_tb_case             c;
+    lbo_tb_case              c;
     bit              [255:0] hard;
-    int                     full;
-    int                     lag;
-    int                     k_count;
-    int                     last_word;
-    int                     live;
-    int                     entry_w;
-    longint unsigned        w_prev;
-    longint unsigned        w_last;
-    lbo_tb_frame            f;
+    int                      full;
+    int                      lag;
+    int                      k_count;
+    int                      last_word;
+    int                      live;
+    int                      entry_w;
+    longint unsigned         w_prev;
+    longint unsigned         w_last;
+    lbo_tb_frame             f;
     bring_up((lbo_pkg::N_MAX == 64) ? "tiny" : default_case(), c, 3072);
     if (aborted) return;
     full = delay_full(c);
@@ -399,7 +414,8 @@
     use_bank(1);
     unused_column = short_code.n + $urandom_range(lbo_pkg::N_MAX - short_code.n - 1);
     inject_word(short_code, 0, RAM_DENSE, unused_column, 0, 3, 4);
-    if (short_code.n % 8 != 0) inject_word(short_code, 0, RAM_ADJ, short_code.n / 8, short_code.n % 8, 3, 4);
+    if (short_code.n % 8 != 0)
+      inject_word(short_code, 0, RAM_ADJ, short_code.n / 8, short_code.n % 8, 3, 4);
     use_bank(0);
     wr(REG_DELAY, delay_full(short_code), OKAY);
     for (int k = 0; k < 3; k++) begin
@@ -454,10 +470,10 @@
 
   // INJECTION DURING TABLE TRAFFIC
   task test_mem_inject_traffic();
-    lbo_tb_case         c;
-    int                 full;
-    bit                 tables_done;
-    logic        [31:0] value;
+    lbo_tb_case        c;
+    int                full;
+    bit                tables_done;
+    logic       [31:0] value;
     bring_up(default_case(), c, 3072);
     if (aborted) return;
     load_case(0, default_case(), c);
@@ -538,7 +554,7 @@
   task test_mem_cutoff_mark();
     lbo_tb_case         c;
     bit         [255:0] hard;
-    int                 acts[3];
+    int                 acts [3];
     load_case(1, default_case(), c);
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h2, OKAY);
@@ -578,9 +594,9 @@
 
   // ONE RECORD PER JOB AT 32 ITERATIONS
   task test_mem_record_flood();
-    lbo_tb_case         c;
-    int                 jobs;
-    logic        [31:0] status;
+    lbo_tb_case        c;
+    int                jobs;
+    logic       [31:0] status;
     load_case(1, default_case(), c, 32);
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h2, OKAY);
