@@ -220,3 +220,123 @@ in the specification, and the RTL follows it.
      - Both are kept ready from the SWITCH and DELAY registers.
      - arm_next_cycle
 
+
+Review of the memory-protection plan
+------------------------------------
+
+Memory protection (release 1.1) adds a SECDED code to every RAM of the block,
+reporting of what it finds and an error injection. A reviewer who had no part
+in the plan read the requirements, the architecture, the plan and the 1.0
+specification, and worked cases through it at limits and mode changes and
+against the budgets. Each finding below is fixed in the specification. The
+memory tests run in the small build, and those marked so also in the layout
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - D below the worst case. OSD-0 was ready and five sweep groups had
+       merged when a column-store word with a double error was read. The
+       plan sent an all-zero correction with a status of its own, which fails
+       H.e = s for any nonzero syndrome and is not a fallback of the
+       requirements. A schedule or dense error did the same to a job whose
+       BP result never used the bad word.
+     - serious
+     - No new status and no zero correction. The job leaves with the best
+       clean result by the normal fallback order and its normal status, and
+       header bit 21 says that an uncorrectable error stopped part of its
+       work.
+     - mem_single_double (small, layout), mem_dense_paths,
+       mem_cstore_groups (small, layout)
+   * - E2
+     - A double error in schedule slot 3 of bank 0. In the model job A
+       converged at iteration 1, while in hardware the corrupted switch bits
+       misrouted messages and A held BP for 1,300 cycles and then OSD. Job B
+       on bank 1 waited about 600 cycles and was cut off in its sweep. B never
+       read bank 0, but engine occupancy depended on the corrupted data.
+     - serious
+     - After an uncorrectable error every engine occupancy is fixed by the
+       specification: BP ends where the flag acts and sends no handover, OSD
+       ends at E0 after a dense error and at the merge after a column-store
+       error.
+     - mem_sched_two_banks (small, layout), mem_dense_paths
+   * - E3
+     - D below the worst case with the cutoff during elimination. A dense
+       error read 1,000 cycles earlier had marked a job that left as BP hard
+       decision and never used the dense data. A sweep read at cutoff - 6
+       marked a job whose group would merge only after the cutoff.
+     - serious
+     - The flag travels with its data and acts where the data would first
+       change the record (the convergence decision or hard-decision write,
+       the OSD-0 write, a group merge), under the record write's tag and
+       cutoff rules.
+     - mem_cutoff_mark, mem_cstore_groups
+   * - E4
+     - Flags were per word. A double error in the unused tail of a schedule
+       word, in dense rows at or above M or in adjacency columns at or above
+       N marked every job on the bank. Masking a partial last column-store
+       word as a whole missed a double error in the live entry u[8] of a
+       9-column store.
+     - serious
+     - Flags are per 64-bit chunk under a use mask built from N, M, L, K and
+       the fixed map of ignored bits. A partly used word is never masked as a
+       whole.
+     - mem_unused_chunks, mem_cstore_groups (the last, partly used word)
+   * - E5
+     - One double error in an active schedule slot at I = 32 gave 65 flagged
+       reads per job. Each wrote a record, so the 16-entry FIFO overflowed
+       within the first job and later rejection and flush records were lost.
+       A single upset raised the CE interrupt every 40 cycles.
+     - serious
+     - Sticky marks per slot and RAM gate reporting: at most one CE count,
+       one UE count and one record per job and RAM. The captures keep the
+       first event.
+     - mem_record_flood
+   * - E6
+     - The zero correction of E1 would have failed the H.e check and been
+       counted in HE_FALLBACK, which is defined for statuses 4 and 5 only.
+     - minor
+     - Gone with E1. An adjacency error voids the check of its job, which
+       counts no mismatch.
+     - mem_adj_check (small, layout)
+   * - E7
+     - The injection was underspecified: which codeword of a multi-chunk word,
+       whether a refused write uses it up, arming and writing in one cycle,
+       and short last chunks.
+     - minor
+     - The register names a chunk, a refused write does not use it up, short
+       chunks pad to 72 bits, and the specification fixes the same-cycle
+       case.
+     - mem_inject_switch, mem_inject_traffic, mem_registers, the reference
+       model's self-test (make test-model)
+   * - E8
+     - Several flags in one cycle (BP, OSD and egress with both slots busy)
+       left the first capture and the record order undefined.
+     - minor
+     - The specification fixes both: slot 0 first, and records in the order
+       rejection, slot 0, slot 1.
+     - Specification, Memory protection, Reporting. The model orders
+       captures and records by this rule in every memory test.
+   * - E9
+     - The wrapper rule would have put a 512 x 32 check array into
+       fakeram7_128x64 and a 288-bit word into a second 256-wide slice. The
+       counters were called saturating, where the 1.0 counters are 32 bits
+       and wrap.
+     - minor
+     - The wrapper may choose other fakeram7 macros, each listed in the
+       layout configuration with a model. The counters follow the 1.0 rule.
+     - make pnr, make elab, the ecc unit test
+   * - E10
+     - The plan gave a wrong reason for having no scrubber (the schedule RAM
+       idles 16 of every 40 cycles).
+     - minor
+     - The reason given is that a locked bank takes no writes by design and
+       a single upset is corrected on every read.
+     - Specification, Memory protection, Reporting
