@@ -162,6 +162,32 @@ sw_done_irq          small (2 seeds)  SW_DONE and o_irq around a retirement and 
                                       completion in a flush cycle, TIME_STEP of a
                                       step and REJECT of a rejection, each read
                                       in the first two cycles after the event
+mem_single_double    small (2 seeds), a single and a double error in each RAM and
+                     layout           both banks, one OSD job each
+mem_sched_two_banks  small, layout    a double error in bank 0's schedule with a
+                                      job on each bank in flight at I = 32
+mem_dense_paths      small            a double error in the dense image, a job
+                                      that converges, one that runs OSD, and both
+                                      in flight
+mem_cstore_groups    small, layout    column-store errors in group 0, in group 0
+                                      merging at the cutoff, and in the last,
+                                      partly used word (a live and a padded
+                                      chunk)
+mem_unused_chunks    small            errors in slots at and above L, in dense
+                                      padding, and in dense and adjacency
+                                      columns at or above N of a smaller code
+mem_adj_check        small, layout    a double then a single adjacency error
+                                      under the H.e check of every status kind
+mem_inject_traffic   small            arms during background table bursts, then
+                                      decodes from the written bank
+mem_inject_switch    small            an arm while a switch is pending, refused
+                                      writes, and the first write after it
+mem_cutoff_mark      small            cutoffs one cycle before, on and after the
+                                      schedule, dense and column-store acts
+mem_record_flood     small            a schedule double error at I = 32 over 40
+                                      jobs, one record each, no FIFO overflow
+mem_registers        small            MEM_INJECT fields, ARM and DONE, a CE
+                                      capture, its clear and the interrupt
 ==================== ================ =============================================
 
 Unit tests
@@ -310,6 +336,63 @@ beat's time; decided in t: admitted on the new time base and sent). A software
 flush on a header is covered by flush_at_release, whose records carry the time
 base of the cycle in which the write was accepted.
 
+Memory protection
+-----------------
+
+The reference model keeps the error state of every RAM chunk: the codeword
+bits that a stored write flipped, until the word is written again. RAM
+contents outlive a reset in the model as in the block. The scoreboard tells
+the model of every MEM_INJECT write, capture clear and IRQ_STATUS write with
+the cycle it takes effect in, and of every stored table unit. It watches the
+table port for these, takes the cycle after a unit's last beat as its write
+cycle, and learns at BRESP whether the burst was written. The model applies an
+armed injection to the first stored write of the selected RAM and bank that
+covers the chunk, and only from the cycle after the arm.
+
+For each job the model finds the counted chunks its reads touch by the use
+masks of the specification and places each act: C_0 for the schedule (every
+pass reads every slot below L), E0 for the dense image, the merge of group x
+for column-store word x and E for the adjacency table. Acts at or after the
+cutoff, and in or after the flush cycle, are dropped. From the acts it gives
+the status, iterations, correction and header bit 21, the engine occupancy
+that later jobs see, and the reports: one CE and one UE per job and RAM, each
+counted, captured if first since the last clear (slot 0 first in a cycle) and,
+for a UE, recorded with reason 10 + RAM in the order rejection, slot 0, slot 1.
+The column-store write cycle of each word is one function of the model, so
+that the specification's formula sits in one place. Dense reads are taken in
+sorted order, the order of the load, for the first event of an act.
+
+At the end of every test the scoreboard compares MEM_CE and MEM_UE (with the
+other counters), both captures, IRQ_STATUS bits 8 and 9, and MEM_INJECT's ARM
+and DONE with the model at the cycle of each read, and the records with every
+other record. Every header's bit 21 is checked. An injection whose arm meets
+column-store writes already planned for a job other than the last one cannot
+be placed by the model and fails the test.
+
+The injection helpers (inject_arm, inject_word, rewrite_unit, inject_at) are
+tasks of the test class, so other tests can add injections. The reference
+model's self-test (make test-model) checks the Hsiao columns of all 72 bits,
+the schedule, dense, column-store and adjacency outcomes, the use masks, the
+arm-cycle rule, covering writes, DONE after a disarm and the capture clear.
+
+============================================ ==================================
+item of the memory-protection verification   tests
+============================================ ==================================
+model predicts marks, results, engines and   make test-model, every mem_ test
+registers, all checked against it
+single and double error, each RAM and bank   mem_single_double
+schedule double error, both banks in flight  mem_sched_two_banks
+dense error, converging and OSD jobs         mem_dense_paths
+column store: merged, after the cutoff, last mem_cstore_groups
+partly used word
+chunk no reader uses                         mem_unused_chunks, mem_cstore_groups
+adjacency error under the H.e check          mem_adj_check
+injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch
+D below the worst case with a mark pending   mem_cutoff_mark
+release cycles exact, FIFO never flooded     every mem_ test, mem_record_flood
+SECDED unit test and bounded proof           the ecc unit test
+============================================ ==================================
+
 Design review findings
 ----------------------
 
@@ -340,6 +423,18 @@ S4     time_step, sw_flush, step_at_release,    c_step_after_header,
                                                 c_flush_after_header,
                                                 c_flush_on_header
 S5     bank_switch                              c_reject6_late
+E1     mem_single_double, mem_dense_paths,      c_mem_flag_bp, c_mem_flag_osd
+       mem_cstore_groups
+E2     mem_sched_two_banks, mem_dense_paths     c_both_banks, c_mem_flag_bp
+E3     mem_cutoff_mark, mem_cstore_groups       c_mem_flag_osd
+E4     mem_unused_chunks, mem_cstore_groups     none
+E5     mem_record_flood                         c_mem_flag_bp
+E6     mem_adj_check                            c_mem_adj_void
+E7     mem_inject_switch, mem_inject_traffic,   none
+       mem_registers
+E8     every mem_ test (model order)            none
+E9     make pnr, make elab, ecc unit test       none
+E10    specification only                       none
 ====== ======================================== ================================
 
 Cover points
@@ -393,6 +488,11 @@ c_step_onto_r_minus_1      a step whose time base is R - 1 of an admitted job
 c_step_late                a frame made late by a step in the cycle after its
                            decision beat
 c_flush_on_header          a software flush whose flush cycle sends a header
+c_mem_flag_bp              a header with the memory flag and status BP hard
+                           decision
+c_mem_flag_osd             a header with the memory flag and status OSD-CS
+                           partial or OSD-0
+c_mem_adj_void             a packet whose H.e check the model voids
 ========================== ====================================================
 
 Phase times for the cutoff points use the specification's formulas for a job

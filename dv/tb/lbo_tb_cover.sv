@@ -66,6 +66,9 @@ module lbo_tb_cover
   logic       step_onto_r_minus_1 = '0;
   logic       step_late = '0;
   logic       flush_on_header = '0;
+  logic       mem_flag_bp = '0;
+  logic       mem_flag_osd = '0;
+  logic       mem_adj_void = '0;
 
   // HISTORY
   longint unsigned cycle = 0;
@@ -222,6 +225,9 @@ module lbo_tb_cover
     step_onto_r_minus_1      = 0;
     step_late                = 0;
     flush_on_header          = 0;
+    mem_flag_bp              = 0;
+    mem_flag_osd             = 0;
+    mem_adj_void             = 0;
   endfunction
 
   // EVERY CYCLE
@@ -242,6 +248,11 @@ module lbo_tb_cover
       // Correction port
       if (mon.cb.rst_n && mon.cb.cor_tvalid && mon.cb.cor_tuser == 4'd0)
         release_header(mon.cb.cor_tdata);
+      if (mon.cb.rst_n && mon.cb.cor_tvalid && mon.cb.cor_tuser == 4'd0) begin
+        mem_flag_bp  = mon.cb.cor_tdata[21] && mon.cb.cor_tdata[19:16] == 4'd4;
+        mem_flag_osd = mon.cb.cor_tdata[21] && mon.cb.cor_tdata[19:16] inside {4'd2, 4'd3};
+        mem_adj_void = sb.pkt_adj_void != 0;
+      end
       if (mon.cb.rst_n && mon.cb.cor_tvalid && !mon.cb.cor_tready) begin
         lost_header     = (mon.cb.cor_tuser == 4'd0);
         lost_first_data = (mon.cb.cor_tuser == 4'd1);
@@ -334,6 +345,9 @@ module lbo_tb_cover
   c_step_onto_r_minus_1 : cover property (@(posedge clk) step_onto_r_minus_1);
   c_step_late : cover property (@(posedge clk) step_late);
   c_flush_on_header : cover property (@(posedge clk) flush_on_header);
+  c_mem_flag_bp : cover property (@(posedge clk) mem_flag_bp);
+  c_mem_flag_osd : cover property (@(posedge clk) mem_flag_osd);
+  c_mem_adj_void : cover property (@(posedge clk) mem_adj_void);
 
 endmodule
 
