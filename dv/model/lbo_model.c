@@ -1053,7 +1053,7 @@ static void schedule_job(job_t *j)
   memcpy(j->cor, dec.hd[0], sizeof(j->cor));
   if (start >= cut) return;
 
-  /* BP, whose every pass reads every slot below L, so a schedule error acts at C_0 */
+  /* Every pass reads every slot below L, so a schedule error acts at C_0 */
   u64 check0 = start + cp - 1;
   table_events(RAM_SCHED, j->bank, code, NULL, &ce, &ue);
   if (check0 < cut) {
@@ -1064,6 +1064,8 @@ static void schedule_job(job_t *j)
       return;
     }
   }
+
+  /* BP */
   int last = conv >= 0 ? conv : iters;
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
@@ -1099,12 +1101,14 @@ static void schedule_job(job_t *j)
                                cs_bits[w]);
   }
 
-  /* OSD-0 and the dense image, read in sorted order by the load */
+  /* OSD */
   u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 40;
   if (osd0 >= cut) {
     j->osd_out = cut + 1;
     return;
   }
+
+  /* The load reads the dense image in sorted order and acts at E0 */
   for (int k = 0; k < code->n; k++) sorted_pos[dec.perm[k]] = k;
   table_events(RAM_DENSE, j->bank, code, sorted_pos, &ce, &ue);
   job_act(j, osd0, &ce, &ue);
@@ -1503,12 +1507,12 @@ int lbo_model_peek_release_time(unsigned long long *release)
 }
 
 /* Gathers every report that stands, archived or in a live job. */
-static int reports_all(mem_report_t ***out)
+static int reports_all(u64 t, mem_report_t ***out)
 {
   static mem_report_t **list;
   static int size;
   int n = archive_count;
-  advance_releases(g.now);
+  advance_releases(max_u64(g.now, t));
   for (int x = 0; x < g.tm.job_count; x++) n += g.jobs[x].report_count;
   if (n > size) {
     size = 2 * n;
@@ -1531,7 +1535,7 @@ int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t)
 {
   mem_report_t **list;
   mem_report_t *mem = NULL;
-  int n = reports_all(&list);
+  int n = reports_all(0, &list);
   for (int i = 0; i < n; i++)
     if (list[i]->ue && !list[i]->popped && (!mem || report_before(list[i], mem))) mem = list[i];
   record_t *r = g.record_head < g.tm.record_count ? &g.records[g.record_head] : NULL;
@@ -1573,7 +1577,7 @@ static void clear_add(int which, u64 t)
 int lbo_model_mem_count(unsigned long long t, int ue)
 {
   mem_report_t **list;
-  int n = reports_all(&list);
+  int n = reports_all(t, &list);
   int count = 0;
   for (int i = 0; i < n; i++)
     if (list[i]->ue == (ue != 0) && list[i]->cycle + 1 < t) count++;
@@ -1584,7 +1588,7 @@ int lbo_model_mem_capture(unsigned long long t, int ue, int *info, int *addr)
 {
   mem_report_t **list;
   mem_report_t *first = NULL;
-  int n = reports_all(&list);
+  int n = reports_all(t, &list);
   u64 w = last_clear(ue ? 1 : 0, t);
   for (int i = 0; i < n; i++) {
     mem_report_t *r = list[i];
@@ -1603,7 +1607,7 @@ int lbo_model_mem_capture(unsigned long long t, int ue, int *info, int *addr)
 int lbo_model_mem_irq(unsigned long long t)
 {
   mem_report_t **list;
-  int n = reports_all(&list);
+  int n = reports_all(t, &list);
   int bits = 0;
   for (int kind = 0; kind < 2; kind++) {
     u64 w = last_clear(2 + kind, t);

@@ -97,6 +97,7 @@ class lbo_tb_scoreboard;
   bit                   tb_store_good[$];
   int                   table_units_stored;
   int                   mem_flags_seen;
+  longint unsigned      last_inject_time;  // cycle the last MEM_INJECT write took effect
 
   // JOBS AND TIME
   job_t                 jobs[$];
@@ -237,10 +238,6 @@ class lbo_tb_scoreboard;
           else expect_resp = 2'd2;
         end
       end
-      12'h030: lbo_model_irq_clear(prev_time, int'(data));
-      12'h0E0: if (data[0]) lbo_model_mem_clear(prev_time, 0);
-      12'h0E8: if (data[0]) lbo_model_mem_clear(prev_time, 1);
-      12'h0F0: lbo_model_inject(prev_time, data);
       12'h018: switch_reg[31:0] = data;
       12'h01C: switch_reg[63:32] = data;
       12'h020: begin
@@ -384,6 +381,21 @@ class lbo_tb_scoreboard;
     bvalid_prev = vif.cb.ctl_bvalid && !vif.cb.ctl_bready;
   endfunction
 
+  // The memory-error registers reach the model when the write is taken, with the cycle after
+  // both handshakes, in which it takes effect.
+  function void mem_write(logic [11:0] addr, logic [31:0] data, longint unsigned t);
+    case (addr)
+      12'h030: lbo_model_irq_clear(t, int'(data));
+      12'h0E0: if (data[0]) lbo_model_mem_clear(t, 0);
+      12'h0E8: if (data[0]) lbo_model_mem_clear(t, 1);
+      12'h0F0: begin
+        lbo_model_inject(t, data);
+        last_inject_time = t;
+      end
+      default: ;
+    endcase
+  endfunction
+
   function bit watch_write_accept();
     bit flush_now;
     flush_now = 0;
@@ -401,6 +413,7 @@ class lbo_tb_scoreboard;
       applied_addr.push_back(wr_addr);
       applied_data.push_back(wr_data);
       flush_now = (wr_addr == 12'h008) && wr_data[1];
+      mem_write(wr_addr, wr_data, vif.cb.time_base + 1);
     end
     return flush_now;
   endfunction

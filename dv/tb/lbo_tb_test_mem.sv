@@ -95,7 +95,7 @@
     wait_until(offer - 1);
     ctl.write(REG_MEM_INJECT, 32'h0, resp, 1);
     cycles(1);
-    lag = int'(sb.last_write_time - offer);
+    lag = int'(sb.last_inject_time - offer);
   endtask
 
   // Arms an injection that takes effect in cycle t.
@@ -108,8 +108,8 @@
     wait_until(t - longint'(lag) - 1);
     ctl.write(REG_MEM_INJECT, value, resp, 1);
     cycles(1);
-    if (sb.last_write_time != t)
-      sb.fail($sformatf("injection took effect at %0d, aimed at %0d", sb.last_write_time, t));
+    if (sb.last_inject_time != t)
+      sb.fail($sformatf("injection took effect at %0d, aimed at %0d", sb.last_inject_time, t));
   endtask
 
   // Captures, IRQ bits 8 and 9 and the injection status against the model.
@@ -193,9 +193,10 @@
     int                 flags;
     int                 ce;
     int                 ue;
-    load_case(0, default_case(), c[0]);
-    if (aborted) return;
     load_case(1, default_case(), c[1]);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    load_case(0, default_case(), c[0]);
     if (aborted) return;
     full = delay_full(c[1]);
     wr(REG_DELAY, full, OKAY);
@@ -253,6 +254,7 @@
     bit              [255:0] hard0;
     load_case(1, default_case(), c1, 32);
     if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
     load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0, 32);
     if (aborted) return;
     full = delay_full(c1);
@@ -390,6 +392,7 @@
     int         unused_column;
     load_case(1, default_case(), c);
     if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
     load_case(0, (lbo_pkg::N_MAX == 64) ? "tiny" : "hgp", short_code);
     if (aborted) return;
     full = delay_full(c);
