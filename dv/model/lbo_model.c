@@ -973,13 +973,12 @@ static void job_act(job_t *j, u64 t, const mem_event_t *ce, const mem_event_t *u
 }
 
 /* COLUMN-STORE WRITES */
-/* Cycle in which the elimination writes column-store word w, with H the OSD start: a full
-   word when its eighth non-pivot column retires, the last word at the end of elimination. */
-static u64 cstore_write_cycle(u64 handover, int n, int k_count, int w)
+/* Cycle in which the elimination writes column-store word w: E0 - N - 17 + k for a full
+   word whose u[8w + 7] has sorted position k, E0 - 18 for a last word with fewer entries. */
+static u64 cstore_write_cycle(u64 osd0, int n, int k_count, int w)
 {
-  u64 elim_start = handover + (u64)g.n_max / 4 + 16 + (u64)g.n_max + 5;
-  if (8 * w + 8 <= k_count) return elim_start + (u64)dec.nonpivot_pos[8 * w + 7] + 2;
-  return elim_start + (u64)n + 4;
+  if (8 * w + 8 <= k_count) return osd0 - (u64)n - 17 + (u64)dec.nonpivot_pos[8 * w + 7];
+  return osd0 - 18;
 }
 
 /* Schedules the H.e check of every job released at or before t. */
@@ -1091,8 +1090,9 @@ static void schedule_job(job_t *j)
   int k_count = dec.k_nonpivot;
   int words = (k_count + 7) / 8;
   static int cs_flips[LBO_N_LIMIT / 8], cs_chunk[LBO_N_LIMIT / 8], cs_bits[LBO_N_LIMIT / 8][2];
+  u64 e0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 40;
   for (int w = 0; w < words; w++) {
-    u64 t = cstore_write_cycle(handover, code->n, k_count, w);
+    u64 t = cstore_write_cycle(e0, code->n, k_count, w);
     cs_flips[w] = 0;
     if (t >= cut) break;
     j->cs_last_write = t;

@@ -444,7 +444,7 @@ static void test_memory(void)
   CHECK(p.status == 3 && flag == 0 && lbo_model_mem_count(5000, 1) == 0, "merge after cutoff");
 
   /* Word 1 holds u[8] to u[10], so chunks 0 to 2 count and chunk 3 does not. The arm comes
-     after the frame, between the writes of word 0 and word 1. */
+     after the frame, between the writes of word 0 (u[7] sorted eighth) and word 1. */
   setup_wide();
   wide_job(9, 400, &p, &flag, &adj_void);
   setup_wide();
@@ -452,13 +452,17 @@ static void test_memory(void)
   syn_sv[0] = 1;
   lbo_model_set_delay(400);
   CHECK(lbo_model_frame(10, 1000, 1000, 1001, 0, syn_sv) == 0, "job 10");
-  lbo_model_inject(1146, inject_word(3, 0, 2, 5, 6));
+  CHECK(lbo_model_cstore_write(0) == 1142 && lbo_model_cstore_write(1) == 1145 &&
+            lbo_model_cstore_write(2) == 0,
+        "column-store writes at E0 - N - 17 + 8 and E0 - 18: %llu %llu",
+        lbo_model_cstore_write(0), lbo_model_cstore_write(1));
+  lbo_model_inject(1143, inject_word(3, 0, 2, 5, 6));
   CHECK(pop(&p) == 1 && p.status == 2 && p.scored == 9 && lbo_model_job_mem(&adj_void) == 1,
         "last word, live chunk: status %d scored %d", p.status, p.scored);
   CHECK(next_rec(&reason, &id) == 1176 && reason == 13, "last word record");
   setup_wide();
   CHECK(lbo_model_frame(11, 1000, 1000, 1001, 0, syn_sv) == 0, "job 11");
-  lbo_model_inject(1146, inject_word(3, 0, 3, 5, 6));
+  lbo_model_inject(1143, inject_word(3, 0, 3, 5, 6));
   CHECK(pop(&p) == 1 && p.status == 1 && lbo_model_job_mem(&adj_void) == 0 &&
             lbo_model_inject_status(2000) == 2,
         "last word, chunk past the live entries: status %d", p.status);
