@@ -497,7 +497,7 @@ c_mem_adj_void             a packet whose H.e check the model voids
 
 Phase times for the cutoff points use the specification's formulas for a job
 that finds both engines free. The packet and H.e check window of a release is
-taken as NB + ceil(N/8) + 6 cycles from its header. In the small build a
+taken as NB + ceil(N/8) + 7 cycles from its header. In the small build a
 packet has one data beat, so c_lost_first_data and c_lost_last are hit by the
 same beat. A lost beat between the first and the last needs the layout or full
 build, whose overflow tests are not measured for coverage.

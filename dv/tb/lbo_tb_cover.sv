@@ -183,7 +183,7 @@ module lbo_tb_cover
     end
     header_seen       = 1;
     last_header_cycle = cycle;
-    hold_after_header = c.correction_beats() + (c.n + 7) / 8 + 6;
+    hold_after_header = c.correction_beats() + (c.n + 7) / 8 + 7;
   endfunction
 
   // A released job still holds its slot through its packet and H.e check.

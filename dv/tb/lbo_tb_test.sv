@@ -1961,7 +1961,7 @@ class lbo_tb_test;
     full        = delay_full(c);
     short_delay = delay_for_cutoff(c, 9);
     nb          = c.correction_beats();
-    check_len   = (c.n + 7) / 8 + 5;
+    check_len   = (c.n + 7) / 8 + 6;
     hard        = hard_syndrome(1, c);
     odd         = inconsistent_syndrome(c);
     if (odd == '0) odd = c.random_syndrome();
