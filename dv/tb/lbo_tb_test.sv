@@ -353,6 +353,8 @@ class lbo_tb_test;
       "mem_cutoff_mark":  test_mem_cutoff_mark();
       "mem_record_flood": test_mem_record_flood();
       "mem_registers":    test_mem_registers();
+      "mem_same_cycle":   test_mem_same_cycle();
+      "mem_inject_same_cycle": test_mem_inject_same_cycle();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();

@@ -474,6 +474,9 @@
   endtask
 
   // INJECTION DURING TABLE TRAFFIC
+  // Each round arms while bursts go into bank 0 and jobs decode from bank 1, stops the bursts
+  // once the injection is applied, so that no later pass rewrites the word, and decodes from
+  // bank 0.
   task test_mem_inject_traffic();
     lbo_tb_case        c;
     int                full;
@@ -485,39 +488,39 @@
     if (aborted) return;
     full = delay_full(c);
     wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
     tbl.delay_max    = 3;
     tbl.beat_gap_max = 2;
-    background_stop  = 0;
-    fork
-      background_tables(c, 0, tables_done);
-    join_none
-
-    // Arms land while bursts go on and jobs decode from the other bank
     for (int ram = 0; ram < 3; ram++) begin
       int tries;
+      background_stop = 0;
+      fork
+        background_tables(c, 0, tables_done);
+      join_none
       cycles($urandom_range(50, 400));
       inject_arm(ram, 0, 0, $urandom_range(31), 64 + $urandom_range(7));
       send(make_frame(c, hard_syndrome(1, c)));
       tries = 0;
       do begin
-        cycles(100);
+        cycles(20);
         rd(REG_MEM_INJECT, value);
         tries++;
-      end while (value[0] && tries < 200);
-      if (value[1:0] != 2'b10) sb.fail($sformatf("injection %0d never applied", ram));
-    end
-    background_stop = 1;
-    wait (tables_done);
-    drain();
-
-    // Decode from the bank the bursts wrote
-    wr(REG_BANK_CTRL, 32'h1, OKAY);
-    use_bank(0);
-    for (int k = 0; k < 3; k++) begin
-      send(make_frame(c, hard_syndrome(0, c)));
+      end while (value[0] && tries < 1000);
+      background_stop = 1;
+      wait (tables_done);
+      if (value[1:0] != 2'b10) sb.fail($sformatf("injection into RAM %0d never applied", ram));
       drain();
+
+      use_bank(0);
+      for (int k = 0; k < 2; k++) begin
+        send(make_frame(c, hard_syndrome(0, c)));
+        drain();
+      end
+      use_bank(1);
     end
     measure("table_units_stored", sb.table_units_stored);
+    measure("mem_ue_reported", lbo_model_mem_count(now() + 1, 1));
+    if (lbo_model_mem_count(now() + 1, 1) == 0) sb.fail("no injected error reached a reader");
   endtask
 
   // INJECTION ARMED DURING A BANK SWITCH
@@ -661,4 +664,208 @@
     cycles(2);
     if (sys.cb.irq !== 1'b0) sb.fail("interrupt high after MEM_CE was cleared");
     wr(REG_IRQ_ENABLE, 32'h0, OKAY);
+  endtask
+
+  // EVENTS OF ONE CYCLE
+  // Lead from sending a frame of the code to its decision beat.
+  task measure_lead(lbo_tb_case c, output int lead);
+    lbo_tb_frame     f;
+    longint unsigned sent_at;
+    f       = make_frame(c, '0);
+    sent_at = now();
+    send(f);
+    lead = int'(f.t_last - sent_at);
+    drain();
+  endtask
+
+  // Frame decided in the given cycle, with a fixed capture time unless capture is 0.
+  task send_at(lbo_tb_case c, bit [255:0] syndrome, longint unsigned decision, int lead,
+               output lbo_tb_frame f, input longint unsigned capture = 0);
+    f = make_frame(c, syndrome);
+    if (capture != 0) begin
+      f.capture_fixed = 1;
+      f.capture       = capture;
+    end
+    if (now() + longint'(lead) >= decision)
+      sb.fail($sformatf("frame aimed at %0d is too late at %0d", decision, now()));
+    send_decided_at(f, decision, lead);
+    if (f.t_last != decision)
+      sb.fail($sformatf("frame decided at %0d, aimed at %0d", f.t_last, decision));
+  endtask
+
+  // The records read last, after reading out the FIFO.
+  task expect_last_records(logic [83:0] expected[$], string what);
+    int first;
+    check_records();
+    first = records.size() - expected.size();
+    if (first < 0) begin
+      sb.fail($sformatf("%s: %0d records read", what, records.size()));
+      return;
+    end
+    foreach (expected[k])
+      if (records[first+k] != expected[k])
+        sb.fail($sformatf(
+                "%s: record %0d from the end is reason %0d job %0d time %0d, expected reason %0d job %0d time %0d",
+                what,
+                expected.size() - k,
+                records[first+k][83:80],
+                records[first+k][79:64],
+                records[first+k][63:0],
+                expected[k][83:80],
+                expected[k][79:64],
+                expected[k][63:0]
+                ));
+  endtask
+
+  // End of the H.e check of a job released alone at R.
+  function longint unsigned check_end(lbo_tb_case c, longint unsigned r);
+    return r + longint'(c.correction_beats() + 1 + (c.n + 7) / 8 + 6);
+  endfunction
+
+  // Two jobs whose acts fall in one cycle: A's adjacency act at the end of its check and B's
+  // schedule act at C_0. With a_in_slot1 a short job Z takes slot 0 first, so A takes slot 1
+  // and B slot 0 once Z has left. The UE capture is cleared between the earlier acts and that
+  // cycle, so it takes the event of slot 0.
+  task acts_in_one_cycle(lbo_tb_case c, int lead, bit a_in_slot1);
+    lbo_tb_frame     z;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    longint unsigned ea;
+    longint unsigned eb;
+    int              c0;
+    c0 = rel_check_pass(c, 0);
+    if (a_in_slot1) begin
+      wr(REG_DELAY, 40, OKAY);
+      send_at(c, '0, now() + 40, lead, z);
+    end
+    wr(REG_DELAY, 200, OKAY);
+    a = make_frame(c, '0);
+    send(a);
+    ea = check_end(c, a.capture + 200);
+    wait_until(a.t_last + longint'(c0) + 20);
+    mem_clear_all();
+    send_at(c, '0, ea - longint'(c0), lead, b);
+    eb = check_end(c, b.capture + 200);
+    drain();
+    if (a_in_slot1)
+      expect_last_records(
+          '{record_of(10, b, ea - 1), record_of(12, a, ea - 1), record_of(12, b, eb - 1)},
+          "acts of slot 0 and slot 1 in one cycle");
+    else
+      expect_last_records(
+          '{record_of(12, a, ea - 1), record_of(10, b, ea - 1), record_of(12, b, eb - 1)},
+          "acts of slot 0 and slot 1 in one cycle");
+    check_mem_regs();
+  endtask
+
+  // A flush of one slot's job in the cycle of the other slot's adjacency act.
+  task flush_on_act(lbo_tb_case c, int lead, int lag, bit a_in_slot1);
+    lbo_tb_frame           z;
+    lbo_tb_frame           a;
+    lbo_tb_frame           held;
+    longint unsigned       ea;
+    logic            [1:0] resp;
+    if (a_in_slot1) begin
+      wr(REG_DELAY, 40, OKAY);
+      send_at(c, '0, now() + 40, lead, z);
+    end
+    wr(REG_DELAY, 200, OKAY);
+    a = make_frame(c, '0);
+    send(a);
+    ea = check_end(c, a.capture + 200);
+    wr(REG_DELAY, 2000, OKAY);
+    wait_until(a.t_last + 100);
+    held = make_frame(c, '0);
+    send(held);
+    wait_until(ea - longint'(lag) - 1);
+    ctl.write(REG_CTRL, 32'h3, resp, 1);
+    cycles(1);
+    if (sb.last_flush_cycle_time != ea)
+      sb.fail($sformatf("flush cycle %0d, aimed at the check end %0d", sb.last_flush_cycle_time, ea
+              ));
+    drain();
+    if (a_in_slot1)
+      expect_last_records('{record_of(9, held, ea - 1), record_of(12, a, ea - 1)},
+                          "flush of slot 0 and act of slot 1 in one cycle");
+    else
+      expect_last_records('{record_of(12, a, ea - 1), record_of(9, held, ea - 1)},
+                          "act of slot 0 and flush of slot 1 in one cycle");
+    check_mem_regs();
+  endtask
+
+  task test_mem_same_cycle();
+    lbo_tb_case      c;
+    int              full;
+    int              lead;
+    int              lag;
+    lbo_tb_frame     x;
+    lbo_tb_frame     y;
+    longint unsigned c0;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    inject_word(c, 1, RAM_SCHED, 0, 0, 30, 31);
+    inject_word(c, 1, RAM_ADJ, 0, 1, 30, 31);
+    use_bank(1);
+    wr(REG_DELAY, full, OKAY);
+    measure_lead(c, lead);
+    measure_write_lag(lag);
+
+    // A late frame admitted in the cycle of a schedule act: the rejection's record first
+    send_at(c, '0, now() + 60, lead, x);
+    c0 = x.t_last + longint'(rel_check_pass(c, 0));
+    send_at(c, '0, c0 - 2, lead, y, c0 - 2 - longint'(full));
+    drain();
+    expect_last_records(
+        '{
+            record_of(6, y, c0 - 2),
+            record_of(10, x, c0 - 1),
+            record_of(12, x, check_end(c, x.capture + longint'(full)) - 1)
+        },
+        "rejection and act in one cycle");
+
+    // Both slots act in one cycle, each way round
+    acts_in_one_cycle(c, lead, 0);
+    acts_in_one_cycle(c, lead, 1);
+
+    // A flush record and an act in one cycle, each way round
+    flush_on_act(c, lead, lag, 0);
+    flush_on_act(c, lead, lag, 1);
+  endtask
+
+  // INJECTION ON THE CYCLE OF A COLUMN-STORE WRITE
+  // An arm taking effect in the cycle of word 0's write misses it and lands in word 1, one a
+  // cycle earlier lands in word 0, and an arm in the cycle the previous one is applied holds.
+  task test_mem_inject_same_cycle();
+    lbo_tb_case              c;
+    bit              [255:0] hard;
+    int                      full;
+    int                      lag;
+    longint unsigned         w0;
+    lbo_tb_frame             f;
+    logic            [ 31:0] value;
+    bring_up((lbo_pkg::N_MAX == 64) ? "tiny" : default_case(), c, 3072);
+    if (aborted) return;
+    full = delay_full(c);
+    wr(REG_DELAY, full, OKAY);
+    hard = hard_syndrome(1, c);
+    measure_write_lag(lag);
+    for (int round = 0; round < 3; round++) begin
+      if (round == 2) inject_arm(RAM_CSTORE, 0, 0, 5);
+      f = make_frame(c, hard);
+      send(f);
+      w0 = lbo_model_cstore_write(0);
+      $display("MEM column-store word 0 written at %0d, round %0d", w0, round);
+      inject_at((round == 1) ? w0 - 1 : w0, lag, inject_value(RAM_CSTORE, 0, 0, 0, 1));
+      if (round == 2) begin
+        rd(REG_MEM_INJECT, value);
+        if (value[1:0] != 2'(lbo_model_inject_status(sb.last_read_time)))
+          sb.fail($sformatf(
+                  "MEM_INJECT reads %h at %0d after the second arm", value, sb.last_read_time));
+      end
+      drain();
+      check_mem_regs();
+    end
+    expect_mem("arms on a write cycle", 3, 1, 3);
   endtask
