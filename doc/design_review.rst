@@ -314,16 +314,17 @@ build.
      - The register names a chunk, a refused write does not use it up, short
        chunks pad to 72 bits, and the specification fixes the same-cycle
        case.
-     - mem_inject_switch, mem_inject_traffic, mem_registers, the reference
-       model's self-test (make test-model)
+     - mem_inject_switch, mem_inject_traffic, mem_inject_rules,
+       mem_arm_on_write (small, layout), mem_registers, mem_reset, the
+       reference model's self-test (make test-model)
    * - E8
      - Several flags in one cycle (BP, OSD and egress with both slots busy)
        left the first capture and the record order undefined.
      - minor
      - The specification fixes both: slot 0 first, and records in the order
        rejection, slot 0, slot 1.
-     - Specification, Memory protection, Reporting. The model orders
-       captures and records by this rule in every memory test.
+     - mem_same_cycle (both slots' acts, a rejection and a flush in one
+       cycle), mem_first_event
    * - E9
      - The wrapper rule would have put a 512 x 32 check array into
        fakeram7_128x64 and a 288-bit word into a second 256-wide slice. The

@@ -173,13 +173,17 @@ mem_cstore_groups    small, layout    column-store errors in group 0, in group 0
                                       merging at the cutoff, and in the last,
                                       partly used word (a live and a padded
                                       chunk)
-mem_unused_chunks    small            errors in slots at and above L, in dense
-                                      padding, and in dense and adjacency
-                                      columns at or above N of a smaller code
+mem_unused_chunks    small, full      errors in slots at and above L, in the
+                                      unused tail of a slot (full), in dense
+                                      padding, in dense columns at or above N
+                                      and rows at or above M of a smaller code,
+                                      and in both halves of its last adjacency
+                                      word
 mem_adj_check        small, layout    a double then a single adjacency error
                                       under the H.e check of every status kind
-mem_inject_traffic   small            arms during background table bursts, then
-                                      decodes from the written bank
+mem_inject_traffic   small            three rounds of an arm during background
+                                      table bursts, each followed by decodes
+                                      from the written bank
 mem_inject_switch    small            an arm while a switch is pending, refused
                                       writes, and the first write after it
 mem_cutoff_mark      small            cutoffs one cycle before, on and after the
@@ -188,6 +192,20 @@ mem_record_flood     small            a schedule double error at I = 32 over 40
                                       jobs, one record each, no FIFO overflow
 mem_registers        small            MEM_INJECT fields, ARM and DONE, a CE
                                       capture, its clear and the interrupt
+mem_same_cycle       small            a rejection admitted in the cycle of an
+                                      act, acts of both slots in one cycle and
+                                      a flush of one slot in the cycle of the
+                                      other's act, each way round
+mem_arm_on_write     small, layout    arms taking effect in the cycle of a
+                                      column-store write, the cycle before it,
+                                      and in the cycle an earlier arm is applied
+mem_inject_rules     small, layout    a unit dropped for its strobes, a SCHED
+                                      unit that misses the chunk, a bit number
+                                      above 71
+mem_reset            small            reset disarms and clears the reports, the
+                                      RAM keeps its corrupted word
+mem_first_event      small            two CEs and two UEs in one act, in the
+                                      schedule and the dense image
 ==================== ================ =============================================
 
 Unit tests
@@ -369,6 +387,12 @@ other record. Every header's bit 21 is checked. An injection whose arm meets
 column-store writes already planned for a job other than the last one cannot
 be placed by the model and fails the test.
 
+A cleared capture is compared on VALID alone, because the map does not say
+what its other fields read while VALID is 0 (the block keeps them). The
+adjacency act at E is counted although E is after the cutoff, because the
+specification reports adjacency errors for the job whose check it is, and the
+cutoff rule is taken to apply to the engine acts only.
+
 The injection helpers (inject_arm, inject_word, rewrite_unit, inject_at) are
 tasks of the test class, so other tests can add injections. The reference
 model's self-test (make test-model) checks the Hsiao columns of all 72 bits,
@@ -378,7 +402,7 @@ arm-cycle rule, covering writes, DONE after a disarm and the capture clear.
 ============================================ ==================================
 item of the memory-protection verification   tests
 ============================================ ==================================
-model predicts marks, results, engines and   make test-model, every mem_ test
+model predicts marks, results, engines and   make test-model, every memory test
 registers, all checked against it
 single and double error, each RAM and bank   mem_single_double
 schedule double error, both banks in flight  mem_sched_two_banks
@@ -387,9 +411,10 @@ column store: merged, after the cutoff, last mem_cstore_groups
 partly used word
 chunk no reader uses                         mem_unused_chunks, mem_cstore_groups
 adjacency error under the H.e check          mem_adj_check
-injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch
+injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch,
+                                             mem_inject_rules, mem_arm_on_write
 D below the worst case with a mark pending   mem_cutoff_mark
-release cycles exact, FIFO never flooded     every mem_ test, mem_record_flood
+release cycles exact, FIFO never flooded     every memory test, mem_record_flood
 SECDED unit test and bounded proof           the ecc unit test
 ============================================ ==================================
 
@@ -431,8 +456,9 @@ E4     mem_unused_chunks, mem_cstore_groups     none
 E5     mem_record_flood                         c_mem_flag_bp
 E6     mem_adj_check                            c_mem_adj_void
 E7     mem_inject_switch, mem_inject_traffic,   none
-       mem_registers
-E8     every mem_ test (model order)            none
+       mem_registers, mem_inject_rules,
+       mem_arm_on_write, mem_reset
+E8     mem_same_cycle, mem_first_event          none
 E9     make pnr, make elab, ecc unit test       none
 E10    specification only                       none
 ====== ======================================== ================================

@@ -408,6 +408,14 @@
       inject_word(c, 1, RAM_SCHED, lbo_pkg::SCHED_SLOTS - 1, 0, 1, 2);
     end
     if (lbo_pkg::M_MAX < 64) inject_word(c, 1, RAM_DENSE, 0, 0, 50, 60);
+
+    // The unused tail of a slot, where the build has one
+    for (
+        int w = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
+        w < lbo_pkg::SCHED_SLOT_WORDS;
+        w++
+    )
+      inject_word(c, 1, RAM_SCHED, 0, w, 5, 6);
     use_bank(1);
     for (int k = 0; k < 3; k++) begin
       send(make_frame(c, hard_syndrome(1, c)));
@@ -421,6 +429,8 @@
     inject_word(short_code, 0, RAM_DENSE, unused_column, 0, 3, 4);
     if (short_code.n % 8 != 0)
       inject_word(short_code, 0, RAM_ADJ, short_code.n / 8, short_code.n % 8, 3, 4);
+    if ((short_code.m + 63) / 64 < lbo_pkg::DENSE_UNIT)
+      inject_word(short_code, 0, RAM_DENSE, 0, (short_code.m + 63) / 64, 3, 4);
     use_bank(0);
     wr(REG_DELAY, delay_full(short_code), OKAY);
     for (int k = 0; k < 3; k++) begin
@@ -429,6 +439,16 @@
     end
     expect_mem("columns at or above N", 0, 0, 0);
     check_mem_regs();
+
+    // The live columns of the last adjacency word still count
+    if (short_code.n % 8 != 0) begin
+      use_bank(1);
+      inject_word(short_code, 0, RAM_ADJ, short_code.n / 8, short_code.n % 8 - 1, 3, 4);
+      use_bank(0);
+      send(make_frame(short_code, hard_syndrome(0, short_code)));
+      drain();
+      expect_mem("live column of a part word", 0, 0, 1);
+    end
   endtask
 
   // ADJACENCY ERROR UNDER THE H.E CHECK
@@ -837,7 +857,7 @@
   // INJECTION ON THE CYCLE OF A COLUMN-STORE WRITE
   // An arm taking effect in the cycle of word 0's write misses it and lands in word 1, one a
   // cycle earlier lands in word 0, and an arm in the cycle the previous one is applied holds.
-  task test_mem_inject_same_cycle();
+  task test_mem_arm_on_write();
     lbo_tb_case              c;
     bit              [255:0] hard;
     int                      full;
@@ -868,4 +888,131 @@
       check_mem_regs();
     end
     expect_mem("arms on a write cycle", 3, 1, 3);
+  endtask
+
+  // INJECTION RULES
+  task test_mem_inject_rules();
+    lbo_tb_case        c;
+    bit         [63:0] words  [$];
+    logic       [ 1:0] resp;
+    logic       [31:0] value;
+    int                column;
+    int                offset;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    column = $urandom_range(c.n - 2);
+
+    // A unit dropped for its strobes is not stored, so the next unit takes the injection
+    inject_arm(RAM_DENSE, 1, 0, 4, 9);
+    offset = unit_offset(RAM_DENSE, column, 0);
+    for (int k = 0; k < 2 * lbo_pkg::DENSE_UNIT; k++) begin
+      bit [63:0] word;
+      word = '0;
+      foreach (c.tbl_offset[x]) if (c.tbl_offset[x] == offset + 8 * k) word = c.tbl_word[x];
+      words.push_back(word);
+    end
+    tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd3, 0);
+    expect_count("BRESP of a burst with a dropped unit", resp, SLVERR);
+    rd(REG_MEM_INJECT, value);
+    if (value[1:0] != 2'b10) sb.fail($sformatf("MEM_INJECT reads %h after the burst", value));
+
+    // A SCHED unit that does not cover the chunk leaves the injection armed
+    inject_arm(RAM_SCHED, 1, 5, 3, 4);
+    rewrite_unit(c, 1, RAM_SCHED, 1, 0);
+    expect_reg(REG_MEM_INJECT, 32'h1, 32'h3);
+    if (lbo_pkg::SCHED_SLOT_WORDS > 5) begin
+      rewrite_unit(c, 1, RAM_SCHED, 1, 5);
+      expect_reg(REG_MEM_INJECT, 32'h2, 32'h3);
+    end
+    inject_disarm();
+    expect_reg(REG_MEM_INJECT, 32'h0, 32'h1);
+
+    // A bit number above 71 is not stored, so one data bit gives a CE
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 100, 17);
+
+    // Decode: the dense UE, the schedule UE in slot 1 where the layout build stored it, the CE
+    use_bank(1);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    for (int k = 0; k < 2; k++) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+    end
+    check_mem_regs();
+    expect_count("MEM_CE", lbo_model_mem_count(now() + 1, 0), 2);
+  endtask
+
+  // RESET
+  // Reset disarms the injection and clears the reports, and the RAM keeps its words.
+  task test_mem_reset();
+    lbo_tb_case        c;
+    logic       [31:0] value;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    inject_word(c, 1, RAM_SCHED, 0, 0, 1, 2);
+    use_bank(1);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+    check_mem_regs();
+    inject_arm(RAM_DENSE, 1, 0, 1, 2);
+
+    reset();
+    expect_reg(REG_MEM_INJECT, 32'h0);
+    expect_reg(REG_MEM_UE, 32'h0);
+    expect_reg(REG_MEM_UE_INFO, 32'h0, 32'h1);
+    rewrite_unit(c, 1, RAM_DENSE, 0, 0);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+    for (int k = 0; k < 2; k++) begin
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+    end
+    rd(REG_MEM_INJECT, value);
+    if (value[1:0] != 2'b00) sb.fail($sformatf("MEM_INJECT reads %h after reset", value));
+    expect_mem("after reset", 3, 0, 2);
+  endtask
+
+  // FIRST EVENT OF AN ACT
+  // Two CEs and two UEs in the schedule, read in slot order, and two dense CEs, read in the
+  // load's order, each go to the captures by the model's first event.
+  task test_mem_first_event();
+    lbo_tb_case c;
+    int         slot_a;
+    int         slot_b;
+    int         col_a;
+    int         col_b;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    slot_a = $urandom_range(c.sched_len - 1);
+    slot_b = $urandom_range(c.sched_len - 1);
+    if (slot_b == slot_a) slot_b = (slot_a + 1) % c.sched_len;
+    col_a = $urandom_range(c.n - 1);
+    col_b = $urandom_range(c.n - 1);
+    if (col_b == col_a) col_b = (col_a + 1) % c.n;
+    inject_word(c, 1, RAM_SCHED, slot_b, 1, 9);
+    inject_word(c, 1, RAM_SCHED, slot_a, 2, 7);
+    inject_word(c, 1, RAM_DENSE, col_a, 0, 3);
+    inject_word(c, 1, RAM_DENSE, col_b, 0, 2);
+    use_bank(1);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    for (int k = 0; k < 4; k++) begin
+      mem_clear_all();
+      send(make_frame(c, hard_syndrome(1, c)));
+      drain();
+      check_mem_regs();
+    end
+
+    // Two schedule UEs
+    use_bank(0);
+    inject_word(c, 1, RAM_SCHED, slot_b, 0, 1, 2);
+    inject_word(c, 1, RAM_SCHED, slot_a, 3, 1, 2);
+    use_bank(1);
+    mem_clear_all();
+    send(make_frame(c, hard_syndrome(1, c)));
+    drain();
+    check_mem_regs();
   endtask
