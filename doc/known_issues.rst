@@ -117,3 +117,26 @@ Verification gaps
      - The tests of steps, flushes and resets around a release, a switch and
        an arm are directed and run on seed 1, some also on seed 2 or on the
        layout build (dv/tests/tests.txt).
+   * - Memory reports across a time-base step
+     - The reference model moves the adjacency act of a released job onto the
+       new time base with its check, but no memory test combines a RAM error
+       with a step or with a reset inside a job.
+   * - Column-store arms against planned writes
+     - The reference model plans a job's column-store writes at its
+       admission. A MEM_INJECT write that meets the planned writes of a job
+       other than the last admitted one cannot be placed, and the test fails
+       with that message. The memory tests arm the column store with at most
+       one job ahead.
+   * - Table write cycle outside the specification
+     - The specification fixes the arm cycle against a stored write, but not
+       the cycle in which a table unit is stored. The testbench takes the
+       cycle after the unit's last beat, as the microarchitecture gives, which
+       matters only for an arm within a cycle of a unit write
+       (mem_inject_traffic arms at random during bursts).
+   * - Points the specification leaves open
+     - The memory tests take these readings, which the RTL also follows: an
+       adjacency act at E counts although E is after the cutoff (the cutoff
+       rule is read as applying to the engine acts), a cleared capture is
+       checked on VALID alone because its other fields keep their old value,
+       and the load reads the dense image in sorted order for the first event
+       of its act (mem_first_event).
