@@ -387,12 +387,6 @@ other record. Every header's bit 21 is checked. An injection whose arm meets
 column-store writes already planned for a job other than the last one cannot
 be placed by the model and fails the test.
 
-A cleared capture is compared on VALID alone, because the map does not say
-what its other fields read while VALID is 0 (the block keeps them). The
-adjacency act at E is counted although E is after the cutoff, because the
-specification reports adjacency errors for the job whose check it is, and the
-cutoff rule is taken to apply to the engine acts only.
-
 The injection helpers (inject_arm, inject_word, rewrite_unit, inject_at) are
 tasks of the test class, so other tests can add injections. The reference
 model's self-test (make test-model) checks the Hsiao columns of all 72 bits,
