@@ -206,6 +206,11 @@ mem_reset            small            reset disarms and clears the reports, the
                                       RAM keeps its corrupted word
 mem_first_event      small            two CEs and two UEs in one act, in the
                                       schedule and the dense image
+mem_random           small (3 seeds), six rounds of random errors stored into the
+                     layout           inactive bank (any word and chunk, one or
+                                      two bits), a column-store arm in half of
+                                      them, then ten frames with random
+                                      syndromes, D and gaps on that bank
 ==================== ================ =============================================
 
 Unit tests
@@ -396,8 +401,8 @@ arm-cycle rule, covering writes, DONE after a disarm and the capture clear.
 ============================================ ==================================
 item of the memory-protection verification   tests
 ============================================ ==================================
-model predicts marks, results, engines and   make test-model, every memory test
-registers, all checked against it
+model predicts marks, results, engines and   make test-model, every memory test,
+registers, all checked against it            mem_random
 single and double error, each RAM and bank   mem_single_double
 schedule double error, both banks in flight  mem_sched_two_banks
 dense error, converging and OSD jobs         mem_dense_paths

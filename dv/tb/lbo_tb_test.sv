@@ -358,6 +358,7 @@ class lbo_tb_test;
       "mem_inject_rules": test_mem_inject_rules();
       "mem_reset":        test_mem_reset();
       "mem_first_event":  test_mem_first_event();
+      "mem_random":       test_mem_random();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();

@@ -1016,3 +1016,87 @@
     drain();
     check_mem_regs();
   endtask
+
+  // RANDOM ERRORS UNDER TRAFFIC
+  // Each round stores random errors into the inactive bank (any RAM word and chunk, counted
+  // or not, one or two bits, padding included), sometimes arms the column store, makes that
+  // bank active and sends frames with random syndromes, D and gaps.
+  task test_mem_random();
+    lbo_tb_case c      [2];
+    int         full;
+    int         rounds;
+    int         frames;
+    load_case(1, default_case(), c[1]);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    load_case(0, default_case(), c[0]);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+    full = delay_full(c[1]);
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6;
+    if (!$value$plusargs("JOBS=%d", frames)) frames = 10;
+    for (int round = 0; round < rounds; round++) begin
+      int bank;
+      bank = round % 2;
+      use_bank(1 - bank);
+      for (int k = 0; k < $urandom_range(1, 3); k++) begin
+        int ram;
+        int word;
+        int chunk;
+        int bit0;
+        int bit1;
+        ram = $urandom_range(2);
+        case (ram)
+          RAM_SCHED: begin
+            word = $urandom_range(3) ? $urandom_range(c[bank].sched_len - 1) :
+                $urandom_range(lbo_pkg::SCHED_SLOTS - 1);
+            chunk = $urandom_range(lbo_pkg::SCHED_SLOT_WORDS - 1);
+          end
+          RAM_DENSE: begin
+            word = $urandom_range(3) ? $urandom_range(c[bank].n - 1) :
+                $urandom_range(lbo_pkg::N_MAX - 1);
+            chunk = $urandom_range(lbo_pkg::DENSE_UNIT - 1);
+          end
+          default: begin
+            word  = $urandom_range(lbo_pkg::N_MAX / 8 - 1);
+            chunk = $urandom_range(7);
+          end
+        endcase
+        bit0 = $urandom_range(71);
+        bit1 = $urandom_range(9) < 7 ? $urandom_range(71) : -1;
+        if (bit1 == bit0) bit1 = -1;
+        $display("MEM round %0d bank %0d RAM %0d word %0d chunk %0d bits %0d %0d", round, bank,
+                 ram, word, chunk, bit0, bit1);
+        inject_arm(ram, bank, chunk, bit0, bit1);
+        rewrite_unit(c[bank], bank, ram, word, chunk);
+      end
+      if ($urandom_range(1)) begin
+        int chunk;
+        chunk = $urandom_range(lbo_pkg::CSTORE_CHUNKS - 1);
+        inject_arm(RAM_CSTORE, 0, chunk, $urandom_range(71), $urandom_range(1) ? 71 : -1);
+      end
+      use_bank(bank);
+      for (int k = 0; k < frames; k++) begin
+        lbo_tb_frame f;
+        int          pick;
+        pick = $urandom_range(99);
+        if (pick < 70)
+          f = make_frame(c[bank], c[bank].syndrome_of(c[bank].random_error($urandom_range(1, 6))));
+        else if (pick < 90) f = make_frame(c[bank], c[bank].random_syndrome());
+        else f = make_frame(c[bank], '0);
+        if ($urandom_range(2) == 0) wr(REG_DELAY, $urandom_range(20, full + 50), OKAY);
+        else wr(REG_DELAY, full, OKAY);
+        send(f);
+        cycles($urandom_range(3) == 0 ? $urandom_range(30) : $urandom_range(100, 1500));
+        if (k % 4 == 3) check_records();
+        if (sb.watchdog_fired) break;
+      end
+      drain();
+      inject_disarm();
+      check_records();
+      check_mem_regs();
+    end
+    measure("mem_flags", sb.mem_flags_seen);
+    measure("mem_ue_reported", lbo_model_mem_count(now() + 1, 1));
+    measure("mem_ce_reported", lbo_model_mem_count(now() + 1, 0));
+  endtask
