@@ -324,30 +324,6 @@ The writers and the injection:
 * lbo_regs clears ARM at the end of a cycle with o_inject_used, unless a new
   arm takes effect in that cycle.
 
-lbo_ram_1p places a word that overhangs its last full macro slice by at most
-32 bits (the check bits, mostly) apart from the slices: in flops when that
-array is at most 4,096 bits, else in fakeram7_256x32. The decode stage reads
-the macros directly (the wrapper's hold register is off), because its own
-register holds the word. The RAMs of the three builds are placed as follows:
-
-================= ============ ========== ======================================
-RAM               build        word       placement, per bank
-================= ============ ========== ======================================
-schedule sub-RAM  all          64 x 288   fakeram7_64x256, 32 bits in flops
-dense image       small        64 x 40    flops
-dense image       layout       128 x 72   fakeram7_128x64, 8 bits in flops
-dense image       full         512 x 288  two fakeram7_256x256, two
-                                          fakeram7_256x32
-column adjacency  all          N/8 x 544  two fakeram7_64x256, 32 bits in flops
-column store      small        8 x 416    flops
-column store      layout       16 x 712   three fakeram7_64x256
-column store      full         64 x 2464  ten fakeram7_64x256
-================= ============ ========== ======================================
-
-The schedule has one sub-RAM in the small build, two in the layout build and
-ten in the full build, and the column store has one instance. The layout
-build so has 13 macros, as in release 1.0.
-
 Acts and reports:
 
 * The BP engine gathers the flags of each pass (the first CE and first UE, by
@@ -368,3 +344,27 @@ Acts and reports:
   slot a cycle and one record lane per slot (a flush or a memory error).
 * lbo_regs counts MEM_CE and MEM_UE, loads the captures (slot 0 first) and
   raises MEM_CE and MEM_UE in IRQ_STATUS, all through its input register.
+
+lbo_ram_1p places a word that overhangs its last full macro slice by at most
+32 bits (the check bits, mostly) apart from the slices: in flops when that
+array is at most 1,024 bits, else in fakeram7_256x32. The decode stage reads
+the macros directly (the wrapper's hold register is off), because its own
+register holds the word. The RAMs of the three builds are placed as follows:
+
+================= ============== ========== ==========================================
+RAM               build          word       placement, per bank
+================= ============== ========== ==========================================
+schedule sub-RAM  all            64 x 288   fakeram7_64x256, fakeram7_256x32
+dense image       small          64 x 40    flops
+dense image       layout         128 x 72   fakeram7_128x64, 8 bits in flops
+dense image       full           512 x 288  two fakeram7_256x256, two fakeram7_256x32
+column adjacency  small, layout  N/8 x 544  two fakeram7_64x256, 32 bits in flops
+column adjacency  full           64 x 544   two fakeram7_64x256, fakeram7_256x32
+column store      small          8 x 416    flops
+column store      layout         16 x 712   three fakeram7_64x256
+column store      full           64 x 2464  ten fakeram7_64x256
+================= ============== ========== ==========================================
+
+The schedule has one sub-RAM in the small build, two in the layout build and
+ten in the full build, and the column store has one instance. The layout
+build so has 17 macros (13 in release 1.0) and the full build 64.

@@ -118,6 +118,9 @@ module lbo_code_store
   mem_flag_t   [         1:0]                               adj_flag;
 
   // INJECTION
+  logic        [         1:0]                               sched_flip;
+  logic        [         1:0]                               dense_flip;
+  logic        [         1:0]                               adj_flip;
   logic        [         1:0]                               sched_inject;
   logic        [         1:0]                               dense_inject;
   logic        [         1:0]                               adj_inject;
@@ -247,16 +250,22 @@ module lbo_code_store
 
   // INJECTION TARGET
   // Only a stored write that covers the selected chunk takes the injection.
-  // A schedule unit covers the four table words of its sub-RAM.
+  // A schedule unit covers the four table words of its sub-RAM. The flips
+  // ignore a read that drops the write, since the RAM then takes no write
+  // data, so the read request does not fan out to every data bit. The used
+  // pulse still leaves a dropped write out.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      sched_inject[b] = i_inject.armed && (i_inject.ram == RAM_SCHED) && (i_inject.bank == b[0])
-          && sched_wr[b]
+      sched_flip[b] = i_inject.armed && (i_inject.ram == RAM_SCHED) && (i_inject.bank == b[0])
+          && wr_sched && (wr_bank == b[0])
           && ((i_inject.chunk >> SCHED_UNIT_W) == MEM_CHUNK_W'(wr_chunk));
-      dense_inject[b] = i_inject.armed && (i_inject.ram == RAM_DENSE) && (i_inject.bank == b[0])
-          && dense_wr[b] && (i_inject.chunk < MEM_CHUNK_W'(DENSE_UNIT));
-      adj_inject[b] = i_inject.armed && (i_inject.ram == RAM_ADJ) && (i_inject.bank == b[0])
-          && adj_wr[b] && (i_inject.chunk < MEM_CHUNK_W'(ADJ_UNIT));
+      dense_flip[b] = i_inject.armed && (i_inject.ram == RAM_DENSE) && (i_inject.bank == b[0])
+          && wr_dense && (wr_bank == b[0]) && (i_inject.chunk < MEM_CHUNK_W'(DENSE_UNIT));
+      adj_flip[b] = i_inject.armed && (i_inject.ram == RAM_ADJ) && (i_inject.bank == b[0])
+          && wr_adj && (wr_bank == b[0]) && (i_inject.chunk < MEM_CHUNK_W'(ADJ_UNIT));
+      sched_inject[b] = sched_flip[b] && !sched_rd[b];
+      dense_inject[b] = dense_flip[b] && !dense_rd[b];
+      adj_inject[b] = adj_flip[b] && !adj_rd[b];
     end
   end
 
@@ -294,7 +303,7 @@ module lbo_code_store
           .i_addr      (sched_rd[b] ? CHUNK_ADDR_W'(i_sched_rd_addr) : CHUNK_ADDR_W'(wr_addr)),
           .i_wdata     (CHUNK_BITS'(wr_data[SCHED_UNIT-1:0])),
           .i_wcheck    (wr_check[SCHED_UNIT-1:0]),
-          .i_flip_en   (sched_inject[b] && chunk_wr),
+          .i_flip_en   (sched_flip[b] && (wr_chunk == c[CHUNK_W-1:0])),
           .i_flip_chunk(MEM_CHUNK_W'(i_inject.chunk[SCHED_UNIT_W-1:0])),
           .i_flip_bit0 (i_inject.bit0),
           .i_flip_bit1 (i_inject.bit1),
@@ -332,7 +341,7 @@ module lbo_code_store
         .i_addr      (dense_rd[b] ? i_dense_rd_addr : wr_addr),
         .i_wdata     (M_MAX'(wr_data[DENSE_UNIT-1:0])),
         .i_wcheck    (wr_check[DENSE_UNIT-1:0]),
-        .i_flip_en   (dense_inject[b]),
+        .i_flip_en   (dense_flip[b]),
         .i_flip_chunk(i_inject.chunk),
         .i_flip_bit0 (i_inject.bit0),
         .i_flip_bit1 (i_inject.bit1),
@@ -354,7 +363,7 @@ module lbo_code_store
         .i_addr      (adj_rd[b] ? i_adj_rd_addr : ADJ_ADDR_W'(wr_addr)),
         .i_wdata     (adj_wdata),
         .i_wcheck    (wr_check),
-        .i_flip_en   (adj_inject[b]),
+        .i_flip_en   (adj_flip[b]),
         .i_flip_chunk(i_inject.chunk),
         .i_flip_bit0 (i_inject.bit0),
         .i_flip_bit1 (i_inject.bit1),

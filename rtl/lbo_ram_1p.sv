@@ -15,9 +15,12 @@ module lbo_ram_1p #(
 
   // MACRO SELECTION
   // A word that overhangs its last full slice by at most NARROW_W bits (check
-  // bits, mostly) keeps the overhang apart, in flops when that array is small
-  // enough and else in fakeram7_256x32, instead of padding a whole slice.
+  // bits, mostly) keeps the overhang apart instead of padding a whole slice.
+  // The overhang goes into fakeram7_256x32 above 1,024 bits, because a larger
+  // flop array with its read multiplexer takes more area than the macro and
+  // loads the read request, which the schedule repeats in every sub-RAM.
   localparam int FLOP_BITS_MAX = 4096;
+  localparam int REST_FLOP_BITS_MAX = 1024;
   localparam int NARROW_W = 32;
   localparam int NARROW_DEPTH = 256;
   localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_BITS_MAX;
@@ -30,7 +33,7 @@ module lbo_ram_1p #(
   localparam bit SPLIT = (WIDTH > MACRO_WIDTH) && (OVERHANG != 0) && (OVERHANG <= NARROW_W);
   localparam int REST_W = SPLIT ? OVERHANG : 0;
   localparam int MAIN_W = WIDTH - REST_W;
-  localparam bit REST_FLOPS = DEPTH * REST_W <= FLOP_BITS_MAX;
+  localparam bit REST_FLOPS = DEPTH * REST_W <= REST_FLOP_BITS_MAX;
   localparam int STACKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int SLICES = (MAIN_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int STACK_W = (STACKS > 1) ? $clog2(STACKS) : 1;

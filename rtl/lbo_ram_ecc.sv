@@ -30,7 +30,8 @@ module lbo_ram_ecc
 
   // WRITE WITH INJECTION
   // Codeword bits are numbered per chunk as the decoder sees them. A bit
-  // number that falls on padding or above the check bits flips nothing.
+  // number that falls on padding or above the check bits flips nothing, and
+  // flips only change write data, so they are ignored on a read.
   logic [        WIDTH-1:0]                  data_flip;
   logic [       CHUNKS-1:0][ECC_CHECK_W-1:0] check_flip;
   logic [WIDTH+CHECK_W-1:0]                  stored_wdata;
@@ -164,9 +165,6 @@ module lbo_ram_ecc
       i_ce && !i_we, 2
   ))
   else $error("memory flag without a read two cycles before");
-  a_flip_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_en |-> i_ce && i_we)
-  else $error("injection without a write");
 `endif
 
 endmodule
