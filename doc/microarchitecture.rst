@@ -117,6 +117,20 @@ port in f (o_released_valid in f). The record carries i_time_prev, the time
 base of f - 1. A frame admitted in f goes into a free slot and is not
 flushed.
 
+Memory-error acts of the engines are taken under the same rule as every
+engine write. The act of the H.e check belongs to a released job and is always
+taken. lbo_slot_rec keeps mem_error and, per RAM, a CE mark and a UE mark, all
+cleared at admission. A slot's report sets ce or ue only when the mark of that
+kind for the act's RAM is clear. A UE with a clear mark also writes a record
+(reason 10 + RAM, the job ID and i_time_prev) on the slot's record lane, which
+otherwise carries its flush record.
+
+* A taken BP act with a UE sets mem_error and moves the slot to its done
+  phase, where it waits for its cutoff with no handover. The BP engine is free
+  from the next cycle and is granted to a waiting job then.
+* A taken OSD act with a UE sets mem_error. It comes with o_done, which frees
+  the OSD engine as an inconsistent OSD-0 or the last merge does.
+
 BP engine:
 
 * i_start in cycle S with the tag and syndrome. o_busy is high from S + 1 until
@@ -130,24 +144,48 @@ BP engine:
 * After o_done the engine holds o_post until i_release (in cycle H, the same
   cycle as the OSD i_start) and is free from H + 1. After o_conv it is free
   from C_k + 1. i_abort in any cycle makes it free from the next cycle.
+* Schedule reads take two cycles. The first check pass of a job reads slot s
+  in S + s, and its lanes update straight from the network output, skipping
+  the extrinsic register, because that pass has no old message to subtract.
+  Every later pass reads each row a cycle ahead, the first one in the last
+  cycle of the pass before, so every pass sees its rows in the same cycles
+  as with a one-cycle read. The engine reads no slot at or above L, so
+  o_sched_rd_use is high with every read.
+* Flags of an aborted job are dropped with it, and no read follows a UE act.
 
 OSD engine:
 
 * i_start in cycle H samples i_post. o_busy is high from H + 1 until the
   engine is free.
+* The loader reads one dense column a cycle with o_dense_rd_use (table word d
+  of a column below N counts when 64 d < M) and takes the column and
+  i_dense_rd_flag two cycles later. It keeps the first CE and the first UE of
+  the load for E0.
 * o_map_wr writes map entries as sorted columns retire, before E0.
 * o_osd0_wr at E0 with o_rank, o_inconsistent and o_sol0 (the solution on the
-  pivot rows).
-* o_best_wr at every merge, E0 + 12 + x, with the current best pivot-row
+  pivot rows). A load with a flag pulses o_mem_ev at E0 with o_mem_ram =
+  RAM_DENSE and the kept flags. With a UE there is no o_osd0_wr, o_done is at
+  E0 and the engine is free from E0 + 1.
+* o_best_wr at every merge, E0 + 13 + x, with the current best pivot-row
   solution, flipped columns (original indices) and the count scored.
   o_best_complete with the last merge. o_done with the last merge, or at E0
-  when inconsistent.
+  when inconsistent or after a dense UE.
+* Weight-1 group x reads its column-store word at E0 + 3 + x, with a use mask
+  that counts the chunks holding a live entry, and the word's flags travel
+  with the group. A merge with a flag pulses o_mem_ev with RAM_CSTORE. With a
+  UE that merge has no o_best_wr, o_done is in its cycle, the groups behind it
+  are dropped and the engine is free from the next cycle.
+* A column-store injection in i_inject (chunk below CSTORE_CHUNKS) is applied
+  to the next word written, and o_inject_used pulses in that cycle.
 
 Inside the OSD engine lbo_osd0 hands the sweep its inputs at E0: K, the
 signed per-pivot-row deltas (``-p`` of the pivot column where the
 OSD-0 bit is 1, ``+p`` where it is 0, 0 on non-pivot rows), the column store
 read port (eight reduced columns with original index and prior per word) and
-the buffer of the first 16 non-pivot columns. The sweep ranks candidates by
+the buffer of the first 16 non-pivot columns. The column store is an
+lbo_ram_ecc of CSTORE_WORD_W bits in 64-bit chunks, encoded by lbo_ecc_enc at
+the write. A part word is written with its dead entries zeroed, so its check
+bits never depend on an earlier word. The sweep ranks candidates by
 their cost minus the OSD-0 cost, which orders them exactly as their costs, so
 the OSD-0 cost itself is not computed.
 
@@ -165,6 +203,14 @@ Egress:
 * o_released_valid is high in R, from the flop that marks the header on the
   port. The H.e check starts at Q and o_free_valid pulses at E. The sequencer
   frees the slot at the end of E.
+* The check issues one adjacency read a cycle, with o_adj_rd_use set for each
+  column below N. Data and flags arrive two cycles after the issue, and the
+  check then takes a cycle each to decode the rows, accumulate, compare in
+  groups and merge the compare, so E = Q + ceil(N/8) + 6 (HE_FILL = 7).
+* The first CE and the first UE of the check leave at E on o_mem_ev with
+  o_mem_slot and o_mem_flag. A UE voids the check, so o_ev_he_error and
+  o_ev_he_fallback stay low.
+* The header word takes bit 21 from mem_error of the frozen record.
 * i_flush in f disarms every slot and stops a gather whose header is not
   committed. A committed packet keeps its beats and its check.
 * A beat on the port with i_cor_tready low is lost. o_ev_overflow pulses in
@@ -232,8 +278,8 @@ Timing structure
 ----------------
 
 * The Beneš networks are registered every few stages. The check pass is
-  L + 8 cycles from the first schedule read to the convergence decision, and
-  the variable pass L + 8 cycles to the new hard decision.
+  L + 8 cycles from its start to the convergence decision, and the variable
+  pass L + 8 cycles to the new hard decision.
 * The loader shifts in all N_MAX sorted positions, and positions at or above N
   enter as zero columns, so sorted column 0 reaches the retire position. The
   sorter's histogram pass counts, for every key, the columns below it, so no
@@ -245,8 +291,8 @@ Timing structure
   search for the next column runs for both values of the pivot row's bit, and
   the one-hot pivot that fans out to the array is a separate register from the
   one in the loop.
-* The sweep's masked sums are carry-save trees, pipelined over the 12-cycle
-  issue-to-merge latency.
+* The sweep's masked sums are carry-save trees, pipelined over the 13-cycle
+  start-to-merge latency.
 * 64-bit additions (R, B + D) take two cycles.
 * Every path from i_time_base ends at a flop, through one 64-bit equality
   compare (see Time reference).
