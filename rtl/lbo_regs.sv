@@ -409,7 +409,8 @@ module lbo_regs
 
   // MEMORY ERROR CAPTURES
   // A capture loads while VALID is clear, and also in the cycle software
-  // clears it, so an event that meets the clear is kept. Slot 0 goes first.
+  // clears it, so an event that meets the clear is kept. A clear alone
+  // empties the whole capture. Slot 0 goes first.
   ram_e                       ce_ram;
   ram_e                       ue_ram;
   logic                       ce_bank;
@@ -486,6 +487,11 @@ module lbo_regs
         ce_bit_r   <= ce_err.bit_pos;
       end else if (ce_clear) begin
         ce_valid_r <= 1'b0;
+        ce_ram_r   <= RAM_SCHED;
+        ce_bank_r  <= 1'b0;
+        ce_addr_r  <= '0;
+        ce_chunk_r <= '0;
+        ce_bit_r   <= '0;
       end
       if (ue_load) begin
         ue_valid_r <= 1'b1;
@@ -495,6 +501,10 @@ module lbo_regs
         ue_chunk_r <= ue_chunk;
       end else if (ue_clear) begin
         ue_valid_r <= 1'b0;
+        ue_ram_r   <= RAM_SCHED;
+        ue_bank_r  <= 1'b0;
+        ue_addr_r  <= '0;
+        ue_chunk_r <= '0;
       end
     end
   end
