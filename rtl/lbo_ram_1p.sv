@@ -160,7 +160,6 @@ module lbo_ram_1p #(
 
       logic [NARROW_ADDR_W-1:0]               rest_addr;
       logic [ REST_STACK_W-1:0]               rest_stack;
-      logic [ REST_STACK_W-1:0]               rest_stack_r;
       logic [  REST_STACKS-1:0][NARROW_W-1:0] rest_rdata;
 
       if (DEPTH > NARROW_DEPTH) begin : g_rest_stack_addr
@@ -182,13 +181,19 @@ module lbo_ram_1p #(
         );
       end
 
-      always_ff @(posedge i_clk) begin
-        if (i_ce && !i_we) begin
-          rest_stack_r <= rest_stack;
-        end
-      end
+      if (REST_STACKS > 1) begin : g_rest_stack_mux
+        logic [REST_STACK_W-1:0] rest_stack_r;
 
-      assign read_data = {rest_rdata[rest_stack_r][REST_W-1:0], main_rdata};
+        always_ff @(posedge i_clk) begin
+          if (i_ce && !i_we) begin
+            rest_stack_r <= rest_stack;
+          end
+        end
+
+        assign read_data = {rest_rdata[rest_stack_r][REST_W-1:0], main_rdata};
+      end else begin : g_rest_one_stack
+        assign read_data = {rest_rdata[0][REST_W-1:0], main_rdata};
+      end
     end
 
     // READ HOLD
