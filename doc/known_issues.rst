@@ -95,15 +95,11 @@ Verification gaps
 
    * - issue
      - reason and status
-   * - Mutant M04 waived without a proof
-     - The row changes the reset value of the router's cycle counter, which
-       is overwritten in the first cycle after reset. In that cycle the value
-       reaches the check-node message flop, which has no valid bit, so a
-       proof would need most of the BP engine. M10, M30 and M33 are proved
-       equivalent by eqy on the small build (dv/mutants/README.rst). Those
-       proofs assume that a RAM ignores its pins while it is not enabled and
-       that flops cut into shared inputs start equal, and the M30 proof holds
-       from the first reset.
+   * - Mutant proofs rest on assumptions
+     - M10, M30 and M33 are proved equivalent by eqy on the small build
+       (dv/mutants/README.rst). Those proofs assume that a RAM ignores its
+       pins while it is not enabled and that flops cut into shared inputs
+       start equal, and the M30 proof holds from the first reset.
    * - Sweep unit testbench written by the sweep's designer
      - The reference inside dv/unit/osd_cs is a behavioural implementation of
        the specification's group order, independent of the RTL but not
