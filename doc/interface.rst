@@ -163,7 +163,8 @@ Counters are 32 bits and wrap.
 RAM codes are 0 schedule, 1 dense image, 2 column adjacency and 3 column
 store. A capture (MEM_CE_INFO with MEM_CE_ADDR, MEM_UE_INFO with MEM_UE_ADDR)
 loads the first event offered to it while VALID is 0, and holds it until
-software writes 1 to VALID. The word address is the schedule slot, the dense
+software writes 1 to VALID. That write clears every field of the capture, so
+a capture with VALID at 0 reads 0. The word address is the schedule slot, the dense
 column, the adjacency word (eight columns) or the column-store word, and the
 chunk and BIT follow the specification's numbering.
 

@@ -486,6 +486,11 @@ module lbo_regs
         ce_bit_r   <= ce_err.bit_pos;
       end else if (ce_clear) begin
         ce_valid_r <= 1'b0;
+        ce_ram_r   <= RAM_SCHED;
+        ce_bank_r  <= 1'b0;
+        ce_addr_r  <= '0;
+        ce_chunk_r <= '0;
+        ce_bit_r   <= '0;
       end
       if (ue_load) begin
         ue_valid_r <= 1'b1;
@@ -495,6 +500,10 @@ module lbo_regs
         ue_chunk_r <= ue_chunk;
       end else if (ue_clear) begin
         ue_valid_r <= 1'b0;
+        ue_ram_r   <= RAM_SCHED;
+        ue_bank_r  <= 1'b0;
+        ue_addr_r  <= '0;
+        ue_chunk_r <= '0;
       end
     end
   end
