@@ -24,9 +24,10 @@ lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
 lbo_time_ref      registered time base, discontinuity detection
 lbo_ram_1p        one-port RAM wrapper, flops up to 4,096 bits, else ASAP7
-                  fakeram macros: fakeram7_64x256 up to 64 words,
-                  fakeram7_128x64 for widths up to 64, else
-                  fakeram7_256x256, with a hold register on the read data
+                  fakeram macros: fakeram7_256x32 for widths up to 32,
+                  fakeram7_64x256 up to 64 words, fakeram7_128x64 for
+                  widths up to 96, else fakeram7_256x256, with an optional
+                  hold register on the read data
 ================= ==========================================================
 
 Conventions
@@ -143,24 +144,48 @@ BP engine:
 * After o_done the engine holds o_post until i_release (in cycle H, the same
   cycle as the OSD i_start) and is free from H + 1. After o_conv it is free
   from C_k + 1. i_abort in any cycle makes it free from the next cycle.
+* Schedule reads take two cycles. The first check pass of a job reads slot s
+  in S + s, and its lanes update straight from the network output, skipping
+  the extrinsic register, because that pass has no old message to subtract.
+  Every later pass reads each row a cycle ahead, the first one in the last
+  cycle of the pass before, so every pass sees its rows in the same cycles
+  as with a one-cycle read. The engine reads no slot at or above L, so
+  o_sched_rd_use is high with every read.
+* Flags of an aborted job are dropped with it, and no read follows a UE act.
 
 OSD engine:
 
 * i_start in cycle H samples i_post. o_busy is high from H + 1 until the
   engine is free.
+* The loader reads one dense column a cycle with o_dense_rd_use (table word d
+  of a column below N counts when 64 d < M) and takes the column and
+  i_dense_rd_flag two cycles later. It keeps the first CE and the first UE of
+  the load for E0.
 * o_map_wr writes map entries as sorted columns retire, before E0.
 * o_osd0_wr at E0 with o_rank, o_inconsistent and o_sol0 (the solution on the
-  pivot rows).
-* o_best_wr at every merge, E0 + 12 + x, with the current best pivot-row
+  pivot rows). A load with a flag pulses o_mem_ev at E0 with o_mem_ram =
+  RAM_DENSE and the kept flags. With a UE there is no o_osd0_wr, o_done is at
+  E0 and the engine is free from E0 + 1.
+* o_best_wr at every merge, E0 + 13 + x, with the current best pivot-row
   solution, flipped columns (original indices) and the count scored.
   o_best_complete with the last merge. o_done with the last merge, or at E0
-  when inconsistent.
+  when inconsistent or after a dense UE.
+* Weight-1 group x reads its column-store word at E0 + 3 + x, with a use mask
+  that counts the chunks holding a live entry, and the word's flags travel
+  with the group. A merge with a flag pulses o_mem_ev with RAM_CSTORE. With a
+  UE that merge has no o_best_wr, o_done is in its cycle, the groups behind it
+  are dropped and the engine is free from the next cycle.
+* A column-store injection in i_inject (chunk below CSTORE_CHUNKS) is applied
+  to the next word written, and o_inject_used pulses in that cycle.
 
 Inside the OSD engine lbo_osd0 hands the sweep its inputs at E0: K, the
 signed per-pivot-row deltas (``-p`` of the pivot column where the
 OSD-0 bit is 1, ``+p`` where it is 0, 0 on non-pivot rows), the column store
 read port (eight reduced columns with original index and prior per word) and
-the buffer of the first 16 non-pivot columns. The sweep ranks candidates by
+the buffer of the first 16 non-pivot columns. The column store is an
+lbo_ram_ecc of CSTORE_WORD_W bits in 64-bit chunks, encoded by lbo_ecc_enc at
+the write. A part word is written with its dead entries zeroed, so its check
+bits never depend on an earlier word. The sweep ranks candidates by
 their cost minus the OSD-0 cost, which orders them exactly as their costs, so
 the OSD-0 cost itself is not computed.
 
@@ -216,9 +241,11 @@ Code store
 ----------
 
 Both banks' PARAM and PRIOR are flops, and every bank output is visible at all
-times. SCHED, DENSE and ADJ are lbo_ram_1p instances per bank. The read ports
-carry a bank select. A locked bank is never written, so reads and writes never
-meet on one RAM.
+times. SCHED, DENSE and ADJ are lbo_ram_ecc instances per bank, and SCHED is
+split into sub-RAMs of four table words (one table unit), so a schedule unit
+is written without a write mask. The read ports carry a bank select, and data
+and flags come back two cycles after the read. A locked bank is never written,
+so reads and writes never meet on one RAM.
 
 lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
 writes it in the cycle after the unit's last beat, so every write has taken
@@ -251,8 +278,8 @@ Timing structure
 ----------------
 
 * The Beneš networks are registered every few stages. The check pass is
-  L + 8 cycles from the first schedule read to the convergence decision, and
-  the variable pass L + 8 cycles to the new hard decision.
+  L + 8 cycles from its start to the convergence decision, and the variable
+  pass L + 8 cycles to the new hard decision.
 * The loader shifts in all N_MAX sorted positions, and positions at or above N
   enter as zero columns, so sorted column 0 reaches the retire position. The
   sorter's histogram pass counts, for every key, the columns below it, so no
@@ -264,8 +291,8 @@ Timing structure
   search for the next column runs for both values of the pivot row's bit, and
   the one-hot pivot that fans out to the array is a separate register from the
   one in the loop.
-* The sweep's masked sums are carry-save trees, pipelined over the 12-cycle
-  issue-to-merge latency.
+* The sweep's masked sums are carry-save trees, pipelined over the 13-cycle
+  start-to-merge latency.
 * 64-bit additions (R, B + D) take two cycles.
 * Every path from i_time_base ends at a flop, through one 64-bit equality
   compare (see Time reference).
@@ -294,6 +321,11 @@ lbo_ecc_dec       one chunk: syndrome, corrected data, CE, UE and the bit,
 lbo_ram_ecc       lbo_ram_1p with the check bits as extra width, injection
                   flips on the write, the decode stage on the read
 ================= ==========================================================
+
+lbo_ecc_enc takes i_data and gives o_check, 8 bits per chunk with chunk j at
+bits 8j upward. lbo_ecc_dec takes i_data and i_check and gives o_data,
+o_syndrome, o_ce, o_ue and o_bit (the codeword bit of a CE, else 0). The
+parity-check matrix is ``lbo_pkg::ECC_H``, one 8-bit column per codeword bit.
 
 lbo_ram_ecc (parameters DEPTH, WIDTH, CHUNK_W, with
 ``CHUNKS = ceil(WIDTH / CHUNK_W)``):
@@ -337,6 +369,30 @@ The writers and the injection:
   o_inject_used.
 * lbo_regs clears ARM at the end of a cycle with o_inject_used, unless a new
   arm takes effect in that cycle.
+
+lbo_ram_1p places a word that overhangs its last full macro slice by at most
+32 bits (the check bits, mostly) apart from the slices: in flops when that
+array is at most 4,096 bits, else in fakeram7_256x32. The decode stage reads
+the macros directly (the wrapper's hold register is off), because its own
+register holds the word. The RAMs of the three builds are placed as follows:
+
+================= ============ ========== ======================================
+RAM               build        word       placement, per bank
+================= ============ ========== ======================================
+schedule sub-RAM  all          64 x 288   fakeram7_64x256, 32 bits in flops
+dense image       small        64 x 40    flops
+dense image       layout       128 x 72   fakeram7_128x64, 8 bits in flops
+dense image       full         512 x 288  two fakeram7_256x256, two
+                                          fakeram7_256x32
+column adjacency  all          N/8 x 544  two fakeram7_64x256, 32 bits in flops
+column store      small        8 x 416    flops
+column store      layout       16 x 712   three fakeram7_64x256
+column store      full         64 x 2464  ten fakeram7_64x256
+================= ============ ========== ======================================
+
+The schedule has one sub-RAM in the small build, two in the layout build and
+ten in the full build, and the column store has one instance. The layout
+build so has 13 macros, as in release 1.0.
 
 Acts and reports:
 
