@@ -35,8 +35,9 @@ Conventions
 
 * An event "at t" is a one-cycle pulse in cycle t. The receiver registers its
   effect at the end of t.
-* RAM reads have a latency of one cycle. The read data is valid in the cycle
-  after the enable and holds until the next enable.
+* RAM reads have a latency of two cycles, because every SRAM read is decoded
+  and registered behind the RAM. The corrected data is valid in the second
+  cycle after the enable and holds until the data of the next read.
 * Engines get the parameters and priors of their bound bank, selected in
   lbo_top by the bank the sequencer holds for the engine.
 
