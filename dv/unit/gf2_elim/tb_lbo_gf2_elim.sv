@@ -43,30 +43,124 @@ module tb_lbo_gf2_elim;
   always #5 clk = ~clk;
 
   // CASE DATA
-  int               case_id;
-  int               case_n;
-  int               case_m;
-  int               exp_rank;
-  int               exp_inconsistent;
+  int case_id;
+  int case_n;
+  int case_m;
+  int exp_rank;
+  int exp_inconsistent;
   logic [M_MAX-1:0] case_syn;
-  logic [M_MAX-1:0] case_col         [N_MAX];
-  logic             exp_pivot        [N_MAX];
-  logic [M_MAX-1:0] exp_coef         [N_MAX];  // expansion over the pivots in order
+  logic [M_MAX-1:0] case_col[N_MAX];
+  logic exp_pivot[N_MAX];
+  logic [M_MAX-1:0] exp_coef[N_MAX];  // expansion over the pivots in order
   logic [M_MAX-1:0] exp_sol;
 
   // OBSERVED
-  int               cycle;
-  int               step_cycle       [N_MAX];
-  int               retire_cycle     [N_MAX];
-  int               retire_count;
-  logic             got_pivot        [N_MAX];
-  logic [ROW_W-1:0] got_row          [N_MAX];
-  logic [M_MAX-1:0] got_col          [N_MAX];
+  int cycle;
+  int step_cycle[N_MAX];
+  int retire_cycle[N_MAX];
+  int retire_count;
+  logic got_pivot[N_MAX];
+  logic [ROW_W-1:0] got_row[N_MAX];
+  logic [M_MAX-1:0] got_col[N_MAX];
 
-  int               errors;
-  int               cases_run;
+  int errors;
+  int cases_run;
+  int write_cycle[$];
+  int write_addr[$];
+  int inject_cycle[$];
+  int flags_seen;
+  int injections_seen;
+
+  // COLUMN STORE BEHIND THE ARRAY
+  // lbo_osd0 takes the retired columns as the engine feeds it, with the sorted
+  // position as the column index, and is checked for its write cycles, the
+  // stored words and the injection.
+  logic finish;
+  logic [COL_W-1:0] step_pos;
+  logic [COL_W-1:0] retire_idx;
+  logic [PRIOR_W-1:0] retire_prior;
+  logic [PRIOR_W-1:0] case_prior[N_MAX];
+  mem_inject_t inject;
+  mem_inject_t inject_port;
+  logic inject_off;
+  logic inject_used;
+  logic cs_rd_en;
+  logic [COL_W-4:0] cs_rd_addr;
+  logic [CSTORE_CHUNKS-1:0] cs_rd_use;
+  cstore_entry_t [EVALUATORS-1:0] cs_rd_data;
+  mem_flag_t cs_rd_flag;
+  logic osd0_map_wr;
+  logic [COL_W-1:0] osd0_map_col;
+  map_entry_t osd0_map_entry;
+  logic osd0_ready;
+  logic [MCNT_W-1:0] osd0_rank;
+  logic osd0_inconsistent;
+  logic [M_MAX-1:0] osd0_sol;
+  logic [NCNT_W-1:0] osd0_nonpivots;
+  logic [M_MAX-1:0][DELTA_W-1:0] osd0_delta;
+  cstore_entry_t [LAMBDA_MAX-1:0] osd0_lbuf;
+
+  always @(posedge clk) begin
+    if (step) begin
+      retire_idx   <= step_pos;
+      retire_prior <= case_prior[step_pos];
+    end
+    if (start) inject_off <= 1'b0;
+    else if (inject_used) inject_off <= 1'b1;
+  end
+
+  always_comb begin
+    inject_port       = inject;
+    inject_port.armed = inject.armed && !inject_off;
+  end
+
+  lbo_osd0 u_osd0 (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_start         (start),
+      .i_abort         (1'b0),
+      .i_n             (NCNT_W'(case_n)),
+      .i_retire_valid  (retire_valid),
+      .i_retire_pivot  (retire_pivot),
+      .i_retire_row    (retire_row),
+      .i_retire_row_oh (retire_row_oh),
+      .i_retire_col    (retire_col),
+      .i_retire_idx    (retire_idx),
+      .i_retire_prior  (retire_prior),
+      .i_finish        (finish),
+      .i_pivot_rows    (pivot_rows),
+      .i_rank          (rank),
+      .i_syndrome      (syndrome_out),
+      .o_map_wr        (osd0_map_wr),
+      .o_map_col       (osd0_map_col),
+      .o_map_entry     (osd0_map_entry),
+      .o_ready         (osd0_ready),
+      .o_rank          (osd0_rank),
+      .o_inconsistent  (osd0_inconsistent),
+      .o_sol0          (osd0_sol),
+      .o_nonpivots     (osd0_nonpivots),
+      .o_delta         (osd0_delta),
+      .i_cstore_rd_en  (cs_rd_en),
+      .i_cstore_rd_addr(cs_rd_addr),
+      .i_cstore_rd_use (cs_rd_use),
+      .o_cstore_rd_data(cs_rd_data),
+      .o_cstore_rd_flag(cs_rd_flag),
+      .o_lbuf          (osd0_lbuf),
+      .i_inject        (inject_port),
+      .o_inject_used   (inject_used)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_osd0.cstore_we) begin
+      write_cycle.push_back(cycle);
+      write_addr.push_back(int'(u_osd0.cstore_addr));
+    end
+    if (rst_n && inject_used) begin
+      inject_cycle.push_back(cycle);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && retire_valid) begin
@@ -149,6 +243,101 @@ module tb_lbo_gf2_elim;
     end
   endtask
 
+  // COLUMN STORE CHECKS
+  // A full word is written two cycles after the step of its eighth entry, a
+  // part word two cycles after the last step, and the first word written
+  // takes the injection. Every word is then read back with all chunks counted.
+  function automatic bit flip_stored(input int chunk, input int bit_pos);
+    int data_w;
+    data_w = CSTORE_WORD_W - chunk * ECC_DATA_W;
+    if (data_w > ECC_DATA_W) data_w = ECC_DATA_W;
+    return (bit_pos >= ECC_DATA_W && bit_pos < ECC_CODE_W) || bit_pos < data_w;
+  endfunction
+
+  task automatic check_cstore();
+    int nonpivot[$];
+    int words;
+    int expected_cycle;
+    int stored[$];
+    bit injected;
+    for (int k = 0; k < case_n; k++) if (!exp_pivot[k]) nonpivot.push_back(k);
+    words = (nonpivot.size() + EVALUATORS - 1) / EVALUATORS;
+
+    if (write_cycle.size() != words) begin
+      fail($sformatf("%0d column store writes, expected %0d", write_cycle.size(), words));
+      return;
+    end
+    for (int w = 0; w < words; w++) begin
+      if (8 * w + 8 <= nonpivot.size()) expected_cycle = step_cycle[nonpivot[8*w+7]] + 2;
+      else expected_cycle = step_cycle[case_n-1] + 2;
+      if (write_cycle[w] != expected_cycle || write_addr[w] != w) begin
+        fail($sformatf(
+             "column store word %0d written at %0d to %0d, expected at %0d",
+             w,
+             write_cycle[w],
+             write_addr[w],
+             expected_cycle
+             ));
+      end
+    end
+    injected = words > 0 && int'(inject.chunk) < CSTORE_CHUNKS;
+    if (inject_cycle.size() != int'(injected) || (injected && inject_cycle[0] != write_cycle[0])) begin
+      fail($sformatf("injection used %0d times, expected %0d", inject_cycle.size(), injected));
+    end
+    if (injected) begin
+      injections_seen++;
+      if (flip_stored(int'(inject.chunk), int'(inject.bit0))) stored.push_back(int'(inject.bit0));
+      if (inject.two && flip_stored(int'(inject.chunk), int'(inject.bit1))) begin
+        stored.push_back(int'(inject.bit1));
+      end
+    end
+
+    for (int w = 0; w < words; w++) begin
+      cs_rd_en   = 1'b1;
+      cs_rd_addr = (COL_W - 3)'(w);
+      cs_rd_use  = '1;
+      @(negedge clk);
+      cs_rd_en  = 1'b0;
+      cs_rd_use = '0;
+      @(negedge clk);
+      if (w == 0 && stored.size() == 1) begin
+        if (!cs_rd_flag.ce.valid || cs_rd_flag.ue.valid || cs_rd_flag.ce.addr != 0
+            || int'(cs_rd_flag.ce.chunk) != int'(inject.chunk)
+            || int'(cs_rd_flag.ce.bit_pos) != stored[0]) begin
+          fail($sformatf(
+               "word 0 flag %p, expected a CE in chunk %0d bit %0d",
+               cs_rd_flag,
+               inject.chunk,
+               stored[0]
+               ));
+        end
+        flags_seen++;
+      end else if (w == 0 && stored.size() == 2) begin
+        if (!cs_rd_flag.ue.valid || cs_rd_flag.ue.addr != 0
+            || int'(cs_rd_flag.ue.chunk) != int'(inject.chunk)) begin
+          fail($sformatf("word 0 flag %p, expected a UE in chunk %0d", cs_rd_flag, inject.chunk));
+        end
+        flags_seen++;
+        continue;
+      end else if (cs_rd_flag.ce.valid || cs_rd_flag.ue.valid) begin
+        fail($sformatf("word %0d flag %p, expected none", w, cs_rd_flag));
+      end
+      for (int e = 0; e < EVALUATORS; e++) begin
+        int position;
+        position = 8 * w + e;
+        if (position < nonpivot.size()) begin
+          if (cs_rd_data[e].col != got_col[nonpivot[position]]
+              || int'(cs_rd_data[e].idx) != nonpivot[position]
+              || cs_rd_data[e].weight != case_prior[nonpivot[position]]) begin
+            fail($sformatf("column store entry %0d of word %0d differs", e, w));
+          end
+        end else if (cs_rd_data[e] != '0) begin
+          fail($sformatf("dead entry %0d of word %0d is not zero", e, w));
+        end
+      end
+    end
+  endtask
+
   // STIMULUS
   task automatic run_case();
     logic [M_MAX-1:0] final_syn;
@@ -156,6 +345,18 @@ module tb_lbo_gf2_elim;
     @(negedge clk);
     start    = 1'b1;
     syndrome = case_syn;
+    for (int k = 0; k < N_MAX; k++) case_prior[k] = PRIOR_W'($urandom);
+    write_cycle.delete();
+    write_addr.delete();
+    inject_cycle.delete();
+    inject = '0;
+    inject.armed = 1'b1;
+    inject.ram = RAM_CSTORE;
+    inject.chunk =
+        MEM_CHUNK_W'((cases_run % 5 == 4) ? CSTORE_CHUNKS : $urandom_range(CSTORE_CHUNKS - 1));
+    inject.bit0 = ECC_BIT_W'($urandom_range(ECC_CODE_W - 1));
+    inject.bit1 = ECC_BIT_W'((int'(inject.bit0) + $urandom_range(1, ECC_CODE_W - 1)) % ECC_CODE_W);
+    inject.two = 1'($urandom);
     @(negedge clk);
     start        = 1'b0;
     retire_count = 0;
@@ -173,6 +374,7 @@ module tb_lbo_gf2_elim;
 
     for (int k = 0; k < case_n; k++) begin
       step          = 1'b1;
+      step_pos      = COL_W'(k);
       step_cycle[k] = cycle;
       @(negedge clk);
     end
@@ -181,7 +383,11 @@ module tb_lbo_gf2_elim;
     // Results are final RESULT_LAT cycles after the last step and stay put
     repeat (RESULT_LAT - 1) @(negedge clk);
     if (cycle != step_cycle[case_n-1] + RESULT_LAT) fail("result sampled on the wrong cycle");
+    finish = 1'b1;
     check_case();
+    @(negedge clk);
+    finish = 1'b0;
+    check_cstore();
     final_syn  = syndrome_out;
     final_rows = pivot_rows;
     repeat (3) @(negedge clk);
@@ -200,15 +406,23 @@ module tb_lbo_gf2_elim;
     int    index;
     int    pivot;
 
-    errors    = 0;
-    cases_run = 0;
-    cycle     = 0;
-    rst_n     = 1'b0;
-    start     = 1'b0;
-    shift     = 1'b0;
-    step      = 1'b0;
-    syndrome  = '0;
-    col       = '0;
+    errors          = 0;
+    cases_run       = 0;
+    cycle           = 0;
+    rst_n           = 1'b0;
+    start           = 1'b0;
+    shift           = 1'b0;
+    step            = 1'b0;
+    syndrome        = '0;
+    col             = '0;
+    finish          = 1'b0;
+    step_pos        = '0;
+    inject          = '0;
+    cs_rd_en        = 1'b0;
+    cs_rd_addr      = '0;
+    cs_rd_use       = '0;
+    flags_seen      = 0;
+    injections_seen = 0;
     if (!$value$plusargs("cases=%s", path)) begin
       case (N_MAX)
         64: build = "small";
@@ -264,8 +478,12 @@ module tb_lbo_gf2_elim;
 
     if (tag != "done") $fatal(1, "TEST gf2_elim FAIL vector file ends early");
     if (cases_run == 0) $fatal(1, "TEST gf2_elim FAIL no cases run");
+    if (injections_seen == 0 || flags_seen == 0) begin
+      $fatal(1, "TEST gf2_elim FAIL no column store injection reached a read");
+    end
     if (errors != 0) $fatal(1, "TEST gf2_elim FAIL %0d errors in %0d cases", errors, cases_run);
-    $display("TEST gf2_elim PASS %0d cases (N_MAX %0d, M_MAX %0d)", cases_run, N_MAX, M_MAX);
+    $display("TEST gf2_elim PASS %0d cases (N_MAX %0d, M_MAX %0d), %0d injections, %0d flagged",
+             cases_run, N_MAX, M_MAX, injections_seen, flags_seen);
     $finish;
   end
 
