@@ -198,8 +198,12 @@ test      builds                reference
 ========= ===================== ===============================================
 bp        small (2 seeds),      the reference model's BP trace, with reset and
           layout, full          abort in mid-job, and planted schedule flags
-gf2_elim  small, layout, full   vectors generated with galois
-osd_cs    small, layout, full   a behavioural model of the sweep's group order
+gf2_elim  small, layout, full   vectors generated with galois, and the column
+                                store behind the array: write cycles, stored
+                                words and the injection on the first word
+osd_cs    small, layout, full   a behavioural model of the sweep's group order,
+                                with planted CE and UE flags on column-store
+                                reads and the use mask of every read
 ========= ===================== ===============================================
 
 Corner cases of the requirements
