@@ -10,7 +10,7 @@ SIM_DEFINES = +define+LBO_SIM
 # The RAM macros are read as black boxes, as synthesis takes them, because
 # their simulation models drive x on an idle read port on purpose. Run in rtl/
 # with the build's file list last.
-ELAB_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
+ELAB_MACROS = $(RAM_MACROS)
 ELAB_CHECK = gatesyn lint --rules chip --no-latches --check-all --top lbo_top \
   $(addprefix --blackbox ,$(ELAB_MACROS)) $(addprefix models/,$(addsuffix .sv,$(ELAB_MACROS))) -f
 
@@ -20,10 +20,10 @@ PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
 
 # SYNTHESIS RUN
-SYNTH_RUN = gatesyn tools/synth.tcl
+SYNTH_RUN = MACROS='$(RAM_MACROS)' gatesyn tools/synth.tcl
 
 # LAYOUT RUN
-PNR_RUN = PNR_EXE=$(PNR_EXE) bash tools/pnr_unit.sh
+PNR_RUN = PNR_EXE=$(PNR_EXE) MACROS='$(RAM_MACROS)' bash tools/pnr_unit.sh
 
 # GATE-LEVEL CHECKS
-GATES_RUN = THREADS=$(THREADS) bash tools/gates.sh
+GATES_RUN = THREADS=$(THREADS) MACROS='$(RAM_MACROS)' bash tools/gates.sh

@@ -3,9 +3,11 @@ set -u
 
 unit=$1
 out=$2
+macro_names=${MACROS:-}
 reports=$out/orfs/reports/asap7/$unit/base
 logs=$out/orfs/logs/asap7/$unit/base
 checks=$reports/final_checks.txt
+netlist=$out/synth/$unit.v
 
 fail() { echo "$1: FAIL ($2)"; }
 
@@ -17,14 +19,37 @@ else
   fail "layout flow" "exit $rc, see $out/layout.log"
 fi
 
-# CELLS
+value() { awk -v key="$1" '$1 == key {print $2}' "$checks" 2>/dev/null; }
+
+# CELLS AND CORE AREA
 # Fill and tap cells are left out of the count.
 cells=$(awk '/^Cell type report/ {on = 1; next}
   on && $1 == "Total" {print total; exit}
   on && $1 != "Fill" && $1 != "Tap" {total += $(NF - 1)}' "$logs/6_report.log" 2>/dev/null)
 echo "cells: ${cells:-unknown}"
+echo "core area: $(value core_area || true) um2"
 
-value() { awk -v key="$1" '$1 == key {print $2}' "$checks" 2>/dev/null; }
+# MACROS
+# Every macro instance of the synthesized netlist must be in the layout and
+# placed.
+expected=0
+if [[ -n $macro_names && -f $netlist ]]; then
+  pattern=$(echo $macro_names | tr ' ' '|')
+  expected=$(grep -cE "^ *($pattern) " "$netlist")
+fi
+macros=$(value macros)
+placed=$(value placed_macros)
+if [[ -z $macro_names ]]; then
+  fail "macros" "no macro list"
+elif [[ ! -f $netlist ]]; then
+  fail "macros" "no netlist"
+elif [[ -z $macros || -z $placed ]]; then
+  fail "macros" "not reported"
+elif [[ $macros == "$expected" && $placed == "$expected" ]]; then
+  echo "macros: PASS ($placed of $expected placed)"
+else
+  fail "macros" "$placed placed and $macros in the layout, $expected in the netlist"
+fi
 
 # ROUTING
 nets=$(value signal_nets)

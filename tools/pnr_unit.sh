@@ -8,31 +8,37 @@ stages=${*:-synth layout check equiv}
 root=$(realpath "$(dirname "$0")/..")
 threads=${THREADS:-3}
 router=${PNR_EXE:-/usr/local/bin/laypnr}
+macros=${MACROS:?MACROS must list the RAM macros of syn/config.mk}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 orfs=$out/orfs
 results=$orfs/results/asap7/$unit/base
 mkdir -p "$out"
 
 has() { [[ " $stages " == *" $1 "* ]]; }
+timed() { echo "$1 $((SECONDS - $2))" > "$out/$1.time"; }
 
 # SYNTHESIS OF THE LAYOUT BUILD
 if has synth; then
-  rm -rf "$out/synth" "$orfs" "$out/equiv" "$out"/*.rc "$out/check.txt" "$out/summary.txt"
+  rm -rf "$out/synth" "$orfs" "$out/equiv" "$out"/*.rc "$out"/*.time "$out/check.txt" "$out/summary.txt"
+  start=$SECONDS
   if ! THREADS=$threads gatesyn "$root/tools/synth.tcl" layout "$unit" "$out/synth" ref \
       > "$out/synth.log" 2>&1; then
     echo "synthesis: FAIL (see $out/synth.log)" | tee "$out/summary.txt"
     exit 1
   fi
+  timed synthesis $start
 fi
 
 # PLACE AND ROUTE
 if has layout; then
-  rm -rf "$orfs" "$out/equiv" "$out/layout.rc" "$out/check.txt"
+  rm -rf "$orfs" "$out/equiv" "$out/layout.rc" "$out/layout.time" "$out/equivalence.time" "$out/check.txt"
+  start=$SECONDS
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$unit" WORK_HOME="$orfs" NUM_CORES="$threads" \
     OPENROAD_EXE="$router" SYNTH_NETLIST_FILES="$out/synth/$unit.v" \
     finish > "$out/layout.log" 2>&1
   echo $? > "$out/layout.rc"
+  timed layout $start
 fi
 
 # ROUTING, DRC AND SLACK
@@ -44,7 +50,8 @@ fi
 # The checker refuses inputs in its working folder, so they go one level down.
 if has equiv; then
   eq=$out/equiv
-  rm -rf "$eq"
+  rm -rf "$eq" "$out/equivalence.time"
+  start=$SECONDS
   mkdir -p "$eq/in"
   cp "$out/synth/ref.v" "$out/synth/ref.v.boxes" "$eq/in/"
   cp -r "$out/synth/stages" "$eq/in/stages"
@@ -56,7 +63,7 @@ if has equiv; then
       OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
     libs+="'$lib_dir/asap7sc7p5t_$cells', "
   done
-  for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256; do
+  for macro in $macros; do
     libs+="'$lib_dir/$macro.lib', "
   done
   dont_care=""
@@ -81,6 +88,7 @@ log_file: 'equiv.log'
 ${dont_care:-golden_x: free}
 EOF
   (cd "$eq" && eqcheck --config job.yaml > run.txt 2>&1; echo $? > rc)
+  timed equivalence $start
 fi
 
 # SUMMARY
@@ -97,6 +105,9 @@ fi
   else
     echo "equivalence: FAIL (not run)"
   fi
+  times=$(cat "$out"/synthesis.time "$out"/layout.time "$out"/equivalence.time 2>/dev/null |
+    awk '{printf "%s%s %d s", sep, $1, $2; sep = ", "}')
+  echo "run time: ${times:-none recorded}, $threads threads"
 } > "$out/summary.txt"
 
 if grep -q FAIL "$out/summary.txt"; then

@@ -6,12 +6,16 @@ file mkdir $out
 # LIBRARIES
 # Cells come first because the first library sets the time unit. The set and
 # the barred cells follow the platform's WC corner, which the layout times.
+# The macros are those that the layout config lists.
 set libs {}
 foreach cells {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
     OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
   lappend libs $lib_dir/asap7sc7p5t_$cells
 }
-foreach macro {fakeram7_64x256 fakeram7_256x256 fakeram7_128x64} {
+if {![info exists ::env(MACROS)] || [string trim $::env(MACROS)] eq ""} {
+  error "MACROS must list the RAM macros of syn/config.mk"
+}
+foreach macro $::env(MACROS) {
   lappend libs $lib_dir/$macro.lib
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
