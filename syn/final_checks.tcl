@@ -1,7 +1,8 @@
 # ROUTED NETS
+set block [ord::get_db_block]
 set signal_nets 0
 set open_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
@@ -14,10 +15,29 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+# MACROS AND CORE AREA
+set macros 0
+set placed_macros 0
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  incr macros
+  if {[$inst getPlacementStatus] in {PLACED LOCKED FIRM COVER}} {
+    incr placed_macros
+  }
+}
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
 # SLACK AT EVERY CORNER
 set report [open $::env(REPORTS_DIR)/final_checks.txt w]
 puts $report "signal_nets $signal_nets"
 puts $report "open_nets $open_nets"
+puts $report "macros $macros"
+puts $report "placed_macros $placed_macros"
+puts $report [format "core_area %.0f" $core_area]
 foreach corner $::env(CORNERS) {
   puts $report [format "%s_setup %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "%s_hold %.1f" $corner [worst_slack -min -corner $corner]]
