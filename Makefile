@@ -3,6 +3,13 @@
 include tools/flow.mk
 
 BUILDS := small layout full
+
+# RAM MACROS
+# The layout config lists the macros, and synthesis, the read check and the
+# equivalence check take the same list from it.
+RAM_MACROS := $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/config.mk \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk --eval 'print-macros: ; @echo $$(MACROS)' print-macros)
+
 JOBS ?= $(shell nproc)
 OUT := build
 
@@ -89,23 +96,25 @@ synth-unit:
 	  > $(FLOW_OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/log.txt 2>&1
 	@cat $(FLOW_OUT)/synth/$(SYNTH_BUILD)_$(UNIT)/summary.txt
 
-# LAYOUT OF THE 128 x 64 BUILD, UNIT BY UNIT
-# The whole build is over 40,000 cells, so every unit is laid out on its own
-# from one config and one SDC, and its routed netlist is proved against its RTL.
+# LAYOUT OF THE 128 x 64 BUILD
+# pnr lays out lbo_top whole and flat, every RAM macro placed beside its
+# users, and proves the routed netlist against the RTL. pnr-unit lays out the
+# eight units one at a time from the same config and SDC (UNIT= picks one).
 PNR_UNITS ?= lbo_ingress lbo_job_seq lbo_egress lbo_regs lbo_code_store lbo_bp_engine \
   lbo_osd_engine lbo_time_ref
+PNR_UNIT_LIST = $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
 
 pnr:
-	@fail=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
+	THREADS=$(FLOW_THREADS) $(PNR_RUN) lbo_top $(FLOW_OUT)/pnr/lbo_top
+
+pnr-unit:
+	@fail=0; for unit in $(PNR_UNIT_LIST); do \
+	  THREADS=$(FLOW_THREADS) $(PNR_RUN) $$unit $(FLOW_OUT)/pnr/$$unit > /dev/null || fail=1; \
 	done; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(PNR_UNIT_LIST); do \
 	  echo "== $$unit"; cat $(FLOW_OUT)/pnr/$$unit/summary.txt 2>/dev/null || echo "not run"; \
 	done; \
 	exit $$fail
-
-pnr-unit:
-	THREADS=$(FLOW_THREADS) $(PNR_RUN) $(UNIT) $(FLOW_OUT)/pnr/$(UNIT)
 
 equiv:
 	THREADS=$(FLOW_THREADS) $(PNR_RUN) $(UNIT) $(FLOW_OUT)/pnr/$(UNIT) equiv
