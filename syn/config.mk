@@ -1,6 +1,10 @@
 export PLATFORM = asap7
 
 # The unit comes in as DESIGN_NAME and its netlist as SYNTH_NETLIST_FILES.
+# lbo_top of the layout build is laid out flat, not with hardened units. The
+# flow takes it whole in minutes at the settings below, a flat layout times
+# every path between units after extraction, and the macro placer can put each
+# RAM beside its users. Hardened units would need budgets on their own pins.
 export DESIGN_NAME ?= lbo_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
