@@ -98,10 +98,15 @@ Findings
        fallback.
      - close_jobs
    * - R11
-     - The 128 by 64 layout build is well over 40,000 cells.
+     - The 128 by 64 layout build is well over 40,000 cells, and a layout
+       unit by unit leaves the paths between units and the macros beside
+       their users unchecked.
      - minor
-     - make pnr takes that build unit by unit from one config and SDC.
-     - make pnr
+     - make pnr lays out lbo_top of that build as one flat block with every
+       RAM macro placed, and times it at both corners after extraction.
+       make pnr-unit still lays out the eight units one at a time from the
+       same config and SDC.
+     - make pnr, make pnr-unit
    * - S1
      - N = 512, a header lost to a low TREADY. The consumer read the first
        correction word as a header and shifted the rest, and a lost TLAST

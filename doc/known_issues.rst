@@ -62,13 +62,16 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps. These
+       margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps unit by unit
+       (make pnr-unit) and 8.3 ps on the whole block (make pnr). These
        values must be agreed with the integrator of the decoder chip.
    * - Layout of the whole block
-     - make pnr lays out the 128 x 64 build unit by unit. lbo_top itself and
-       the paths between units were not laid out, so those paths are timed
-       only in the full-size synthesis (make synth), and no DRC beyond the
-       router's was run.
+     - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
+       routes and meets setup and hold at both corners after extraction. The
+       full-size build is synthesized and timed (make synth) but not laid
+       out, so its paths between units are timed only by the synthesis
+       estimate and its macro placement is not checked. No DRC beyond the router's and no LVS were
+       run, because the flow's ASAP7 platform has no sign-off deck.
    * - Gate-level checks on one build and one test
      - make gates runs the smoke test and the reset check from X on the
        synthesized small build only. The job checker and the RTL assertions
