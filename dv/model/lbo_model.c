@@ -582,6 +582,7 @@ typedef struct {
   u64 flush_t;
   int released;                       /* H.e check scheduled */
   u64 check_end;
+  u64 bp_start, bp_end, handover, osd0, sweep_end;  /* predicted phase ends, NEVER if not reached */
   int status, iters, rank, scored;
   uint64_t cor[LBO_NW];
 } job_t;
@@ -737,6 +738,7 @@ static void schedule_job(job_t *j)
   int iters = code->iters;
   u64 start = max_u64(j->admit + 1, j->bp_in);
 
+  j->bp_start = j->bp_end = j->handover = j->osd0 = j->sweep_end = NEVER;
   int conv = bp_run(code, code->prior, j->syndrome, LBO_ITER_LIMIT);
   if (conv < 0) osd_run(code, code->prior, dec.post, j->syndrome);
 
@@ -750,11 +752,13 @@ static void schedule_job(job_t *j)
   if (start >= cut) return;
 
   /* BP */
+  j->bp_start = start;
   int last = conv >= 0 ? conv : iters;
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
   memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
   u64 check_end = start + (u64)last * it + cp - 1;
+  j->bp_end = check_end;
   if (check_end >= cut) {
     j->bp_out = cut + 1;
     return;
@@ -765,6 +769,7 @@ static void schedule_job(job_t *j)
     return;
   }
   u64 handover = max_u64(check_end + 1, j->osd_in);
+  j->handover = handover;
   if (handover >= cut) {
     j->bp_out = cut + 1;
     return;
@@ -773,11 +778,13 @@ static void schedule_job(job_t *j)
 
   /* OSD */
   u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 39;
+  j->osd0 = osd0;
   if (osd0 >= cut) {
     j->osd_out = cut + 1;
     return;
   }
   j->rank = dec.rank;
+  j->sweep_end = dec.inconsistent ? osd0 : osd0 + 11 + (u64)dec.groups;
   if (dec.inconsistent) {
     j->status = LBO_ST_OSD_INCONSISTENT;
     j->osd_out = osd0 + 1;
@@ -1126,6 +1133,49 @@ int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t)
   *job_id = r->id;
   *t = r->t;
   return 1;
+}
+
+/* PHASES OF THE JOBS IN FLIGHT */
+/* Phase bit p is set when some job that is neither flushed nor past its H.e check
+   is in phase p at time t: waiting for an engine, BP, sort to OSD-0, the sweep,
+   finished before its cutoff, from the cutoff to R - 1, R, a data beat, or its
+   check. Checks not yet scheduled are placed as advance_releases would place them. */
+int lbo_model_phases(unsigned long long t)
+{
+  int mask = 0;
+  u64 check_prev = g.check_prev;
+  int first = g.job_head < g.release_next ? g.job_head : g.release_next;
+  for (int s = 0; s < 2; s++)
+    if (g.tm.slot_job[s] >= 0 && g.tm.slot_job[s] < first) first = g.tm.slot_job[s];
+
+  for (int x = first; x < g.tm.job_count; x++) {
+    const job_t *j = &g.jobs[x];
+    if (j->flushed) continue;
+    u64 nb = (u64)(j->n + 63) / 64;
+    u64 check_start, check_end;
+    if (j->released) {
+      check_end = j->check_end;
+      check_start = check_end - (u64)(j->n + 7) / 8 - 5;
+    } else {
+      check_start = max_u64(j->release + nb + 1, check_prev + 1);
+      check_end = check_start + (u64)(j->n + 7) / 8 + 5;
+      check_prev = check_end;
+    }
+    if (t > j->admit && t < j->cutoff) {
+      if (t < j->bp_start) mask |= 1 << LBO_PH_WAIT;
+      else if (t <= j->bp_end) mask |= 1 << LBO_PH_BP;
+      else if (j->handover == NEVER) mask |= 1 << LBO_PH_DONE;
+      else if (t < j->handover) mask |= 1 << LBO_PH_WAIT;
+      else if (t <= j->osd0) mask |= 1 << LBO_PH_ELIM;
+      else if (t <= j->sweep_end) mask |= 1 << LBO_PH_SWEEP;
+      else mask |= 1 << LBO_PH_DONE;
+    }
+    if (t >= j->cutoff && t < j->release) mask |= 1 << LBO_PH_CUTOFF;
+    if (t == j->release) mask |= 1 << LBO_PH_RELEASE;
+    if (t > j->release && t <= j->release + nb) mask |= 1 << LBO_PH_PACKET;
+    if (t >= check_start && t <= check_end) mask |= 1 << LBO_PH_CHECK;
+  }
+  return mask;
 }
 
 int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,

@@ -47,6 +47,20 @@ enum {
   LBO_RSN_FLUSH_SW = 9
 };
 
+/* PHASES OF A JOB, FOR COVERAGE */
+enum {
+  LBO_PH_WAIT = 0,     /* admitted, waiting for the BP or OSD engine */
+  LBO_PH_BP = 1,
+  LBO_PH_ELIM = 2,     /* sort, load, elimination and OSD-0 */
+  LBO_PH_SWEEP = 3,
+  LBO_PH_CUTOFF = 4,   /* from the cutoff to the cycle before R */
+  LBO_PH_RELEASE = 5,
+  LBO_PH_PACKET = 6,   /* data beats */
+  LBO_PH_CHECK = 7,    /* H.e check */
+  LBO_PH_DONE = 8,     /* decoded, before its cutoff */
+  LBO_PH_COUNT = 9
+};
+
 /* TESTBENCH INTERFACE */
 void lbo_model_init(int n_max, int m_max);
 int lbo_model_load_bank(int bank, const char *case_dir);
@@ -73,6 +87,8 @@ int lbo_model_last_reason(void);
 int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
                        svBitVecVal *post);
 int lbo_model_cost(int bank, const svBitVecVal *correction);
+/* Phases that the jobs in flight are in at time t, one bit per LBO_PH_* code. */
+int lbo_model_phases(unsigned long long t);
 
 /* A time-base step: the cycle before it carried t_prev and the step cycle
    carries t. The block flushes in the next cycle, which sends no header, with

@@ -33,5 +33,6 @@ import "DPI-C" function int lbo_model_bp_trace(input int bank, input bit [255:0]
                                               input int k, output bit [511:0] hd,
                                               output bit [5119:0] post);
 import "DPI-C" function int lbo_model_cost(input int bank, input bit [511:0] correction);
+import "DPI-C" function int lbo_model_phases(input longint unsigned t);
 
 `endif
