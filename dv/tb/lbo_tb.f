@@ -9,5 +9,6 @@ lbo_tb_mon_if.sv
 lbo_tb_pkg.sv
 lbo_tb.sv
 lbo_tb_cover.sv
+lbo_tb_cover_mixed.sv
 ../formal/lbo_job_checker.sv
 ../formal/lbo_job_bind.sv

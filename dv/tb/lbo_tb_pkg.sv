@@ -9,6 +9,7 @@ package lbo_tb_pkg;
   `include "lbo_tb_ctl_master.sv"
   `include "lbo_tb_tbl_master.sv"
   `include "lbo_tb_scoreboard.sv"
+  `include "lbo_tb_test_mixed.sv"
   `include "lbo_tb_test.sv"
 
 endpackage

@@ -364,6 +364,7 @@ class lbo_tb_test;
       "arm_next_cycle":   test_arm_next_cycle();
       "switch_step_traffic": test_switch_step_traffic();
       "sw_done_irq":      test_sw_done_irq();
+      "mixed":            test_mixed();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -2484,6 +2485,13 @@ class lbo_tb_test;
       end
     end
     measure("time_steps", sb.time_steps);
+  endtask
+
+  // EVERY DISTURBANCE AT RANDOM
+  task test_mixed();
+    lbo_tb_mixed mixed;
+    mixed = new(this);
+    mixed.run();
   endtask
 
 endclass

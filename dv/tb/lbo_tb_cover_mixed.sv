@@ -1,0 +1,99 @@
+// Cover points of the mixed test: each event kind against the phase of every job in flight.
+module lbo_tb_cover_mixed
+  import lbo_tb_pkg::*;
+(
+    input logic clk,
+    lbo_tb_mon_if mon
+);
+
+  // Phases come from the model's predicted cycles, taken one and two cycles ahead at each
+  // falling edge, so that a step, a flush or a reset that the scoreboard hands to the model
+  // is still seen against the jobs it removes.
+
+  lbo_tb_scoreboard                                 sb;
+  logic             [MIX_KINDS-1:0][MIX_PHASES-1:0] landed = '0;
+
+  // PREDICTED PHASES
+  int                                               phases_now = 0;  // the cycle just handled
+  int                                               phases_last = 0;  // the cycle before it
+  int                                               phases_flush = 0;  // the cycle after it
+  int                                               ahead_one = 0;
+  int                                               ahead_two = 0;
+
+  // HISTORY
+  bit                                               in_reset_prev = 1'b1;
+  bit                                               pending_prev = 1'b0;
+  longint unsigned                                  flush_time_prev = 0;
+
+  // A header or data beat on the port in the cycle just handled
+  function automatic int port_phases();
+    if (!mon.cb.rst_n || !mon.cb.cor_tvalid) return 0;
+    return (mon.cb.cor_tuser == 4'd0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
+  endfunction
+
+  function automatic void land(int kind, int mask);
+    string phases;
+    phases = "";
+    for (int p = 0; p < MIX_PHASES; p++)
+    if (mask[p]) begin
+      landed[kind][p] = 1'b1;
+      lbo_tb_mixed::landed[kind][p]++;
+      phases = {phases, " ", lbo_tb_mixed::phase_name(p)};
+    end
+    if (sb.verbose) sb.note({lbo_tb_mixed::kind_name(kind), " lands on", phases});
+  endfunction
+
+  always @(negedge clk) begin
+    sb     = lbo_tb.scoreboard;
+    landed = '0;
+    if (sb != null && lbo_tb_mixed::active) begin
+      phases_last  = phases_now;
+      phases_now   = ahead_one;
+      phases_flush = ahead_two;
+
+      // Reset, from its first cycle
+      if (sb.in_reset && !in_reset_prev) land(MIX_RESET, phases_now | port_phases());
+      in_reset_prev = sb.in_reset;
+
+      if (!sb.in_reset) begin
+
+        // Step cycle, and a software flush whose flush cycle is the next one
+        if (sb.step_now)
+          land((sb.prev_time > sb.expected) ? MIX_STEP_FORWARD : MIX_STEP_BACK,
+               phases_now | port_phases());
+        if (sb.last_flush_cycle_time != flush_time_prev) land(MIX_FLUSH, phases_flush);
+
+        // TREADY low
+        if (mon.cb.rst_n && !mon.cb.cor_tready) land(MIX_TREADY, phases_now | port_phases());
+
+        // Arm applied, active-bank change at B, retirement
+        if (sb.pending && !pending_prev) land(MIX_SWITCH, phases_last);
+        if (sb.pending && sb.expected_valid && sb.expected == sb.boundary)
+          land(MIX_SWITCH, phases_now);
+        if (!sb.pending && pending_prev && sb.prev_expected_valid &&
+            sb.prev_expected == sb.retire_time)
+          land(MIX_SWITCH, phases_last);
+      end
+      flush_time_prev = sb.last_flush_cycle_time;
+      pending_prev    = sb.pending;
+
+      // The scoreboard keeps the time base of the cycle just handled
+      ahead_one = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 1);
+      ahead_two = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 2);
+    end
+  end
+
+  // COVER POINTS
+  for (genvar k = 0; k < MIX_KINDS; k++) begin : g_kind
+    for (genvar p = 0; p < MIX_PHASES; p++) begin : g_phase
+      c_landed :
+      cover property (@(posedge clk) landed[k][p]);
+    end
+  end
+
+endmodule
+
+bind lbo_tb lbo_tb_cover_mixed u_cover_mixed (
+    .clk(clk),
+    .mon(mon)
+);

@@ -1,0 +1,439 @@
+// Random traffic mixed with time-base steps, flushes, bank switches, lost beats and resets.
+
+typedef class lbo_tb_test;
+
+// EVENT KINDS AND JOB PHASES
+// The phase codes are the reference model's LBO_PH_* codes.
+typedef enum int {
+  MIX_STEP_FORWARD,
+  MIX_STEP_BACK,
+  MIX_FLUSH,
+  MIX_SWITCH,
+  MIX_TREADY,
+  MIX_RESET
+} lbo_tb_mix_event_e;
+
+localparam int MIX_KINDS = 6;
+localparam int MIX_PH_WAIT = 0;
+localparam int MIX_PH_BP = 1;
+localparam int MIX_PH_ELIM = 2;
+localparam int MIX_PH_SWEEP = 3;
+localparam int MIX_PH_CUTOFF = 4;
+localparam int MIX_PH_RELEASE = 5;
+localparam int MIX_PH_PACKET = 6;
+localparam int MIX_PH_CHECK = 7;
+localparam int MIX_PH_DONE = 8;
+localparam int MIX_AIMED_PHASES = 8;  // every phase but done
+localparam int MIX_PHASES = 9;
+
+class lbo_tb_mixed;
+
+  // LANDINGS, COUNTED BY THE COVER MODULE
+  static bit active;
+  static int landed[MIX_KINDS][MIX_PHASES];
+
+  lbo_tb_test t;
+  lbo_tb_case code[2];
+  int full;
+  int jobs;
+  int rate[MIX_KINDS];  // events per 100 jobs
+  int planned[MIX_KINDS];
+  int performed[MIX_KINDS];
+  mailbox #(int) requests[MIX_KINDS];
+  int busy;
+  semaphore step_lock;
+  semaphore sequence_lock;  // register sequences that a reset must not split
+  semaphore table_lock;  // held by a switch from its arm until it ends
+  int resets;
+  int before_reset[string];  // scoreboard tallies that a reset clears
+  longint unsigned cycle;
+  longint unsigned last_header_cycle[2];
+  bit stop_watch;
+
+  function new(lbo_tb_test t);
+    this.t        = t;
+    step_lock     = new(1);
+    sequence_lock = new(1);
+    table_lock    = new(1);
+    for (int k = 0; k < MIX_KINDS; k++) requests[k] = new();
+  endfunction
+
+  // NAMES AND KNOBS
+  static function string kind_name(int kind);
+    case (kind)
+      MIX_STEP_FORWARD: return "step_forward";
+      MIX_STEP_BACK:    return "step_back";
+      MIX_FLUSH:        return "flush";
+      MIX_SWITCH:       return "switch";
+      MIX_TREADY:       return "tready";
+      default:          return "reset";
+    endcase
+  endfunction
+
+  static function string phase_name(int phase);
+    case (phase)
+      MIX_PH_WAIT:    return "wait";
+      MIX_PH_BP:      return "bp";
+      MIX_PH_ELIM:    return "elim";
+      MIX_PH_SWEEP:   return "sweep";
+      MIX_PH_CUTOFF:  return "cutoff";
+      MIX_PH_RELEASE: return "release";
+      MIX_PH_PACKET:  return "packet";
+      MIX_PH_CHECK:   return "check";
+      default:        return "done";
+    endcase
+  endfunction
+
+  function void read_knobs();
+    int value;
+    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
+    rate = '{10, 10, 10, 10, 15, 10};
+    if ($value$plusargs("MIX_STEP_FORWARD=%d", value)) rate[MIX_STEP_FORWARD] = value;
+    if ($value$plusargs("MIX_STEP_BACK=%d", value)) rate[MIX_STEP_BACK] = value;
+    if ($value$plusargs("MIX_FLUSH=%d", value)) rate[MIX_FLUSH] = value;
+    if ($value$plusargs("MIX_SWITCH=%d", value)) rate[MIX_SWITCH] = value;
+    if ($value$plusargs("MIX_TREADY=%d", value)) rate[MIX_TREADY] = value;
+    if ($value$plusargs("MIX_RESET=%d", value)) rate[MIX_RESET] = value;
+  endfunction
+
+  // Each kind gets rate x jobs / 100 events, each requested after a random job. Resets come
+  // in the first three quarters, so that the checks at the end see traffic since the last one.
+  function void plan(ref int after_job[MIX_KINDS][$]);
+    int last;
+    for (int k = 0; k < MIX_KINDS; k++) begin
+      planned[k] = (rate[k] * jobs + 50) / 100;
+      last = (k == MIX_RESET) ? jobs * 3 / 4 : jobs - 1;
+      after_job[k].delete();
+      for (int e = 0; e < planned[k]; e++) after_job[k].push_back($urandom_range(last));
+    end
+  endfunction
+
+  // AIMING
+  // Three events in four are aimed at a cycle in which some job in flight is in a phase drawn
+  // at random, as the model predicts it. While no job reaches that phase the search is
+  // repeated as new frames arrive, for a while. The rest land at random. The caller is back
+  // `ahead` cycles before the aimed cycle, and an aim that another event has spoilt by then
+  // (a flushed job, say) is made again.
+  task aim(int ahead, output longint unsigned x);
+    int phase;
+    int lead;
+    lead = ahead + 2;
+    if ($urandom_range(3) != 0) begin
+      phase = $urandom_range(MIX_AIMED_PHASES - 1);
+      for (int tries = 0; tries < 60; tries++) begin
+        if (find_phase(phase, t.now() + longint'(lead), x)) begin
+          wait_for(x - longint'(ahead));
+          if (lbo_model_phases(x) >> phase & 1) return;
+        end else begin
+          t.cycles(50);
+        end
+      end
+    end
+    x = t.now() + longint'(lead) + longint'($urandom_range(1500));
+    wait_for(x - longint'(ahead));
+  endtask
+
+  function bit find_phase(int phase, longint unsigned base, output longint unsigned x);
+    longint unsigned first;
+    longint unsigned last;
+    for (first = base; first < base + 4000; first++)
+    if (lbo_model_phases(first) >> phase & 1) break;
+    if (first >= base + 4000) return 0;
+    last = first;
+    while (last < first + 2000 && (lbo_model_phases(last + 1) >> phase & 1)) last++;
+    x = first + longint'($urandom_range(int'(last - first)));
+    if (t.sb.verbose)
+      t.sb.note($sformatf("aim at %0d, %s from %0d to %0d", x, phase_name(phase), first, last));
+    return 1;
+  endfunction
+
+  // Cycles until the time base, counted now so that a step on the way cannot stall the wait
+  task wait_for(longint unsigned target);
+    longint unsigned at;
+    at = t.now();
+    if (target > at && target - at < 100_000) t.cycles(int'(target - at));
+  endtask
+
+  // EVENTS
+  task perform(int kind);
+    case (kind)
+      MIX_STEP_FORWARD: step(1);
+      MIX_STEP_BACK:    step(0);
+      MIX_FLUSH:        flush();
+      MIX_SWITCH:       switch_banks();
+      MIX_TREADY:       drop_ready();
+      default:          reset_block();
+    endcase
+    performed[kind]++;
+  endtask
+
+  // The step cycle has the expected time x and the time base x + jump.
+  task step(bit forward);
+    longint unsigned x;
+    longint signed   jump;
+    step_lock.get();
+    aim(3, x);
+    jump = ($urandom_range(1) == 0) ? $urandom_range(1, 64) : $urandom_range(1000, 100_000);
+    if (!forward) jump = -jump;
+    t.sys.step_after = x - 1;
+    t.sys.step_to    = x + jump;
+    t.sys.step_armed = 1'b1;
+    while (t.sys.step_armed && !t.sb.watchdog_fired) t.cycles(1);
+    step_lock.put();
+  endtask
+
+  // The write is offered two cycles ahead, so the flush cycle is x unless the port is busy.
+  task flush();
+    longint unsigned       x;
+    logic            [1:0] resp;
+    aim(2, x);
+    t.ctl.write(lbo_tb_test::REG_CTRL, {30'h0, 1'b1, t.sb.enable}, resp, 1);
+  endtask
+
+  // TREADY low for one beat or several from x
+  task drop_ready();
+    longint unsigned x;
+    int              length;
+    aim(2, x);
+    length = ($urandom_range(1) == 0) ? 1 : $urandom_range(2, 6);
+    for (int k = 0; k < length; k++) t.sink.drop_at(x + longint'(k));
+    wait_for(x + longint'(length));
+  endtask
+
+  // The boundary B is aimed, so frames captured on either side of it are in flight together.
+  // Table writes wait until the switch has ended.
+  task switch_banks();
+    longint unsigned       b;
+    logic            [1:0] resp;
+    table_lock.get();
+    aim(60, b);
+    sequence_lock.get();
+    t.ctl.write(lbo_tb_test::REG_SWITCH_LO, b[31:0], resp);
+    t.ctl.write(lbo_tb_test::REG_SWITCH_HI, b[63:32], resp);
+    t.ctl.write(lbo_tb_test::REG_SWITCH_ARM, 1, resp);
+    sequence_lock.put();
+    t.cycles(2);
+    while (t.sb.pending && !t.sb.watchdog_fired) t.cycles(1);
+
+    // A frame whose header was in a step cycle that resolved the switch can still be bound to
+    // the old bank, so the tables wait for its decision.
+    t.cycles(40);
+    table_lock.put();
+  endtask
+
+  // The first reset cycle is x, and the block is set up again once reset ends.
+  task reset_block();
+    longint unsigned x;
+    aim(1, x);
+    sequence_lock.get();
+    resets++;
+    keep_tallies();
+    t.sys.rst_n <= 1'b0;
+    t.cycles($urandom_range(1, 8));
+    t.sys.rst_n <= 1'b1;
+    t.cycles(2);
+    set_up();
+    sequence_lock.put();
+  endtask
+
+  function void keep_tallies();
+    before_reset["overflows"] += t.sb.overflows;
+    before_reset["flushed"] += t.sb.flushed;
+    before_reset["time_steps"] += t.sb.time_steps;
+    before_reset["accepted"] += t.sb.accepted;
+  endfunction
+
+  task set_up();
+    logic [1:0] resp;
+    t.ctl.write(lbo_tb_test::REG_BANK_CTRL, 32'h3, resp);
+    t.ctl.write(lbo_tb_test::REG_DELAY, full, resp);
+    t.ctl.write(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, resp);
+    t.ctl.write(lbo_tb_test::REG_CTRL, 32'h1, resp);
+  endtask
+
+  // One thread per kind takes its requests in turn. A negative request ends it.
+  task event_thread(int kind);
+    int request;
+    forever begin
+      requests[kind].get(request);
+      if (request < 0) break;
+      busy++;
+      perform(kind);
+      busy--;
+    end
+  endtask
+
+  // BACKGROUND TABLE WRITES
+  // The inactive bank is rewritten with its own contents while it is unlocked: no switch
+  // pending and no job bound to it in a slot. A released job holds its slot through its
+  // packet and H.e check, which the margin after its header covers.
+  function bit bank_quiet(int bank);
+    int margin;
+    margin = lbo_pkg::N_MAX / 64 + lbo_pkg::N_MAX / 8 + 100;
+    if (t.sb.pending) return 0;
+    foreach (t.sb.jobs[k]) if (!t.sb.jobs[k].flushed && t.sb.jobs[k].bank == bank) return 0;
+    return cycle > last_header_cycle[bank] + longint'(margin);
+  endfunction
+
+  task tables(ref bit done);
+    int bank;
+    int errors;
+    int resets_before;
+    done = 0;
+    while (!t.background_stop) begin
+      table_lock.get();
+      bank = 1 - t.sb.active_bank;
+      if (bank_quiet(bank)) begin
+        resets_before = resets;
+        t.tbl.load(code[bank], bank, errors);
+        if (errors > 0 && resets == resets_before && !t.tbl.reset_cut)
+          t.sb.fail($sformatf("%0d table bursts refused writing inactive bank %0d", errors, bank));
+      end
+      table_lock.put();
+      t.cycles($urandom_range(20, 200));
+    end
+    done = 1;
+  endtask
+
+  task watch_headers();
+    while (!stop_watch) begin
+      t.cycles(1);
+      cycle++;
+      if (t.sb.vif.cb.rst_n && t.sb.vif.cb.cor_tvalid && t.sb.vif.cb.cor_tuser == 4'd0)
+        last_header_cycle[t.sb.vif.cb.cor_tdata[20]] = cycle;
+    end
+  endtask
+
+  // FRAMES
+  function lbo_tb_frame next_frame();
+    lbo_tb_case  c;
+    lbo_tb_frame f;
+    int          pick;
+    int          bank;
+    bank = t.sb.active_bank;
+    if (t.sb.pending && $urandom_range(1) == 1) bank = t.sb.pending_bank;
+    c    = code[bank];
+    pick = $urandom_range(99);
+    if (pick < 55) f = t.make_frame(c, c.syndrome_of(c.random_error($urandom_range(1, 6))));
+    else if (pick < 70)
+      f = t.make_frame(c, c.syndrome_of(c.random_error($urandom_range(7, c.n / 4 + 7))));
+    else if (pick < 85) f = t.make_frame(c, c.random_syndrome());
+    else if (pick < 95) f = t.make_frame(c, '0);
+    else begin
+      f = t.make_frame(c, c.random_syndrome());
+      f.fault = lbo_tb_frame::TLAST_MISSING;
+    end
+    f.lag          = $urandom_range(2, 40);
+    f.beat_gap_max = $urandom_range(1);
+    return f;
+  endfunction
+
+  task check_records();
+    sequence_lock.get();
+    t.check_records();
+    sequence_lock.put();
+  endtask
+
+  // INTERRUPT AGAINST THE TALLIES SINCE RESET
+  task check_irq();
+    logic [31:0] status;
+    logic [31:0] expected;
+    int          rejections;
+    rejections = 0;
+    for (int r = 1; r <= 7; r++) rejections += t.sb.rejected[r];
+    expected = {
+      24'h0, t.sb.flushed > 0, 3'b000, t.sb.time_steps > 0, 1'b0, t.sb.overflows > 0, rejections > 0
+    };
+    t.rd(lbo_tb_test::REG_IRQ_STATUS, status);
+    if ((status & 32'h9f) != expected)
+      t.sb.fail($sformatf("IRQ_STATUS reads %h, expected %h (mask 9f)", status, expected));
+    t.cycles(4);
+    if (t.sys.cb.irq !== |(status & 32'h9f))
+      t.sb.fail($sformatf("interrupt %0d with IRQ_STATUS %h and IRQ_ENABLE 9f", t.sys.cb.irq, status
+                ));
+  endtask
+
+  // REPORT
+  function void report();
+    int hit;
+    for (int k = 0; k < MIX_KINDS; k++) begin
+      t.measure({"planned_", kind_name(k)}, planned[k]);
+      t.measure({"performed_", kind_name(k)}, performed[k]);
+    end
+    hit = 0;
+    for (int k = 0; k < MIX_KINDS; k++)
+    for (int p = 0; p < MIX_PHASES; p++) begin
+      t.measure($sformatf("landed_%s_%s", kind_name(k), phase_name(p)), landed[k][p]);
+      if (p < MIX_AIMED_PHASES && landed[k][p] > 0) hit++;
+    end
+    t.measure("bins_hit", hit);
+    t.measure("bins", MIX_KINDS * MIX_AIMED_PHASES);
+
+    // Whole run, across resets
+    keep_tallies();
+    foreach (before_reset[name]) t.measure({"run_", name}, before_reset[name]);
+  endfunction
+
+  // TEST
+  task run();
+    int          after_job   [MIX_KINDS]                                             [$];
+    int          gaps        [        8] = '{2048, 1500, 1000, 600, 300, 100, 20, 0};
+    bit          tables_done;
+    bit          reads_done;
+    lbo_tb_frame f;
+
+    // Far from zero, so that backward steps cannot wrap the time base
+    t.step_time(t.now() + 2, 64'h100_0000_0000);
+    t.bring_up_two_banks(code[1], code[0], full);
+    if (t.aborted) return;
+    t.wr(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, lbo_tb_test::OKAY);
+    read_knobs();
+    plan(after_job);
+    active             = 1;
+    t.ctl.delay_max    = 3;
+    t.tbl.delay_max    = 3;
+    t.tbl.beat_gap_max = 2;
+    t.background_stop  = 0;
+    fork
+      tables(tables_done);
+      t.background_reads(reads_done);
+      watch_headers();
+    join_none
+    for (int k = 0; k < MIX_KINDS; k++) begin
+      fork
+        automatic int kind = k;
+        event_thread(kind);
+      join_none
+    end
+
+    for (int k = 0; k < jobs; k++) begin
+      f = next_frame();
+      if ($urandom_range(3) == 0) t.wr(lbo_tb_test::REG_DELAY, $urandom_range(20, full + 50));
+      else if ($urandom_range(3) == 0) t.wr(lbo_tb_test::REG_DELAY, full);
+      t.send(f);
+      for (int e = 0; e < MIX_KINDS; e++)
+      foreach (after_job[e][n]) if (after_job[e][n] == k) void'(requests[e].try_put(k));
+      t.cycles(gaps[($urandom_range(9)<8)?$urandom_range(5) : $urandom_range(7)]);
+      check_records();
+      if (t.sb.watchdog_fired) break;
+    end
+
+    // Every event ends before the checks at the end of the test
+    for (int e = 0; e < MIX_KINDS; e++) void'(requests[e].try_put(-1));
+    while (!t.sb.watchdog_fired && (busy > 0 || requests_left())) t.cycles(1);
+    t.background_stop = 1;
+    wait (tables_done && reads_done);
+    stop_watch = 1;
+    t.wr(lbo_tb_test::REG_DELAY, full);
+    t.drain();
+    check_irq();
+    active = 0;
+    report();
+  endtask
+
+  function bit requests_left();
+    for (int e = 0; e < MIX_KINDS; e++) if (requests[e].num() > 0) return 1;
+    return 0;
+  endfunction
+
+endclass
