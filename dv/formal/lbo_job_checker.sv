@@ -453,75 +453,82 @@ module lbo_job_checker
   a_osd_held : assert property (@(posedge i_clk) !live || p_osd_held);
   a_stale_write : assert property (@(posedge i_clk) !live || p_stale_write);
 `else
+  // A simulator takes disable iff at its current value, which turns live on in the same tick
+  // whose sampled values come from the last reset cycle. After a one-cycle reset the slots
+  // are cleared only at the end of that cycle, so the concurrent checks wait one cycle more.
+  logic checked;
+
+  assign checked = live && live_r;
+
   a_release_at_r :
-  assert property (@(posedge i_clk) disable iff (!live) header_beat |-> header_due)
+  assert property (@(posedge i_clk) disable iff (!checked) header_beat |-> header_due)
   else $error("header outside the release cycle of a waiting job");
 
   a_release_due :
-  assert property (@(posedge i_clk) disable iff (!live) header_due |-> header_beat)
+  assert property (@(posedge i_clk) disable iff (!checked) header_due |-> header_beat)
   else $error("no header at the release time of job %0h", job_id_r[header_slot]);
 
   a_release_sum :
-  assert property (@(posedge i_clk) disable iff (!live)
+  assert property (@(posedge i_clk) disable iff (!checked)
     i_adm_valid |-> (i_adm_release == i_adm_capture + TIME_W'($past(i_delay, 2))))
   else $error("release time is not capture time plus D");
 
   a_release_step_late :
-  assert property (@(posedge i_clk) disable iff (!live) i_adm_valid |-> !step_flush_r)
+  assert property (@(posedge i_clk) disable iff (!checked) i_adm_valid |-> !step_flush_r)
   else $error("admission in the flush cycle of a discontinuity");
 
   a_in_order :
-  assert property (@(posedge i_clk) disable iff (!live) header_due |-> (header_slot == oldest))
+  assert property (@(posedge i_clk) disable iff (!checked) header_due |-> (header_slot == oldest))
   else $error("header of job %0h before an older job", job_id_r[header_slot]);
 
   a_no_overfill :
-  assert property (@(posedge i_clk) disable iff (!live) i_adm_valid |-> !(&held_r))
+  assert property (@(posedge i_clk) disable iff (!checked) i_adm_valid |-> !(&held_r))
   else $error("admission with both slots held");
 
   a_header_fields :
-  assert property (@(posedge i_clk) disable iff (!live)
+  assert property (@(posedge i_clk) disable iff (!checked)
     header_beat |-> (i_cor_tdata == header_word))
   else $error("header %h, expected %h", i_cor_tdata, header_word);
 
   a_slot_single :
-  assert property (@(posedge i_clk) disable iff (!live) i_adm_valid |-> !i_rec[adm_slot].busy)
+  assert property (@(posedge i_clk) disable iff (!checked) i_adm_valid |-> !i_rec[adm_slot].busy)
   else $error("admission into a busy slot");
 
   a_slot_free :
-  assert property (@(posedge i_clk) disable iff (!live)
+  assert property (@(posedge i_clk) disable iff (!checked)
     ({i_rec[1].busy, i_rec[0].busy} == held_r))
   else $error("slot busy %b, expected %b", {i_rec[1].busy, i_rec[0].busy}, held_r);
 
   a_bp_single :
-  assert property (@(posedge i_clk) disable iff (!live) i_bp_start |-> !i_bp_busy)
+  assert property (@(posedge i_clk) disable iff (!checked) i_bp_start |-> !i_bp_busy)
   else $error("BP engine granted while busy");
 
   a_osd_single :
-  assert property (@(posedge i_clk) disable iff (!live) i_osd_start |-> !i_osd_busy)
+  assert property (@(posedge i_clk) disable iff (!checked) i_osd_start |-> !i_osd_busy)
   else $error("OSD engine granted while busy");
 
   a_bp_grant :
-  assert property (@(posedge i_clk) disable iff (!live)
+  assert property (@(posedge i_clk) disable iff (!checked)
     (i_bp_start == bp_start_due)
     && (!i_bp_start || (i_bp_start_tag == {bp_grant, tag_r[bp_grant]})))
   else $error("BP grant out of admission order");
 
   a_osd_grant :
-  assert property (@(posedge i_clk) disable iff (!live)
+  assert property (@(posedge i_clk) disable iff (!checked)
     (i_osd_start == osd_start_due)
     && (!i_osd_start || (i_osd_start_tag == {osd_grant, tag_r[osd_grant]})))
   else $error("OSD handover out of admission order");
 
   a_bp_held :
-  assert property (@(posedge i_clk) disable iff (!live) i_bp_busy == bp_held_r)
+  assert property (@(posedge i_clk) disable iff (!checked) i_bp_busy == bp_held_r)
   else $error("BP engine busy %b, expected %b", i_bp_busy, bp_held_r);
 
   a_osd_held :
-  assert property (@(posedge i_clk) disable iff (!live) i_osd_busy == osd_held_r)
+  assert property (@(posedge i_clk) disable iff (!checked) i_osd_busy == osd_held_r)
   else $error("OSD engine busy %b, expected %b", i_osd_busy, osd_held_r);
 
   a_stale_write :
-  assert property (@(posedge i_clk) disable iff (!live) &rec_still)
+  assert property (@(posedge i_clk) disable iff (!checked) &rec_still)
   else $error("slot record changed without an accepted write");
 `endif
 
