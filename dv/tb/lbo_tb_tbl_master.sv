@@ -28,8 +28,13 @@ class lbo_tb_tbl_master;
     vif.cb.bready  <= 1'b0;
   endtask
 
+  // A reset seen during the pause cuts the burst short
   task pause(int limit);
-    if (limit > 0) repeat ($urandom_range(limit)) @(vif.cb);
+    if (limit > 0)
+      repeat ($urandom_range(limit)) begin
+        @(vif.cb);
+        if (!vif.cb.rst_n) reset_cut = 1;
+      end
   endtask
 
   // ONE BURST
@@ -45,15 +50,18 @@ class lbo_tb_tbl_master;
     fork
       begin
         pause(delay_max);
-        vif.cb.awvalid <= 1'b1;
-        vif.cb.awid    <= id;
-        vif.cb.awaddr  <= addr;
-        vif.cb.awlen   <= 8'(words.size() - 1);
-        vif.cb.awsize  <= size;
-        vif.cb.awburst <= kind;
-        @(vif.cb);
-        while (!vif.cb.awready && vif.cb.rst_n) @(vif.cb);
-        vif.cb.awvalid <= 1'b0;
+        if (!reset_cut) begin
+          vif.cb.awvalid <= 1'b1;
+          vif.cb.awid    <= id;
+          vif.cb.awaddr  <= addr;
+          vif.cb.awlen   <= 8'(words.size() - 1);
+          vif.cb.awsize  <= size;
+          vif.cb.awburst <= kind;
+          @(vif.cb);
+          while (!vif.cb.awready && vif.cb.rst_n) @(vif.cb);
+          if (!vif.cb.rst_n) reset_cut = 1;
+          vif.cb.awvalid <= 1'b0;
+        end
       end
       begin
         foreach (words[b]) begin
@@ -61,6 +69,7 @@ class lbo_tb_tbl_master;
           if (beat_gap_max > 0) begin
             vif.cb.wvalid <= 1'b0;
             pause(beat_gap_max);
+            if (reset_cut) break;
           end
           vif.cb.wvalid <= 1'b1;
           vif.cb.wdata  <= words[b];
@@ -74,15 +83,17 @@ class lbo_tb_tbl_master;
         vif.cb.wlast  <= 1'b0;
       end
     join
-    if (vif.cb.rst_n) begin
+    if (vif.cb.rst_n && !reset_cut) begin
       pause(delay_max);
-      vif.cb.bready <= 1'b1;
-      @(vif.cb);
-      while (!vif.cb.bvalid && vif.cb.rst_n) @(vif.cb);
-      if (vif.cb.rst_n) resp = (vif.cb.bid == id) ? vif.cb.bresp : 2'd3;
-      vif.cb.bready <= 1'b0;
+      if (!reset_cut) begin
+        vif.cb.bready <= 1'b1;
+        @(vif.cb);
+        while (!vif.cb.bvalid && vif.cb.rst_n) @(vif.cb);
+        if (vif.cb.rst_n) resp = (vif.cb.bid == id) ? vif.cb.bresp : 2'd3;
+        vif.cb.bready <= 1'b0;
+      end
     end
-    if (!vif.cb.rst_n) begin
+    if (!vif.cb.rst_n || reset_cut) begin
       reset_cut = 1;
       idle();
     end
