@@ -2286,6 +2286,22 @@ class lbo_tb_test;
     expect_reg(REG_FLOOR_HI, b[63:32]);
   endtask
 
+  // Six arms with D of 0 and 1, BANK_STATUS read in the cycles B, B + 1 and B + 2
+  task arm_rounds(int lag, int irq_read, ref int active, ref bit floor_valid);
+    for (int delay = 0; delay <= 1; delay++) begin
+      for (int sample = 0; sample <= 2; sample++)
+        arm_ahead(lag, now() + 80, delay, sample, irq_read, active, floor_valid);
+    end
+  endtask
+
+  // Decoding on the active bank afterwards
+  task decode_on_active(lbo_tb_case c1, lbo_tb_case c0, int active, int full);
+    wr(REG_DELAY, full, OKAY);
+    if (active == 1) send(make_frame(c1, hard_syndrome(1, c1)));
+    else send(make_frame(c0, hard_syndrome(0, c0)));
+    drain();
+  endtask
+
   // B one cycle after the expected time of the applying cycle, with D of 0 and 1, and with
   // B - 1 or B + D - 1 across a 32-bit boundary.
   task test_arm_next_cycle();
@@ -2302,12 +2318,7 @@ class lbo_tb_test;
     measure("offer_to_apply_cycles", lag);
     active      = 1;
     floor_valid = 0;
-
-    // D of 0 and 1, BANK_STATUS read in the cycles B, B + 1 and B + 2
-    for (int delay = 0; delay <= 1; delay++) begin
-      for (int sample = 0; sample <= 2; sample++)
-        arm_ahead(lag, now() + 80, delay, sample, -1, active, floor_valid);
-    end
+    arm_rounds(lag, -1, active, floor_valid);
 
     // B - 1 borrows from the high half. A step clears the floor.
     b = 64'h1_0000_0000;
@@ -2321,11 +2332,7 @@ class lbo_tb_test;
     floor_valid = 0;
     arm_ahead(lag, b, 16, 1, -1, active, floor_valid);
 
-    // Decoding on the active bank afterwards
-    wr(REG_DELAY, full, OKAY);
-    send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
-                    hard_syndrome(0, c0)));
-    drain();
+    decode_on_active(c1, c0, active, full);
   endtask
 
   // SW_DONE AND THE INTERRUPT
@@ -2359,10 +2366,7 @@ class lbo_tb_test;
     wr(REG_IRQ_ENABLE, 32'h20, OKAY);
     active      = 1;
     floor_valid = 0;
-    for (int delay = 0; delay <= 1; delay++) begin
-      for (int sample = 0; sample <= 2; sample++)
-        arm_ahead(lag, now() + 80, delay, sample, 0, active, floor_valid);
-    end
+    arm_rounds(lag, 0, active, floor_valid);
     for (int delay = 0; delay <= 1; delay++) begin
       for (int offset = 1; offset <= 2; offset++)
         arm_ahead(lag, now() + 80, delay, delay + offset + 2, offset, active, floor_valid);
@@ -2388,10 +2392,7 @@ class lbo_tb_test;
       irq_at(f.t_last + 2, offset, 32'h01, $sformatf("rejection, REJECT read in A + %0d", offset));
     end
     irq_prepare(32'h0);
-
-    send(make_frame((active == 1) ? c1 : c0, (active == 1) ? hard_syndrome(1, c1) :
-                    hard_syndrome(0, c0)));
-    drain();
+    decode_on_active(c1, c0, active, full);
   endtask
 
   // HEADER AND WRITE AROUND A STEP WHILE A SWITCH IS PENDING
