@@ -117,20 +117,23 @@ class lbo_tb_mixed;
   task aim(int ahead, output longint unsigned x);
     int phase;
     int lead;
+    bit reached;
     lead = ahead + 2;
     if ($urandom_range(3) != 0) begin
       phase = $urandom_range(MIX_AIMED_PHASES - 1);
       for (int tries = 0; tries < 60; tries++) begin
         if (find_phase(phase, t.now() + longint'(lead), x)) begin
-          wait_for(x - longint'(ahead));
-          if (lbo_model_phases(x) >> phase & 1) return;
+          wait_for(x - longint'(ahead), reached);
+          if (reached && (lbo_model_phases(x) >> phase & 1)) return;
         end else begin
           t.cycles(50);
         end
       end
     end
-    x = t.now() + longint'(lead) + longint'($urandom_range(1500));
-    wait_for(x - longint'(ahead));
+    do begin
+      x = t.now() + longint'(lead) + longint'($urandom_range(1500));
+      wait_for(x - longint'(ahead), reached);
+    end while (!reached);
   endtask
 
   function bit find_phase(int phase, longint unsigned base, output longint unsigned x);
@@ -147,11 +150,13 @@ class lbo_tb_mixed;
     return 1;
   endfunction
 
-  // Cycles until the time base, counted now so that a step on the way cannot stall the wait
-  task wait_for(longint unsigned target);
+  // Waits the cycles to the time base given, counted now so that a step on the way cannot
+  // stall the wait, and returns 0 when the time base missed it.
+  task automatic wait_for(longint unsigned target, output bit reached);
     longint unsigned at;
     at = t.now();
     if (target > at && target - at < 100_000) t.cycles(int'(target - at));
+    reached = (t.now() == target);
   endtask
 
   // EVENTS
@@ -175,10 +180,12 @@ class lbo_tb_mixed;
     aim(3, x);
     jump = ($urandom_range(1) == 0) ? $urandom_range(1, 64) : $urandom_range(1000, 100_000);
     if (!forward) jump = -jump;
+    if (t.sb.verbose) t.sb.note($sformatf("step after %0d to %0d", x - 1, x + jump));
     t.sys.step_after = x - 1;
     t.sys.step_to    = x + jump;
     t.sys.step_armed = 1'b1;
     while (t.sys.step_armed && !t.sb.watchdog_fired) t.cycles(1);
+    t.cycles(2);
     step_lock.put();
   endtask
 
@@ -197,7 +204,7 @@ class lbo_tb_mixed;
     aim(2, x);
     length = ($urandom_range(1) == 0) ? 1 : $urandom_range(2, 6);
     for (int k = 0; k < length; k++) t.sink.drop_at(x + longint'(k));
-    wait_for(x + longint'(length));
+    t.cycles(length + 2);
   endtask
 
   // The boundary B is aimed, so frames captured on either side of it are in flight together.
@@ -224,12 +231,15 @@ class lbo_tb_mixed;
   // The first reset cycle is x, and the block is set up again once reset ends.
   task reset_block();
     longint unsigned x;
+    int              length;
     aim(1, x);
     sequence_lock.get();
     resets++;
     keep_tallies();
+    length = $urandom_range(1, 8);
+    if (t.sb.verbose) t.sb.note($sformatf("reset for %0d cycles", length));
     t.sys.rst_n <= 1'b0;
-    t.cycles($urandom_range(1, 8));
+    t.cycles(length);
     t.sys.rst_n <= 1'b1;
     t.cycles(2);
     set_up();
@@ -258,7 +268,9 @@ class lbo_tb_mixed;
       requests[kind].get(request);
       if (request < 0) break;
       busy++;
+      if (t.sb.verbose) t.sb.note({kind_name(kind), " requested"});
       perform(kind);
+      if (t.sb.verbose) t.sb.note({kind_name(kind), " done"});
       busy--;
     end
   endtask
