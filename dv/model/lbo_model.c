@@ -887,7 +887,9 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     int x = g.tm.slot_job[s];
     if (x < 0) continue;
     job_t *j = &g.jobs[x];
-    if (j == survivor || j->flushed || !slot_busy(s, f) || j->release <= hdr_last) continue;
+    /* A job whose header was sent finishes, even where a backward step has put its
+       release time, on the old time base, past hdr_last. */
+    if (j == survivor || j->flushed || !slot_busy(s, f) || j->released) continue;
     j->flushed = 1;
     j->flush_t = f + (u64)shift;
     add_record(reason, j->id, record_t);
