@@ -6,7 +6,7 @@ BUILDS := small layout full
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab formal mutants coverage test test-model test-lfr test-unit test-top lfr synth synth-unit pnr pnr-unit equiv gates clean
+.PHONY: ci lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr synth synth-unit pnr pnr-unit equiv gates clean
 
 ci: lint test elab coverage formal mutants
 
@@ -66,6 +66,27 @@ test-unit:
 
 test-top:
 	bash tools/run_tests.sh top dv/tests/tests.txt $(JOBS)
+
+# MIXED TEST ON MANY SEEDS, OUTSIDE CI
+# Prints the event and phase bins that no seed hit, then fails if a seed failed that is not
+# a known failure.
+SEEDS ?= 200
+MIXED_BUILD ?= small
+MIXED_JOBS ?= 3
+MIXED_OUT := $(OUT)/mixed_$(MIXED_BUILD)
+
+test-mixed:
+	@mkdir -p $(MIXED_OUT)
+	@rm -f $(MIXED_OUT)/*.log
+	@seq 1 $(SEEDS) | sed 's/^/$(MIXED_BUILD) mixed /' > $(MIXED_OUT)/list.txt
+	@TEST_OUT=$(abspath $(MIXED_OUT)) bash tools/run_tests.sh top $(MIXED_OUT)/list.txt $(MIXED_JOBS) \
+	  > $(MIXED_OUT)/run.txt; status=$$?; \
+	  grep -v '^PASS' $(MIXED_OUT)/run.txt; \
+	  cat $(MIXED_OUT)/top_$(MIXED_BUILD)_mixed_*.log | awk '$$1 == "MEASURE" && $$3 ~ /^landed_/ \
+	    { sub(/^landed_/, "", $$3); hits[$$3] += $$4 } \
+	    END { n = 0; for (b in hits) if (b !~ /_done$$/) { n++; if (hits[b] == 0) print "UNHIT " b; \
+	      else hit++ } print hit + 0 " of " n " event and phase bins hit" }'; \
+	  exit $$status
 
 # LOGICAL FAILURE RATE AGAINST THE DOUBLE-PRECISION BUILD
 test-lfr: lfr
