@@ -527,11 +527,16 @@ class lbo_tb_scoreboard;
   function void check_osd0(lbo_tb_case c);
     int         post      [512];
     bit [511:0] e0;
+    bit [255:0] s;
     int         r;
     int         cost_seen;
     int         cost0;
-    if (!posteriors(pkt_entry.bank, pkt_entry.syndrome, c.iters, post)) return;
-    if (!c.osd0(post, pkt_entry.syndrome, e0, r)) begin
+
+    // A frame made for the other bank's code can carry bits at or above M, which are ignored
+    s = '0;
+    for (int i = 0; i < c.m; i++) s[i] = pkt_entry.syndrome[i];
+    if (!posteriors(pkt_entry.bank, s, c.iters, post)) return;
+    if (!c.osd0(post, s, e0, r)) begin
       fail($sformatf("job %0d status %0d: the testbench finds s inconsistent", pkt_job, pkt_status
            ));
       return;
