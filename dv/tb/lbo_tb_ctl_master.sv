@@ -14,12 +14,21 @@ class lbo_tb_ctl_master;
   endfunction
 
   task idle();
+    idle_write();
+    idle_read();
+  endtask
+
+  // A write and a read can be in flight together, so each quiets its own channels
+  task idle_write();
     vif.cb.awvalid <= 1'b0;
     vif.cb.awaddr  <= '0;
     vif.cb.wvalid  <= 1'b0;
     vif.cb.wdata   <= '0;
     vif.cb.wstrb   <= '0;
     vif.cb.bready  <= 1'b0;
+  endtask
+
+  task idle_read();
     vif.cb.arvalid <= 1'b0;
     vif.cb.araddr  <= '0;
     vif.cb.rready  <= 1'b0;
@@ -37,43 +46,49 @@ class lbo_tb_ctl_master;
 
   // WRITE
   // The response is 3 when a reset cut the transfer short. A reset in a pause ends the
-  // transfer too, because what the block took before it is lost.
+  // transfer too, because what the block took before it is lost. AW and W run in one
+  // process, each after its own pause, so that a reset seen on either channel stops both.
   task automatic write(logic [11:0] addr, logic [31:0] data, output logic [1:0] resp,
                        input bit no_pause = 0);
+    int aw_wait;
+    int w_wait;
+    bit aw_done;
+    bit w_done;
     bit cut;
-    bit cut_aw;
-    bit cut_w;
     write_port.get();
-    resp   = 2'd3;
-    cut_aw = 0;
-    cut_w  = 0;
-    fork
-      begin
-        if (!no_pause) pause(cut_aw);
-        if (!cut_aw) begin
-          vif.cb.awvalid <= 1'b1;
-          vif.cb.awaddr  <= addr;
-          @(vif.cb);
-          while (!vif.cb.awready && vif.cb.rst_n) @(vif.cb);
-          cut_aw = !vif.cb.rst_n;
+    resp    = 2'd3;
+    cut     = 0;
+    aw_done = 0;
+    w_done  = 0;
+    aw_wait = (no_pause || delay_max == 0) ? 0 : $urandom_range(delay_max);
+    w_wait  = (no_pause || delay_max == 0) ? 0 : $urandom_range(delay_max);
+    while (!(aw_done && w_done) && !cut) begin
+      if (aw_wait == 0 && !aw_done) begin
+        vif.cb.awvalid <= 1'b1;
+        vif.cb.awaddr  <= addr;
+      end
+      if (w_wait == 0 && !w_done) begin
+        vif.cb.wvalid <= 1'b1;
+        vif.cb.wdata  <= data;
+        vif.cb.wstrb  <= 4'hf;
+      end
+      @(vif.cb);
+      if (!vif.cb.rst_n) begin
+        cut = 1;
+      end else begin
+        if (aw_wait == 0 && !aw_done && vif.cb.awready) begin
+          aw_done = 1;
           vif.cb.awvalid <= 1'b0;
         end
-      end
-      begin
-        if (!no_pause) pause(cut_w);
-        if (!cut_w) begin
-          vif.cb.wvalid <= 1'b1;
-          vif.cb.wdata  <= data;
-          vif.cb.wstrb  <= 4'hf;
-          @(vif.cb);
-          while (!vif.cb.wready && vif.cb.rst_n) @(vif.cb);
-          cut_w = !vif.cb.rst_n;
+        if (w_wait == 0 && !w_done && vif.cb.wready) begin
+          w_done = 1;
           vif.cb.wvalid <= 1'b0;
         end
       end
-    join
-    cut = cut_aw || cut_w;
-    if (vif.cb.rst_n && !cut) begin
+      if (aw_wait > 0) aw_wait--;
+      if (w_wait > 0) w_wait--;
+    end
+    if (!cut) begin
       if (!no_pause) pause(cut);
       if (!cut) begin
         vif.cb.bready <= 1'b1;
@@ -83,7 +98,7 @@ class lbo_tb_ctl_master;
         vif.cb.bready <= 1'b0;
       end
     end
-    if (!vif.cb.rst_n || cut) idle();
+    if (!vif.cb.rst_n || cut) idle_write();
     write_port.put();
   endtask
 
@@ -117,7 +132,7 @@ class lbo_tb_ctl_master;
         vif.cb.rready <= 1'b0;
       end
     end
-    if (!vif.cb.rst_n || cut) idle();
+    if (!vif.cb.rst_n || cut) idle_read();
     read_port.put();
   endtask
 
