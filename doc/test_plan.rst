@@ -162,6 +162,11 @@ sw_done_irq          small (2 seeds)  SW_DONE and o_irq around a retirement and 
                                       completion in a flush cycle, TIME_STEP of a
                                       step and REJECT of a rejection, each read
                                       in the first two cycles after the event
+mixed                small (8 seeds), the frames, table writes and register reads
+                     layout (3 seeds) of random, with time-base steps forward and
+                                      back, software flushes, bank switches,
+                                      TREADY low and resets at random times (see
+                                      Mixed disturbances)
 ==================== ================ =============================================
 
 Unit tests
@@ -309,6 +314,173 @@ admitted, then flushed with reason 8; decided in t - 1: late with the decision
 beat's time; decided in t: admitted on the new time base and sent). A software
 flush on a header is covered by flush_at_release, whose records carry the time
 base of the cycle in which the write was accepted.
+
+Mixed disturbances
+------------------
+
+The directed tests place one disturbance at a time, mostly on one seed. The
+mixed test (dv/tb/lbo_tb_test_mixed.sv) runs the traffic of random and lets
+time-base steps, flushes, bank switches, lost beats and resets fall on jobs in
+every phase, and on each other. Bank 1 holds the build's default code and bank
+0 the second code of bring_up_two_banks, both valid. The time base is first
+moved to 2^40, so that backward steps cannot wrap it.
+
+The test sends 40 frames. Each is made for the code of the active bank, or of
+either bank while a switch is pending, with the syndrome mix of random plus
+errors of weight 7 to N/4 + 7, which BP rarely corrects. Lag, beat gaps, gaps
+between frames and the random D follow random. In the background the inactive
+bank is rewritten with its own contents whenever it is unlocked (no switch
+pending, no job of that bank unreleased, and more than N_MAX/64 + N_MAX/8 +
+100 cycles since its last header), and counters are read with random delays.
+The error records are read back and checked after every frame, so that the
+16-entry FIFO does not fill.
+
+Events
+~~~~~~
+
+Every event kind has one thread, which takes its requests in turn. A kind with
+rate k gets k x JOBS / 100 events, each requested right after a frame drawn at
+random, and resets only after one of the first three quarters of the frames,
+so that the checks at the end see traffic since the last reset. The rates are
+plusargs:
+
+===================== ======= =================================================
+plusarg               default event
+===================== ======= =================================================
+``+JOBS``             40      frames sent
+``+MIX_STEP_FORWARD`` 10      the time base jumps 1 to 64 or 1,000 to 100,000
+                              cycles ahead
+``+MIX_STEP_BACK``    10      the same jump back
+``+MIX_FLUSH``        10      a CTRL write with FLUSH set and ENABLE unchanged
+``+MIX_SWITCH``       10      SWITCH_LO, SWITCH_HI and SWITCH_ARM with B aimed,
+                              so that frames captured before and after B are
+                              in flight together
+``+MIX_TREADY``       15      TREADY low for one cycle, or for 2 to 6 cycles
+``+MIX_RESET``        10      i_rst_n low for 1 to 8 cycles, then both banks
+                              marked valid (bank 0 active), D, IRQ_ENABLE of
+                              0x9f and ENABLE written again
+===================== ======= =================================================
+
+The defaults give each kind 4 events in a run of 40 frames, and TREADY 6.
+Three events in four are aimed: the thread draws one of the eight phases
+below and asks the reference model for the first cycle, up to 4,000 cycles
+ahead, in which some job in flight is in that phase, and aims at a random cycle
+of that window. While no job reaches the phase it asks again every 50 cycles,
+up to 60 times. An aim that a step or another event has spoilt by the time the
+event is due is made again. The other events, and aims that find no window,
+land at a random cycle up to 1,500 cycles ahead. A flush write is offered two
+cycles before its flush cycle, so it lands late when the control port is
+busy. A switch holds back the table writes from before its arm until 40 cycles
+after it has retired or been resolved, because a frame in the step cycle that
+resolves a switch can still bind to the old bank.
+
+Adding a kind takes an enum value, a rate plusarg and one branch of
+``perform``.
+
+Checks
+~~~~~~
+
+The scoreboard and the job checker run as in every test: every header field,
+data word and release cycle against the model, in-order exactly-once
+delivery, H.e = s where the status says OSD ran or BP converged, and the cost
+against OSD-0. At the end the records, the counters and IRQ_STATUS are
+compared with the tallies since the last reset (REJECT, OVERFLOW, HE_ERROR,
+TIME_STEP, ERR_OVF and FLUSH, mask 0x9f), and o_irq with IRQ_STATUS and
+IRQ_ENABLE. SW_DONE and SW_CANCEL are not checked here, because sw_done_irq and
+switch_resolve_eve place them cycle by cycle.
+
+Phases
+~~~~~~
+
+The phase of a job comes from the model's predicted cycles
+(``lbo_model_phases``), never from the RTL. With the names of the
+specification, a job admitted in A is in:
+
+========= ===================================================================
+phase     cycles
+========= ===================================================================
+wait      A + 1 to S - 1, and C_I + 1 to H - 1 (waiting for an engine)
+bp        S to the check pass that converges, or to C_I
+elim      H to E0 (sort, load, elimination and OSD-0)
+sweep     E0 + 1 to the last merge E0 + 11 + G
+cutoff    c to R - 1 (between cutoff and release)
+release   R
+packet    R + 1 to R + NB
+check     Q to E (the H.e check)
+done      decoded, before c (reported, not aimed)
+========= ===================================================================
+
+Phases before the cutoff end at c - 1. The cover module
+(dv/tb/lbo_tb_cover_mixed.sv) takes the phases one and two cycles ahead at
+every falling edge, so that a step, a flush or a reset is seen against the
+jobs that it removes, and adds a header or data beat on the port in the
+event's cycle. An event lands on the phases of every job in flight in its
+cycle:
+
+========== =================================================================
+kind       cycle
+========== =================================================================
+step       the step cycle, forward when its time base is above its expected
+           time
+flush      the flush cycle
+switch     the cycle the arm is applied, the active-bank change at B and the
+           retirement at B + D, three landings
+tready     every cycle with TREADY low
+reset      the first reset cycle
+========== =================================================================
+
+The cover points are ``g_kind[k].g_phase[p].c_landed`` in
+lbo_tb_cover_mixed.sv, six kinds by nine phases. The test prints one line
+``MEASURE mixed landed_KIND_PHASE COUNT`` per bin and ``bins_hit``, the number
+of the 48 aimed bins (every phase but done) that it hit. make coverage does not
+count these points, because coverage.sh reads the points of lbo_tb_cover.sv
+only, and a single seed does not hit every bin.
+
+Runs
+~~~~
+
+CI runs small seeds 1 to 7, small seed 15 (a known failure) and layout seeds 1
+to 3 (dv/tests/tests.txt).
+``make test-mixed SEEDS=200`` runs seeds 1 to 200 outside CI (MIXED_BUILD
+and MIXED_JOBS choose the build and the parallel runs), and prints every run
+that did not pass, the bins no seed hit and the number of bins hit.
+
+Measured by ``make test-mixed SEEDS=200`` on the small build with the final
+testbench, in 6 min 22 s with 3 parallel runs. A seed alone takes 2 to 5 s in
+the simulator, build included, on either build (one run of tools/run_tests.sh,
+as make test runs it), so the 11 CI seeds add well under a minute to make
+test.
+
+* 197 seeds passed and 3 failed (15, 27 and 64). All three fail only on the
+  RTL's own assertion a_retire_follows_step in lbo_gf2_elim.sv, two cycles
+  after a one-cycle reset that falls while a job is in sort, load and
+  elimination. The scoreboard and the job checker find no error in them. They
+  are known failures (known issues), and seed 15 stays in the CI list.
+* The 200 seeds performed 800 events of each kind and 1,200 TREADY drops, and
+  admitted 6,962 jobs, of which 1,495 were flushed and 254 lost a beat
+  (summed over the resets of each seed).
+* Every one of the 48 aimed bins was hit, the least often step_forward on
+  wait (19 landings). A single seed hits 12 to 24 of them, 17 in the median.
+
+Earlier runs of the test found four faults of the testbench and the model,
+which are fixed:
+
+* The model flushed a job whose header had been sent when a backward step put
+  that job's release time, on the old time base, past the next flush.
+* The OSD-0 cost check of the scoreboard used syndrome bits at or above M,
+  which a frame made for the other bank's code can carry and the block
+  ignores.
+* The control and table masters waited for a response that a reset had lost,
+  when the reset fell in one of their random pauses, and a read cut by reset
+  dropped the valid of a write in flight.
+* The job checker's concurrent checks ran in the tick after a one-cycle reset,
+  against slots that the block clears only at the end of that cycle. They now
+  wait one cycle more. The formal properties are unchanged.
+
+The layout build ran seeds 1 to 6 with the final testbench, all passing, and
+was not run on 200 seeds. The small seeds 1 to 10 and 15 also pass in a
+Verilator build with the flags of coverage.sh, but make coverage itself was
+not run.
 
 Design review findings
 ----------------------
