@@ -111,7 +111,7 @@ class lbo_tb_mixed;
   // AIMING
   // Three events in four are aimed at a cycle in which some job in flight is in a phase drawn
   // at random, as the model predicts it. While no job reaches that phase the search is
-  // repeated as new frames arrive, for a while. The rest land at random. The caller is back
+  // repeated as new frames arrive, for a while. The rest land at random. The task returns
   // `ahead` cycles before the aimed cycle, and an aim that another event has spoilt by then
   // (a flushed job, say) is made again.
   task aim(int ahead, output longint unsigned x);
@@ -151,7 +151,7 @@ class lbo_tb_mixed;
   endfunction
 
   // Waits the cycles to the time base given, counted now so that a step on the way cannot
-  // stall the wait, and returns 0 when the time base missed it.
+  // stall the wait, and reports whether the time base reached it.
   task automatic wait_for(longint unsigned target, output bit reached);
     longint unsigned at;
     at = t.now();
@@ -388,10 +388,11 @@ class lbo_tb_mixed;
 
   // TEST
   task run();
-    int          after_job   [MIX_KINDS]                                             [$];
-    int          gaps        [        8] = '{2048, 1500, 1000, 600, 300, 100, 20, 0};
-    bit          tables_done;
-    bit          reads_done;
+    int after_job[MIX_KINDS][$];
+
+    int gaps[8] = '{2048, 1500, 1000, 600, 300, 100, 20, 0};
+    bit tables_done;
+    bit reads_done;
     lbo_tb_frame f;
 
     // Far from zero, so that backward steps cannot wrap the time base
