@@ -65,8 +65,9 @@ loops, undriven and multiply driven nets), `make coverage`, `make formal` and
 `make mutants`. A clean clone passed `.ci/run` in 15 minutes 39 seconds on
 8 cores, within the half-hour aim.
 
-Three targets run outside CI. `make synth` synthesizes and times the full
-build. `make pnr` lays out the 128 x 64 layout build unit by unit (eight
+Four targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
+disturbance test on 200 seeds of the small build (doc/test_plan.rst).
+`make synth` synthesizes and times the full build. `make pnr` lays out the 128 x 64 layout build unit by unit (eight
 units) from one config (`syn/config.mk`) and one SDC (`syn/lbo.sdc`), because
 the whole layout build is well over 40,000 cells, and proves each routed
 netlist equal to its RTL. `make gates` synthesizes the 64 x 32 small build and
