@@ -65,7 +65,9 @@ loops, undriven and multiply driven nets), `make coverage`, `make formal` and
 `make mutants`. A clean clone passed `.ci/run` in 15 minutes 39 seconds on
 8 cores, within the half-hour aim.
 
-Four targets run outside CI. `make synth` synthesizes and times the full
+Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
+disturbance test on 200 seeds of the small build (doc/test_plan.rst).
+`make synth` synthesizes and times the full
 build. `make pnr` lays out lbo_top of the 128 x 64 layout build as one flat
 block, with every RAM macro placed, from one config (`syn/config.mk`) and one
 SDC (`syn/lbo.sdc`), and proves the routed netlist equal to its RTL.
