@@ -4,10 +4,9 @@ Known issues
 Each entry is a failing check, a missed target, a limitation an integrator
 must plan for, or a weakness found by review, with its reason. The release has
 every feature of the specification, and no entry is a known data corruption or
-hang. Two entries are failing checks, the logical-failure rate and the
-elimination assertion after a one-cycle reset. Both are listed in
-dv/tests/known_failures.txt, so make lfr and make test report them as XFAIL and
-CI does not fail on them.
+hang. Only the logical-failure entry is a failing check. It is listed in
+dv/tests/known_failures.txt, so make lfr reports it as XFAIL and CI does not
+fail on it.
 
 Open items
 ----------
@@ -32,16 +31,6 @@ Open items
        of every code, so the two builds run the same algorithm. The target and
        the specification's rounding are kept. The other codes lie within the
        band (make lfr).
-   * - Elimination assertion after a one-cycle reset
-     - The RTL's concurrent assertion a_retire_follows_step (lbo_gf2_elim.sv)
-       fails two cycles after the first cycle of a reset that is one cycle
-       long, when the reset falls while a job is in sort, load and
-       elimination. The specification allows a one-cycle reset, in which the
-       logic runs normally in its first cycle and is cleared at the end of the
-       second. The scoreboard and the job checker find no error in these runs.
-       make test-mixed SEEDS=200 fails on small seeds 15, 27 and 64 for this
-       reason alone, and seed 15 is in the CI list as a known failure. The RTL
-       is not changed.
    * - Formal proofs are bounded
      - Every formal task is a bounded check from reset, with the depths in
        dv/formal/README.rst. Slot reuse (a third admission into a slot freed

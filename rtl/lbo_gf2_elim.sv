@@ -230,8 +230,11 @@ module lbo_gf2_elim
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift |-> !pending_r && !i_step)
   else $error("column loaded while elimination is in progress");
 
+  // The antecedent repeats the reset because a one-cycle reset is over before
+  // the consequent is checked, and the step it catches is cleared.
   a_retire_follows_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start && i_step |=> o_retire_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_start && i_step |=> o_retire_valid)
   else $error("retire output missing after a step");
 `endif
 
