@@ -62,13 +62,16 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps. These
+       margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps unit by unit
+       (make pnr-unit) and 8.3 ps on the whole block (make pnr). These
        values must be agreed with the integrator of the decoder chip.
    * - Layout of the whole block
-     - make pnr lays out the 128 x 64 build unit by unit. lbo_top itself and
-       the paths between units were not laid out, so those paths are timed
-       only in the full-size synthesis (make synth), and no DRC beyond the
-       router's was run.
+     - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
+       routes and meets setup and hold at both corners after extraction. The
+       full-size build is synthesized and timed (make synth) but not laid
+       out, so its paths between units are timed only by the synthesis
+       estimate and its macro placement is not checked. No DRC beyond the router's and no LVS were
+       run, because the flow's ASAP7 platform has no sign-off deck.
    * - Gate-level checks on one build and one test
      - make gates runs the smoke test and the reset check from X on the
        synthesized small build only. The job checker and the RTL assertions
@@ -95,15 +98,11 @@ Verification gaps
 
    * - issue
      - reason and status
-   * - Mutant M04 waived without a proof
-     - The row changes the reset value of the router's cycle counter, which
-       is overwritten in the first cycle after reset. In that cycle the value
-       reaches the check-node message flop, which has no valid bit, so a
-       proof would need most of the BP engine. M10, M30 and M33 are proved
-       equivalent by eqy on the small build (dv/mutants/README.rst). Those
-       proofs assume that a RAM ignores its pins while it is not enabled and
-       that flops cut into shared inputs start equal, and the M30 proof holds
-       from the first reset.
+   * - Mutant proofs rest on assumptions
+     - M10, M30 and M33 are proved equivalent by eqy on the small build
+       (dv/mutants/README.rst). Those proofs assume that a RAM ignores its
+       pins while it is not enabled and that flops cut into shared inputs
+       start equal, and the M30 proof holds from the first reset.
    * - Sweep unit testbench written by the sweep's designer
      - The reference inside dv/unit/osd_cs is a behavioural implementation of
        the specification's group order, independent of the RTL but not
@@ -116,7 +115,14 @@ Verification gaps
    * - Most step, flush and reset tests run on one or two seeds
      - The tests of steps, flushes and resets around a release, a switch and
        an arm are directed and run on seed 1, some also on seed 2 or on the
-       layout build (dv/tests/tests.txt).
+       layout build (dv/tests/tests.txt). The mixed test combines these events
+       at random on 7 small and 3 layout seeds in CI and on 200 small seeds
+       outside it (make test-mixed), but it aims each event at a job phase,
+       not at the exact cycles that the directed tests place.
+   * - Phase bins of the mixed test need many seeds
+     - One seed hits 12 to 24 of the 48 event and phase bins. make coverage
+       counts only the points of lbo_tb_cover.sv, so these bins are not part
+       of its pass rule, and make test-mixed reports their union.
    * - Memory reports across a time-base step
      - The reference model moves the adjacency act of a released job onto the
        new time base with its check, but no memory test combines a RAM error

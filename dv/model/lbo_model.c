@@ -610,6 +610,7 @@ typedef struct {
   u64 flush_t;
   int released;                       /* H.e check scheduled */
   u64 check_end;
+  u64 bp_start, bp_end, handover, osd0, sweep_end;  /* predicted phase ends, NEVER if not reached */
   int status, iters, rank, scored;
   uint64_t cor[LBO_NW];
   long long serial;                   /* admission number, names the injection it used */
@@ -1033,6 +1034,7 @@ static void schedule_job(job_t *j)
   static int sorted_pos[LBO_N_LIMIT];
   mem_event_t ce, ue;
 
+  j->bp_start = j->bp_end = j->handover = j->osd0 = j->sweep_end = NEVER;
   int conv = bp_run(code, code->prior, j->syndrome, LBO_ITER_LIMIT);
   if (conv < 0) osd_run(code, code->prior, dec.post, j->syndrome);
 
@@ -1053,23 +1055,27 @@ static void schedule_job(job_t *j)
   if (start >= cut) return;
 
   /* Every pass reads every slot below L, so a schedule error acts at C_0 */
+  j->bp_start = start;
   u64 check0 = start + cp - 1;
   table_events(RAM_SCHED, j->bank, code, NULL, &ce, &ue);
   if (check0 < cut) {
     job_act(j, check0, &ce, &ue);
     if (ue.valid) {
       j->mem_flag = 1;
+      j->bp_end = check0;
       j->bp_out = check0 + 1;
       return;
     }
   }
 
   /* BP */
+  j->bp_start = start;
   int last = conv >= 0 ? conv : iters;
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
   memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
   u64 check_end = start + (u64)last * it + cp - 1;
+  j->bp_end = check_end;
   if (check_end >= cut) {
     j->bp_out = cut + 1;
     return;
@@ -1080,6 +1086,7 @@ static void schedule_job(job_t *j)
     return;
   }
   u64 handover = max_u64(check_end + 1, j->osd_in);
+  j->handover = handover;
   if (handover >= cut) {
     j->bp_out = cut + 1;
     return;
@@ -1103,6 +1110,7 @@ static void schedule_job(job_t *j)
 
   /* OSD */
   u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 40;
+  j->osd0 = osd0;
   if (osd0 >= cut) {
     j->osd_out = cut + 1;
     return;
@@ -1118,6 +1126,7 @@ static void schedule_job(job_t *j)
     return;
   }
   j->rank = dec.rank;
+  j->sweep_end = dec.inconsistent ? osd0 : osd0 + 12 + (u64)dec.groups;
   if (dec.inconsistent) {
     j->status = LBO_ST_OSD_INCONSISTENT;
     j->osd_out = osd0 + 1;
@@ -1258,7 +1267,9 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     int x = g.tm.slot_job[s];
     if (x < 0) continue;
     job_t *j = &g.jobs[x];
-    if (j == survivor || j->flushed || !slot_busy(s, f) || j->release <= hdr_last) continue;
+    /* A job whose header was sent finishes, even where a backward step has put its
+       release time, on the old time base, past hdr_last. */
+    if (j == survivor || j->flushed || !slot_busy(s, f) || j->released) continue;
     j->flushed = 1;
     j->flush_t = f + (u64)shift;
 
@@ -1729,6 +1740,49 @@ void lbo_model_table_store(unsigned long long t, int bank, int offset, int words
 }
 
 void lbo_model_forget_faults(void) { fault_count = 0; }
+
+/* PHASES OF THE JOBS IN FLIGHT */
+/* Phase bit p is set when some job that is neither flushed nor past its H.e check
+   is in phase p at time t: waiting for an engine, BP, sort to OSD-0, the sweep,
+   finished before its cutoff, from the cutoff to R - 1, R, a data beat, or its
+   check. Checks not yet scheduled are placed as advance_releases would place them. */
+int lbo_model_phases(unsigned long long t)
+{
+  int mask = 0;
+  u64 check_prev = g.check_prev;
+  int first = g.job_head < g.release_next ? g.job_head : g.release_next;
+  for (int s = 0; s < 2; s++)
+    if (g.tm.slot_job[s] >= 0 && g.tm.slot_job[s] < first) first = g.tm.slot_job[s];
+
+  for (int x = first; x < g.tm.job_count; x++) {
+    const job_t *j = &g.jobs[x];
+    if (j->flushed) continue;
+    u64 nb = (u64)(j->n + 63) / 64;
+    u64 check_start, check_end;
+    if (j->released) {
+      check_end = j->check_end;
+      check_start = check_end - (u64)(j->n + 7) / 8 - 6;
+    } else {
+      check_start = max_u64(j->release + nb + 1, check_prev + 1);
+      check_end = check_start + (u64)(j->n + 7) / 8 + 6;
+      check_prev = check_end;
+    }
+    if (t > j->admit && t < j->cutoff) {
+      if (t < j->bp_start) mask |= 1 << LBO_PH_WAIT;
+      else if (t <= j->bp_end) mask |= 1 << LBO_PH_BP;
+      else if (j->handover == NEVER) mask |= 1 << LBO_PH_DONE;
+      else if (t < j->handover) mask |= 1 << LBO_PH_WAIT;
+      else if (t <= j->osd0) mask |= 1 << LBO_PH_ELIM;
+      else if (t <= j->sweep_end) mask |= 1 << LBO_PH_SWEEP;
+      else mask |= 1 << LBO_PH_DONE;
+    }
+    if (t >= j->cutoff && t < j->release) mask |= 1 << LBO_PH_CUTOFF;
+    if (t == j->release) mask |= 1 << LBO_PH_RELEASE;
+    if (t > j->release && t <= j->release + nb) mask |= 1 << LBO_PH_PACKET;
+    if (t >= check_start && t <= check_end) mask |= 1 << LBO_PH_CHECK;
+  }
+  return mask;
+}
 
 int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
                        svBitVecVal *post)
