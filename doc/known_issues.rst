@@ -142,7 +142,6 @@ Verification gaps
    * - Points the specification leaves open
      - The memory tests take these readings, which the RTL also follows: an
        adjacency act at E counts although E is after the cutoff (the cutoff
-       rule is read as applying to the engine acts), a cleared capture is
-       checked on VALID alone because its other fields keep their old value,
-       and the load reads the dense image in sorted order for the first event
-       of its act (mem_first_event).
+       rule is read as applying to the engine acts), and the load reads the
+       dense image in sorted order for the first event of its act
+       (mem_first_event).

@@ -123,9 +123,7 @@
       rd(ue ? REG_MEM_UE_INFO : REG_MEM_CE_INFO, info);
       void'(lbo_model_mem_capture(sb.last_read_time, ue, want_info, want_addr));
       rd(ue ? REG_MEM_UE_ADDR : REG_MEM_CE_ADDR, addr);
-      // A cleared capture keeps its old fields beside VALID, which the map leaves open
-      if ((want_info[0] ? info : info & 32'h1) != 32'(want_info) ||
-          (want_info[0] && addr != 32'(want_addr)))
+      if (info != 32'(want_info) || addr != 32'(want_addr))
         sb.fail($sformatf(
                 "%s capture reads %h addr %0d, expected %h addr %0d",
                 ue ? "UE" : "CE",
@@ -679,7 +677,8 @@
     expect_reg(REG_MEM_CE_INFO, 32'h1 | (32'd1 << 3) | (32'd1 << 4) | (32'd66 << 10));
     if (sys.cb.irq !== 1'b1) sb.fail("interrupt low with MEM_CE set and enabled");
     wr(REG_MEM_CE_INFO, 32'h1, OKAY);
-    expect_reg(REG_MEM_CE_INFO, 32'h0, 32'h1);
+    expect_reg(REG_MEM_CE_INFO, 32'h0);
+    expect_reg(REG_MEM_CE_ADDR, 32'h0);
     wr(REG_IRQ_STATUS, 32'h100, OKAY);
     cycles(2);
     if (sys.cb.irq !== 1'b0) sb.fail("interrupt high after MEM_CE was cleared");
@@ -961,7 +960,7 @@
     reset();
     expect_reg(REG_MEM_INJECT, 32'h0);
     expect_reg(REG_MEM_UE, 32'h0);
-    expect_reg(REG_MEM_UE_INFO, 32'h0, 32'h1);
+    expect_reg(REG_MEM_UE_INFO, 32'h0);
     rewrite_unit(c, 1, RAM_DENSE, 0, 0);
     wr(REG_BANK_CTRL, 32'h32, OKAY);
     wr(REG_DELAY, delay_full(c), OKAY);
