@@ -482,9 +482,11 @@ Where a flag acts
 ~~~~~~~~~~~~~~~~~
 
 A flag travels with its read data and acts where that data would first change
-the job's record. The act is an event of the job, so it follows the rules of
-every engine write: it is dropped when the job no longer holds its slot, at
-the job's cutoff c or later, and in a flush cycle of the job.
+the job's record. An act of an engine is an event of the job, so it follows the
+rules of every engine write: it is dropped when the job no longer holds its
+slot, at the job's cutoff c or later, and in a flush cycle of the job. The act
+of the H.e check comes after the release, which commits the packet and its
+check, so it is always taken.
 
 ================ ======================= ==================================
 RAM              reads                   act
@@ -497,8 +499,11 @@ column store     sweep group x < ceil(   the merge of group x,
 column adjacency the H.e check           E, the end of the check
 ================ ======================= ==================================
 
-Every pass reads every slot below L, so an error in a counted schedule chunk
-acts first at C_0 of every job on the bank. Weight-2 groups read no RAM.
+Every pass reads every slot below L in ascending order, so an error in a
+counted schedule chunk acts first at C_0 of every job on the bank. The load
+reads the dense columns in sorted order (perm[0] first), the sweep reads
+column-store word x for group x, and the H.e check reads adjacency words in
+ascending order. Weight-2 groups read no RAM.
 
 A CE changes nothing in the decode, because the data is corrected. A UE acts
 as follows:
@@ -576,7 +581,10 @@ with those codeword bits flipped, and the injection disarms and sets DONE.
   every DENSE, ADJ and column-store write covers its whole word. A write that
   does not cover the selected chunk leaves the injection armed.
 * A flip of a padding bit, or of a bit number above 71, is not stored. An
-  injection of two bits of which one is padding stores a single-bit error.
+  injection of two bits of which one is padding stores a single-bit error, and
+  so does one that names the same bit twice.
+* A table unit is stored in the cycle after its last beat, and a column-store
+  word in the cycle given below.
 * The arm takes effect like any register write, in the cycle after both its
   handshakes. A write stored in that cycle is not injected, and one stored
   from the next cycle on can be. The injection disarms at the end of the

@@ -832,7 +832,7 @@ static int ecc_decode(int ram, int chunk, int flips, const int *bits, int *bit)
 }
 
 /* Bits of an injection that are stored. A padding bit or a number above 71 is dropped,
-   and the same bit twice cancels. */
+   and a bit named twice is flipped once. */
 static int inject_bits(const inject_t *e, int ram, int *bits)
 {
   int want[2] = {e->bit0, e->bit1};
@@ -841,10 +841,7 @@ static int inject_bits(const inject_t *e, int ram, int *bits)
   for (int i = 0; i < (e->two ? 2 : 1); i++) {
     int b = want[i];
     if (b > 71 || (b < 64 && b >= width)) continue;
-    if (n == 1 && bits[0] == b) {
-      n = 0;
-      continue;
-    }
+    if (n == 1 && bits[0] == b) continue;
     bits[n++] = b;
   }
   return n;
