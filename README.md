@@ -1,6 +1,6 @@
 # Lempa-BPOSD
 
-Release 1.0. The VERSION register reads 1.0.
+Release 1.1. The VERSION register reads 1.1.
 
 Lempa-BPOSD is a real-time syndrome decoder for one CSS sector of a quantum
 LDPC code, in SystemVerilog. It runs normalized min-sum belief propagation,
@@ -42,6 +42,13 @@ syndrome's capture time plus a programmed latency D.
   from a registered copy of the reset input.
 - Double-banked code store written through an AXI4 port while the other bank
   decodes, with a bank switch at a programmed capture-time boundary.
+- SECDED on every SRAM (BP schedule, dense image, column adjacency, column
+  store): a (72,64) Hsiao code per 64-bit chunk, encoded at the writer and
+  decoded behind the RAM. A single-bit upset is corrected and the decode stays
+  bit-exact. A double-bit upset is detected, and a job that used the bad data
+  still leaves on its exact cycle with its best clean result and header bit 21
+  set. Errors are counted once per job and RAM, captured and recorded, and a
+  register injects one- or two-bit errors into the next stored write for test.
 
 The specification is in `doc/specification.rst`, the ports, registers and
 table formats in `doc/interface.rst`, the unit contracts in
