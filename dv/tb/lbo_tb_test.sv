@@ -353,6 +353,14 @@ class lbo_tb_test;
       "mem_cutoff_mark":  test_mem_cutoff_mark();
       "mem_record_flood": test_mem_record_flood();
       "mem_registers":    test_mem_registers();
+      "mem_same_bit":     test_mem_same_bit();
+      "mem_osd_wait":     test_mem_osd_wait();
+      "mem_both_slots":   test_mem_both_slots();
+      "mem_cstore_cut":   test_mem_cstore_cut();
+      "mem_adj_reuse":    test_mem_adj_reuse();
+      "mem_step_act":     test_mem_step_act();
+      "mem_reset_inject": test_mem_reset_inject();
+      "mem_use_edges":    test_mem_use_edges();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();
@@ -400,6 +408,7 @@ class lbo_tb_test;
 
   // TESTS
   `include "lbo_tb_test_mem.sv"
+  `include "lbo_tb_test_review.sv"
 
   // CASE OF THE BUILD
   function string default_case();

@@ -1,0 +1,390 @@
+  // MEMORY PROTECTION AT ITS EDGES
+  // Included in the test class, after the memory-protection tests whose tasks it uses.
+
+  // Counters, captures, injection status and records against the model
+  task mem_compare(string what);
+    logic [31:0] value;
+    for (int ue = 0; ue < 2; ue++) begin
+      rd(ue ? REG_MEM_UE : REG_MEM_CE, value);
+      if (value != 32'(lbo_model_mem_count(sb.last_read_time, ue)))
+        sb.fail($sformatf(
+                "%s: %s reads %0d, expected %0d",
+                what,
+                ue ? "MEM_UE" : "MEM_CE",
+                value,
+                lbo_model_mem_count(
+                    sb.last_read_time, ue
+                )
+                ));
+    end
+    check_mem_regs();
+    check_records();
+  endtask
+
+  // Decision beat lead of the source, from send to the last beat
+  task measure_lead(lbo_tb_case c, output int lead);
+    lbo_tb_frame     f;
+    longint unsigned sent_at;
+    f = make_frame(c, '0);
+    sent_at = now();
+    send(f);
+    lead = int'(f.t_last - sent_at);
+    drain();
+  endtask
+
+  // TWO FLIPS OF ONE BIT
+  // The second flip at BIT1 undoes the first, so nothing is stored wrong.
+  task test_mem_same_bit();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    hard   = hard_syndrome(1, c);
+    column = $urandom_range(c.n - 1);
+
+    for (int ram = 0; ram < 3; ram++) begin
+      int word;
+      int chunk;
+      word  = (ram == RAM_DENSE) ? column : (ram == RAM_ADJ) ? column / 8 : 0;
+      chunk = (ram == RAM_ADJ) ? column % 8 : 0;
+      use_bank(0);
+      inject_word(c, 1, ram, word, chunk, 9, 9);
+      use_bank(1);
+      send(make_frame(c, hard));
+      drain();
+      mem_compare($sformatf("RAM %0d, bit 9 twice", ram));
+      mem_clear_all();
+      use_bank(0);
+      rewrite_unit(c, 1, ram, word, chunk);
+    end
+
+    use_bank(1);
+    inject_arm(RAM_CSTORE, 0, 0, 9, 9);
+    send(make_frame(c, hard));
+    drain();
+    mem_compare("column store, bit 9 twice");
+  endtask
+
+  // UE AT E0 AND AT MERGE 0 WITH A JOB WAITING FOR THE OSD ENGINE
+  // One iteration keeps BP shorter than OSD, so the second job waits for the handover.
+  task test_mem_osd_wait();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    load_case(1, default_case(), c, 1);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    wr(REG_DELAY, 2 * delay_full(c), OKAY);
+    hard   = hard_syndrome(1, c);
+    column = $urandom_range(c.n - 1);
+
+    // Dense UE, then a dense CE
+    for (int two = 1; two >= 0; two--) begin
+      use_bank(0);
+      if (two) inject_word(c, 1, RAM_DENSE, column, 0, 4, 6);
+      else inject_word(c, 1, RAM_DENSE, column, 0, 4);
+      use_bank(1);
+      send(make_frame(c, hard));
+      send(make_frame(c, hard));
+      drain();
+      mem_compare($sformatf("dense %s with a job waiting", two ? "UE" : "CE"));
+      mem_clear_all();
+    end
+    use_bank(0);
+    rewrite_unit(c, 1, RAM_DENSE, column, 0);
+    use_bank(1);
+
+    // Column-store UE at merge 0
+    inject_arm(RAM_CSTORE, 0, 0, 1, 2);
+    send(make_frame(c, hard));
+    send(make_frame(c, hard));
+    drain();
+    mem_compare("column-store UE with a job waiting");
+  endtask
+
+  // ACTS OF BOTH SLOTS IN ONE CYCLE
+  // The older job (slot 0) reports a dense CE at its E0, and a newer job (slot 1) a schedule
+  // CE at its C_0, aimed at the same cycle. The CE capture is cleared in between, so the
+  // meeting cycle decides what it holds.
+  task test_mem_both_slots();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    int                 lead;
+    load_case(1, default_case(), c, 1);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_SCHED, 0, 0, 5);
+    inject_word(c, 1, RAM_DENSE, column, 0, 3);
+    use_bank(1);
+    wr(REG_DELAY, 2 * delay_full(c), OKAY);
+    hard = hard_syndrome(1, c);
+    measure_lead(c, lead);
+    mem_clear_all();
+
+    for (int offset = -2; offset <= 2; offset++) begin
+      lbo_tb_frame     first;
+      lbo_tb_frame     second;
+      longint unsigned meet;
+      first = make_frame(c, hard);
+      send(first);
+      meet = first.t_last + longint'(rel_osd0(c));
+      wait_until(first.t_last + longint'(rel_check_pass(c, 0)) + 4);
+      mem_clear_all();
+      second = make_frame(c, hard);
+      send_decided_at(second, meet - longint'(rel_check_pass(c, 0)) + longint'(offset), lead);
+      drain();
+      $display("MEM offset %0d: first decided %0d, second %0d, E0 %0d", offset, first.t_last,
+               second.t_last, meet);
+      mem_compare($sformatf("both slots, offset %0d", offset));
+      mem_clear_all();
+    end
+  endtask
+
+  // COLUMN-STORE WRITE AT THE CUTOFF
+  // A word written at or after the cutoff is not stored, so it takes no injection, and the
+  // next job's first word does.
+  task test_mem_cstore_cut();
+    lbo_tb_case              c;
+    lbo_tb_frame             f;
+    bit              [255:0] hard;
+    int                      full;
+    int                      words;
+    longint unsigned         write_rel[2];
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full  = delay_full(c);
+    hard  = hard_syndrome(1, c);
+    words = (c.n - c.rank + 7) / 8;
+
+    // Write cycles of the first and last word, relative to the decision beat
+    wr(REG_DELAY, full, OKAY);
+    f = make_frame(c, hard);
+    send(f);
+    write_rel[0] = lbo_model_cstore_write(0) - f.t_last;
+    write_rel[1] = lbo_model_cstore_write(words - 1) - f.t_last;
+    drain();
+    $display("MEM column-store words 0 and %0d written %0d and %0d after the decision beat",
+             words - 1, write_rel[0], write_rel[1]);
+
+    for (int which = 0; which < 2; which++) begin
+      for (int d = -1; d <= 1; d++) begin
+        inject_arm(RAM_CSTORE, 0, 0, 1, 2);
+        send_cut(c, hard, int'(write_rel[which]) + d);
+        drain();
+        mem_compare($sformatf("cutoff %0d from the write of word %0d", d, which ? words - 1 : 0));
+        inject_disarm();
+        mem_clear_all();
+      end
+    end
+
+    // An arm left over from a cut job goes to the next job's first word
+    inject_arm(RAM_CSTORE, 0, 0, 1, 2);
+    send_cut(c, hard, int'(write_rel[0]));
+    drain();
+    send_d(c, hard, full);
+    drain();
+    mem_compare("armed across a cut job");
+  endtask
+
+  // ADJACENCY ACT AT E WITH THE SLOT TAKEN AGAIN AT E + 1
+  // Both jobs of a pair carry the same adjacency CE. A third frame is aimed at the first free
+  // cycle of the slot the first job held, and reports its own CE at its own E.
+  task test_mem_adj_reuse();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    int                 full;
+    int                 nb;
+    int                 check_len;
+    int                 lead;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 13);
+    use_bank(1);
+    full      = delay_full(c);
+    nb        = c.correction_beats();
+    check_len = (c.n + 7) / 8 + 6;
+    hard      = hard_syndrome(1, c);
+    wr(REG_DELAY, full, OKAY);
+    measure_lead(c, lead);
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      lbo_tb_frame     first;
+      lbo_tb_frame     second;
+      lbo_tb_frame     follower;
+      longint unsigned e1;
+      wr(REG_DELAY, full, OKAY);
+      first = make_frame(c, hard);
+      send(first);
+      second = make_frame(c, hard);
+      second.capture_fixed = 1;
+      second.capture = first.capture + longint'(nb + 1);
+      send(second);
+      e1 = first.capture + longint'(full) + longint'(nb) + 1 + longint'(check_len);
+      wr(REG_DELAY, delay_for_cutoff(c, 20), OKAY);
+      follower = make_frame(c, hard);
+      send_decided_at(follower, e1 - 1 + longint'(offset), lead);
+      drain();
+      mem_compare($sformatf("slot taken again, offset %0d", offset));
+      mem_clear_all();
+    end
+  endtask
+
+  // TIME STEP AROUND AN ACT
+  // A dense UE acts at E0 with a step in the cycle before, in and after it, and an adjacency
+  // UE acts at the end of an H.e check that a step crosses.
+  task test_mem_step_act();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    int                 full;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_DENSE, column, 0, 2, 3);
+    use_bank(1);
+    full = delay_full(c);
+    hard = hard_syndrome(1, c);
+
+    for (int d = -1; d <= 1; d++) begin
+      lbo_tb_frame     f;
+      longint unsigned e0;
+      wr(REG_DELAY, full, OKAY);
+      f = make_frame(c, hard);
+      send(f);
+      e0 = f.t_last + longint'(rel_osd0(c));
+      step_time(e0 - 1 + longint'(d), e0 + 40_000);
+      drain();
+      mem_compare($sformatf("step %0d from E0", d));
+      mem_clear_all();
+    end
+
+    use_bank(0);
+    rewrite_unit(c, 1, RAM_DENSE, column, 0);
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 2, 3);
+    use_bank(1);
+    for (int k = 0; k < 4; k++) begin
+      lbo_tb_frame     f;
+      longint unsigned r;
+      int              after[4];
+      after = '{0, 2, 5, 9};
+      wr(REG_DELAY, full, OKAY);
+      f = make_frame(c, hard);
+      send(f);
+      r = f.capture + longint'(full);
+      step_time(r + longint'(after[k]), r + 40_000);
+      drain();
+      mem_compare($sformatf("step %0d after the header", after[k]));
+      mem_clear_all();
+    end
+  endtask
+
+  // RESET OF THE INJECTION AND THE CAPTURES
+  // A one-cycle reset drops a pending injection and both captures, while a stored error
+  // stays in the RAM.
+  task test_mem_reset_inject();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    logic       [ 31:0] value;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_SCHED, 0, 0, 5);
+    use_bank(1);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    hard = hard_syndrome(1, c);
+    send(make_frame(c, hard));
+    drain();
+    mem_compare("before reset");
+
+    // Bank 1 is active and locked, so the arm waits
+    inject_arm(RAM_DENSE, 1, 0, 3, 4);
+    rewrite_unit(c, 1, RAM_DENSE, column, 0, SLVERR);
+    reset(1);
+    rd(REG_MEM_INJECT, value);
+    if (value[1:0] != 2'b00) sb.fail($sformatf("MEM_INJECT reads %h after reset", value));
+    rd(REG_MEM_CE_INFO, value);
+    if (value != 0) sb.fail($sformatf("MEM_CE_INFO reads %h after reset", value));
+
+    // Bank 1 is no longer active, so the write goes in clean
+    rewrite_unit(c, 1, RAM_DENSE, column, 0);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+    send(make_frame(c, hard));
+    drain();
+    mem_compare("after reset");
+  endtask
+
+  // USE MASKS AT THE CODE'S EDGES
+  // Each pair puts a double error into the last chunk or column that counts and into the
+  // first one that does not, on a code whose N and M are not multiples of 64.
+  task test_mem_use_edges();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 used_words;
+    int                 targets    [$];  // ram, word, chunk
+    load_case(1, "hgp", c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    hard = hard_syndrome(1, c);
+    used_words = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
+
+    // Schedule: last slot and last used word, then the tail
+    targets.push_back(RAM_SCHED);
+    targets.push_back(c.sched_len - 1);
+    targets.push_back(used_words - 1);
+    if (used_words < lbo_pkg::SCHED_SLOT_WORDS) begin
+      targets.push_back(RAM_SCHED);
+      targets.push_back(c.sched_len - 1);
+      targets.push_back(used_words);
+    end
+
+    // Dense: last column, last chunk below M, first chunk at or above M
+    targets.push_back(RAM_DENSE);
+    targets.push_back(c.n - 1);
+    targets.push_back((c.m - 1) / 64);
+    if ((c.m + 63) / 64 < lbo_pkg::DENSE_UNIT) begin
+      targets.push_back(RAM_DENSE);
+      targets.push_back(c.n - 1);
+      targets.push_back((c.m + 63) / 64);
+    end
+
+    // Adjacency: last column, then the one above it in the same word
+    targets.push_back(RAM_ADJ);
+    targets.push_back((c.n - 1) / 8);
+    targets.push_back((c.n - 1) % 8);
+    if (c.n % 8 != 0) begin
+      targets.push_back(RAM_ADJ);
+      targets.push_back(c.n / 8);
+      targets.push_back(c.n % 8);
+    end
+
+    for (int k = 0; k + 2 < targets.size(); k += 3) begin
+      $display("MEM RAM %0d word %0d chunk %0d", targets[k], targets[k+1], targets[k+2]);
+      use_bank(0);
+      inject_word(c, 1, targets[k], targets[k+1], targets[k+2], 1, 2);
+      use_bank(1);
+      send(make_frame(c, hard));
+      drain();
+      mem_compare($sformatf("RAM %0d word %0d chunk %0d", targets[k], targets[k+1], targets[k+2]));
+      mem_clear_all();
+      use_bank(0);
+      rewrite_unit(c, 1, targets[k], targets[k+1], targets[k+2]);
+    end
+  endtask
