@@ -188,6 +188,26 @@ mem_record_flood     small            a schedule double error at I = 32 over 40
                                       jobs, one record each, no FIFO overflow
 mem_registers        small            MEM_INJECT fields, ARM and DONE, a CE
                                       capture, its clear and the interrupt
+mem_same_bit         small, layout    one bit injected twice into each RAM, which
+                                      stores nothing wrong
+mem_osd_wait         small            a dense UE, a dense CE and a column-store UE
+                                      at merge 0 with the next job waiting for the
+                                      OSD engine (I = 1)
+mem_both_slots       small, layout    a dense CE of slot 0 at E0 and a schedule CE
+                                      of slot 1 at C_0, aimed at one cycle with the
+                                      capture cleared before it
+mem_cstore_cut       small, full      cutoffs around the write of the first and
+                                      last column-store word, the arm left for the
+                                      next job
+mem_adj_reuse        small            adjacency CEs at E with a job admitted into
+                                      the freed slot around E + 1
+mem_step_act         small            steps around a dense UE at E0 and across an
+                                      H.e check that ends in an adjacency UE
+mem_reset_inject     small            a one-cycle reset with an arm pending and a
+                                      CE captured
+mem_use_edges        small, layout,   double errors in the last counted and first
+                     full             uncounted schedule word, dense chunk and
+                                      adjacency column of the hgp code
 ==================== ================ =============================================
 
 Unit tests
@@ -393,6 +413,8 @@ chunk no reader uses                         mem_unused_chunks, mem_cstore_group
 adjacency error under the H.e check          mem_adj_check
 injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch
 D below the worst case with a mark pending   mem_cutoff_mark
+acts of both slots, steps, resets, edges     mem_both_slots, mem_step_act,
+                                             mem_reset_inject, mem_use_edges
 release cycles exact, FIFO never flooded     every mem_ test, mem_record_flood
 SECDED unit test and bounded proof           the ecc unit test
 ============================================ ==================================
