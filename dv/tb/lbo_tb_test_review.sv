@@ -388,3 +388,228 @@
       rewrite_unit(c, 1, targets[k], targets[k+1], targets[k+2]);
     end
   endtask
+
+  // SOFTWARE FLUSH AROUND AN ACT
+  // The flush cycle falls one cycle before, on and after a dense UE at E0, the end of a
+  // released job's H.e check with an adjacency UE while the other slot is flushed, and the
+  // write of the first column-store word with an arm pending.
+  task flush_in(longint unsigned flush_cycle);
+    logic [1:0] resp;
+    wait_until(flush_cycle - 2);
+    ctl.write(REG_CTRL, 32'h3, resp, 1);
+    if (sb.last_flush_cycle_time != flush_cycle)
+      sb.fail($sformatf("flush cycle at %0d, aimed at %0d", sb.last_flush_cycle_time, flush_cycle));
+  endtask
+
+  task test_mem_flush_act();
+    lbo_tb_case              c;
+    bit              [255:0] hard;
+    int                      column;
+    int                      full;
+    int                      nb;
+    int                      check_len;
+    longint unsigned         write_rel;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_DENSE, column, 0, 2, 3);
+    use_bank(1);
+    full      = delay_full(c);
+    nb        = c.correction_beats();
+    check_len = (c.n + 7) / 8 + 6;
+    hard      = hard_syndrome(1, c);
+    wr(REG_DELAY, full, OKAY);
+
+    for (int d = -1; d <= 1; d++) begin
+      lbo_tb_frame f;
+      f = make_frame(c, hard);
+      send(f);
+      flush_in(f.t_last + longint'(rel_osd0(c)) + longint'(d));
+      drain();
+      mem_compare($sformatf("flush %0d from E0", d));
+      mem_clear_all();
+    end
+
+    use_bank(0);
+    rewrite_unit(c, 1, RAM_DENSE, column, 0);
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 2, 3);
+    use_bank(1);
+    for (int d = -1; d <= 1; d++) begin
+      lbo_tb_frame     first;
+      lbo_tb_frame     second;
+      longint unsigned e1;
+      first = make_frame(c, hard);
+      send(first);
+      second = make_frame(c, hard);
+      second.capture_fixed = 1;
+      second.capture = first.capture + 40;
+      send(second);
+      e1 = first.capture + longint'(full) + longint'(nb) + 1 + longint'(check_len);
+      flush_in(e1 + longint'(d));
+      drain();
+      mem_compare($sformatf("flush %0d from E of the released job", d));
+      mem_clear_all();
+    end
+
+    use_bank(0);
+    rewrite_unit(c, 1, RAM_ADJ, column / 8, column % 8);
+    use_bank(1);
+    begin
+      lbo_tb_frame f;
+      f = make_frame(c, hard);
+      send(f);
+      write_rel = lbo_model_cstore_write(0) - f.t_last;
+      drain();
+    end
+    for (int d = -1; d <= 1; d++) begin
+      lbo_tb_frame f;
+      inject_arm(RAM_CSTORE, 0, 0, 1, 2);
+      f = make_frame(c, hard);
+      send(f);
+      flush_in(f.t_last + write_rel + longint'(d));
+      drain();
+      send(make_frame(c, hard));
+      drain();
+      mem_compare($sformatf("flush %0d from the first column-store write", d));
+      inject_disarm();
+      mem_clear_all();
+    end
+  endtask
+
+  // INJECTION ACROSS A UNIT NOT WRITTEN
+  // A burst of two units whose first has a bad strobe stores only the second, which takes the
+  // injection. A refused burst before it takes none.
+  task test_mem_inject_strobe();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    hard = hard_syndrome(1, c);
+
+    for (int ram = 0; ram < 3; ram += 2) begin
+      bit   [63:0] words  [$];
+      int          offset;
+      int          unit;
+      logic [ 1:0] resp;
+      use_bank(0);
+      inject_arm(ram, 1, 1, 4, 5);
+      offset = unit_offset(ram, 0, 0);
+      unit   = unit_words(ram);
+      for (int k = 0; k < 2 * unit; k++) begin
+        bit [63:0] value;
+        value = '0;
+        foreach (c.tbl_offset[x]) if (c.tbl_offset[x] == offset + 8 * k) value = c.tbl_word[x];
+        words.push_back(value);
+      end
+      tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd2);
+      if (resp != 2'(SLVERR)) sb.fail($sformatf("RAM %0d: narrow burst answered %0d", ram, resp));
+      tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd3, 1);
+      if (resp != 2'(SLVERR)) sb.fail($sformatf("RAM %0d: bad strobe answered %0d", ram, resp));
+      use_bank(1);
+      send(make_frame(c, hard));
+      drain();
+      mem_compare($sformatf("RAM %0d, second unit of a burst", ram));
+      mem_clear_all();
+      use_bank(0);
+      for (int w = 0; w < 2; w++) rewrite_unit(c, 1, ram, w, 0);
+    end
+    expect_count("UEs from the second units", lbo_model_mem_count(now() + 1, 1), 2);
+  endtask
+
+  // MEM_INJECT WRITES THAT MEET A COLUMN-STORE WRITE
+  // Each case aims a MEM_INJECT write at the write cycle of column-store word 0 (or the cycle
+  // before it): an arm, an arm a cycle earlier, a re-arm over a pending CE and a disarm.
+  task test_mem_inject_meet();
+    lbo_tb_case              c;
+    bit              [255:0] hard;
+    int                      full;
+    int                      lag;
+    longint unsigned         write_rel;
+    logic            [ 31:0] ce_value;
+    logic            [ 31:0] ue_value;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    full     = delay_full(c);
+    hard     = hard_syndrome(1, c);
+    ce_value = inject_value(RAM_CSTORE, 0, 0, 3);
+    ue_value = inject_value(RAM_CSTORE, 0, 0, 1, 2);
+    wr(REG_DELAY, full, OKAY);
+    begin
+      lbo_tb_frame f;
+      f = make_frame(c, hard);
+      send(f);
+      write_rel = lbo_model_cstore_write(0) - f.t_last;
+      drain();
+    end
+    measure_write_lag(lag);
+
+    for (int kind = 0; kind < 4; kind++) begin
+      lbo_tb_frame     f;
+      longint unsigned w0;
+      string           label;
+      label = (kind == 0) ? "arm on the write" : (kind == 1) ? "arm a cycle before the write" :
+          (kind == 2) ? "re-arm on the write" : "disarm on the write";
+      if (kind >= 2) inject_arm(RAM_CSTORE, 0, 0, 3);
+      f = make_frame(c, hard);
+      send(f);
+      w0 = f.t_last + write_rel;
+      $display("MEM %s, word 0 written at %0d", label, w0);
+      case (kind)
+        0: inject_at(w0, lag, ce_value);
+        1: inject_at(w0 - 1, lag, ce_value);
+        2: inject_at(w0, lag, ue_value);
+        default: inject_at(w0, lag, 32'h0);
+      endcase
+      drain();
+      mem_compare(label);
+      inject_disarm();
+      mem_clear_all();
+    end
+  endtask
+
+  // UE RECORDS OF BOTH SLOTS IN ONE CYCLE
+  // The older job (slot 0) ends its H.e check with an adjacency UE in the cycle in which the
+  // newer job (slot 1) reaches E0 with a dense UE. Both records enter, slot 0 first.
+  task test_mem_both_ue();
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    int                 column;
+    int                 full;
+    int                 nb;
+    int                 check_len;
+    int                 lead;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    use_bank(0);
+    column = $urandom_range(c.n - 1);
+    inject_word(c, 1, RAM_DENSE, column, 0, 2, 3);
+    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 2, 3);
+    use_bank(1);
+    full      = delay_full(c);
+    nb        = c.correction_beats();
+    check_len = (c.n + 7) / 8 + 6;
+    hard      = hard_syndrome(1, c);
+    wr(REG_DELAY, full, OKAY);
+    measure_lead(c, lead);
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      lbo_tb_frame     first;
+      lbo_tb_frame     second;
+      longint unsigned e1;
+      first = make_frame(c, hard);
+      send(first);
+      e1 = first.capture + longint'(full) + longint'(nb) + 1 + longint'(check_len);
+      second = make_frame(c, hard);
+      send_decided_at(second, e1 - longint'(rel_osd0(c)) + longint'(offset), lead);
+      drain();
+      $display("MEM offset %0d: first E %0d, second E0 %0d", offset, e1,
+               second.t_last + longint'(rel_osd0(c)));
+      mem_compare($sformatf("both UEs, offset %0d", offset));
+      mem_clear_all();
+    end
+  endtask
