@@ -208,6 +208,16 @@ mem_reset_inject     small            a one-cycle reset with an arm pending and 
 mem_use_edges        small, layout,   double errors in the last counted and first
                      full             uncounted schedule word, dense chunk and
                                       adjacency column of the hgp code
+mem_flush_act        small            software flushes around a dense UE at E0, the
+                                      adjacency UE of a released job and the first
+                                      column-store write
+mem_inject_strobe    small            a refused burst, then a two-unit burst whose
+                                      first unit has a bad strobe, armed for the
+                                      schedule and the adjacency table
+mem_inject_meet      small            an arm, an earlier arm, a re-arm and a
+                                      disarm aimed at a column-store write
+mem_both_ue          small, layout    an adjacency UE of slot 0 and a dense UE of
+                                      slot 1 aimed at one cycle
 ==================== ================ =============================================
 
 Unit tests
@@ -413,8 +423,11 @@ chunk no reader uses                         mem_unused_chunks, mem_cstore_group
 adjacency error under the H.e check          mem_adj_check
 injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch
 D below the worst case with a mark pending   mem_cutoff_mark
-acts of both slots, steps, resets, edges     mem_both_slots, mem_step_act,
+acts of both slots, steps, resets, edges     mem_both_slots, mem_both_ue,
+                                             mem_step_act, mem_flush_act,
                                              mem_reset_inject, mem_use_edges
+injection meeting writes, strobes, a cutoff  mem_inject_meet, mem_inject_strobe,
+                                             mem_cstore_cut, mem_same_bit
 release cycles exact, FIFO never flooded     every mem_ test, mem_record_flood
 SECDED unit test and bounded proof           the ecc unit test
 ============================================ ==================================
