@@ -216,6 +216,36 @@ mixed                small (8 seeds), the frames, table writes and register read
                                       back, software flushes, bank switches,
                                       TREADY low and resets at random times (see
                                       Mixed disturbances)
+mem_same_bit         small, layout    one bit injected twice into each RAM, which
+                                      stores nothing wrong
+mem_osd_wait         small            a dense UE, a dense CE and a column-store UE
+                                      at merge 0 with the next job waiting for the
+                                      OSD engine (I = 1)
+mem_both_slots       small, layout    a dense CE of slot 0 at E0 and a schedule CE
+                                      of slot 1 at C_0, aimed at one cycle with the
+                                      capture cleared before it
+mem_cstore_cut       small, full      cutoffs around the write of the first and
+                                      last column-store word, the arm left for the
+                                      next job
+mem_adj_reuse        small            adjacency CEs at E with a job admitted into
+                                      the freed slot around E + 1
+mem_step_act         small            steps around a dense UE at E0 and across an
+                                      H.e check that ends in an adjacency UE
+mem_reset_inject     small            a one-cycle reset with an arm pending and a
+                                      CE captured
+mem_use_edges        small, layout,   double errors in the last counted and first
+                     full             uncounted schedule word, dense chunk and
+                                      adjacency column of the hgp code
+mem_flush_act        small            software flushes around a dense UE at E0, the
+                                      adjacency UE of a released job and the first
+                                      column-store write
+mem_inject_strobe    small            a refused burst, then a two-unit burst whose
+                                      first unit has a bad strobe, armed for the
+                                      schedule and the adjacency table
+mem_inject_meet      small            an arm, an earlier arm, a re-arm and a
+                                      disarm aimed at a column-store write
+mem_both_ue          small, layout    an adjacency UE of slot 0 and a dense UE of
+                                      slot 1 aimed at one cycle
 ==================== ================ =============================================
 
 Unit tests
@@ -423,6 +453,12 @@ injection during table traffic and a switch  mem_inject_traffic, mem_inject_swit
                                              mem_inject_rules, mem_arm_on_write
 D below the worst case with a mark pending   mem_cutoff_mark
 release cycles exact, FIFO never flooded     every memory test, mem_record_flood
+acts of both slots, steps, resets, edges     mem_both_slots, mem_both_ue,
+                                             mem_step_act, mem_flush_act,
+                                             mem_reset_inject, mem_use_edges
+injection meeting writes, strobes, a cutoff  mem_inject_meet, mem_inject_strobe,
+                                             mem_cstore_cut, mem_same_bit
+release cycles exact, FIFO never flooded     every mem_ test, mem_record_flood
 SECDED unit test and bounded proof           the ecc unit test
 ============================================ ==================================
 

@@ -359,6 +359,18 @@ class lbo_tb_test;
       "mem_reset":        test_mem_reset();
       "mem_first_event":  test_mem_first_event();
       "mem_random":       test_mem_random();
+      "mem_same_bit":     test_mem_same_bit();
+      "mem_osd_wait":     test_mem_osd_wait();
+      "mem_both_slots":   test_mem_both_slots();
+      "mem_cstore_cut":   test_mem_cstore_cut();
+      "mem_adj_reuse":    test_mem_adj_reuse();
+      "mem_step_act":     test_mem_step_act();
+      "mem_reset_inject": test_mem_reset_inject();
+      "mem_use_edges":    test_mem_use_edges();
+      "mem_flush_act":    test_mem_flush_act();
+      "mem_inject_strobe": test_mem_inject_strobe();
+      "mem_inject_meet":  test_mem_inject_meet();
+      "mem_both_ue":      test_mem_both_ue();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();
@@ -407,6 +419,7 @@ class lbo_tb_test;
 
   // TESTS
   `include "lbo_tb_test_mem.sv"
+  `include "lbo_tb_test_review.sv"
 
   // CASE OF THE BUILD
   function string default_case();
