@@ -170,7 +170,7 @@ chunk and BIT follow the specification's numbering.
 
 MEM_INJECT arms the error injection of the specification. A write with ARM at
 1 arms it with the fields of the same write and clears DONE. A write with ARM
-at 0 disarms it and leaves DONE. ARM reads 1 while armed, and DONE reads 1
+at 0 disarms it, stores its fields and leaves DONE. ARM reads 1 while armed, and DONE reads 1
 after an armed injection was applied, until the next arm. TWO selects a
 second flip at BIT1.
 

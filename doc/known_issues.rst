@@ -31,14 +31,6 @@ Open items
        of every code, so the two builds run the same algorithm. The target and
        the specification's rounding are kept. The other codes lie within the
        band (make lfr).
-   * - One bit injected twice is stored as a single-bit error
-     - With TWO set and BIT1 equal to BIT0, the second flip of the
-       specification's injection undoes the first, so the write is stored
-       clean and no read reports an error. The RAM wrapper instead flips the
-       bit once (the two bit matches are ORed in lbo_ram_ecc), so every read
-       of the word reports a CE. The mem_same_bit test fails on the small and
-       layout builds and is listed in dv/tests/known_failures.txt. Only the
-       test feature is affected, and no stored table data.
    * - Formal proofs are bounded
      - Every formal task is a bounded check from reset, with the depths in
        dv/formal/README.rst. Slot reuse (a third admission into a slot freed

@@ -587,7 +587,8 @@ with those codeword bits flipped, and the injection disarms and sets DONE.
   word in the cycle given below.
 * The arm takes effect like any register write, in the cycle after both its
   handshakes. A write stored in that cycle is not injected, and one stored
-  from the next cycle on can be. The injection disarms at the end of the
+  from the next cycle on can be. A disarm acts the same way, so a covering
+  write stored in the cycle it takes effect is still injected. The injection disarms at the end of the
   cycle of the write it is applied to, so it is applied exactly once.
 * Reset disarms it.
 

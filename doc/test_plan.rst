@@ -216,8 +216,8 @@ mixed                small (8 seeds), the frames, table writes and register read
                                       back, software flushes, bank switches,
                                       TREADY low and resets at random times (see
                                       Mixed disturbances)
-mem_same_bit         small, layout    one bit injected twice into each RAM, which
-                                      stores nothing wrong
+mem_same_bit         small, layout    one bit named twice in an injection into
+                                      each RAM, which stores a single-bit error
 mem_osd_wait         small            a dense UE, a dense CE and a column-store UE
                                       at merge 0 with the next job waiting for the
                                       OSD engine (I = 1)

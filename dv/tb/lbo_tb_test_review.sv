@@ -21,19 +21,8 @@
     check_records();
   endtask
 
-  // Decision beat lead of the source, from send to the last beat
-  task measure_lead(lbo_tb_case c, output int lead);
-    lbo_tb_frame     f;
-    longint unsigned sent_at;
-    f = make_frame(c, '0);
-    sent_at = now();
-    send(f);
-    lead = int'(f.t_last - sent_at);
-    drain();
-  endtask
-
-  // TWO FLIPS OF ONE BIT
-  // The second flip at BIT1 undoes the first, so nothing is stored wrong.
+  // ONE BIT NAMED TWICE
+  // The bit is flipped once, so every RAM holds a single-bit error.
   task test_mem_same_bit();
     lbo_tb_case         c;
     bit         [255:0] hard;
