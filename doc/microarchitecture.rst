@@ -177,7 +177,7 @@ OSD engine:
   UE that merge has no o_best_wr, o_done is in its cycle, the groups behind it
   are dropped and the engine is free from the next cycle.
 * A column-store injection in i_inject (chunk below CSTORE_CHUNKS) is applied
-  to the next word written, and o_inject_used pulses in that cycle.
+  to the next word written, and o_inject_used pulses in the cycle after it.
 
 Inside the OSD engine lbo_osd0 hands the sweep its inputs at E0: K, the
 signed per-pivot-row deltas (``-p`` of the pivot column where the
@@ -364,12 +364,19 @@ The writers and the injection:
 * lbo_tbl_axi encodes every assembled unit (o_wr_check, 8 bits per table
   word, over the bits the RAM stores). lbo_code_store applies a pending
   injection (i_inject from lbo_regs) to the first stored write it selects and
-  pulses o_inject_used in that cycle.
+  pulses o_inject_used in the next cycle, from a flop.
 * lbo_osd0 encodes the packed column-store word and applies an injection for
   the column store the same way, through the OSD engine's i_inject and
   o_inject_used.
-* lbo_regs clears ARM at the end of a cycle with o_inject_used, unless a new
-  arm takes effect in that cycle.
+* Both used pulses come a cycle after the write, so that the read requests
+  and i_inject of a unit reach no output port of it. In the cycle of the
+  pulse lbo_regs drives o_inject with ARM at 0 and reads MEM_INJECT back with
+  ARM 0 and DONE 1, and at its end it clears its ARM flop and sets DONE. The
+  writers and software therefore see the disarm exactly when the
+  specification places it, at the end of the cycle of the injected write.
+* A pulse is ignored when a new arm took effect in the cycle of the injected
+  write, because it belongs to the old arm. A new arm that takes effect in the
+  cycle of the pulse wins over it.
 
 Acts and reports:
 

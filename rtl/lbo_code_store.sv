@@ -269,7 +269,20 @@ module lbo_code_store
     end
   end
 
-  assign o_inject_used = (|sched_inject) || (|dense_inject) || (|adj_inject);
+  // The used pulse leaves a cycle after the write, from a flop, to keep the read
+  // requests and i_inject off a path to the register file. lbo_regs masks the
+  // armed bit in that cycle.
+  logic inject_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_used_r <= 1'b0;
+    end else begin
+      inject_used_r <= (|sched_inject) || (|dense_inject) || (|adj_inject);
+    end
+  end
+
+  assign o_inject_used = inject_used_r;
 
   // BANK RAMS
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -461,7 +474,8 @@ module lbo_code_store
   ))
   else $error("injection applied to two writes in one cycle");
   a_inject_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_used |-> !wr_drop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|{sched_inject, dense_inject, adj_inject}) |-> !wr_drop)
   else $error("injection applied to a dropped write");
 `endif
 

@@ -170,7 +170,20 @@ module lbo_osd0
 
   assign o_cstore_rd_data = cstore_word_t'(cstore_rdata);
   assign o_lbuf           = lbuf_r;
-  assign o_inject_used    = inject;
+
+  // The used pulse leaves from a flop a cycle after the write, as the code
+  // store's does, and lbo_regs masks the armed bit in that cycle.
+  logic inject_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_used_r <= 1'b0;
+    end else begin
+      inject_used_r <= inject;
+    end
+  end
+
+  assign o_inject_used = inject_used_r;
 
   // PRIOR OF EACH PIVOT ROW
   logic [M_MAX-1:0][PRIOR_W-1:0] row_prior_r;
@@ -254,7 +267,7 @@ module lbo_osd0
   else $error("column store use mask without a read");
 
   a_inject_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_used |-> cstore_we && i_inject.armed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |-> cstore_we && i_inject.armed)
   else $error("injection used without a column store write");
 
   logic [CSTORE_ADDR_W:0] next_word;

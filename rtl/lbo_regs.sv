@@ -513,17 +513,27 @@ module lbo_regs
   // A new arm wins over the disarm of an injection applied in the same cycle.
   // The armed bit reaches the writers a cycle after the write, so a RAM write
   // in the cycle the arm takes effect is never injected.
+  // i_inject_used comes a cycle after the injected write. In that cycle the
+  // armed bit is masked on its way out and in the readback, so the writers
+  // and software see the disarm when they did with a same-cycle pulse. A pulse
+  // after an arm took effect belongs to the old arm and is ignored.
   mem_inject_t inject_r;
+  mem_inject_t inject_out;
   logic        inject_done_r;
   logic        inject_arm;
+  logic        inject_arm_r;
+  logic        inject_spent;
 
-  assign inject_arm = wr_mem_inject && wr_data_r[INJ_ARM];
+  assign inject_arm   = wr_mem_inject && wr_data_r[INJ_ARM];
+  assign inject_spent = i_inject_used && !inject_arm_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inject_r      <= '0;
       inject_done_r <= 1'b0;
+      inject_arm_r  <= 1'b0;
     end else begin
+      inject_arm_r <= inject_arm;
       if (wr_mem_inject) begin
         inject_r.armed <= wr_data_r[INJ_ARM];
         inject_r.ram   <= ram_e'(wr_data_r[INJ_RAM_LSB+:2]);
@@ -532,18 +542,23 @@ module lbo_regs
         inject_r.bit0  <= wr_data_r[INJ_BIT0_LSB+:ECC_BIT_W];
         inject_r.bit1  <= wr_data_r[INJ_BIT1_LSB+:ECC_BIT_W];
         inject_r.two   <= wr_data_r[INJ_TWO];
-      end else if (i_inject_used) begin
+      end else if (inject_spent) begin
         inject_r.armed <= 1'b0;
       end
       if (inject_arm) begin
         inject_done_r <= 1'b0;
-      end else if (i_inject_used) begin
+      end else if (inject_spent) begin
         inject_done_r <= 1'b1;
       end
     end
   end
 
-  assign o_inject = inject_r;
+  always_comb begin
+    inject_out       = inject_r;
+    inject_out.armed = inject_r.armed && !inject_spent;
+  end
+
+  assign o_inject = inject_out;
 
   // INTERRUPT
   logic [IRQ_BITS-1:0] irq_event;
@@ -674,8 +689,8 @@ module lbo_regs
           inject_r.chunk,
           inject_r.bank,
           inject_r.ram,
-          inject_done_r,
-          inject_r.armed
+          inject_done_r || inject_spent,
+          inject_out.armed
         });
       end
       REG_VERSION: read_word = BLOCK_VERSION;
@@ -780,7 +795,7 @@ module lbo_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_ack |-> wr_state_r == WR_ARM)
   else $error("arm acknowledge without a request");
   a_inject_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inject_used |-> o_inject.armed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inject_used |-> $past(o_inject.armed))
   else $error("injection applied while disarmed");
   a_mem_report_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -109,9 +109,10 @@ module tb_lbo_gf2_elim;
     else if (inject_used) inject_off <= 1'b1;
   end
 
+  // The register file masks the armed bit in the cycle of the used pulse.
   always_comb begin
     inject_port       = inject;
-    inject_port.armed = inject.armed && !inject_off;
+    inject_port.armed = inject.armed && !inject_off && !inject_used;
   end
 
   lbo_osd0 u_osd0 (
@@ -246,7 +247,7 @@ module tb_lbo_gf2_elim;
   // COLUMN STORE CHECKS
   // A full word is written two cycles after the step of its eighth entry, a
   // part word two cycles after the last step, and the first word written
-  // takes the injection. Every word is then read back with all chunks counted.
+  // takes the injection, with the used pulse a cycle later. Every word is then read back with all chunks counted.
   function automatic bit flip_stored(input int chunk, input int bit_pos);
     int data_w;
     data_w = CSTORE_WORD_W - chunk * ECC_DATA_W;
@@ -262,6 +263,9 @@ module tb_lbo_gf2_elim;
     bit injected;
     for (int k = 0; k < case_n; k++) if (!exp_pivot[k]) nonpivot.push_back(k);
     words = (nonpivot.size() + EVALUATORS - 1) / EVALUATORS;
+
+    // A used pulse for a word written in the last cycle comes a cycle later
+    @(negedge clk);
 
     if (write_cycle.size() != words) begin
       fail($sformatf("%0d column store writes, expected %0d", write_cycle.size(), words));
@@ -281,7 +285,7 @@ module tb_lbo_gf2_elim;
       end
     end
     injected = words > 0 && int'(inject.chunk) < CSTORE_CHUNKS;
-    if (inject_cycle.size() != int'(injected) || (injected && inject_cycle[0] != write_cycle[0])) begin
+    if (inject_cycle.size() != int'(injected) || (injected && inject_cycle[0] != write_cycle[0] + 1)) begin
       fail($sformatf("injection used %0d times, expected %0d", inject_cycle.size(), injected));
     end
     if (injected) begin
