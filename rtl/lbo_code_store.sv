@@ -290,10 +290,15 @@ module lbo_code_store
     mem_flag_t [SCHED_CHUNKS-1:0] chunk_flag;
 
     for (genvar c = 0; c < SCHED_CHUNKS; c++) begin : g_sched
-      logic                  chunk_wr;
-      logic [SCHED_UNIT-1:0] chunk_use;
+      logic                    chunk_wr;
+      logic [CHUNK_ADDR_W-1:0] chunk_addr;
+      logic [  SCHED_UNIT-1:0] chunk_use;
 
-      assign chunk_wr = sched_wr[b] && (wr_chunk == c[CHUNK_W-1:0]);
+      // Each sub-RAM selects its own address and write enable from its own
+      // write, so the read request does not drive every macro pin of the bank
+      // through one net.
+      assign chunk_wr   = sched_wr[b] && (wr_chunk == c[CHUNK_W-1:0]);
+      assign chunk_addr = chunk_wr ? CHUNK_ADDR_W'(wr_addr) : CHUNK_ADDR_W'(i_sched_rd_addr);
 
       // The tail of a slot past the used words counts nowhere.
       for (genvar j = 0; j < SCHED_UNIT; j++) begin : g_use
@@ -312,8 +317,8 @@ module lbo_code_store
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
           .i_ce        (sched_rd[b] || chunk_wr),
-          .i_we        (!sched_rd[b]),
-          .i_addr      (sched_rd[b] ? CHUNK_ADDR_W'(i_sched_rd_addr) : CHUNK_ADDR_W'(wr_addr)),
+          .i_we        (chunk_wr),
+          .i_addr      (chunk_addr),
           .i_wdata     (CHUNK_BITS'(wr_data[SCHED_UNIT-1:0])),
           .i_wcheck    (wr_check[SCHED_UNIT-1:0]),
           .i_flip_en   (sched_flip[b] && (wr_chunk == c[CHUNK_W-1:0])),
