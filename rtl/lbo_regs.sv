@@ -513,10 +513,10 @@ module lbo_regs
   // A new arm wins over the disarm of an injection applied in the same cycle.
   // The armed bit reaches the writers a cycle after the write, so a RAM write
   // in the cycle the arm takes effect is never injected.
-  // i_inject_used comes a cycle after the injected write. In that cycle the
-  // armed bit is masked on its way out and in the readback, so the writers
-  // and software see the disarm when they did with a same-cycle pulse. A pulse
-  // after an arm took effect belongs to the old arm and is ignored.
+  // i_inject_used arrives a cycle after the injected write. The armed bit is
+  // masked in that cycle, at the port and in the readback, so the writers and
+  // software see the injection disarmed from the cycle after the write. A
+  // pulse that follows a new arm belongs to the old one and is ignored.
   mem_inject_t inject_r;
   mem_inject_t inject_out;
   logic        inject_done_r;
