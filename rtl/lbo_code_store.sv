@@ -269,7 +269,20 @@ module lbo_code_store
     end
   end
 
-  assign o_inject_used = (|sched_inject) || (|dense_inject) || (|adj_inject);
+  // The used pulse leaves a cycle after the write, from a flop, to keep the read
+  // requests and i_inject off a path to the register file. lbo_regs masks the
+  // armed bit in that cycle.
+  logic inject_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_used_r <= 1'b0;
+    end else begin
+      inject_used_r <= (|sched_inject) || (|dense_inject) || (|adj_inject);
+    end
+  end
+
+  assign o_inject_used = inject_used_r;
 
   // BANK RAMS
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -277,10 +290,15 @@ module lbo_code_store
     mem_flag_t [SCHED_CHUNKS-1:0] chunk_flag;
 
     for (genvar c = 0; c < SCHED_CHUNKS; c++) begin : g_sched
-      logic                  chunk_wr;
-      logic [SCHED_UNIT-1:0] chunk_use;
+      logic                    chunk_wr;
+      logic [CHUNK_ADDR_W-1:0] chunk_addr;
+      logic [  SCHED_UNIT-1:0] chunk_use;
 
-      assign chunk_wr = sched_wr[b] && (wr_chunk == c[CHUNK_W-1:0]);
+      // Each sub-RAM selects its own address and write enable from its own
+      // write, so the read request does not drive every macro pin of the bank
+      // through one net.
+      assign chunk_wr   = sched_wr[b] && (wr_chunk == c[CHUNK_W-1:0]);
+      assign chunk_addr = chunk_wr ? CHUNK_ADDR_W'(wr_addr) : CHUNK_ADDR_W'(i_sched_rd_addr);
 
       // The tail of a slot past the used words counts nowhere.
       for (genvar j = 0; j < SCHED_UNIT; j++) begin : g_use
@@ -299,8 +317,8 @@ module lbo_code_store
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
           .i_ce        (sched_rd[b] || chunk_wr),
-          .i_we        (!sched_rd[b]),
-          .i_addr      (sched_rd[b] ? CHUNK_ADDR_W'(i_sched_rd_addr) : CHUNK_ADDR_W'(wr_addr)),
+          .i_we        (chunk_wr),
+          .i_addr      (chunk_addr),
           .i_wdata     (CHUNK_BITS'(wr_data[SCHED_UNIT-1:0])),
           .i_wcheck    (wr_check[SCHED_UNIT-1:0]),
           .i_flip_en   (sched_flip[b] && (wr_chunk == c[CHUNK_W-1:0])),
@@ -461,7 +479,8 @@ module lbo_code_store
   ))
   else $error("injection applied to two writes in one cycle");
   a_inject_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_used |-> !wr_drop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|{sched_inject, dense_inject, adj_inject}) |-> !wr_drop)
   else $error("injection applied to a dropped write");
 `endif
 
