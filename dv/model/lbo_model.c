@@ -722,7 +722,7 @@ static void compact(void)
       job_t *j = &g.jobs[x];
       if (archive_count + j->report_count > archive_size) {
         archive_size = 2 * (archive_size + j->report_count);
-        archive = realloc(archive, sizeof(mem_report_t) * (size_t)archive_size);
+        archive = (mem_report_t *)realloc(archive, sizeof(mem_report_t) * (size_t)archive_size);
       }
       if (!j->report_count) continue;
       memcpy(archive + archive_count, j->reports, sizeof(mem_report_t) * (size_t)j->report_count);
@@ -1516,7 +1516,7 @@ static int reports_all(u64 t, mem_report_t ***out)
   for (int x = 0; x < g.tm.job_count; x++) n += g.jobs[x].report_count;
   if (n > size) {
     size = 2 * n;
-    list = realloc(list, sizeof(*list) * (size_t)size);
+    list = (mem_report_t **)realloc(list, sizeof(*list) * (size_t)size);
   }
   n = 0;
   for (int i = 0; i < archive_count; i++) list[n++] = &archive[i];
