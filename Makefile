@@ -27,15 +27,17 @@ elab-%:
 	@mkdir -p $(OUT)
 	cd rtl && $(ELAB_CHECK) lbo_$*.f
 
-# FORMAL, JOB PATH OF THE SMALL BUILD
-# Bounded proofs from reset; dv/formal/README.rst gives each depth.
-FORMAL_TASKS := release release_step fallback ownership record reach
+# FORMAL, JOB PATH OF THE SMALL BUILD AND THE SECDED CODE
+# Bounded proofs; dv/formal/README.rst gives each depth. Tasks named ecc_*
+# are in lbo_ecc.sby, the others in lbo_job.sby.
+FORMAL_TASKS := release release_step fallback ownership record reach ecc_wide ecc_narrow
 FORMAL_JOBS ?= $(JOBS)
 
 formal:
 	@mkdir -p $(OUT)/formal
 	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
-	  'if cd dv/formal && TMPDIR=/tmp timeout 1200 sby -f -d ../../$(OUT)/formal/{} lbo_job.sby {} \
+	  'case {} in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \
+	  if cd dv/formal && TMPDIR=/tmp timeout 1200 sby -f -d ../../$(OUT)/formal/{} $$file {} \
 	  > ../../$(OUT)/formal/{}.log 2>&1; then echo "PASS {}"; else echo "FAIL {}"; fi' \
 	  | tee $(OUT)/formal/summary.txt
 	@pass=$$(grep -c '^PASS' $(OUT)/formal/summary.txt); \
