@@ -27,6 +27,9 @@ UNIT_TESTS = {
     "lbo_gf2_elim": "unit small gf2_elim 1",
     "lbo_osd_cs": "unit small osd_cs 1",
     "lbo_cs_eval": "unit small osd_cs 1",
+    "lbo_ecc_enc": "unit small ecc 1",
+    "lbo_ecc_dec": "unit small ecc 1",
+    "lbo_ram_ecc": "unit small ecc 1",
 }
 TOP_TEST = "top small smoke 1"
 
@@ -639,6 +642,9 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows the table holds after the draw")
     parser.add_argument("--files", default=os.path.join(ROOT, "rtl", "lbo_small.f"))
     parser.add_argument("--list", action="store_true", help="print the eligible lines and stop")
+    parser.add_argument(
+        "--units", nargs="+", metavar="UNIT", help="draw only from these units, for example new ones"
+    )
     args = parser.parse_args()
 
     order = read_operators()
@@ -648,7 +654,14 @@ def main():
             os.path.join(rtl, name) for name in sorted(os.listdir(rtl)) if name.endswith(".sv")
         )
     )
-    rows = pool(unit_files(args.files), order)
+    files = unit_files(args.files)
+    if args.units:
+        known = {os.path.splitext(os.path.basename(path))[0] for path in files}
+        unknown = sorted(set(args.units) - known)
+        if unknown:
+            sys.exit(f"not in {args.files}: {' '.join(unknown)}")
+        files = [path for path in files if os.path.splitext(os.path.basename(path))[0] in args.units]
+    rows = pool(files, order)
     if args.list:
         for unit, path, number, kind, text, found in rows:
             print(f"{kind}\t{path}:{number}\t{len(found)}\t{text.strip()}")
