@@ -2,6 +2,7 @@
 module lbo_ram_1p #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 256,
+    parameter  bit HOLD   = 1'b1,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,

@@ -1,7 +1,7 @@
 # The PARAM write carries an address that only the code store can ignore, so
 # the proof runs on the code store with its table port inside.
 [gold]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_tbl_axi.sv rtl/lbo_bank_switch.sv rtl/lbo_code_store.sv dv/mutants/eqy/lbo_ram_1p_pins.sv --top lbo_code_store
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_ecc_enc.sv rtl/lbo_ecc_dec.sv rtl/lbo_ram_ecc.sv rtl/lbo_tbl_axi.sv rtl/lbo_bank_switch.sv rtl/lbo_code_store.sv dv/mutants/eqy/lbo_ram_1p_pins.sv --top lbo_code_store
 hierarchy -top lbo_code_store
 flatten
 expose -input w:*.o_rdata
@@ -12,7 +12,7 @@ expose -evert-dff t:$dff w:u_tbl_axi.unit_addr_r w:u_tbl_axi.wr_addr_r w:u_tbl_a
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv mutant/rtl/lbo_tbl_axi.sv rtl/lbo_bank_switch.sv rtl/lbo_code_store.sv dv/mutants/eqy/lbo_ram_1p_pins.sv --top lbo_code_store
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_ecc_enc.sv rtl/lbo_ecc_dec.sv rtl/lbo_ram_ecc.sv mutant/rtl/lbo_tbl_axi.sv rtl/lbo_bank_switch.sv rtl/lbo_code_store.sv dv/mutants/eqy/lbo_ram_1p_pins.sv --top lbo_code_store
 hierarchy -top lbo_code_store
 flatten
 expose -input w:*.o_rdata
