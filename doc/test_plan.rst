@@ -200,7 +200,20 @@ bp        small (2 seeds),      the reference model's BP trace, with reset and
           layout, full          abort in mid-job, and planted schedule flags
 gf2_elim  small, layout, full   vectors generated with galois
 osd_cs    small, layout, full   a behavioural model of the sweep's group order
+ecc       small                 the testbench's own encoder and decoder of the
+                                specification's code, and a model of the
+                                stored codewords for the RAM wrapper
 ========= ===================== ===============================================
+
+The ecc test covers the chunk widths 64, 60 (adjacency), 32 (dense image of
+the small build) and the last column-store chunk of each build (48, 56 and
+8 bits). At each width it checks the check bits of 1,000 random words, every
+single-bit error of 18 words, every pair of stored bits on two words, 4,000
+random pairs and all 256 syndromes on four words, padding columns included.
+The RAM wrapper runs at 64 x 256 in 64-bit chunks, 8 x 368 with a 48-bit last
+chunk and 8 x 480 in 60-bit chunks, with random writes, reads, use masks and
+injections. The proof harness of dv/formal runs there too, as concurrent
+assertions on random input.
 
 Corner cases of the requirements
 --------------------------------
