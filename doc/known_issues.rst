@@ -133,15 +133,18 @@ Verification gaps
        other than the last admitted one cannot be placed, and the test fails
        with that message. The memory tests arm the column store with at most
        one job ahead.
-   * - Table write cycle outside the specification
-     - The specification fixes the arm cycle against a stored write, but not
-       the cycle in which a table unit is stored. The testbench takes the
-       cycle after the unit's last beat, as the microarchitecture gives, which
-       matters only for an arm within a cycle of a unit write
-       (mem_inject_traffic arms at random during bursts).
-   * - Points the specification leaves open
-     - The memory tests take these readings, which the RTL also follows: an
-       adjacency act at E counts although E is after the cutoff (the cutoff
-       rule is read as applying to the engine acts), and the load reads the
-       dense image in sorted order for the first event of its act
-       (mem_first_event).
+   * - Memory-error paths outside the formal proofs
+     - The job-path proofs tie the engines' and the egress's memory acts to
+       zero, so the UE outcomes (no handover, an engine freed at the act,
+       a void H.e check) are checked in simulation only, against the
+       reference model.
+   * - SECDED proof on zero data
+     - The bounded proof of the code (ecc_wide, ecc_narrow) places every
+       single and double error on the zero codeword and shows separately that
+       the decoder equals the reference code on every codeword, which covers
+       all data because the code is linear. Runs with free data under the
+       errors gave no answer within 5 minutes (dv/formal/README.rst).
+   * - Schedule acts after C_0 only in the unit test
+     - Every pass reads every slot below L from a locked bank, so at the top
+       level a schedule error always acts at C_0. Acts at a later check pass
+       or at a variable pass are checked only by the BP unit test.
