@@ -117,7 +117,9 @@ module tb_lbo_bp;
     mem_flag_t flag;
     index = (start === 1'b1) ? 0 : read_index;
     flag  = '0;
-    if (sched_rd_en === 1'b1) begin
+    // Reads are checked out of reset only, because a random start state can
+    // show one before the first reset edge.
+    if (sched_rd_en === 1'b1 && rst_n === 1'b1) begin
       if (sched_rd_use !== (int'(sched_rd_addr) < job_len)) begin
         fail($sformatf(
              "o_sched_rd_use %b on a read of slot %0d at L = %0d",
