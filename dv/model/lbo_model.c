@@ -584,9 +584,11 @@ typedef struct {
 /* A reported act: one count, one capture offer and, for a UE, one record. */
 typedef struct {
   u64 cycle;
+  u64 t_record;                       /* time base in its record, the cycle before the act */
   int ue, slot, id;
   mem_event_t ev;
   int popped;
+  int moved;                          /* moved by the step being handled */
 } mem_report_t;
 
 /* One write of MEM_INJECT, in force from the cycle after t. */
@@ -966,6 +968,7 @@ static void job_act(job_t *j, u64 t, const mem_event_t *ce, const mem_event_t *u
     mem_report_t *r = &j->reports[j->report_count++];
     memset(r, 0, sizeof(*r));
     r->cycle = t;
+    r->t_record = t - 1;
     r->ue = kind;
     r->slot = j->slot;
     r->id = j->id;
@@ -1250,8 +1253,12 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
       job_t *j = &g.jobs[x];
       if (j->released) j->check_end = j->check_end >= step_cycle ? j->check_end + (u64)shift : 0;
       for (int r = 0; r < j->report_count; r++)
-        if (j->reports[r].ev.ram == RAM_ADJ && j->reports[r].cycle >= step_cycle)
+        if (j->reports[r].ev.ram == RAM_ADJ && j->reports[r].cycle >= step_cycle) {
+          /* An act in the step cycle itself records the time base before the step */
+          if (j->reports[r].cycle > step_cycle) j->reports[r].t_record += (u64)shift;
           j->reports[r].cycle += (u64)shift;
+          j->reports[r].moved = 1;
+        }
       if (j->flushed) j->flush_t = 0;
     }
     g.check_prev = g.check_prev >= step_cycle ? g.check_prev + (u64)shift : 0;
@@ -1300,6 +1307,31 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
    the time bases of the cycle before it and of its own cycle, and flushes in the
    next cycle, which sends no header. Records carry the time base of the cycle
    before the flush cycle. */
+/* After a step, the reports, records, injections and clears that lie before it are moved
+   onto the new time base, so that reads after a backward step still find them in order.
+   Records keep the time base they were written with. */
+static void rebase_past(long long shift)
+{
+  for (int i = 0; i < archive_count; i++) archive[i].cycle += (u64)shift;
+  for (int x = 0; x < g.tm.job_count; x++) {
+    job_t *j = &g.jobs[x];
+    for (int r = 0; r < j->report_count; r++) {
+      if (!j->reports[r].moved) j->reports[r].cycle += (u64)shift;
+      j->reports[r].moved = 0;
+    }
+    if (j->cs_last_write) j->cs_last_write += (u64)shift;
+    for (int w = 0; w < LBO_N_LIMIT / 8; w++)
+      if (j->cs_write[w]) j->cs_write[w] += (u64)shift;
+  }
+  for (int i = g.record_head; i < g.tm.record_count; i++) g.records[i].cycle += (u64)shift;
+  for (int i = 0; i < g.inj_count; i++) {
+    g.inj[i].t += (u64)shift;
+    if (g.inj[i].used) g.inj[i].t_used += (u64)shift;
+  }
+  for (int which = 0; which < 4; which++)
+    for (int i = 0; i < g.clear_count[which]; i++) g.clear_t[which][i] += (u64)shift;
+}
+
 static void flush_event(u64 t_prev, u64 t, int reason)
 {
   int step = reason == LBO_RSN_FLUSH_TIME;
@@ -1347,6 +1379,7 @@ static void flush_event(u64 t_prev, u64 t, int reason)
     }
     g.floor_valid = 0;
     g.now = t;
+    if (shift) rebase_past(shift);
   } else {
     g.now = max_u64(g.now, t);
   }
@@ -1542,6 +1575,8 @@ static int report_before(const mem_report_t *a, const mem_report_t *b)
   return a->cycle < b->cycle || (a->cycle == b->cycle && a->slot < b->slot);
 }
 
+void lbo_model_records_at(unsigned long long t) { advance_releases(max_u64(g.now, t)); }
+
 int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t)
 {
   mem_report_t **list;
@@ -1554,7 +1589,7 @@ int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t)
     mem->popped = 1;
     *reason = 10 + mem->ev.ram;
     *job_id = mem->id;
-    *t = mem->cycle - 1;
+    *t = mem->t_record;
     return 1;
   }
   if (!r) return 0;

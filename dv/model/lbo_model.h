@@ -81,6 +81,9 @@ int lbo_model_next_release(int *job_id, unsigned long long *release, int *status
                            int *iters, int *rank, int *scored, svBitVecVal *correction);
 int lbo_model_peek_release_time(unsigned long long *release);
 int lbo_model_next_record(int *reason, int *job_id, unsigned long long *t);
+/* Places the adjacency acts of the jobs released by time t, so that next_record gives every
+   record a read in cycle t can find. */
+void lbo_model_records_at(unsigned long long t);
 /* Reason of the last frame as it now stands (0 admitted), which a later flush
    or step can change. */
 int lbo_model_last_reason(void);

@@ -28,6 +28,7 @@ import "DPI-C" function int lbo_model_next_release(output int job_id,
 import "DPI-C" function int lbo_model_peek_release_time(output longint unsigned release_time);
 import "DPI-C" function int lbo_model_next_record(output int reason, output int job_id,
                                                  output longint unsigned t);
+import "DPI-C" function void lbo_model_records_at(input longint unsigned t);
 import "DPI-C" function int lbo_model_last_reason();
 import "DPI-C" function int lbo_model_bp_trace(input int bank, input bit [255:0] syndrome,
                                               input int k, output bit [511:0] hd,
