@@ -680,6 +680,18 @@ class lbo_tb_scoreboard;
   // TABLE PORT
   // Every unit is stored in the cycle after its last beat. The model learns of the stored
   // units at the response, when BRESP tells a refused burst from a written one.
+  // The logic runs through the first cycle of reset, so a table burst that reset cuts off
+  // keeps the units it stored before, although no response comes. A burst that the lock
+  // would refuse stores none.
+  function void store_cut_units();
+    if (tb_shape_ok && !tb_locked)
+      foreach (tb_store_time[k]) begin
+        if (!tb_store_good[k]) continue;
+        lbo_model_table_store(tb_store_time[k], int'(tb_addr[16]), tb_store_offset[k], tb_unit);
+        table_units_stored++;
+      end
+  endfunction
+
   function void watch_table(longint unsigned t);
     logic [15:0] offset;
     int          base;
@@ -770,7 +782,11 @@ class lbo_tb_scoreboard;
       t = vif.cb.time_base;
 
       if (!vif.cb.rst_n) begin
-        if (!in_reset) clear_state();
+        if (!in_reset) begin
+          watch_table(t);
+          store_cut_units();
+          clear_state();
+        end
         in_reset    = 1;
         idle_cycles = 0;
         continue;

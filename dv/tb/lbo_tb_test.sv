@@ -250,6 +250,7 @@ class lbo_tb_test;
     int                     job_id;
     longint unsigned        t;
     rd(REG_ERR_STATUS, status);
+    lbo_model_records_at(sb.last_read_time);
     for (int k = 0; k < int'(status[4:0]); k++) begin
       rd(REG_ERR_HEAD, head);
       rd(REG_ERR_TIME_LO, lo);
