@@ -24,6 +24,7 @@ module lbo_tb_cover_mixed
   bit                                               in_reset_prev = 1'b1;
   bit                                               pending_prev = 1'b0;
   longint unsigned                                  flush_time_prev = 0;
+  bit                                               inject_done_prev = 1'b0;
 
   // A header or data beat on the port in the cycle just handled
   function automatic int port_phases();
@@ -73,7 +74,12 @@ module lbo_tb_cover_mixed
         if (!sb.pending && pending_prev && sb.prev_expected_valid &&
             sb.prev_expected == sb.retire_time)
           land(MIX_SWITCH, phases_last);
+
+        // Injection applied to a stored write in the cycle just handled
+        if ((lbo_model_inject_status(sb.prev_time + 1) & 2) && !inject_done_prev)
+          land(MIX_INJECT, phases_now);
       end
+      inject_done_prev = !sb.in_reset && (lbo_model_inject_status(sb.prev_time + 1) & 2);
       flush_time_prev = sb.last_flush_cycle_time;
       pending_prev    = sb.pending;
 

@@ -1,4 +1,5 @@
-// Random traffic mixed with time-base steps, flushes, bank switches, lost beats and resets.
+// Random traffic mixed with time-base steps, flushes, bank switches, lost beats, resets and
+// injected memory errors.
 
 typedef class lbo_tb_test;
 
@@ -10,10 +11,11 @@ typedef enum int {
   MIX_FLUSH,
   MIX_SWITCH,
   MIX_TREADY,
-  MIX_RESET
+  MIX_RESET,
+  MIX_INJECT
 } lbo_tb_mix_event_e;
 
-localparam int MIX_KINDS = 6;
+localparam int MIX_KINDS = 7;
 localparam int MIX_PH_WAIT = 0;
 localparam int MIX_PH_BP = 1;
 localparam int MIX_PH_ELIM = 2;
@@ -45,6 +47,13 @@ class lbo_tb_mixed;
   semaphore sequence_lock;  // register sequences that a reset must not split
   semaphore table_lock;  // held by a switch from its arm until it ends
   int resets;
+  semaphore frame_lock;  // held by a column-store arm, so that no job is admitted meanwhile
+  bit hold[2];  // bank kept from background rewrites until a job of it has left
+  bit carry[2];  // injection armed for the next background pass of the bank
+  int injected[4][2];  // by RAM, single and double
+  int injections_reset;  // armed injections that a reset cleared
+  int missed;  // injections that found no write to aim at
+  bit frames_done;
   int before_reset[string];  // scoreboard tallies that a reset clears
   longint unsigned cycle;
   longint unsigned last_header_cycle[2];
@@ -55,6 +64,7 @@ class lbo_tb_mixed;
     step_lock     = new(1);
     sequence_lock = new(1);
     table_lock    = new(1);
+    frame_lock    = new(1);
     for (int k = 0; k < MIX_KINDS; k++) requests[k] = new();
   endfunction
 
@@ -66,7 +76,8 @@ class lbo_tb_mixed;
       MIX_FLUSH:        return "flush";
       MIX_SWITCH:       return "switch";
       MIX_TREADY:       return "tready";
-      default:          return "reset";
+      MIX_RESET:        return "reset";
+      default:          return "inject";
     endcase
   endfunction
 
@@ -87,13 +98,14 @@ class lbo_tb_mixed;
   function void read_knobs();
     int value;
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
-    rate = '{10, 10, 10, 10, 15, 10};
+    rate = '{10, 10, 10, 10, 15, 10, 50};
     if ($value$plusargs("MIX_STEP_FORWARD=%d", value)) rate[MIX_STEP_FORWARD] = value;
     if ($value$plusargs("MIX_STEP_BACK=%d", value)) rate[MIX_STEP_BACK] = value;
     if ($value$plusargs("MIX_FLUSH=%d", value)) rate[MIX_FLUSH] = value;
     if ($value$plusargs("MIX_SWITCH=%d", value)) rate[MIX_SWITCH] = value;
     if ($value$plusargs("MIX_TREADY=%d", value)) rate[MIX_TREADY] = value;
     if ($value$plusargs("MIX_RESET=%d", value)) rate[MIX_RESET] = value;
+    if ($value$plusargs("MIX_INJECT=%d", value)) rate[MIX_INJECT] = value;
   endfunction
 
   // Each kind gets rate x jobs / 100 events, each requested after a random job. Resets come
@@ -167,7 +179,8 @@ class lbo_tb_mixed;
       MIX_FLUSH:        flush();
       MIX_SWITCH:       switch_banks();
       MIX_TREADY:       drop_ready();
-      default:          reset_block();
+      MIX_RESET:        reset_block();
+      default:          inject();
     endcase
     performed[kind]++;
   endtask
@@ -236,6 +249,8 @@ class lbo_tb_mixed;
     sequence_lock.get();
     resets++;
     keep_tallies();
+    if (lbo_model_inject_status(t.now()) & 1) injections_reset++;
+    carry  = '{0, 0};
     length = $urandom_range(1, 8);
     if (t.sb.verbose) t.sb.note($sformatf("reset for %0d cycles", length));
     t.sys.rst_n <= 1'b0;
@@ -260,6 +275,138 @@ class lbo_tb_mixed;
     t.ctl.write(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, resp);
     t.ctl.write(lbo_tb_test::REG_CTRL, 32'h1, resp);
   endtask
+
+  // ERROR INJECTION
+  // One or two bits, a data bit and a check bit for a double, in a random RAM.
+  task inject();
+    int ram;
+    int bit0;
+    int bit1;
+    bit armed;
+    ram  = $urandom_range(3);
+    bit0 = ($urandom_range(3) == 0) ? 64 + $urandom_range(7) : $urandom_range(31);
+    bit1 = -1;
+    if ($urandom_range(1)) begin
+      bit1 = 64 + $urandom_range(7);
+      if (bit1 == bit0) bit1 = (bit0 == 71) ? 64 : bit0 + 1;
+    end
+    if (ram == lbo_tb_test::RAM_CSTORE) inject_column_store(bit0, bit1, armed);
+    else inject_table(ram, bit0, bit1, armed);
+    if (armed) injected[ram][bit1>=0]++;
+    else missed++;
+  endtask
+
+  // A table error goes into a counted chunk of the inactive bank, stored by a rewrite of its
+  // unit or by the next background pass. A rewrite is aimed like the other events, about
+  // 16 cycles being its arm and burst. The bank is then held from background rewrites until
+  // one of its jobs has left, because the next pass would otherwise clean the word before
+  // any job reads it. Half of them are followed by a switch to that bank.
+  task inject_table(int ram, int bit0, int bit1, output bit armed);
+    longint unsigned x;
+    int              bank;
+    int              word;
+    int              chunk;
+    bit              rewrite;
+    armed   = 0;
+    rewrite = $urandom_range(1);
+    table_lock.get();
+    for (int tries = 0; tries < 100 && !armed; tries++) begin
+      if (rewrite && tries == 0) aim(16, x);
+      bank = 1 - t.sb.active_bank;
+      if (bank_quiet(bank)) begin
+        sequence_lock.get();
+        if (bank == 1 - t.sb.active_bank && bank_quiet(bank)) begin
+          t.pick_target(code[bank], ram, word, chunk);
+          if (t.sb.verbose)
+            t.sb.note($sformatf(
+                      "inject RAM %0d bank %0d word %0d chunk %0d bits %0d %0d",
+                      ram,
+                      bank,
+                      word,
+                      chunk,
+                      bit0,
+                      bit1
+                      ));
+          t.inject_arm(ram, bank, chunk, bit0, bit1);
+          if (rewrite) begin
+            t.rewrite_unit(code[bank], bank, ram, word, chunk);
+            hold[bank] = 1;
+          end else begin
+            carry[bank] = 1;
+          end
+          armed = 1;
+        end
+        sequence_lock.put();
+      end
+      if (!armed) t.cycles(50);
+    end
+    table_lock.put();
+    if (armed && $urandom_range(1)) switch_banks();
+  endtask
+
+  // The model can place a column-store arm only while no job but the last admitted one has
+  // writes to come. The arm is made past the last job's handover, which lies at least
+  // `lead` cycles before its first write, or while no job is in flight, and frames are held
+  // back until it has taken effect. Late in a try it is made with nothing in flight alone,
+  // and then lands in the next job that writes the column store.
+  task inject_column_store(int bit0, int bit1, output bit armed);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned target;
+    int              lead;
+    int              chunk;
+    int              words;
+    chunk = $urandom_range(lbo_pkg::CSTORE_CHUNKS - 1);
+    lead  = 5 * lbo_pkg::N_MAX / 4 + 22;
+    armed = 0;
+    for (int tries = 0; tries < 300 && !armed && !t.sb.watchdog_fired; tries++) begin
+      frame_lock.get();
+      t.cycles(3);
+      first = lbo_model_cstore_write(0);
+      words = 0;
+      while (words < lbo_pkg::N_MAX / 8 && lbo_model_cstore_write(words) != 0) words++;
+      last = (words > 0) ? lbo_model_cstore_write(words - 1) : 0;
+
+      // Wait for the handover when it is near
+      if (first != 0 && first > t.now() + longint'(lead) && first < t.now() + longint'(lead) + 1000)
+        t.cycles(int'(first - t.now()) - lead + 1);
+      if (first != 0 && t.now() + longint'(lead) > first && last > t.now() + 20) begin
+        target = lbo_model_cstore_write($urandom_range(words - 1));
+        if (target > t.now() + 20) t.cycles($urandom_range(int'(target - t.now()) - 20));
+        arm_column_store(chunk, bit0, bit1);
+        armed = 1;
+      end else if (tries >= 100 && idle(40)) begin
+        arm_column_store(chunk, bit0, bit1);
+        armed = 1;
+      end
+      frame_lock.put();
+      if (!armed) t.cycles(40);
+    end
+
+    // The next MEM_INJECT write would replace an arm still in force, which the model cannot
+    // place while an earlier job has column-store writes to come, so the thread waits for the
+    // write that takes it, or for the end of the frames and of every job.
+    while (!t.sb.watchdog_fired && (lbo_model_inject_status(
+        t.now()
+    ) & 1) && !(frames_done && idle(
+        40
+    )))
+      t.cycles(20);
+  endtask
+
+  task arm_column_store(int chunk, int bit0, int bit1);
+    sequence_lock.get();
+    if (t.sb.verbose)
+      t.sb.note($sformatf("inject column store chunk %0d bits %0d %0d", chunk, bit0, bit1));
+    t.inject_arm(lbo_tb_test::RAM_CSTORE, 0, chunk, bit0, bit1);
+    sequence_lock.put();
+  endtask
+
+  // No job in flight from now for the cycles given, as the model predicts
+  function bit idle(int cycles);
+    for (int k = 0; k < cycles; k++) if (lbo_model_phases(t.now() + longint'(k)) != 0) return 0;
+    return 1;
+  endfunction
 
   // One thread per kind takes its requests in turn. A negative request ends it.
   task event_thread(int kind);
@@ -295,11 +442,13 @@ class lbo_tb_mixed;
     while (!t.background_stop) begin
       table_lock.get();
       bank = 1 - t.sb.active_bank;
-      if (bank_quiet(bank)) begin
+      if (!hold[bank] && bank_quiet(bank)) begin
         resets_before = resets;
         t.tbl.load(code[bank], bank, errors);
         if (errors > 0 && resets == resets_before && !t.tbl.reset_cut)
           t.sb.fail($sformatf("%0d table bursts refused writing inactive bank %0d", errors, bank));
+        if (carry[bank]) hold[bank] = 1;
+        carry[bank] = 0;
       end
       table_lock.put();
       t.cycles($urandom_range(20, 200));
@@ -311,8 +460,10 @@ class lbo_tb_mixed;
     while (!stop_watch) begin
       t.cycles(1);
       cycle++;
-      if (t.sb.vif.cb.rst_n && t.sb.vif.cb.cor_tvalid && t.sb.vif.cb.cor_tuser == 4'd0)
+      if (t.sb.vif.cb.rst_n && t.sb.vif.cb.cor_tvalid && t.sb.vif.cb.cor_tuser == 4'd0) begin
         last_header_cycle[t.sb.vif.cb.cor_tdata[20]] = cycle;
+        hold[t.sb.vif.cb.cor_tdata[20]] = 0;
+      end
     end
   endtask
 
@@ -340,9 +491,17 @@ class lbo_tb_mixed;
     return f;
   endfunction
 
+  // Memory registers too, now and then, with the captures and IRQ bits sometimes cleared.
+  // The model learns of a stored table unit only at its burst's response, so the check
+  // takes the table lock, and is skipped while a burst may be on its way.
   task check_records();
     sequence_lock.get();
     t.check_records();
+    if (performed[MIX_INJECT] > 0 && $urandom_range(3) == 0 && table_lock.try_get()) begin
+      t.check_mem_regs();
+      if ($urandom_range(1)) t.mem_clear_all();
+      table_lock.put();
+    end
     sequence_lock.put();
   endtask
 
@@ -367,7 +526,8 @@ class lbo_tb_mixed;
 
   // REPORT
   function void report();
-    int hit;
+    string ram_names[4] = '{"sched", "dense", "adj", "cstore"};
+    int    hit;
     for (int k = 0; k < MIX_KINDS; k++) begin
       t.measure({"planned_", kind_name(k)}, planned[k]);
       t.measure({"performed_", kind_name(k)}, performed[k]);
@@ -380,6 +540,15 @@ class lbo_tb_mixed;
     end
     t.measure("bins_hit", hit);
     t.measure("bins", MIX_KINDS * MIX_AIMED_PHASES);
+    foreach (ram_names[ram]) begin
+      t.measure({"armed_", ram_names[ram], "_single"}, injected[ram][0]);
+      t.measure({"armed_", ram_names[ram], "_double"}, injected[ram][1]);
+    end
+    t.measure("inject_missed", missed);
+    t.measure("injections_reset", injections_reset);
+    t.measure("mem_ce_since_reset", lbo_model_mem_count(t.now() + 1, 0));
+    t.measure("mem_ue_since_reset", lbo_model_mem_count(t.now() + 1, 1));
+    t.measure("mem_flags", t.sb.mem_flags_seen);
 
     // Whole run, across resets
     keep_tallies();
@@ -423,7 +592,9 @@ class lbo_tb_mixed;
       f = next_frame();
       if ($urandom_range(3) == 0) t.wr(lbo_tb_test::REG_DELAY, $urandom_range(20, full + 50));
       else if ($urandom_range(3) == 0) t.wr(lbo_tb_test::REG_DELAY, full);
+      frame_lock.get();
       t.send(f);
+      frame_lock.put();
       for (int e = 0; e < MIX_KINDS; e++)
       foreach (after_job[e][n]) if (after_job[e][n] == k) void'(requests[e].try_put(k));
       t.cycles(gaps[($urandom_range(9)<8)?$urandom_range(5) : $urandom_range(7)]);
@@ -432,6 +603,7 @@ class lbo_tb_mixed;
     end
 
     // Every event ends before the checks at the end of the test
+    frames_done = 1;
     for (int e = 0; e < MIX_KINDS; e++) void'(requests[e].try_put(-1));
     while (!t.sb.watchdog_fired && (busy > 0 || requests_left())) t.cycles(1);
     t.background_stop = 1;
@@ -440,6 +612,7 @@ class lbo_tb_mixed;
     t.wr(lbo_tb_test::REG_DELAY, full);
     t.drain();
     check_irq();
+    t.check_mem_regs();
     active = 0;
     report();
   endtask
