@@ -824,6 +824,10 @@ class lbo_tb_scoreboard;
         switch_resolved_from = cycle + 2;
         lbo_model_time_step(prev_time, t);
         flush_jobs(cycle, prev_time + 1);
+
+        // The model moves its past onto the new time base, so units stored before the step
+        // and not yet answered move with it.
+        foreach (tb_store_time[k]) tb_store_time[k] += t - (prev_time + 1);
       end
       watch_syndrome(t);
       watch_table(t);
