@@ -116,23 +116,35 @@ Verification gaps
      - The tests of steps, flushes and resets around a release, a switch and
        an arm are directed and run on seed 1, some also on seed 2 or on the
        layout build (dv/tests/tests.txt). The mixed test combines these events
-       at random on 7 small and 3 layout seeds in CI and on 200 small seeds
+       at random on 8 small and 3 layout seeds in CI and on 200 small seeds
        outside it (make test-mixed), but it aims each event at a job phase,
        not at the exact cycles that the directed tests place.
    * - Phase bins of the mixed test need many seeds
-     - One seed hits 12 to 24 of the 48 event and phase bins. make coverage
+     - One seed hits 12 to 29 of the 56 event and phase bins. make coverage
        counts only the points of lbo_tb_cover.sv, so these bins are not part
        of its pass rule, and make test-mixed reports their union.
    * - Memory reports across a time-base step
      - The reference model moves the adjacency act of a released job onto the
-       new time base with its check, but no memory test combines a RAM error
-       with a step or with a reset inside a job.
+       new time base with its check, and its past reports, records,
+       injections and clears with the step. The mixed test combines RAM
+       errors with steps, flushes, switches and resets at random, but no
+       directed test places an act on the cycle of a step.
+   * - Table units of a burst cut by reset
+     - The scoreboard takes the units that a burst stored before a reset as
+       written, because no response comes for it. It judges the lock from the
+       active bank and a pending switch only, not from a job bound to the
+       bank, so a cut burst into a bank locked by such a job would be wrongly
+       taken as stored. The mixed test writes only unlocked banks. The model
+       also learns of stored units only at the response, so the mixed test
+       checks the memory registers only while no table burst is under way.
    * - Column-store arms against planned writes
      - The reference model plans a job's column-store writes at its
        admission. A MEM_INJECT write that meets the planned writes of a job
        other than the last admitted one cannot be placed, and the test fails
        with that message. The memory tests arm the column store with at most
-       one job ahead.
+       one job ahead, and the mixed test arms it only past the handover of the
+       last admitted job or with no job in flight, holding new frames back
+       until the arm has taken effect.
    * - Table write cycle outside the specification
      - The specification fixes the arm cycle against a stored write, but not
        the cycle in which a table unit is stored. The testbench takes the

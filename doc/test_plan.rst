@@ -214,8 +214,8 @@ mem_random           small (3 seeds), six rounds of random errors stored into th
 mixed                small (8 seeds), the frames, table writes and register reads
                      layout (3 seeds) of random, with time-base steps forward and
                                       back, software flushes, bank switches,
-                                      TREADY low and resets at random times (see
-                                      Mixed disturbances)
+                                      TREADY low, resets and injected RAM errors
+                                      at random times (see Mixed disturbances)
 ==================== ================ =============================================
 
 Unit tests
@@ -377,7 +377,12 @@ contents outlive a reset in the model as in the block. The scoreboard tells
 the model of every MEM_INJECT write, capture clear and IRQ_STATUS write with
 the cycle it takes effect in, and of every stored table unit. It watches the
 table port for these, takes the cycle after a unit's last beat as its write
-cycle, and learns at BRESP whether the burst was written. The model applies an
+cycle, and learns at BRESP whether the burst was written. A burst that a reset
+cuts off keeps the units it stored before the reset, unless the lock would have
+refused it, because the logic runs through the first reset cycle. A time-base
+step moves the model's past reports, records, injections and clears onto the
+new time base, and the units stored but not yet answered with them, so that a
+read after a backward step sees them as the block does. The model applies an
 armed injection to the first stored write of the selected RAM and bank that
 covers the chunk, and only from the cycle after the arm.
 
@@ -422,6 +427,8 @@ adjacency error under the H.e check          mem_adj_check
 injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch,
                                              mem_inject_rules, mem_arm_on_write
 D below the worst case with a mark pending   mem_cutoff_mark
+errors with steps, flushes, switches, lost   mixed
+beats and resets
 release cycles exact, FIFO never flooded     every memory test, mem_record_flood
 SECDED unit test and bounded proof           the ecc unit test
 ============================================ ==================================
@@ -431,9 +438,10 @@ Mixed disturbances
 
 The directed tests place one disturbance at a time, mostly on one seed. The
 mixed test (dv/tb/lbo_tb_test_mixed.sv) runs the traffic of random and lets
-time-base steps, flushes, bank switches, lost beats and resets fall on jobs in
-every phase, and on each other. Bank 1 holds the build's default code and bank
-0 the second code of bring_up_two_banks, both valid. The time base is first
+time-base steps, flushes, bank switches, lost beats, resets and injected RAM
+errors fall on jobs in every phase, and on each other. Bank 1 holds the
+build's default code and bank 0 the second code of bring_up_two_banks, both
+valid. The time base is first
 moved to 2^40, so that backward steps cannot wrap it.
 
 The test sends 40 frames. Each is made for the code of the active bank, or of
@@ -470,9 +478,13 @@ plusarg               default event
 ``+MIX_RESET``        10      i_rst_n low for 1 to 8 cycles, then both banks
                               marked valid (bank 0 active), D, IRQ_ENABLE of
                               0x9f and ENABLE written again
+``+MIX_INJECT``       50      MEM_INJECT armed for a random RAM, chunk and one
+                              or two bits, aimed at a write that a job reads
+                              (see Error injection)
 ===================== ======= =================================================
 
-The defaults give each kind 4 events in a run of 40 frames, and TREADY 6.
+The defaults give each kind 4 events in a run of 40 frames, TREADY 6 and
+injections 20.
 Three events in four are aimed: the thread draws one of the eight phases
 below and asks the reference model for the first cycle, up to 4,000 cycles
 ahead, in which some job in flight is in that phase, and aims at a random cycle
@@ -488,13 +500,52 @@ resolves a switch can still bind to the old bank.
 Adding a kind takes an enum value, a rate plusarg and one branch of
 ``perform``.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+Each injection picks one of the four RAMs and either one flipped bit (a data
+bit 0 to 31 or, one time in four, a check bit) or two (the same plus a check
+bit), so about half are CEs and half UEs. Bits 0 to 31 are data bits in every
+chunk of the small and layout builds.
+
+* Schedule, dense image and adjacency table: the target is a counted chunk of
+  the code's tables (a slot below L and a word below SW + N_MAX/64, a column
+  below N and a chunk below M/64, an adjacency column below N) in the inactive
+  bank, written while that bank is unlocked. Half the arms are stored by a
+  rewrite of the same unit with the same data, aimed like the other events
+  about 16 cycles ahead, and half by the next background pass. The bank is
+  then kept from background rewrites until a header of that bank has left,
+  because the next pass would clean the word before any job reads it. Half of
+  these injections are followed at once by a bank switch to that bank, which
+  the cover module counts with the switches. A reset also makes bank 0
+  active.
+* Column store: the arm takes effect past the handover of the last admitted
+  job and before its last column-store write, at a random point up to 20
+  cycles ahead of one of its words, with new frames held back until the arm
+  has taken effect. The model cannot place an arm while an earlier job still
+  has column-store writes to come, and these conditions rule that out. After
+  100 tries without such a window (a try every 40 cycles) the arm is also made
+  while no job is in flight, and lands in the next job that reaches the
+  elimination. No other MEM_INJECT write is made until the arm is taken or
+  cleared, or until the frames have ended and no job is in flight.
+
+A reset disarms an injection that is still armed, and a flush, step or
+cutoff drops an act of a job as the specification gives. The model predicts
+every outcome of each. The test counts the arms that a reset cleared, but not
+the acts that a flush, step or cutoff dropped.
+
 Checks
 ~~~~~~
 
 The scoreboard and the job checker run as in every test: every header field,
 data word and release cycle against the model, in-order exactly-once
 delivery, H.e = s where the status says OSD ran or BP converged, and the cost
-against OSD-0. At the end the records, the counters and IRQ_STATUS are
+against OSD-0. After one frame in four, when no table burst is under way,
+the test also compares MEM_CE, MEM_UE, both captures, IRQ_STATUS bits 8 and 9
+and MEM_INJECT's ARM and DONE with the model, and clears the captures and
+those IRQ bits half of those times. The model learns of a stored unit only at
+its burst's response, so the check is skipped while a burst may be under way.
+At the end the records, the counters, the memory registers and IRQ_STATUS are
 compared with the tallies since the last reset (REJECT, OVERFLOW, HE_ERROR,
 TIME_STEP, ERR_OVF and FLUSH, mask 0x9f), and o_irq with IRQ_STATUS and
 IRQ_ENABLE. SW_DONE and SW_CANCEL are not checked here, because sw_done_irq and
@@ -538,42 +589,52 @@ switch     the cycle the arm is applied, the active-bank change at B and the
            retirement at B + D, three landings
 tready     every cycle with TREADY low
 reset      the first reset cycle
+inject     the cycle of the stored write that takes the injection (DONE
+           set), as the model places it
 ========== =================================================================
 
 The cover points are ``g_kind[k].g_phase[p].c_landed`` in
-lbo_tb_cover_mixed.sv, six kinds by nine phases. The test prints one line
+lbo_tb_cover_mixed.sv, seven kinds by nine phases. The test prints one line
 ``MEASURE mixed landed_KIND_PHASE COUNT`` per bin and ``bins_hit``, the number
-of the 48 aimed bins (every phase but done) that it hit. make coverage does not
-count these points, because coverage.sh reads the points of lbo_tb_cover.sv
-only, and a single seed does not hit every bin.
+of the 56 aimed bins (every phase but done) that it hit. An injection applied
+while no job is in flight lands in no bin. The test also prints
+``armed_RAM_single`` and ``armed_RAM_double`` for each RAM,
+``injections_reset`` and ``inject_missed`` (injections that found no write to
+aim at). make coverage does not count these points, because coverage.sh reads
+the points of lbo_tb_cover.sv only, and a single seed does not hit every bin.
 
 Runs
 ~~~~
 
-CI runs small seeds 1 to 7, small seed 15 (a known failure) and layout seeds 1
-to 3 (dv/tests/tests.txt).
+CI runs small seeds 1 to 7 and 15 and layout seeds 1 to 3
+(dv/tests/tests.txt).
 ``make test-mixed SEEDS=200`` runs seeds 1 to 200 outside CI (MIXED_BUILD
 and MIXED_JOBS choose the build and the parallel runs), and prints every run
 that did not pass, the bins no seed hit and the number of bins hit.
 
 Measured by ``make test-mixed SEEDS=200`` on the small build with the final
-testbench, in 6 min 22 s with 3 parallel runs. A seed alone takes 2 to 5 s in
-the simulator, build included, on either build (one run of tools/run_tests.sh,
-as make test runs it), so the 11 CI seeds add well under a minute to make
-test.
+testbench, error injection included, in 5 min 56 s with 3 parallel runs. A
+seed alone takes 2 to 5 s in the simulator, build included, on either build
+(one run of tools/run_tests.sh, as make test runs it), so the 11 CI seeds add
+well under a minute to make test.
 
-* 197 seeds passed and 3 failed (15, 27 and 64). All three fail only on the
-  RTL's own assertion a_retire_follows_step in lbo_gf2_elim.sv, two cycles
-  after a one-cycle reset that falls while a job is in sort, load and
-  elimination. The scoreboard and the job checker find no error in them. They
-  are known failures (known issues), and seed 15 stays in the CI list.
-* The 200 seeds performed 800 events of each kind and 1,200 TREADY drops, and
-  admitted 6,962 jobs, of which 1,495 were flushed and 254 lost a beat
-  (summed over the resets of each seed).
-* Every one of the 48 aimed bins was hit, the least often step_forward on
-  wait (19 landings). A single seed hits 12 to 24 of them, 17 in the median.
+* All 200 seeds passed. The RTL assertion a_retire_follows_step, which failed
+  on seeds 15, 27 and 64 of the release 1.0 run after a one-cycle reset, has
+  been fixed, and those seeds pass.
+* The 200 seeds performed 800 events of each disturbance kind, 1,200 TREADY
+  drops and 4,000 injections, every one armed (inject_missed 0): schedule 523
+  single and 503 double, dense image 516 and 506, adjacency 469 and 488, and
+  column store 509 and 486. Each of the eight RAM and bit-count classes was
+  armed in 183 to 192 of the seeds. Resets cleared 231 injections that were
+  still armed, and 795 headers carried the memory flag.
+* The seeds admitted 6,992 jobs, of which 1,497 were flushed and 186 lost a
+  beat (summed over the resets of each seed), with 1,788 time-base steps.
+* Every one of the 56 aimed bins was hit, the least often inject on release
+  (11 landings), inject on packet and inject on wait (15 each). Injections
+  landed most often in elim (559), where every column-store write falls. A
+  single seed hits 12 to 29 of the bins, 21 in the median.
 
-Earlier runs of the test found four faults of the testbench and the model,
+Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
 
 * The model flushed a job whose header had been sent when a backward step put
@@ -588,10 +649,26 @@ which are fixed:
   against slots that the block clears only at the end of that cycle. They now
   wait one cycle more. The formal properties are unchanged.
 
-The layout build ran seeds 1 to 6 with the final testbench, all passing, and
-was not run on 200 seeds. The small seeds 1 to 10 and 15 also pass in a
-Verilator build with the flags of coverage.sh, but make coverage itself was
-not run.
+Runs with error injection found six more, all fixed before the run above:
+
+* The model placed a released job's adjacency act only when a later call
+  reached its release time, so a record read soon after the check was not
+  yet predicted. The record check now hands the model its read time.
+* After a backward step the model compared reports, injections and capture
+  clears on the old time base with reads on the new one. It now moves them
+  with the step, and records keep the time base they were written with.
+* An adjacency act in the step cycle itself recorded the new time base
+  instead of the one before the step.
+* A table burst cut by reset stored units that the model never learned of.
+* The stored units of a burst whose response came after a step reached the
+  model on the old time base.
+* The test compared the memory registers while a burst was under way, before
+  the model knew of its stored units.
+
+The layout build ran seeds 1 to 3 with the final testbench, all passing, and
+was not run on 200 seeds. Every small test of dv/tests/tests.txt, the eight
+mixed seeds among them, also passes in a Verilator build with the flags of
+coverage.sh, but make coverage itself was not run.
 
 Design review findings
 ----------------------
