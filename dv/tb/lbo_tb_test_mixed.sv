@@ -346,9 +346,9 @@ class lbo_tb_mixed;
 
   // The model can place a column-store arm only while no job but the last admitted one has
   // writes to come. The arm is made past the last job's handover, which lies at least
-  // `lead` cycles before its first write, or while no job is in flight, and frames are held
-  // back until it has taken effect. Late in a try it is made with nothing in flight alone,
-  // and then lands in the next job that writes the column store.
+  // `lead` cycles before its first write, with frames held back until it has taken effect.
+  // After 100 tries without that window it is also made with no job in flight, and then
+  // lands in the next job that writes the column store.
   task inject_column_store(int bit0, int bit1, output bit armed);
     longint unsigned first;
     longint unsigned last;
@@ -386,13 +386,12 @@ class lbo_tb_mixed;
     // The next MEM_INJECT write would replace an arm still in force, which the model cannot
     // place while an earlier job has column-store writes to come, so the thread waits for the
     // write that takes it, or for the end of the frames and of every job.
-    while (!t.sb.watchdog_fired && (lbo_model_inject_status(
-        t.now()
-    ) & 1) && !(frames_done && idle(
-        40
-    )))
-      t.cycles(20);
+    while (!t.sb.watchdog_fired && arm_in_force() && !(frames_done && idle(40))) t.cycles(20);
   endtask
+
+  function bit arm_in_force();
+    return 1'(lbo_model_inject_status(t.now()));
+  endfunction
 
   task arm_column_store(int chunk, int bit0, int bit1);
     sequence_lock.get();
