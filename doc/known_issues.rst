@@ -63,7 +63,7 @@ Limitations
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
        margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps unit by unit
-       (make pnr-unit) and 8.3 ps on the whole block (make pnr). These
+       (make pnr-unit) and 8.4 ps on the whole block (make pnr). These
        values must be agreed with the integrator of the decoder chip.
    * - Layout of the whole block
      - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
@@ -83,7 +83,7 @@ Limitations
    * - o_syn_tready shares its flop with the registered reset
      - The stream ready and the registered reset are the same function of
        i_rst_n, so synthesis merges the two flops, and o_syn_tready is driven
-       through the reset fan-out. It is still a flop output, with 437 ps of
+       through the reset fan-out. It is still a flop output, with 420 ps of
        slack in the full-size synthesis (make synth).
    * - Two response bits are constants
      - o_ctl_rresp is always OKAY and bit 0 of o_tbl_bresp is always 0. They
