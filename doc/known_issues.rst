@@ -62,7 +62,7 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 7.8 ps (lbo_bp_engine) to 24 ps unit by unit
+       margins after layout are 8.5 ps (lbo_osd_engine) to 24 ps unit by unit
        (make pnr-unit) and 8.4 ps on the whole block (make pnr). These
        values must be agreed with the integrator of the decoder chip.
    * - Layout of the whole block

@@ -104,7 +104,7 @@ row. The build is named where a figure depends on it.
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,346,821 cells): +68.6 ps by the layout estimate, +127 ps with an ideal clock | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | all twelve units met; tightest lbo_job_seq +13.7 ps and lbo_osd_engine +30.8 ps by the layout estimate | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 295,988 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 127,329 um²; 307,467 nets routed with none open and no router DRC violation; worst setup slack +201.8 ps (WC) and +800.4 ps (BC), worst hold slack +36.7 ps (WC) and +8.4 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 119 s, layout 783 s and equivalence 198 s on 4 cores. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
-| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 127,149 cells) routed with no open net and no router DRC violation; worst setup slack +122.9 ps (WC), worst hold slack +7.8 ps (BC); each routed netlist proved equal to its RTL | `make pnr-unit` |
+| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 143,014 cells) routed with no open net and no router DRC violation; worst setup slack +31.4 ps (WC, lbo_osd_engine), worst hold slack +8.5 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=4` |
 | gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 172,543 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
 ## Known issues
