@@ -52,7 +52,7 @@ formal:
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # LINE, BRANCH AND COVER-POINT COVERAGE, SMALL BUILD
-COV_JOBS ?= 2
+COV_JOBS ?= $(JOBS)
 
 coverage:
 	bash tools/coverage.sh $(COV_JOBS)

@@ -94,13 +94,13 @@ row. The build is named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles over 815 packets in 69 top-level tests on the small, layout and full builds | `make test` |
-| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,553 cycles on qc256 (K = 257); the specification's formula gives 2,584 at K = 512 | `make test` (full_latency) |
+| release error over every decode | 0 cycles | 0 cycles over 1,600 packets in 126 top-level tests on the small, layout and full builds, with and without injected RAM errors | `make test` |
+| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,555 cycles on qc256 (K = 257); the specification's formula gives 2,586 at K = 512 | `make test` (full_latency) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds | `make test` (rate_2048) |
 | logical failures, 20,000 code-capacity samples per code, p = 0.05 | within 10 % of double precision | missed on the full-build qc256 code: 3,982 fixed against 4,535 double (ratio 0.878, see known issues); the other runs give 0.948 to 1.046. Eight runs over seven codes, because qc32_flat repeats qc32 when every column gets the prior of p = 0.05 | `make lfr` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (1,727), 99.6 % of branches (546 of 548), every cover point hit, over 55 small-build tests | `make coverage` |
-| mutants | 30 rows, at most two waived | 30 rows run: 26 killed by their tests, 3 proved equivalent by eqy (M10, M30, M33), 1 waived (M04) | `make mutants` |
-| formal, job path, small build | proofs of release, order, fallback | six bounded proofs from reset pass: release and ownership to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, and all seven covers; no unbounded proof | `make formal` |
+| RTL line and branch coverage, small build | 90 % | 99.7 % of lines (2,094 of 2,100), 99.7 % of branches (672 of 674), every cover point hit, over 92 small-build tests | `make coverage` |
+| mutants | 30 rows, at most two waived | 36 rows run: 32 killed by their tests, 4 proved equivalent by eqy (M10, M30, M33, M37), none waived | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | eight bounded proofs pass: on the job path release and ownership to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, and all seven covers; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof | `make formal` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,346,821 cells): +68.6 ps by the layout estimate, +127 ps with an ideal clock | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | all twelve units met; tightest lbo_job_seq +13.7 ps and lbo_osd_engine +30.8 ps by the layout estimate | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 295,988 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 127,329 um²; 307,467 nets routed with none open and no router DRC violation; worst setup slack +201.8 ps (WC) and +800.4 ps (BC), worst hold slack +36.7 ps (WC) and +8.4 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 119 s, layout 783 s and equivalence 198 s on 4 cores. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
