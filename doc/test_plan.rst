@@ -662,7 +662,9 @@ and MIXED_JOBS choose the build and the parallel runs), and prints every run
 that did not pass, the bins no seed hit and the number of bins hit.
 
 Measured by ``make test-mixed SEEDS=200`` on the small build with the final
-testbench, error injection included, in 5 min 56 s with 3 parallel runs. A
+testbench, error injection included, in 5 min 56 s with 3 parallel runs, and
+again on the release RTL in 3 min 51 s with 8 parallel runs, which gave the
+same counts and results. A
 seed alone takes 2 to 5 s in the simulator, build included, on either build
 (one run of tools/run_tests.sh, as make test runs it), so the 11 CI seeds add
 well under a minute to make test.

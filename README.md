@@ -101,6 +101,7 @@ row. The build is named where a figure depends on it.
 | RTL line and branch coverage, small build | 90 % | 99.7 % of lines (2,094 of 2,100), 99.7 % of branches (672 of 674), every cover point hit, over 92 small-build tests | `make coverage` |
 | mutants | 30 rows, at most two waived | 36 rows run: 32 killed by their tests, 4 proved equivalent by eqy (M10, M30, M33, M37), none waived | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | eight bounded proofs pass: on the job path release and ownership to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, and all seven covers; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof | `make formal` |
+| mixed disturbances with error injection, small build, 200 seeds | every seed passes | 200 of 200 passed, all 56 event and phase bins hit, 4,000 injections (795 headers with the memory flag), release error 0 | `make test-mixed SEEDS=200` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,346,821 cells): +68.6 ps by the layout estimate, +127 ps with an ideal clock | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | all twelve units met; tightest lbo_job_seq +13.7 ps and lbo_osd_engine +30.8 ps by the layout estimate | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 295,988 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 127,329 um²; 307,467 nets routed with none open and no router DRC violation; worst setup slack +201.8 ps (WC) and +800.4 ps (BC), worst hold slack +36.7 ps (WC) and +8.4 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 119 s, layout 783 s and equivalence 198 s on 4 cores. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
