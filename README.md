@@ -95,6 +95,7 @@ row. The build is named where a figure depends on it.
 | figure | target | measured | make target |
 |---|---|---|---|
 | release error over every decode | 0 cycles | 0 cycles over 1,600 packets in 126 top-level tests on the small, layout and full builds, with and without injected RAM errors | `make test` |
+| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds | `make test` (unit bp) |
 | worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,555 cycles on qc256 (K = 257); the specification's formula gives 2,586 at K = 512 | `make test` (full_latency) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds | `make test` (rate_2048) |
 | logical failures, 20,000 code-capacity samples per code, p = 0.05 | within 10 % of double precision | missed on the full-build qc256 code: 3,982 fixed against 4,535 double (ratio 0.878, see known issues); the other runs give 0.948 to 1.046. Eight runs over seven codes, because qc32_flat repeats qc32 when every column gets the prior of p = 0.05 | `make lfr` |
