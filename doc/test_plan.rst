@@ -865,24 +865,25 @@ because the arm is a ``return``. The waiver file gives the reason for each.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the small build of the release RTL, over the
-51 small-build top-level tests and the 4 small-build unit tests, all passing,
-with 46 points excluded. The run took 293 s with 6 jobs.
+Measured by ``make coverage`` on the small build of the release RTL, inside
+one run of the CI entry, over the 87 small-build top-level tests and the
+5 small-build unit tests, all passing, with 52 points excluded. The run took
+654 s with 8 jobs.
 
 ========================== ================== ==================
 file                       lines              branches
 ========================== ================== ==================
 lbo_ingress.sv             124/124, 100 %     35/36, 97.2 %
-lbo_tbl_axi.sv             161/161, 100 %     46/47, 97.9 %
-22 other files under rtl/  1442/1442, 100 %   465/465, 100 %
-total                      1727/1727, 100 %   546/548, 99.6 %
+lbo_tbl_axi.sv             168/168, 100 %     49/50, 98.0 %
+26 other files under rtl/  1802/1802, 100 %   588/588, 100 %
+total                      2094/2094, 100 %   672/674, 99.7 %
 ========================== ================== ==================
 
 Not hit:
 
 * lbo_ingress.sv line 183, the saturation of the beat counter, which needs a
   frame that runs far past its expected last beat.
-* lbo_tbl_axi.sv line 334, the arm that drops a unit completed in the first
+* lbo_tbl_axi.sv line 338, the arm that drops a unit completed in the first
   cycle of reset, which needs the last beat of a unit in exactly that cycle.
 
 Every cover point of lbo_tb_cover.sv is hit, c_step_while_pending (finding
