@@ -69,7 +69,7 @@ It runs `make lint` (Verilator and slang on each build), `make test` (the
 reference model's self-test, the logical-failure comparison, unit testbenches
 and top-level tests), `make elab` (the synthesis read check for latches,
 loops, undriven and multiply driven nets), `make coverage`, `make formal` and
-`make mutants`. A clean clone passed `.ci/run` in 15 minutes 39 seconds on
+`make mutants`. A clean clone passed `.ci/run` in 26 minutes 53 seconds on
 8 cores, within the half-hour aim.
 
 Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
