@@ -38,17 +38,24 @@ has AW (AWID, AWADDR, AWLEN, AWSIZE, AWBURST), W (WDATA, WSTRB, WLAST) and B
 Syndrome frames
 ---------------
 
-A frame is one header beat and ``ceil(M/64)`` syndrome beats of the bound bank.
+A frame is one header beat and ``SB = ceil(M/64)`` syndrome beats of the
+bound bank. When the bound bank has ERASE set, ``EB = ceil(N/64)`` erasure
+beats follow the syndrome beats, and TLAST is on the last of them.
 
-====== ============================ =========================================
-beat   TDATA                        TUSER
-====== ============================ =========================================
-0      capture time T_c             job ID
-1..    check 64(b-1)+i on bit i     ignored
-====== ============================ =========================================
+=============== ============================ ================================
+beat            TDATA                        TUSER
+=============== ============================ ================================
+0               capture time T_c             job ID
+1 .. SB         check 64(b-1)+i on bit i     ignored
+SB+1 .. SB+EB   column 64(b-SB-1)+i on bit   ignored
+                i, 1 when erased
+=============== ============================ ================================
 
-Bits of checks at or above M are ignored. The admission rules and reason
-codes are in the specification.
+Bits of checks at or above M and of columns at or above N are ignored. The
+length of a frame follows the bank it is bound to, so a frame with a map sent
+to a bank with ERASE clear, or one without a map sent to a bank with ERASE
+set, has TLAST in the wrong place and is rejected as a framing error. The
+admission rules and reason codes are in the specification.
 
 Correction packets
 ------------------
@@ -224,11 +231,12 @@ whole units.
 ========= ============ =========================== ====================
 offset    table        words                       unit (words)
 ========= ============ =========================== ====================
-0x0000    PARAM        1                           1
+0x0000    PARAM        2 (PARAM, PARAM2)           1
 0x1000    PRIOR        N_MAX / 8                   1
 0x2000    ADJ          N_MAX                       8
 0x3000    SCHED        12 x SCHED_SLOT_WORDS       4
 0x4000    DENSE        N_MAX x DENSE_UNIT          DENSE_UNIT
+0x5000    ALPHA        4                           1
 ========= ============ =========================== ====================
 
 with ``DENSE_UNIT = ceil(M_MAX/64)``, ``SW = ceil(S/64)`` where
@@ -272,6 +280,32 @@ bits     field
 
 A PARAM word with a field out of range is not written and gets SLVERR. Bits
 outside the fields are ignored.
+
+PARAM2
+~~~~~~
+
+Word 1 of the PARAM table (offset 0x0008) holds the fields of release 1.2.
+Every value of its fields is valid, and bits outside them are ignored.
+
+======== ========== ======================================================
+bits     field      meaning
+======== ========== ======================================================
+0        ERASE      frames bound to the bank carry an erasure map
+1        ASCHED     variable pass k scales by entry k of the ALPHA table
+15:8     ERASE_LLR  prior of an erased column, 8-bit two's complement
+======== ========== ======================================================
+
+Reset clears PARAM2 in both banks, and software that never writes it gets the
+decoding of release 1.1.
+
+ALPHA
+~~~~~
+
+Word w carries alpha_8w to alpha_8w+7, alpha_8w+k in bits 8k+7:8k as an
+unsigned byte from 0 to 16. A word with a byte above 16 is not written and
+gets SLVERR, like a PARAM word out of range. The table is read only when
+ASCHED is set, and a bank that sets ASCHED must have all four words written
+before it is marked valid. Entries at or above the bank's I are never used.
 
 PRIOR
 ~~~~~
@@ -381,4 +415,6 @@ two injected RAM writes in one cycle      cannot meet, the table port and the
                                           RAM
 capture clear and an event in one cycle   the event is captured
 memory records of both slots in one cycle both enter, slot 0 first
+PARAM2 write while a frame bound to the   cannot meet, a bound bank is active
+bank is in the ingress                    or armed and so locked
 ========================================= =====================================

@@ -306,6 +306,57 @@ Timing structure
 * An event flop loaded in a flush cycle is qualified with the flush, so a job
   or switch that the flush removes has no event in the next cycle.
 
+Erasure map and scaling schedule
+--------------------------------
+
+Both inputs of release 1.2 are carried by the existing units. No RAM is
+added, and no phase formula changes.
+
+================= ==========================================================
+unit              change
+================= ==========================================================
+lbo_tbl_axi       PARAM word 1 (PARAM2) and the ALPHA table, each unit
+                  range-checked before it is written
+lbo_code_store    o_bank_param2 (bank_param2_t per bank, cleared by reset)
+                  and o_bank_alpha (alpha_sched_t per bank, in flops, kept
+                  over reset), both visible at all times
+lbo_ingress       frame length SB + EB of the bound bank, the map gathered
+                  from the erasure beats into o_adm_erase
+lbo_job_seq       the map in lbo_slot_rec beside the syndrome, the admission
+                  hard decision of ep, the BP and OSD owners' maps
+lbo_bp_engine     the effective prior on the banks' live prior path, and
+                  alpha_k from the router
+lbo_osd_engine    the effective prior on the loader's prior read
+================= ==========================================================
+
+``lbo_pkg::eff_prior`` (one column) and ``lbo_pkg::eff_priors`` (all
+columns) hold the only copy of the rule. Each consumer passes its prior, its
+map bit and its bank's bank_param2_t through them.
+
+* The ingress takes ERASE and N of the bound bank at the header beat, with M,
+  and counts SB + EB beats to the expected last beat. o_adm_erase comes with
+  o_adm_valid and has the bits of columns at or above N cleared, and all bits
+  cleared when ERASE is clear. The ingress never stalls, and a rejected frame
+  is consumed whole as before.
+* lbo_slot_rec stores o_adm_erase at admission. The admission hard decision is
+  the sign of ``eff_priors`` of the bound bank, masked to columns below N.
+* o_bp_erase is the map of the slot that holds the BP engine, and o_osd_erase
+  that of the slot that holds the OSD engine. Each is stable from the engine's
+  i_start until the engine is free, like o_bp_bank and o_osd_bank.
+* lbo_bp_engine takes i_param2, i_alpha_sched and i_erase of its job, like
+  i_prior, for the whole job. The variable-node banks load
+  ``eff_priors(i_prior, i_erase, i_param2)`` at BP start and at every variable
+  pass.
+* The router decides alpha_k a pass ahead and drives it on o_alpha before the
+  check pass k finishes, where the lanes scale min1 and min2 once and keep the
+  scaled state, so the message that check pass k + 1 rebuilds and subtracts
+  is scaled by the same alpha_k. With ASCHED clear o_alpha is the PARAM alpha
+  in every pass, as in release 1.1.
+* lbo_osd_engine takes i_param2 and i_erase of its job. The loader registers
+  ``eff_prior(i_prior[idx], i_erase[idx], i_param2)`` where it registered
+  ``i_prior[idx]``, so every soft weight downstream is the effective prior and
+  the load takes N_MAX + 5 cycles as before.
+
 Memory protection
 -----------------
 

@@ -23,8 +23,9 @@ M_MAX    256    64      32    checks, always N_MAX / 2
 A code loaded into a bank has N columns and M checks with 1 <= N <= N_MAX and
 1 <= M <= M_MAX. Row weight is at most 12 and column weight at most 6. Every
 formula below uses the bound bank's N, M, schedule length L (1 to 12),
-iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths) and
-lambda (0 to 16).
+iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths),
+lambda (0 to 16), and the fields ERASE, ERASE_LLR and ASCHED of its second
+parameter word (see Erasure map and Scaling schedule).
 
 Numbers
 -------
@@ -35,9 +36,35 @@ Numbers
   that range.
 * A posterior ``P[j]`` is exact in 10-bit signed arithmetic (the largest
   magnitude is 128 + 6 x 63 = 506).
+* The effective prior ``ep[j]`` of a job is the bound bank's ERASE_LLR where
+  the bank has ERASE set and the job's erasure map marks column j, and
+  ``p[j]`` elsewhere. Every rule below that takes a prior takes ``ep``.
 * The hard decision of a posterior or prior x is 1 when x < 0.
 * Rows at or above M and columns at or above N are ignored wherever a table or
   syndrome carries them, and correction bits at or above N are 0.
+
+Erasure map
+-----------
+
+A job on a bank with ERASE set carries an erasure map, one bit per column,
+in the erasure beats of its frame. A marked column is erased, so its
+effective prior is ERASE_LLR whatever the bank's prior is. With the usual
+ERASE_LLR of 0 an erased column has no preferred value, and OSD finds
+corrections inside the erased set. Map bits of columns at or above N are
+ignored, and a job on a bank with ERASE clear has an empty map.
+
+The effective prior replaces the bank prior in every use:
+
+* BP's initial posteriors and every posterior sum of a variable pass.
+* The hard decision of ep, which is the result of a job cut off before its
+  BP starts, of a job stopped by a schedule error at iteration 0, and of
+  convergence at check pass 0.
+* The soft weights of OSD, and so the OSD-0 cost and every candidate cost.
+
+The sort, the elimination, the candidate order, the H.e check, the fallback
+order, the header and the phase formulas are unchanged. A map of all zeros
+decodes as the same syndrome on a bank with ERASE clear. The map is kept in
+flops with the syndrome and, like the priors, has no protection.
 
 Belief propagation
 ------------------
@@ -48,7 +75,7 @@ check keeps a compressed state built in a check pass: ``min1``, ``min2``,
 syndrome bit), plus the sign of each incoming message.
 
 One BP run goes as follows, with ``m[i][j] = 0`` for every edge before the
-first pass and ``P[j] = p[j]``.
+first pass and ``P[j] = ep[j]``.
 
 For k = 0, 1, ..., I:
 
@@ -61,13 +88,20 @@ For k = 0, 1, ..., I:
    each check computes the parity of the hard decisions of ``P`` over V(i).
 2. Convergence. If every check's parity equals its syndrome bit, BP has
    converged after k iterations, and the result is the hard decision of P
-   (for k = 0, the priors' hard decision).
+   (for k = 0, the hard decision of ep).
 3. If k = I, BP ends unconverged with posteriors P.
 4. Variable pass k. Every check sends
-   ``m[i][j] = (-1)^(sgn[i] xor (q[i][j] < 0)) x floor(alpha x mag / 16)``
+   ``m[i][j] = (-1)^(sgn[i] xor (q[i][j] < 0)) x floor(alpha_k x mag / 16)``
    with ``mag = min2`` on edge idx and ``min1`` on the others. Every column
-   sums ``P[j] = p[j] + sum of m[i][j] over C(j)``. The hard decision of the
+   sums ``P[j] = ep[j] + sum of m[i][j] over C(j)``. The hard decision of the
    new P is the result of iteration k + 1.
+
+The scaling of variable pass k is ``alpha_k``, entry k of the bank's ALPHA
+table when the bank has ASCHED set, and the PARAM field alpha for every k
+otherwise. Check pass k + 1 subtracts exactly the message that variable pass k
+added, so a message rebuilt from the check state of pass k is always scaled by
+alpha_k. The header's iteration count after variable pass k is k + 1, and is
+not the index of the scaling.
 
 A message of magnitude 0 carries no sign. The sign of ``q = 0`` is positive.
 Ties for min1 give min2 = min1, so the choice of idx among tied edges changes no
@@ -116,8 +150,9 @@ Let ``lambda' = min(lambda, K)``. The candidates, in their fixed order, are:
 The candidate count is ``C = 1 + K + lambda' (lambda' - 1) / 2``. A candidate
 with flip set F has the error vector ``e0 xor (sum over F of (e_u + sum of e_c
 over A(u)))``, where ``e_c`` is the unit vector of column c, which again
-satisfies ``H e = s``. Its cost is the sum of ``p[j]`` over its set bits, so a
-negative prior lowers the cost. The winner has the lowest cost, and among equal
+satisfies ``H e = s``. Its cost is the sum of ``ep[j]`` over its set bits, so a
+negative prior lowers the cost, and with ERASE_LLR = 0 an erased column costs
+nothing. The winner has the lowest cost, and among equal
 costs the earliest candidate.
 
 Hardware order of the sweep
@@ -150,7 +185,7 @@ The correction vector has one bit per column in original column order:
 * BP converged: the hard decision at convergence.
 * OSD statuses: the best candidate's error vector when the job is released.
 * BP hard decision and OSD inconsistent: the hard decision of the last
-  completed iteration, or of the priors if no variable pass completed.
+  completed iteration, or of ep if no variable pass completed.
 
 Status codes
 ------------
@@ -199,11 +234,13 @@ the time base has that value.
 Admission
 ~~~~~~~~~
 
-A frame is a header beat followed by syndrome beats. The bank of the frame is
-bound from its capture time T_c at the header beat (see Bank switch). Its
-decision beat is the first beat that carries TLAST or, for a frame bound to a
-valid bank while enabled, the expected last beat (beat ``ceil(M/64)`` after the
-header), whichever comes first. Let T_L be the time of the decision beat. Beats
+A frame is a header beat followed by ``SB = ceil(M/64)`` syndrome beats and,
+when the bound bank has ERASE set, ``EB = ceil(N/64)`` erasure beats (EB = 0
+otherwise). The bank of the frame is bound from its capture time T_c at the
+header beat (see Bank switch), so its length is known before the first
+syndrome beat. Its decision beat is the first beat that carries TLAST or, for
+a frame bound to a valid bank while enabled, the expected last beat (beat
+``SB + EB`` after the header), whichever comes first. Let T_L be the time of the decision beat. Beats
 after the decision beat up to and including the next TLAST belong to the same
 frame and are dropped silently.
 
@@ -303,7 +340,9 @@ With both engines free, the sweep completes at
 ``BP = I (2L + 16) + L + 8``. At full size with I = 32, L = 12, N = 512 and
 K <= 512 this is T_L + 2,586, so with the cutoff lead of 8 every job completes
 when ``R >= T_L + 2,595``. D = 3,072 leaves 477 cycles for the time between
-capture and the decision beat.
+capture and the decision beat. The erasure beats come before the decision
+beat, so an erasure frame takes EB cycles more of that time (8 at full size)
+and changes no formula from T_L on.
 
 Flush and time-base discontinuity
 ---------------------------------
@@ -609,6 +648,11 @@ every job, slot, engine, counter, the error-record FIFO, the register file,
 the bank valid bits, the pending switch, the memory-error captures and the
 error injection, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid.
+
+The PARAM2 words of both banks are cleared by reset, so ERASE and ASCHED are
+off until software writes them, and software that never writes PARAM2 sees
+the behaviour of release 1.1. The ALPHA tables are kept like the other
+tables.
 
 Every output port is driven from a flop. The block registers i_rst_n once and
 resets its logic from that register, so the logic is in reset one cycle after

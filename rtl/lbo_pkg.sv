@@ -84,6 +84,8 @@ package lbo_pkg;
   localparam logic [15:0] TBL_ADJ_BASE = 16'h2000;
   localparam logic [15:0] TBL_SCHED_BASE = 16'h3000;
   localparam logic [15:0] TBL_DENSE_BASE = 16'h4000;
+  localparam logic [15:0] TBL_ALPHA_BASE = 16'h5000;
+  localparam int PARAM_WORDS = 2;  // PARAM, then PARAM2
   localparam int PRIOR_WORDS = N_MAX / 8;
   localparam int ADJ_WORDS = N_MAX;  // one word per column
   localparam int ADJ_UNIT = 8;  // words per write unit
@@ -97,6 +99,9 @@ package lbo_pkg;
   localparam int SCHED_BITS = SCHED_SLOT_WORDS * 64;
   localparam int SCHED_UNIT = 4;
   localparam int SCHED_WORDS = SCHED_SLOTS * SCHED_SLOT_WORDS;
+  localparam int ALPHA_PER_WORD = 8;  // one byte per value
+  localparam int ALPHA_WORDS = ITER_MAX / ALPHA_PER_WORD;
+  localparam int ERASE_BEATS_MAX = (N_MAX + AXIS_W - 1) / AXIS_W;
 
   // STATUS CODES
   typedef enum logic [3:0] {
@@ -217,6 +222,16 @@ package lbo_pkg;
     logic [NCNT_W-1:0]   n;
   } bank_param_t;
 
+  // SECOND BANK PARAMETER WORD
+  typedef struct packed {
+    logic               asched;     // per-iteration scaling from the ALPHA table
+    logic [PRIOR_W-1:0] erase_llr;  // prior of an erased column
+    logic               erase;      // frames carry an erasure map
+  } bank_param2_t;
+
+  // SCALING SCHEDULE, ALPHA OF VARIABLE PASS K AT INDEX K
+  typedef logic [ITER_MAX-1:0][ALPHA_W-1:0] alpha_sched_t;
+
   // ERROR RECORD
   typedef struct packed {
     reason_e             reason;
@@ -272,6 +287,21 @@ package lbo_pkg;
   localparam int HDR_RANK_LSB = 28;
   localparam int HDR_SCORED_LSB = 38;
   localparam int HDR_CAPTURE_LSB = 48;
+
+  // EFFECTIVE PRIOR
+  // Every consumer of a prior reads it through these two functions.
+  function automatic logic [PRIOR_W-1:0] eff_prior(input logic [PRIOR_W-1:0] prior,
+                                                   input logic erased, input bank_param2_t param2);
+    return (param2.erase && erased) ? param2.erase_llr : prior;
+  endfunction
+
+  function automatic logic [N_MAX-1:0][PRIOR_W-1:0] eff_priors(
+      input logic [N_MAX-1:0][PRIOR_W-1:0] prior, input logic [N_MAX-1:0] erased,
+      input bank_param2_t param2);
+    for (int c = 0; c < N_MAX; c++) begin
+      eff_priors[c] = eff_prior(prior[c], erased[c], param2);
+    end
+  endfunction
 
   function automatic logic [BIN_W-1:0] sort_bin(input logic signed [POST_W-1:0] post);
     logic signed [POST_W-1:0] shifted;

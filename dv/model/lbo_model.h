@@ -125,6 +125,16 @@ unsigned long long lbo_model_cstore_write(int word);
 /* RAM contents outlive lbo_model_init, as the tables do a reset; this empties them. */
 void lbo_model_forget_faults(void);
 
+/* ERASURE MAP AND SCALING SCHEDULE
+   PARAM2 of a bank as stored; lbo_model_init clears it in both banks, as reset does. */
+void lbo_model_set_params2(int bank, int erase, int erase_llr, int asched);
+/* ALPHA table of a bank as its four table words carry it: alpha_k in bits 8k+7:8k. */
+void lbo_model_set_alpha(int bank, const svBitVecVal *alpha);
+/* Erasure map of the frame that the next lbo_model_frame call decides, as sent (bit c is
+   column c). The model applies it only on a bank with ERASE set and ignores bits at or
+   above N; lbo_model_frame empties it. */
+void lbo_model_set_erase(const svBitVecVal *erase);
+
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
 typedef struct {
   int n, m;

@@ -49,5 +49,9 @@ import "DPI-C" function int lbo_model_unpredicted();
 import "DPI-C" function longint unsigned lbo_model_cstore_write(input int word);
 import "DPI-C" function void lbo_model_forget_faults();
 import "DPI-C" function int lbo_model_phases(input longint unsigned t);
+import "DPI-C" function void lbo_model_set_params2(input int bank, input int erase,
+                                                  input int erase_llr, input int asched);
+import "DPI-C" function void lbo_model_set_alpha(input int bank, input bit [255:0] alpha);
+import "DPI-C" function void lbo_model_set_erase(input bit [511:0] erase);
 
 `endif
