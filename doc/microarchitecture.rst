@@ -331,7 +331,7 @@ lbo_osd_engine    the effective prior on the loader's prior read
 
 ``lbo_pkg::eff_prior`` (one column) and ``lbo_pkg::eff_priors`` (all
 columns) hold the only copy of the rule. Each consumer passes its prior, its
-map bit and its bank's bank_param2_t through them.
+map bit and its bank's ERASE and ERASE_LLR through them.
 
 * The ingress takes ERASE and N of the bound bank at the header beat, with M,
   and counts SB + EB beats to the expected last beat. o_adm_erase comes with
@@ -345,15 +345,15 @@ map bit and its bank's bank_param2_t through them.
   i_start until the engine is free, like o_bp_bank and o_osd_bank.
 * lbo_bp_engine takes i_param2, i_alpha_sched and i_erase of its job, like
   i_prior, for the whole job. The variable-node banks load
-  ``eff_priors(i_prior, i_erase, i_param2)`` at BP start and at every variable
-  pass.
+  ``eff_priors`` of i_prior, i_erase and i_param2 at BP start and at every
+  variable pass.
 * The router decides alpha_k a pass ahead and drives it on o_alpha before the
   check pass k finishes, where the lanes scale min1 and min2 once and keep the
   scaled state, so the message that check pass k + 1 rebuilds and subtracts
   is scaled by the same alpha_k. With ASCHED clear o_alpha is the PARAM alpha
   in every pass, as in release 1.1.
 * lbo_osd_engine takes i_param2 and i_erase of its job. The loader registers
-  ``eff_prior(i_prior[idx], i_erase[idx], i_param2)`` where it registered
+  ``eff_prior`` of i_prior[idx] and i_erase[idx] where it registered
   ``i_prior[idx]``, so every soft weight downstream is the effective prior and
   the load takes N_MAX + 5 cycles as before.
 

@@ -26,6 +26,8 @@ module lbo_code_store
     output logic        [           1:0]                               o_tbl_bresp,
     output bank_param_t [           1:0]                               o_bank_param,
     output logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] o_bank_prior,
+    output bank_param2_t [          1:0]                               o_bank_param2,
+    output alpha_sched_t [          1:0]                               o_bank_alpha,
     output logic        [           1:0]                               o_bank_valid,
     output logic        [           1:0]                               o_bank_lock,
     input  logic        [           1:0]                               i_bank_valid_set,
@@ -225,6 +227,8 @@ module lbo_code_store
 
   assign o_bank_param = param_r;
   assign o_bank_prior = prior_r;
+  assign o_bank_param2 = '0;
+  assign o_bank_alpha = '0;
 
   // RAM ACCESS
   // A read has priority over a write into the same RAM. The bank being read

@@ -15,6 +15,7 @@ module lbo_ingress
     input  logic        [ DELAY_W-1:0] i_delay,
     input  logic        [         1:0] i_bank_valid,
     input  bank_param_t [         1:0] i_bank_param,
+    input  bank_param2_t [        1:0] i_bank_param2,
     input  logic                       i_bind_split,
     input  logic                       i_bind_old,
     input  logic                       i_bind_new,
@@ -30,6 +31,7 @@ module lbo_ingress
     output logic        [  TIME_W-1:0] o_adm_capture,
     output logic        [  TIME_W-1:0] o_adm_release,
     output logic        [   M_MAX-1:0] o_adm_syndrome,
+    output logic        [   N_MAX-1:0] o_adm_erase,
     output logic                       o_rej_valid,
     output err_rec_t                   o_rej_rec
 );
@@ -362,6 +364,7 @@ module lbo_ingress
   assign o_adm_capture = s2_capture_r;
   assign o_adm_release = s2_release_r;
   assign o_adm_syndrome = syndrome_r & s2_row_mask_r;
+  assign o_adm_erase = '0;
 
   assign o_rej_valid = s2_valid_r && (reason != RSN_NONE);
   assign o_rej_rec.reason = reason;

@@ -14,8 +14,10 @@ module lbo_job_seq
     input  logic        [    TIME_W-1:0]                         i_adm_capture,
     input  logic        [    TIME_W-1:0]                         i_adm_release,
     input  logic        [     M_MAX-1:0]                         i_adm_syndrome,
+    input  logic        [     N_MAX-1:0]                         i_adm_erase,
     input  bank_param_t [           1:0]                         i_bank_param,
     input  logic        [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
+    input  bank_param2_t [          1:0]                         i_bank_param2,
     input  logic                                                 i_sw_flush,
     output logic        [     SLOTS-1:0]                         o_slot_busy,
     output logic        [     SLOTS-1:0]                         o_slot_bank,
@@ -27,6 +29,7 @@ module lbo_job_seq
     output job_tag_t                                             o_bp_tag,
     output logic                                                 o_bp_bank,
     output logic        [     M_MAX-1:0]                         o_bp_syndrome,
+    output logic        [     N_MAX-1:0]                         o_bp_erase,
     output logic                                                 o_bp_abort,
     output logic                                                 o_bp_release,
     input  job_tag_t                                             i_bp_tag,
@@ -41,6 +44,7 @@ module lbo_job_seq
     output job_tag_t                                             o_osd_tag,
     output logic                                                 o_osd_bank,
     output logic        [     M_MAX-1:0]                         o_osd_syndrome,
+    output logic        [     N_MAX-1:0]                         o_osd_erase,
     output logic                                                 o_osd_abort,
     input  job_tag_t                                             i_osd_tag,
     input  logic                                                 i_osd_map_wr,
@@ -239,11 +243,13 @@ module lbo_job_seq
   assign o_bp_tag.tag = slot_tag[bp_sel];
   assign o_bp_bank = rec[bp_sel].bank;
   assign o_bp_syndrome = rec[bp_sel].syndrome;
+  assign o_bp_erase = '0;
 
   assign o_osd_tag.slot = osd_sel;
   assign o_osd_tag.tag = slot_tag[osd_sel];
   assign o_osd_bank = rec[osd_sel].bank;
   assign o_osd_syndrome = rec[osd_sel].syndrome;
+  assign o_osd_erase = '0;
 
   // ABORTS
   assign o_bp_abort = bp_busy_r && stop[bp_owner_r];

@@ -14,6 +14,8 @@ module lbo_osd_engine
     input  bank_param_t                               i_param,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [     N_MAX-1:0][PRIOR_W-1:0] i_prior,
+    input  bank_param2_t                              i_param2,
+    input  logic        [     N_MAX-1:0]              i_erase,
     output logic                                      o_dense_rd_en,
     output logic        [     COL_W-1:0]              o_dense_rd_addr,
     output logic        [DENSE_UNIT-1:0]              o_dense_rd_use,

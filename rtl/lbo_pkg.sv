@@ -289,17 +289,19 @@ package lbo_pkg;
   localparam int HDR_CAPTURE_LSB = 48;
 
   // EFFECTIVE PRIOR
-  // Every consumer of a prior reads it through these two functions.
+  // Every consumer of a prior reads it through these two functions, with the
+  // ERASE and ERASE_LLR fields of its job's bank.
   function automatic logic [PRIOR_W-1:0] eff_prior(input logic [PRIOR_W-1:0] prior,
-                                                   input logic erased, input bank_param2_t param2);
-    return (param2.erase && erased) ? param2.erase_llr : prior;
+                                                   input logic erased, input logic erase,
+                                                   input logic [PRIOR_W-1:0] erase_llr);
+    return (erase && erased) ? erase_llr : prior;
   endfunction
 
   function automatic logic [N_MAX-1:0][PRIOR_W-1:0] eff_priors(
       input logic [N_MAX-1:0][PRIOR_W-1:0] prior, input logic [N_MAX-1:0] erased,
-      input bank_param2_t param2);
+      input logic erase, input logic [PRIOR_W-1:0] erase_llr);
     for (int c = 0; c < N_MAX; c++) begin
-      eff_priors[c] = eff_prior(prior[c], erased[c], param2);
+      eff_priors[c] = eff_prior(prior[c], erased[c], erase, erase_llr);
     end
   endfunction
 

@@ -73,6 +73,8 @@ module lbo_top
   logic                                                       arm_ack;
   logic                                                       arm_ok;
   bank_param_t [           1:0]                               bank_param;
+  bank_param2_t [          1:0]                               bank_param2;
+  alpha_sched_t [          1:0]                               bank_alpha;
   logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] bank_prior;
   logic        [           1:0]                               bank_valid;
   logic        [           1:0]                               bank_lock;
@@ -94,6 +96,7 @@ module lbo_top
   logic        [    TIME_W-1:0]                               adm_capture;
   logic        [    TIME_W-1:0]                               adm_release;
   logic        [     M_MAX-1:0]                               adm_syndrome;
+  logic        [     N_MAX-1:0]                               adm_erase;
   logic                                                       rej_valid;
   err_rec_t                                                   rej_rec;
   logic        [     SLOTS-1:0]                               slot_busy;
@@ -115,6 +118,7 @@ module lbo_top
   job_tag_t                                                   bp_tag_in;
   logic                                                       bp_bank;
   logic        [     M_MAX-1:0]                               bp_syndrome;
+  logic        [     N_MAX-1:0]                               bp_erase;
   logic                                                       bp_abort;
   logic                                                       bp_release;
   logic                                                       bp_busy;
@@ -138,6 +142,7 @@ module lbo_top
   job_tag_t                                                   osd_tag_in;
   logic                                                       osd_bank;
   logic        [     M_MAX-1:0]                               osd_syndrome;
+  logic        [     N_MAX-1:0]                               osd_erase;
   logic                                                       osd_abort;
   logic                                                       osd_busy;
   job_tag_t                                                   osd_tag_out;
@@ -241,6 +246,7 @@ module lbo_top
       .i_delay         (delay),
       .i_bank_valid    (bank_valid),
       .i_bank_param    (bank_param),
+      .i_bank_param2   (bank_param2),
       .i_bind_split    (bind_split),
       .i_bind_old      (bind_old),
       .i_bind_new      (bind_new),
@@ -256,6 +262,7 @@ module lbo_top
       .o_adm_capture   (adm_capture),
       .o_adm_release   (adm_release),
       .o_adm_syndrome  (adm_syndrome),
+      .o_adm_erase     (adm_erase),
       .o_rej_valid     (rej_valid),
       .o_rej_rec       (rej_rec)
   );
@@ -274,8 +281,10 @@ module lbo_top
       .i_adm_capture      (adm_capture),
       .i_adm_release      (adm_release),
       .i_adm_syndrome     (adm_syndrome),
+      .i_adm_erase        (adm_erase),
       .i_bank_param       (bank_param),
       .i_bank_prior       (bank_prior),
+      .i_bank_param2      (bank_param2),
       .i_sw_flush         (sw_flush),
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
@@ -287,6 +296,7 @@ module lbo_top
       .o_bp_tag           (bp_tag_in),
       .o_bp_bank          (bp_bank),
       .o_bp_syndrome      (bp_syndrome),
+      .o_bp_erase         (bp_erase),
       .o_bp_abort         (bp_abort),
       .o_bp_release       (bp_release),
       .i_bp_tag           (bp_tag_out),
@@ -301,6 +311,7 @@ module lbo_top
       .o_osd_tag          (osd_tag_in),
       .o_osd_bank         (osd_bank),
       .o_osd_syndrome     (osd_syndrome),
+      .o_osd_erase        (osd_erase),
       .o_osd_abort        (osd_abort),
       .i_osd_tag          (osd_tag_out),
       .i_osd_map_wr       (osd_map_wr),
@@ -344,6 +355,9 @@ module lbo_top
       .i_release      (bp_release),
       .i_param        (bank_param[bp_bank]),
       .i_prior        (bank_prior[bp_bank]),
+      .i_param2       (bank_param2[bp_bank]),
+      .i_alpha_sched  (bank_alpha[bp_bank]),
+      .i_erase        (bp_erase),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -372,6 +386,8 @@ module lbo_top
       .i_abort          (osd_abort),
       .i_param          (bank_param[osd_bank]),
       .i_prior          (bank_prior[osd_bank]),
+      .i_param2         (bank_param2[osd_bank]),
+      .i_erase          (osd_erase),
       .o_dense_rd_en    (dense_rd_en),
       .o_dense_rd_addr  (dense_rd_addr),
       .o_dense_rd_use   (dense_rd_use),
@@ -464,6 +480,8 @@ module lbo_top
       .o_tbl_bresp       (o_tbl_bresp),
       .o_bank_param      (bank_param),
       .o_bank_prior      (bank_prior),
+      .o_bank_param2     (bank_param2),
+      .o_bank_alpha      (bank_alpha),
       .o_bank_valid      (bank_valid),
       .o_bank_lock       (bank_lock),
       .i_bank_valid_set  (bank_valid_set),

@@ -132,7 +132,8 @@ void lbo_model_set_params2(int bank, int erase, int erase_llr, int asched);
 void lbo_model_set_alpha(int bank, const svBitVecVal *alpha);
 /* Erasure map of the frame that the next lbo_model_frame call decides, as sent (bit c is
    column c). The model applies it only on a bank with ERASE set and ignores bits at or
-   above N; lbo_model_frame empties it. */
+   above N; lbo_model_frame empties it. lbo_model_bp_trace and lbo_model_cost decode with
+   the bank's PARAM2 and ALPHA table and with the map as it stands. */
 void lbo_model_set_erase(const svBitVecVal *erase);
 
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
