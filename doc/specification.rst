@@ -538,11 +538,32 @@ column store     sweep group x < ceil(   the merge of group x,
 column adjacency the H.e check           E, the end of the check
 ================ ======================= ==================================
 
-Every pass reads every slot below L in ascending order, so an error in a
-counted schedule chunk acts first at C_0 of every job on the bank. The load
-reads the dense columns in sorted order (perm[0] first), the sweep reads
-column-store word x for group x, and the H.e check reads adjacency words in
-ascending order. Weight-2 groups read no RAM.
+Every pass reads every slot below L in ascending order, one slot a cycle.
+Check pass 0 reads slot s in cycle ``S + s``, and every later pass reads its
+slots one cycle ahead of its own start, the first in the last cycle of the
+pass before:
+
+================ ==============================
+pass             cycle of the read of slot s
+================ ==============================
+check pass 0     ``S + s``
+check pass k > 0 ``S + k T_IT + s - 1``
+variable pass k  ``S + k T_IT + T_CP + s - 1``
+================ ==============================
+
+A read in cycle r sees a stored bit as it stands after cycle r - 1. A bit
+that changes in the RAM at t (an upset) is therefore first seen by the read
+of its slot in the first pass that reads that slot in t + 1 or later, and the
+flag acts at the end of that pass. A pass that reads the slot in t or earlier
+sees the old bit. The change stays in the RAM until the table unit that holds
+it is written again, so every later job on the bank sees it from check pass 0
+on. An error stored by a table write is always in place before the job,
+because a bank is locked while a job is bound to it, so it acts first at C_0
+of every job on the bank.
+
+The load reads the dense columns in sorted order (perm[0] first), the sweep
+reads column-store word x for group x, and the H.e check reads adjacency words
+in ascending order. Weight-2 groups read no RAM.
 
 A CE changes nothing in the decode, because the data is corrected. A UE acts
 as follows:
