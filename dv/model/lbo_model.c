@@ -693,10 +693,12 @@ static struct {
   int unpredicted;                     /* injections the model could not place */
 } g;
 
-/* RAM contents outlive a reset, like the tables themselves. */
+/* RAM contents outlive a reset, like the tables themselves. A backdoor flip is seen by
+   reads from cycle "from" on, and faults of one chunk add up by XOR. */
 typedef struct {
   int ram, bank, word, chunk, flips;
   int bit[2];
+  u64 from;
 } fault_t;
 
 #define FAULTS_MAX 1024
@@ -909,6 +911,7 @@ static void fault_add(int ram, int bank, int word, int chunk, int flips, const i
   x->flips = flips;
   x->bit[0] = bits[0];
   x->bit[1] = flips > 1 ? bits[1] : 0;
+  x->from = 0;
 }
 
 /* Keeps the earlier of two events by their order key. */
@@ -925,9 +928,9 @@ static void event_take(mem_event_t *ev, int *best_key, int key, int ram, int ban
   *best_key = key;
 }
 
-/* First CE and first UE among the counted chunks of a table RAM, for the job's bank and
-   code. The order key follows the reads: slots and adjacency words in address order, dense
-   columns in sorted order, then the chunk. */
+/* First CE and first UE among the counted chunks of the dense image or the adjacency, for
+   the job's bank and code. The order key follows the reads: dense columns in sorted order,
+   adjacency words in address order, then the chunk. */
 static void table_events(int ram, int bank, const lbo_code_t *code, const int *sorted_pos,
                          mem_event_t *ce, mem_event_t *ue)
 {
@@ -938,10 +941,7 @@ static void table_events(int ram, int bank, const lbo_code_t *code, const int *s
     const fault_t *x = &faults[i];
     int key;
     if (x->ram != ram || x->bank != bank) continue;
-    if (ram == RAM_SCHED) {
-      if (x->word >= code->sched_len || x->chunk >= switch_words() + g.n_max / 64) continue;
-      key = x->word * 64 + x->chunk;
-    } else if (ram == RAM_DENSE) {
+    if (ram == RAM_DENSE) {
       if (x->word >= code->n || 64 * x->chunk >= code->m) continue;
       key = sorted_pos[x->word] * 8 + x->chunk;
     } else {
@@ -953,6 +953,79 @@ static void table_events(int ram, int bank, const lbo_code_t *code, const int *s
     if (kind == 1) event_take(ce, &ce_key, key, ram, bank, x->word, x->chunk, bit);
     if (kind == 2) event_take(ue, &ue_key, key, ram, bank, x->word, x->chunk, 0);
   }
+}
+
+/* SCHEDULE PASSES */
+/* Pass p is check pass p / 2 for even p and variable pass p / 2 for odd p. Check pass 0
+   reads slot s in S + s, and pass p > 0 in S + p T_CP + s - 1. */
+static u64 sched_read_cycle(u64 start, u64 cp, int p, int slot)
+{
+  return p == 0 ? start + (u64)slot : start + (u64)p * cp + (u64)slot - 1;
+}
+
+static u64 sched_pass_end(u64 start, u64 cp, int p) { return start + (u64)(p + 1) * cp - 1; }
+
+/* First CE and first UE that pass p reads, in slot order, then chunk. Each counted chunk is
+   decoded from the XOR of its faults that the slot's read sees. */
+static void sched_pass_events(int bank, const lbo_code_t *code, u64 start, u64 cp, int p,
+                              mem_event_t *ce, mem_event_t *ue)
+{
+  int ce_key = 0, ue_key = 0;
+  memset(ce, 0, sizeof(*ce));
+  memset(ue, 0, sizeof(*ue));
+  for (int i = 0; i < fault_count; i++) {
+    const fault_t *x = &faults[i];
+    if (x->ram != RAM_SCHED || x->bank != bank) continue;
+    if (x->word >= code->sched_len || x->chunk >= switch_words() + g.n_max / 64) continue;
+    int seen_before = 0;
+    for (int k = 0; k < i && !seen_before; k++)
+      seen_before = faults[k].ram == RAM_SCHED && faults[k].bank == bank &&
+                    faults[k].word == x->word && faults[k].chunk == x->chunk;
+    if (seen_before) continue;
+
+    u64 read = sched_read_cycle(start, cp, p, x->word);
+    uint64_t mask[2] = {0, 0};
+    for (int k = i; k < fault_count; k++) {
+      const fault_t *y = &faults[k];
+      if (y->ram != RAM_SCHED || y->bank != bank || y->word != x->word || y->chunk != x->chunk ||
+          y->from > read)
+        continue;
+      for (int b = 0; b < y->flips; b++) mask[y->bit[b] >> 6] ^= (uint64_t)1 << (y->bit[b] & 63);
+    }
+    int bits[72], flips = 0;
+    for (int b = 0; b < 72; b++)
+      if (mask[b >> 6] >> (b & 63) & 1) bits[flips++] = b;
+    if (flips > 2) {
+      /* Three or more flips can be miscorrected into wrong routing, which the model does not
+         decode. */
+      fprintf(stderr, "lbo_model: schedule slot %d chunk %d holds %d flipped bits\n", x->word,
+              x->chunk, flips);
+      g.unpredicted++;
+    }
+    int bit = 0;
+    int kind = ecc_decode(RAM_SCHED, x->chunk, flips, bits, &bit);
+    int key = x->word * 64 + x->chunk;
+    if (kind == 1) event_take(ce, &ce_key, key, RAM_SCHED, bank, x->word, x->chunk, bit);
+    if (kind == 2) event_take(ue, &ue_key, key, RAM_SCHED, bank, x->word, x->chunk, 0);
+  }
+}
+
+static void job_act(job_t *j, u64 t, const mem_event_t *ce, const mem_event_t *ue);
+
+/* Acts of the passes of a job's BP that end before its cutoff, check passes 0 to last and
+   variable passes below last. Returns the pass whose UE stops BP, or -1. */
+static int sched_acts(job_t *j, const lbo_code_t *code, u64 start, int last)
+{
+  u64 cp = (u64)code->sched_len + 8;
+  mem_event_t ce, ue;
+  for (int p = 0; p <= 2 * last; p++) {
+    u64 end = sched_pass_end(start, cp, p);
+    if (end >= j->cutoff) break;
+    sched_pass_events(j->bank, code, start, cp, p, &ce, &ue);
+    job_act(j, end, &ce, &ue);
+    if (ue.valid) return p;
+  }
+  return -1;
 }
 
 /* An act of a job in cycle t: reports each kind whose mark is clear. */
@@ -1054,23 +1127,21 @@ static void schedule_job(job_t *j)
   memcpy(j->cor, dec.hd[0], sizeof(j->cor));
   if (start >= cut) return;
 
-  /* Every pass reads every slot below L, so a schedule error acts at C_0 */
+  /* A schedule UE stops BP at the end of the pass that reads it, with the hard decision
+     of the variable passes completed before it */
   j->bp_start = start;
-  u64 check0 = start + cp - 1;
-  table_events(RAM_SCHED, j->bank, code, NULL, &ce, &ue);
-  if (check0 < cut) {
-    job_act(j, check0, &ce, &ue);
-    if (ue.valid) {
-      j->mem_flag = 1;
-      j->bp_end = check0;
-      j->bp_out = check0 + 1;
-      return;
-    }
+  int last = conv >= 0 ? conv : iters;
+  int ue_pass = sched_acts(j, code, start, last);
+  if (ue_pass >= 0) {
+    j->iters = ue_pass / 2;
+    memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
+    j->mem_flag = 1;
+    j->bp_end = sched_pass_end(start, cp, ue_pass);
+    j->bp_out = j->bp_end + 1;
+    return;
   }
 
   /* BP */
-  j->bp_start = start;
-  int last = conv >= 0 ? conv : iters;
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
   memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
@@ -1327,6 +1398,11 @@ static void rebase_past(long long shift)
   }
   for (int which = 0; which < 4; which++)
     for (int i = 0; i < g.clear_count[which]; i++) g.clear_t[which][i] += (u64)shift;
+  for (int i = 0; i < fault_count; i++)
+    if (faults[i].from) {
+      long long from = (long long)faults[i].from + shift;
+      faults[i].from = from > 1 ? (u64)from : 1;
+    }
 }
 
 static void flush_event(u64 t_prev, u64 t, int reason)
@@ -1772,6 +1848,39 @@ void lbo_model_table_store(unsigned long long t, int bank, int offset, int words
 }
 
 void lbo_model_forget_faults(void) { fault_count = 0; }
+
+void lbo_model_sched_flip(unsigned long long t, int bank, int slot, int chunk, int bit0, int bit1)
+{
+  int bits[2], flips = 0;
+  int want[2] = {bit0, bit1};
+  for (int i = 0; i < 2; i++)
+    if (want[i] >= 0 && want[i] <= 71 && !(flips == 1 && bits[0] == want[i]))
+      bits[flips++] = want[i];
+  bank &= 1;
+  if (!flips || slot < 0 || slot >= 12 || chunk < 0 || chunk >= slot_words()) return;
+  int count = fault_count;
+  fault_add(RAM_SCHED, bank, slot, chunk, flips, bits);
+  if (fault_count == count) return;
+  faults[count].from = t + 1;
+
+  /* Jobs on the bank whose BP reads after t are planned again. A job other than the last
+     admitted one may not change its engine times, because every later job was planned on
+     them. */
+  for (int x = 0; x < g.tm.job_count; x++) {
+    job_t *j = &g.jobs[x];
+    if (j->flushed || j->bank != bank || j->released) continue;
+    if (j->bp_start != NEVER && j->bp_end != NEVER && j->bp_end <= t) continue;
+    u64 bp_out = j->bp_out, osd_out = j->osd_out;
+    schedule_job(j);
+    if (x == g.tm.job_count - 1) {
+      g.tm.bp_free = j->bp_out;
+      g.tm.osd_free = j->osd_out;
+    } else if (j->bp_out != bp_out || j->osd_out != osd_out) {
+      fprintf(stderr, "lbo_model: schedule flip at %llu moves the engines of job %d\n", t, j->id);
+      g.unpredicted++;
+    }
+  }
+}
 
 /* PHASES OF THE JOBS IN FLIGHT */
 /* Phase bit p is set when some job that is neither flushed nor past its H.e check

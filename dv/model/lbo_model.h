@@ -118,12 +118,20 @@ int lbo_model_mem_irq(unsigned long long t);
 int lbo_model_inject_status(unsigned long long t);
 /* Header bit 21 of the job next_release gave last, and whether its H.e check is void. */
 int lbo_model_job_mem(int *adj_void);
-/* MEM_INJECT writes that the model could not place against planned column-store writes. */
+/* MEM_INJECT writes that the model could not place against planned column-store writes,
+   and schedule flips it could not predict. */
 int lbo_model_unpredicted(void);
 /* Planned write cycle of a column-store word by the last admitted job, 0 for none. */
 unsigned long long lbo_model_cstore_write(int word);
 /* RAM contents outlive lbo_model_init, as the tables do a reset; this empties them. */
 void lbo_model_forget_faults(void);
+/* A backdoor flip of one or two codeword bits (bit1 -1 for one) of a schedule chunk in the
+   RAM at t, as an upset. Reads from t + 1 see it: in the jobs in flight, the first pass that
+   reads the slot then acts, and every later job on the bank sees it from C_0 until a table
+   write of the unit clears the chunk. Flips of one chunk add up, and a chunk left with more
+   than two flipped bits counts in lbo_model_unpredicted. */
+void lbo_model_sched_flip(unsigned long long t, int bank, int slot, int chunk, int bit0,
+                          int bit1);
 
 /* ERASURE MAP AND SCALING SCHEDULE
    PARAM2 of a bank as stored; lbo_model_init clears it in both banks, as reset does. */

@@ -48,6 +48,9 @@ import "DPI-C" function int lbo_model_job_mem(output int adj_void);
 import "DPI-C" function int lbo_model_unpredicted();
 import "DPI-C" function longint unsigned lbo_model_cstore_write(input int word);
 import "DPI-C" function void lbo_model_forget_faults();
+import "DPI-C" function void lbo_model_sched_flip(input longint unsigned t, input int bank,
+                                                 input int slot, input int chunk,
+                                                 input int bit0, input int bit1);
 import "DPI-C" function int lbo_model_phases(input longint unsigned t);
 import "DPI-C" function void lbo_model_set_params2(input int bank, input int erase,
                                                   input int erase_llr, input int asched);

@@ -510,6 +510,64 @@ static void test_memory(void)
   lbo_model_forget_faults();
 }
 
+/* Backdoor flips of schedule slot 0 of the wide code (L = 1, T_CP = 9). S = 1004, so the
+   slot is read at 1004 (C_0 = 1012), 1012 (V_0 = 1021) and 1021 (C_1 = 1030). */
+static void test_sched_flip(void)
+{
+  const struct {
+    unsigned long long t;
+    int bit1, before, status, iters, flag, record;
+  } cases[] = {
+      {1003, 5, 1, 4, 0, 1, 1011}, {1004, 5, 0, 4, 0, 1, 1020}, {1011, 5, 0, 4, 0, 1, 1020},
+      {1012, 5, 0, 4, 1, 1, 1029}, {1021, 5, 0, 1, 1, 0, -1},   {1012, -1, 0, 1, 1, 0, -1},
+  };
+  packet_t p;
+  int reason, id, info, addr;
+
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    setup_wide();
+    lbo_model_forget_faults();
+    lbo_model_set_delay(400);
+    if (cases[c].before) lbo_model_sched_flip(cases[c].t, 0, 0, 0, 3, cases[c].bit1);
+    CHECK(lbo_model_frame(30, 1000, 1000, 1001, 0, syn_sv) == 0, "flip %zu: admitted", c);
+    if (!cases[c].before) lbo_model_sched_flip(cases[c].t, 0, 0, 0, 3, cases[c].bit1);
+    CHECK(pop(&p) == 1 && p.status == cases[c].status && p.iters == cases[c].iters &&
+              lbo_model_job_mem(&addr) == cases[c].flag,
+          "flip %zu at %llu: status %d iters %d", c, cases[c].t, p.status, p.iters);
+    CHECK(next_rec(&reason, &id) == cases[c].record, "flip %zu: record", c);
+    CHECK(lbo_model_unpredicted() == 0, "flip %zu: predicted", c);
+  }
+
+  /* The CE case reports at C_1, and the next job sees the chunk from its own C_0 */
+  CHECK(lbo_model_mem_count(1032, 0) == 1 && lbo_model_mem_count(1031, 0) == 0,
+        "CE of a flip counted from C_1 + 2");
+  CHECK(lbo_model_mem_capture(5000, 0, &info, &addr) == 1 && info == (1 | 3 << 10) && addr == 0,
+        "CE capture of a flip %x", info);
+  CHECK(lbo_model_frame(31, 1100, 1100, 1101, 0, syn_sv) == 0, "next job admitted");
+  CHECK(pop(&p) == 1 && p.status == 1, "next job corrected");
+  CHECK(lbo_model_mem_count(1114, 0) == 2, "next job reports the CE at its C_0");
+
+  /* A second flip of the chunk makes the CE a UE from the pass that reads both */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_set_delay(400);
+  CHECK(lbo_model_frame(32, 1000, 1000, 1001, 0, syn_sv) == 0, "two flips: admitted");
+  lbo_model_sched_flip(1002, 0, 0, 0, 3, -1);
+  lbo_model_sched_flip(1015, 0, 0, 0, 5, -1);
+  CHECK(pop(&p) == 1 && p.status == 4 && p.iters == 1, "two flips: status %d", p.status);
+  CHECK(lbo_model_mem_count(5000, 0) == 1 && lbo_model_mem_count(5000, 1) == 1,
+        "two flips: one CE and one UE");
+  CHECK(next_rec(&reason, &id) == 1029 && reason == 10, "two flips: UE record at C_1");
+
+  /* A table write of the unit clears the flips */
+  lbo_model_table_store(5000, 0, 0x3000, 4);
+  CHECK(lbo_model_frame(33, 6000, 6000, 6001, 0, syn_sv) == 0, "after the rewrite: admitted");
+  CHECK(pop(&p) == 1 && p.status == 1 && lbo_model_job_mem(&addr) == 0, "after the rewrite");
+  lbo_model_forget_faults();
+}
+
 static void test_admission(void)
 {
   int reason, id;
@@ -862,6 +920,7 @@ int main(int argc, char **argv)
   test_bank_switch();
   test_step();
   test_memory();
+  test_sched_flip();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
