@@ -10,5 +10,6 @@ lbo_tb_pkg.sv
 lbo_tb.sv
 lbo_tb_cover.sv
 lbo_tb_cover_mixed.sv
+lbo_tb_backdoor.sv
 ../formal/lbo_job_checker.sv
 ../formal/lbo_job_bind.sv

@@ -14,6 +14,22 @@ interface lbo_tb_sys_if (
   longint unsigned        step_after;  // last time base before the step
   longint unsigned        step_to;
 
+  // SCHEDULE BACKDOOR
+  // A request is served by lbo_tb_sched_backdoor in the same time step.
+  event                   flip;
+  int                     flip_bank;
+  int                     flip_slot;
+  int                     flip_chunk;  // table word of the slot
+  int                     flip_bits[2];  // codeword bits, 0 to 71, -1 for none
+
+  task automatic flip_sched(int bank, int slot, int chunk, int bit0, int bit1);
+    flip_bank  = bank;
+    flip_slot  = slot;
+    flip_chunk = chunk;
+    flip_bits  = '{bit0, bit1};
+    ->flip;
+  endtask
+
   clocking cb @(posedge clk);
     default input #1step output #0;
     input time_base;

@@ -372,6 +372,7 @@ class lbo_tb_test;
       "mem_inject_strobe": test_mem_inject_strobe();
       "mem_inject_meet":  test_mem_inject_meet();
       "mem_both_ue":      test_mem_both_ue();
+      "mem_sched_upset":  test_mem_sched_upset();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();
@@ -421,6 +422,7 @@ class lbo_tb_test;
   // TESTS
   `include "lbo_tb_test_mem.sv"
   `include "lbo_tb_test_review.sv"
+  `include "lbo_tb_test_upset.sv"
 
   // CASE OF THE BUILD
   function string default_case();

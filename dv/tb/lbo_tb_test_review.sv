@@ -1,8 +1,8 @@
   // MEMORY PROTECTION AT ITS EDGES
   // Included in the test class, after the memory-protection tests whose tasks it uses.
 
-  // Counters, captures, injection status and records against the model
-  task mem_compare(string what);
+  // MEM_CE and MEM_UE against the model at their reads
+  task mem_counts_compare(string what);
     logic [31:0] value;
     for (int ue = 0; ue < 2; ue++) begin
       rd(ue ? REG_MEM_UE : REG_MEM_CE, value);
@@ -17,6 +17,11 @@
                 )
                 ));
     end
+  endtask
+
+  // Counters, captures, injection status and records against the model
+  task mem_compare(string what);
+    mem_counts_compare(what);
     check_mem_regs();
     check_records();
   endtask

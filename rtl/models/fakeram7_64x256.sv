@@ -12,7 +12,8 @@ module fakeram7_64x256 (
 
   // The output is only defined in the cycle after a read. It goes unknown
   // after a write or an idle cycle, so a user that relies on held data fails.
-  always_ff @(posedge clk) begin
+  // A plain always block, because the backdoor below writes the array too.
+  always @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
     end
@@ -22,5 +23,15 @@ module fakeram7_64x256 (
       rd_out <= 'x;
     end
   end
+
+`ifndef SYNTHESIS
+  // BACKDOOR
+  // A testbench flips a stored bit as an upset would. The flip lands with the
+  // nonblocking updates of the current time step, so a read at this clock
+  // edge still returns the old bit.
+  task automatic flip(input logic [5:0] address, input logic [7:0] index);
+    mem[address][index] <= ~mem[address][index];
+  endtask
+`endif
 
 endmodule
