@@ -160,27 +160,31 @@ class lbo_tb_case;
     return (n + 63) / 64;
   endfunction
 
-  // RANK OF H
-  function int rank_of_h();
-    bit [255:0] basis [256];
-    int         lead  [256];
-    int         count;
+  // ELIMINATION AND RANK OF H
+  // Reduces column j against the basis and adds it when it is independent. Returns 1 for a
+  // pivot.
+  function bit reduce_column(int j, ref bit [255:0] basis[256], ref int lead[256], ref int count);
     bit [255:0] v;
-    count = 0;
-    for (int j = 0; j < n; j++) begin
-      v = h_col[j];
-      for (int b = 0; b < count; b++) if (v[lead[b]]) v ^= basis[b];
-      if (v != '0) begin
-        for (int i = 0; i < m; i++) begin
-          if (v[i]) begin
-            lead[count] = i;
-            break;
-          end
-        end
-        basis[count] = v;
-        count++;
+    v = h_col[j];
+    for (int b = 0; b < count; b++) if (v[lead[b]]) v ^= basis[b];
+    if (v == '0) return 0;
+    for (int i = 0; i < m; i++) begin
+      if (v[i]) begin
+        lead[count] = i;
+        break;
       end
     end
+    basis[count] = v;
+    count++;
+    return 1;
+  endfunction
+
+  function int rank_of_h();
+    bit [255:0] basis[256];
+    int         lead [256];
+    int         count;
+    count = 0;
+    for (int j = 0; j < n; j++) void'(reduce_column(j, basis, lead, count));
     return count;
   endfunction
 
@@ -208,25 +212,7 @@ class lbo_tb_case;
     // Pivot columns in sorted order
     count = 0;
     foreach (order[k]) begin
-      int j;
-      j = order[k];
-      v = h_col[j];
-      for (int b = 0; b < count; b++) begin
-        if (v[lead[b]]) begin
-          v ^= basis[b];
-        end
-      end
-      if (v != '0) begin
-        for (int i = 0; i < m; i++) begin
-          if (v[i]) begin
-            lead[count] = i;
-            break;
-          end
-        end
-        basis[count]     = v;
-        pivot_col[count] = j;
-        count++;
-      end
+      if (reduce_column(order[k], basis, lead, count)) pivot_col[count-1] = order[k];
     end
     r = count;
 

@@ -3,6 +3,7 @@ package lbo_tb_pkg;
 
   `include "lbo_model_dpi.svh"
   `include "lbo_tb_case.sv"
+  `include "lbo_tb_mem_setup.sv"
   `include "lbo_tb_frame.sv"
   `include "lbo_tb_syn_source.sv"
   `include "lbo_tb_cor_sink.sv"

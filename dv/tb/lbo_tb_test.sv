@@ -457,6 +457,22 @@ class lbo_tb_test;
     wr(REG_BANK_CTRL, 32'h1, OKAY);
   endtask
 
+  // Bank 1 valid and selected, D and the enable written again, as after a reset.
+  task enable_bank1(int delay);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, delay, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+  endtask
+
+  // One frame on which BP does not converge, drained, whose header must leave once.
+  task decode_one(lbo_tb_case c, string what);
+    lbo_tb_frame f;
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    drain();
+    expect_headers(f, 1, what);
+  endtask
+
   task send_d(lbo_tb_case c, bit [255:0] s, int delay);
     lbo_tb_frame f;
     wr(REG_DELAY, delay, OKAY);
@@ -1266,9 +1282,7 @@ class lbo_tb_test;
     check_records();
 
     // Tables survive reset, so bank 1 is marked valid again without a reload
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_CTRL, 1, OKAY);
+    enable_bank1(full);
     for (int k = 0; k < 3; k++) begin
       send(make_frame(c, hard_syndrome(1, c)));
       cycles(400);
@@ -1628,14 +1642,9 @@ class lbo_tb_test;
       end
       sys.rst_n <= 1'b1;
       cycles(2);
-      wr(REG_BANK_CTRL, 32'h32, OKAY);
-      wr(REG_DELAY, full, OKAY);
-      wr(REG_CTRL, 1, OKAY);
+      enable_bank1(full);
     end
-    f = make_frame(c, hard_syndrome(1, c));
-    send(f);
-    drain();
-    expect_headers(f, 1, "after the resets");
+    decode_one(c, "after the resets");
   endtask
 
   // RESET WITH TRANSFERS HELD
@@ -1739,13 +1748,8 @@ class lbo_tb_test;
 
     // The block decodes again once enabled
     wr(REG_IRQ_ENABLE, 32'h0, OKAY);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-    f = make_frame(c, hard_syndrome(1, c));
-    send(f);
-    drain();
-    expect_headers(f, 1, "after reset");
+    enable_bank1(full);
+    decode_one(c, "after reset");
   endtask
 
   task test_smaller_code();

@@ -74,11 +74,55 @@
       sb.fail($sformatf("MEM_INJECT reads %h after its write, expected DONE", value));
   endtask
 
+  // Stores an error into a unit of bank 1, or writes the unit clean again, with bank 0
+  // selected for the write, then selects bank 1 again.
+  task inject_aside(lbo_tb_case c, int ram, int word, int chunk, int bit0, int bit1 = -1);
+    use_bank(0);
+    inject_word(c, 1, ram, word, chunk, bit0, bit1);
+    use_bank(1);
+  endtask
+
+  task rewrite_aside(lbo_tb_case c, int ram, int word, int chunk);
+    use_bank(0);
+    rewrite_unit(c, 1, ram, word, chunk);
+    use_bank(1);
+  endtask
+
   // Active bank for the next frames, from a state with both slots free.
   task use_bank(int bank);
     wr(REG_CTRL, 32'h0, OKAY);
     wr(REG_BANK_CTRL, (32'h1 << bank) | 32'h10 | (32'(bank) << 5), OKAY);
     wr(REG_CTRL, 32'h1, OKAY);
+  endtask
+
+  // Bank 1 takes the case and is marked valid while bank 0 stays selected, so that words of
+  // bank 1 can be injected before use_bank(1). D is set for a complete decode.
+  task mem_setup(output lbo_tb_mem_setup m, input int iters = -1, input string case_name = "");
+    m = new();
+    load_case(1, (case_name == "") ? default_case() : case_name, m.c, iters);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h2, OKAY);
+    m.full      = delay_full(m.c);
+    m.nb        = m.c.correction_beats();
+    m.check_len = (m.c.n + 7) / 8 + 6;
+    m.hard      = hard_syndrome(1, m.c);
+    m.column    = $urandom_range(m.c.n - 1);
+    wr(REG_DELAY, m.full, OKAY);
+  endtask
+
+  // Bank 1 takes the build's case and bank 0 a second one, with bank 1 valid and selected.
+  task load_two_cases(output lbo_tb_case c1, output lbo_tb_case c0, input string case0,
+                      input int iters = -1);
+    load_case(1, default_case(), c1, iters);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    load_case(0, case0, c0, iters);
+  endtask
+
+  task arm_switch(longint unsigned b);
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
   endtask
 
   task mem_clear_all();
@@ -193,10 +237,7 @@
     int                 flags;
     int                 ce;
     int                 ue;
-    load_case(1, default_case(), c[1]);
-    if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    load_case(0, default_case(), c[0]);
+    load_two_cases(c[1], c[0], default_case());
     if (aborted) return;
     full = delay_full(c[1]);
     wr(REG_DELAY, full, OKAY);
@@ -252,10 +293,7 @@
     lbo_tb_frame             f;
     bit              [255:0] hard1;
     bit              [255:0] hard0;
-    load_case(1, default_case(), c1, 32);
-    if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0, 32);
+    load_two_cases(c1, c0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), 32);
     if (aborted) return;
     full = delay_full(c1);
     if (delay_full(c0) > full) full = delay_full(c0);
@@ -270,9 +308,7 @@
       int first_bank;
       first_bank = 1 - round;  // the old bank, bound by a capture before B
       b = now() + 100;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
-      wr(REG_SWITCH_ARM, 1, OKAY);
+      arm_switch(b);
       wait_until(b + 2);
       f = make_frame(first_bank ? c1 : c0, first_bank ? hard1 : hard0);
       f.capture_fixed = 1;
@@ -291,35 +327,29 @@
 
   // DENSE ERROR WITH A JOB THAT CONVERGES AND ONE THAT RUNS OSD
   task test_mem_dense_paths();
-    lbo_tb_case         c;
-    int                 full;
-    bit         [255:0] easy;
-    int                 conv_k;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup         m;
+    bit              [255:0] easy;
+    int                      conv_k;
+    mem_setup(m);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    inject_word(c, 1, RAM_DENSE, $urandom_range(c.n - 1), 0, 2, 3);
-    use_bank(1);
+    inject_aside(m.c, RAM_DENSE, $urandom_range(m.c.n - 1), 0, 2, 3);
     conv_k = -1;
     for (int tries = 0; tries < 200 && conv_k < 0; tries++) begin
-      easy   = c.syndrome_of(c.random_error(1 + tries % 3));
-      conv_k = conv_iter(1, c, easy);
+      easy   = m.c.syndrome_of(m.c.random_error(1 + tries % 3));
+      conv_k = conv_iter(1, m.c, easy);
     end
     if (conv_k < 0) sb.fail("no syndrome converges");
 
     // One at a time, then both in flight
-    send(make_frame(c, easy));
+    send(make_frame(m.c, easy));
     drain();
     expect_mem("converging job", 0, 0, 0);
-    send(make_frame(c, hard_syndrome(1, c)));
+    send(make_frame(m.c, hard_syndrome(1, m.c)));
     drain();
     expect_mem("job in OSD", 1, 0, 1);
-    send(make_frame(c, hard_syndrome(1, c)));
+    send(make_frame(m.c, hard_syndrome(1, m.c)));
     cycles(40);
-    send(make_frame(c, easy));
+    send(make_frame(m.c, easy));
     drain();
     expect_mem("both in flight", 2, 0, 2);
   endtask
@@ -390,10 +420,7 @@
     lbo_tb_case short_code;
     int         full;
     int         unused_column;
-    load_case(1, default_case(), c);
-    if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "tiny" : "hgp", short_code);
+    load_two_cases(c, short_code, (lbo_pkg::N_MAX == 64) ? "tiny" : "hgp");
     if (aborted) return;
     full = delay_full(c);
     wr(REG_DELAY, full, OKAY);
@@ -451,40 +478,28 @@
 
   // ADJACENCY ERROR UNDER THE H.E CHECK
   task test_mem_adj_check();
-    lbo_tb_case         c;
-    int                 full;
-    int                 column;
-    bit         [255:0] hard;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    mem_setup(m);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 11, 12);
-    use_bank(1);
-    hard = hard_syndrome(1, c);
+    inject_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8, 11, 12);
 
     // Complete, converged and cut to BP's hard decision, whose mismatch the void check hides
-    send(make_frame(c, hard));
+    send(make_frame(m.c, m.hard));
     drain();
-    send(make_frame(c, '0));
+    send(make_frame(m.c, '0));
     drain();
     for (int k = 0; k < 3; k++) begin
-      send_cut(c, hard, 40 + 10 * k);
+      send_cut(m.c, m.hard, 40 + 10 * k);
       drain();
     end
     expect_mem("adjacency UE", 0, 0, 5);
     expect_count("H.e fallback mismatches", sb.he_fallback, 0);
 
     // A single error is corrected and the check works
-    use_bank(0);
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 11);
-    use_bank(1);
+    inject_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8, 11);
     mem_clear_all();
     for (int k = 0; k < 2; k++) begin
-      send_cut(c, hard, 40);
+      send_cut(m.c, m.hard, 40);
       drain();
     end
     check_mem_regs();
@@ -554,9 +569,7 @@
     if (aborted) return;
     send(make_frame(c1, hard_syndrome(1, c1)));
     b = now() + 300;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    wr(REG_SWITCH_ARM, 1, OKAY);
+    arm_switch(b);
     inject_arm(RAM_SCHED, 1, 0, 6, 7);
     rewrite_unit(c1, 1, RAM_SCHED, 0, 0, SLVERR);
     rewrite_unit(c1, 0, RAM_SCHED, 0, 0, SLVERR);
@@ -578,41 +591,34 @@
 
   // D BELOW THE WORST CASE AROUND EVERY ACT
   task test_mem_cutoff_mark();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 acts [3];
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    int              acts [3];
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    inject_word(c, 1, RAM_DENSE, $urandom_range(c.n - 1), 0, 0, 5);
-    use_bank(1);
-    hard = hard_syndrome(1, c);
-    acts = '{rel_check_pass(c, 0), rel_osd0(c), rel_osd0(c) + 13};
+    inject_aside(m.c, RAM_DENSE, $urandom_range(m.c.n - 1), 0, 0, 5);
+    acts = '{rel_check_pass(m.c, 0), rel_osd0(m.c), rel_osd0(m.c) + 13};
 
     // The dense UE acts at E0, dropped at the cutoff
     for (int d = -1; d <= 1; d++) begin
-      send_cut(c, hard, acts[1] + d);
+      send_cut(m.c, m.hard, acts[1] + d);
       drain();
     end
 
     // The column-store UE at merge 0, with the dense image clean
     use_bank(0);
-    for (int w = 0; w < c.n; w++) rewrite_unit(c, 1, RAM_DENSE, w, 0);
+    for (int w = 0; w < m.c.n; w++) rewrite_unit(m.c, 1, RAM_DENSE, w, 0);
     use_bank(1);
     for (int d = -1; d <= 1; d++) begin
       inject_arm(RAM_CSTORE, 0, 0, 0, 1);
-      send_cut(c, hard, acts[2] + d);
+      send_cut(m.c, m.hard, acts[2] + d);
       drain();
     end
     inject_disarm();
 
     // The schedule UE at C_0
-    use_bank(0);
-    inject_word(c, 1, RAM_SCHED, 0, 0, 8, 70);
-    use_bank(1);
+    inject_aside(m.c, RAM_SCHED, 0, 0, 8, 70);
     for (int d = -1; d <= 1; d++) begin
-      send_cut(c, hard, acts[0] + d);
+      send_cut(m.c, m.hard, acts[0] + d);
       drain();
     end
     expect_mem("acts around the cutoff", 3, 0, 3);
@@ -620,19 +626,18 @@
 
   // ONE RECORD PER JOB AT 32 ITERATIONS
   task test_mem_record_flood();
-    lbo_tb_case        c;
-    int                jobs;
-    logic       [31:0] status;
-    load_case(1, default_case(), c, 32);
+    lbo_tb_mem_setup        m;
+    int                     jobs;
+    logic            [31:0] status;
+    mem_setup(m, 32);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
     use_bank(0);
-    inject_word(c, 1, RAM_SCHED, c.sched_len - 1, 0, 20, 21);
+    inject_word(m.c, 1, RAM_SCHED, m.c.sched_len - 1, 0, 20, 21);
     wr(REG_DELAY, 120, OKAY);
     use_bank(1);
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
     for (int k = 0; k < jobs; k++) begin
-      send(make_frame(c, c.syndrome_of(c.random_error($urandom_range(1, 4)))));
+      send(make_frame(m.c, m.c.syndrome_of(m.c.random_error($urandom_range(1, 4)))));
       cycles($urandom_range(150, 250));
       if (k % 8 == 7) begin
         rd(REG_ERR_STATUS, status);
@@ -741,18 +746,11 @@
     return r + longint'(c.correction_beats() + 1 + (c.n + 7) / 8 + 6);
   endfunction
 
-  // Two jobs whose acts fall in one cycle: A's adjacency act at the end of its check and B's
-  // schedule act at C_0. With a_in_slot1 a short job Z takes slot 0 first, so A takes slot 1
-  // and B slot 0 once Z has left. The UE capture is cleared between the earlier acts and that
-  // cycle, so it takes the event of slot 0.
-  task acts_in_one_cycle(lbo_tb_case c, int lead, bit a_in_slot1);
-    lbo_tb_frame     z;
-    lbo_tb_frame     a;
-    lbo_tb_frame     b;
-    longint unsigned ea;
-    longint unsigned eb;
-    int              c0;
-    c0 = rel_check_pass(c, 0);
+  // Job A with D 200 and the end of its H.e check. With a_in_slot1 a short job Z takes slot 0
+  // first, so A takes slot 1.
+  task start_job_a(lbo_tb_case c, int lead, bit a_in_slot1, output lbo_tb_frame a,
+                   output longint unsigned check_end_a);
+    lbo_tb_frame z;
     if (a_in_slot1) begin
       wr(REG_DELAY, 40, OKAY);
       send_at(c, '0, now() + 40, lead, z);
@@ -760,7 +758,21 @@
     wr(REG_DELAY, 200, OKAY);
     a = make_frame(c, '0);
     send(a);
-    ea = check_end(c, a.capture + 200);
+    check_end_a = check_end(c, a.capture + 200);
+  endtask
+
+  // Two jobs whose acts fall in one cycle: A's adjacency act at the end of its check and B's
+  // schedule act at C_0. With a_in_slot1 a short job Z takes slot 0 first, so A takes slot 1
+  // and B slot 0 once Z has left. The UE capture is cleared between the earlier acts and that
+  // cycle, so it takes the event of slot 0.
+  task acts_in_one_cycle(lbo_tb_case c, int lead, bit a_in_slot1);
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    longint unsigned ea;
+    longint unsigned eb;
+    int              c0;
+    c0 = rel_check_pass(c, 0);
+    start_job_a(c, lead, a_in_slot1, a, ea);
     wait_until(a.t_last + longint'(c0) + 20);
     mem_clear_all();
     send_at(c, '0, ea - longint'(c0), lead, b);
@@ -779,19 +791,11 @@
 
   // A flush of one slot's job in the cycle of the other slot's adjacency act.
   task flush_on_act(lbo_tb_case c, int lead, int lag, bit a_in_slot1);
-    lbo_tb_frame           z;
     lbo_tb_frame           a;
     lbo_tb_frame           held;
     longint unsigned       ea;
     logic            [1:0] resp;
-    if (a_in_slot1) begin
-      wr(REG_DELAY, 40, OKAY);
-      send_at(c, '0, now() + 40, lead, z);
-    end
-    wr(REG_DELAY, 200, OKAY);
-    a = make_frame(c, '0);
-    send(a);
-    ea = check_end(c, a.capture + 200);
+    start_job_a(c, lead, a_in_slot1, a, ea);
     wr(REG_DELAY, 2000, OKAY);
     wait_until(a.t_last + 100);
     held = make_frame(c, '0);
@@ -813,44 +817,40 @@
   endtask
 
   task test_mem_same_cycle();
-    lbo_tb_case      c;
-    int              full;
+    lbo_tb_mem_setup m;
     int              lead;
     int              lag;
     lbo_tb_frame     x;
     lbo_tb_frame     y;
     longint unsigned c0;
-    load_case(1, default_case(), c);
+    mem_setup(m);
     if (aborted) return;
-    full = delay_full(c);
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    inject_word(c, 1, RAM_SCHED, 0, 0, 30, 31);
-    inject_word(c, 1, RAM_ADJ, 0, 1, 30, 31);
+    inject_word(m.c, 1, RAM_SCHED, 0, 0, 30, 31);
+    inject_word(m.c, 1, RAM_ADJ, 0, 1, 30, 31);
     use_bank(1);
-    wr(REG_DELAY, full, OKAY);
-    measure_lead(c, lead);
+    measure_lead(m.c, lead);
     measure_write_lag(lag);
 
     // A late frame admitted in the cycle of a schedule act: the rejection's record first
-    send_at(c, '0, now() + 60, lead, x);
-    c0 = x.t_last + longint'(rel_check_pass(c, 0));
-    send_at(c, '0, c0 - 2, lead, y, c0 - 2 - longint'(full));
+    send_at(m.c, '0, now() + 60, lead, x);
+    c0 = x.t_last + longint'(rel_check_pass(m.c, 0));
+    send_at(m.c, '0, c0 - 2, lead, y, c0 - 2 - longint'(m.full));
     drain();
     expect_last_records(
         '{
             record_of(6, y, c0 - 2),
             record_of(10, x, c0 - 1),
-            record_of(12, x, check_end(c, x.capture + longint'(full)) - 1)
+            record_of(12, x, check_end(m.c, x.capture + longint'(m.full)) - 1)
         },
         "rejection and act in one cycle");
 
     // Both slots act in one cycle, each way round
-    acts_in_one_cycle(c, lead, 0);
-    acts_in_one_cycle(c, lead, 1);
+    acts_in_one_cycle(m.c, lead, 0);
+    acts_in_one_cycle(m.c, lead, 1);
 
     // A flush record and an act in one cycle, each way round
-    flush_on_act(c, lead, lag, 0);
-    flush_on_act(c, lead, lag, 1);
+    flush_on_act(m.c, lead, lag, 0);
+    flush_on_act(m.c, lead, lag, 1);
   endtask
 
   // INJECTION ON THE CYCLE OF A COLUMN-STORE WRITE
@@ -891,16 +891,15 @@
 
   // INJECTION RULES
   task test_mem_inject_rules();
-    lbo_tb_case        c;
-    bit         [63:0] words  [$];
-    logic       [ 1:0] resp;
-    logic       [31:0] value;
-    int                column;
-    int                offset;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup        m;
+    bit              [63:0] words  [$];
+    logic            [ 1:0] resp;
+    logic            [31:0] value;
+    int                     column;
+    int                     offset;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    column = $urandom_range(c.n - 2);
+    column = $urandom_range(m.c.n - 2);
 
     // A unit dropped for its strobes is not stored, so the next unit takes the injection
     inject_arm(RAM_DENSE, 1, 0, 4, 9);
@@ -908,7 +907,7 @@
     for (int k = 0; k < 2 * lbo_pkg::DENSE_UNIT; k++) begin
       bit [63:0] word;
       word = '0;
-      foreach (c.tbl_offset[x]) if (c.tbl_offset[x] == offset + 8 * k) word = c.tbl_word[x];
+      foreach (m.c.tbl_offset[x]) if (m.c.tbl_offset[x] == offset + 8 * k) word = m.c.tbl_word[x];
       words.push_back(word);
     end
     tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd3, 0);
@@ -918,23 +917,23 @@
 
     // A SCHED unit that does not cover the chunk leaves the injection armed
     inject_arm(RAM_SCHED, 1, 5, 3, 4);
-    rewrite_unit(c, 1, RAM_SCHED, 1, 0);
+    rewrite_unit(m.c, 1, RAM_SCHED, 1, 0);
     expect_reg(REG_MEM_INJECT, 32'h1, 32'h3);
     if (lbo_pkg::SCHED_SLOT_WORDS > 5) begin
-      rewrite_unit(c, 1, RAM_SCHED, 1, 5);
+      rewrite_unit(m.c, 1, RAM_SCHED, 1, 5);
       expect_reg(REG_MEM_INJECT, 32'h2, 32'h3);
     end
     inject_disarm();
     expect_reg(REG_MEM_INJECT, 32'h0, 32'h1);
 
     // A bit number above 71 is not stored, so one data bit gives a CE
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 100, 17);
+    inject_word(m.c, 1, RAM_ADJ, column / 8, column % 8, 100, 17);
 
     // Decode: the dense UE, the schedule UE in slot 1 where the layout build stored it, the CE
     use_bank(1);
-    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_DELAY, m.full, OKAY);
     for (int k = 0; k < 2; k++) begin
-      send(make_frame(c, hard_syndrome(1, c)));
+      send(make_frame(m.c, hard_syndrome(1, m.c)));
       drain();
     end
     check_mem_regs();
@@ -944,15 +943,13 @@
   // RESET
   // Reset disarms the injection and clears the reports, and the RAM keeps its words.
   task test_mem_reset();
-    lbo_tb_case        c;
-    logic       [31:0] value;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup        m;
+    logic            [31:0] value;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    inject_word(c, 1, RAM_SCHED, 0, 0, 1, 2);
+    inject_word(m.c, 1, RAM_SCHED, 0, 0, 1, 2);
     use_bank(1);
-    wr(REG_DELAY, delay_full(c), OKAY);
-    send(make_frame(c, hard_syndrome(1, c)));
+    send(make_frame(m.c, hard_syndrome(1, m.c)));
     drain();
     check_mem_regs();
     inject_arm(RAM_DENSE, 1, 0, 1, 2);
@@ -961,12 +958,12 @@
     expect_reg(REG_MEM_INJECT, 32'h0);
     expect_reg(REG_MEM_UE, 32'h0);
     expect_reg(REG_MEM_UE_INFO, 32'h0);
-    rewrite_unit(c, 1, RAM_DENSE, 0, 0);
+    rewrite_unit(m.c, 1, RAM_DENSE, 0, 0);
     wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_DELAY, m.full, OKAY);
     wr(REG_CTRL, 32'h1, OKAY);
     for (int k = 0; k < 2; k++) begin
-      send(make_frame(c, hard_syndrome(1, c)));
+      send(make_frame(m.c, hard_syndrome(1, m.c)));
       drain();
     end
     rd(REG_MEM_INJECT, value);
@@ -978,40 +975,36 @@
   // Two CEs and two UEs in the schedule, read in slot order, and two dense CEs, read in the
   // load's order, each go to the captures by the model's first event.
   task test_mem_first_event();
-    lbo_tb_case c;
-    int         slot_a;
-    int         slot_b;
-    int         col_a;
-    int         col_b;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    int              slot_a;
+    int              slot_b;
+    int              col_a;
+    int              col_b;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    slot_a = $urandom_range(c.sched_len - 1);
-    slot_b = $urandom_range(c.sched_len - 1);
-    if (slot_b == slot_a) slot_b = (slot_a + 1) % c.sched_len;
-    col_a = $urandom_range(c.n - 1);
-    col_b = $urandom_range(c.n - 1);
-    if (col_b == col_a) col_b = (col_a + 1) % c.n;
-    inject_word(c, 1, RAM_SCHED, slot_b, 1, 9);
-    inject_word(c, 1, RAM_SCHED, slot_a, 2, 7);
-    inject_word(c, 1, RAM_DENSE, col_a, 0, 3);
-    inject_word(c, 1, RAM_DENSE, col_b, 0, 2);
+    slot_a = $urandom_range(m.c.sched_len - 1);
+    slot_b = $urandom_range(m.c.sched_len - 1);
+    if (slot_b == slot_a) slot_b = (slot_a + 1) % m.c.sched_len;
+    col_a = $urandom_range(m.c.n - 1);
+    col_b = $urandom_range(m.c.n - 1);
+    if (col_b == col_a) col_b = (col_a + 1) % m.c.n;
+    inject_word(m.c, 1, RAM_SCHED, slot_b, 1, 9);
+    inject_word(m.c, 1, RAM_SCHED, slot_a, 2, 7);
+    inject_word(m.c, 1, RAM_DENSE, col_a, 0, 3);
+    inject_word(m.c, 1, RAM_DENSE, col_b, 0, 2);
     use_bank(1);
-    wr(REG_DELAY, delay_full(c), OKAY);
     for (int k = 0; k < 4; k++) begin
       mem_clear_all();
-      send(make_frame(c, hard_syndrome(1, c)));
+      send(make_frame(m.c, hard_syndrome(1, m.c)));
       drain();
       check_mem_regs();
     end
 
     // Two schedule UEs
-    use_bank(0);
-    inject_word(c, 1, RAM_SCHED, slot_b, 0, 1, 2);
-    inject_word(c, 1, RAM_SCHED, slot_a, 3, 1, 2);
-    use_bank(1);
+    inject_aside(m.c, RAM_SCHED, slot_b, 0, 1, 2);
+    inject_aside(m.c, RAM_SCHED, slot_a, 3, 1, 2);
     mem_clear_all();
-    send(make_frame(c, hard_syndrome(1, c)));
+    send(make_frame(m.c, hard_syndrome(1, m.c)));
     drain();
     check_mem_regs();
   endtask
@@ -1025,10 +1018,7 @@
     int         full;
     int         rounds;
     int         frames;
-    load_case(1, default_case(), c[1]);
-    if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    load_case(0, default_case(), c[0]);
+    load_two_cases(c[1], c[0], default_case());
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h1, OKAY);
     full = delay_full(c[1]);

@@ -26,38 +26,37 @@
     check_records();
   endtask
 
+  // Cleans the dense column of bank 1 and stores a double error at the column's adjacency
+  // entry instead, with bank 0 selected meanwhile.
+  task move_error_to_adjacency(lbo_tb_mem_setup m);
+    rewrite_aside(m.c, RAM_DENSE, m.column, 0);
+    inject_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8, 2, 3);
+  endtask
+
   // ONE BIT NAMED TWICE
   // The bit is flipped once, so every RAM holds a single-bit error.
   task test_mem_same_bit();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    wr(REG_DELAY, delay_full(c), OKAY);
-    hard   = hard_syndrome(1, c);
-    column = $urandom_range(c.n - 1);
 
     for (int ram = 0; ram < 3; ram++) begin
       int word;
       int chunk;
-      word  = (ram == RAM_DENSE) ? column : (ram == RAM_ADJ) ? column / 8 : 0;
-      chunk = (ram == RAM_ADJ) ? column % 8 : 0;
-      use_bank(0);
-      inject_word(c, 1, ram, word, chunk, 9, 9);
-      use_bank(1);
-      send(make_frame(c, hard));
+      word  = (ram == RAM_DENSE) ? m.column : (ram == RAM_ADJ) ? m.column / 8 : 0;
+      chunk = (ram == RAM_ADJ) ? m.column % 8 : 0;
+      inject_aside(m.c, ram, word, chunk, 9, 9);
+      send(make_frame(m.c, m.hard));
       drain();
       mem_compare($sformatf("RAM %0d, bit 9 twice", ram));
       mem_clear_all();
       use_bank(0);
-      rewrite_unit(c, 1, ram, word, chunk);
+      rewrite_unit(m.c, 1, ram, word, chunk);
     end
 
     use_bank(1);
     inject_arm(RAM_CSTORE, 0, 0, 9, 9);
-    send(make_frame(c, hard));
+    send(make_frame(m.c, m.hard));
     drain();
     mem_compare("column store, bit 9 twice");
   endtask
@@ -65,36 +64,29 @@
   // UE AT E0 AND AT MERGE 0 WITH A JOB WAITING FOR THE OSD ENGINE
   // One iteration keeps BP shorter than OSD, so the second job waits for the handover.
   task test_mem_osd_wait();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    load_case(1, default_case(), c, 1);
+    lbo_tb_mem_setup m;
+    mem_setup(m, 1);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    wr(REG_DELAY, 2 * delay_full(c), OKAY);
-    hard   = hard_syndrome(1, c);
-    column = $urandom_range(c.n - 1);
+    wr(REG_DELAY, 2 * m.full, OKAY);
 
     // Dense UE, then a dense CE
     for (int two = 1; two >= 0; two--) begin
       use_bank(0);
-      if (two) inject_word(c, 1, RAM_DENSE, column, 0, 4, 6);
-      else inject_word(c, 1, RAM_DENSE, column, 0, 4);
+      if (two) inject_word(m.c, 1, RAM_DENSE, m.column, 0, 4, 6);
+      else inject_word(m.c, 1, RAM_DENSE, m.column, 0, 4);
       use_bank(1);
-      send(make_frame(c, hard));
-      send(make_frame(c, hard));
+      send(make_frame(m.c, m.hard));
+      send(make_frame(m.c, m.hard));
       drain();
       mem_compare($sformatf("dense %s with a job waiting", two ? "UE" : "CE"));
       mem_clear_all();
     end
-    use_bank(0);
-    rewrite_unit(c, 1, RAM_DENSE, column, 0);
-    use_bank(1);
+    rewrite_aside(m.c, RAM_DENSE, m.column, 0);
 
     // Column-store UE at merge 0
     inject_arm(RAM_CSTORE, 0, 0, 1, 2);
-    send(make_frame(c, hard));
-    send(make_frame(c, hard));
+    send(make_frame(m.c, m.hard));
+    send(make_frame(m.c, m.hard));
     drain();
     mem_compare("column-store UE with a job waiting");
   endtask
@@ -104,34 +96,27 @@
   // CE at its C_0, aimed at the same cycle. The CE capture is cleared in between, so the
   // meeting cycle decides what it holds.
   task test_mem_both_slots();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    int                 lead;
-    load_case(1, default_case(), c, 1);
+    lbo_tb_mem_setup m;
+    int              lead;
+    mem_setup(m, 1);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_SCHED, 0, 0, 5);
-    inject_word(c, 1, RAM_DENSE, column, 0, 3);
-    use_bank(1);
-    wr(REG_DELAY, 2 * delay_full(c), OKAY);
-    hard = hard_syndrome(1, c);
-    measure_lead(c, lead);
+    inject_aside(m.c, RAM_SCHED, 0, 0, 5);
+    inject_aside(m.c, RAM_DENSE, m.column, 0, 3);
+    wr(REG_DELAY, 2 * m.full, OKAY);
+    measure_lead(m.c, lead);
     mem_clear_all();
 
     for (int offset = -2; offset <= 2; offset++) begin
       lbo_tb_frame     first;
       lbo_tb_frame     second;
       longint unsigned meet;
-      first = make_frame(c, hard);
+      first = make_frame(m.c, m.hard);
       send(first);
-      meet = first.t_last + longint'(rel_osd0(c));
-      wait_until(first.t_last + longint'(rel_check_pass(c, 0)) + 4);
+      meet = first.t_last + longint'(rel_osd0(m.c));
+      wait_until(first.t_last + longint'(rel_check_pass(m.c, 0)) + 4);
       mem_clear_all();
-      second = make_frame(c, hard);
-      send_decided_at(second, meet - longint'(rel_check_pass(c, 0)) + longint'(offset), lead);
+      second = make_frame(m.c, m.hard);
+      send_decided_at(second, meet - longint'(rel_check_pass(m.c, 0)) + longint'(offset), lead);
       drain();
       $display("MEM offset %0d: first decided %0d, second %0d, E0 %0d", offset, first.t_last,
                second.t_last, meet);
@@ -190,42 +175,28 @@
   // Both jobs of a pair carry the same adjacency CE. A third frame is aimed at the first free
   // cycle of the slot the first job held, and reports its own CE at its own E.
   task test_mem_adj_reuse();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    int                 full;
-    int                 nb;
-    int                 check_len;
-    int                 lead;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    int              lead;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 13);
-    use_bank(1);
-    full      = delay_full(c);
-    nb        = c.correction_beats();
-    check_len = (c.n + 7) / 8 + 6;
-    hard      = hard_syndrome(1, c);
-    wr(REG_DELAY, full, OKAY);
-    measure_lead(c, lead);
+    inject_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8, 13);
+    measure_lead(m.c, lead);
 
     for (int offset = -1; offset <= 1; offset++) begin
       lbo_tb_frame     first;
       lbo_tb_frame     second;
       lbo_tb_frame     follower;
       longint unsigned e1;
-      wr(REG_DELAY, full, OKAY);
-      first = make_frame(c, hard);
+      wr(REG_DELAY, m.full, OKAY);
+      first = make_frame(m.c, m.hard);
       send(first);
-      second = make_frame(c, hard);
+      second = make_frame(m.c, m.hard);
       second.capture_fixed = 1;
-      second.capture = first.capture + longint'(nb + 1);
+      second.capture = first.capture + longint'(m.nb + 1);
       send(second);
-      e1 = first.capture + longint'(full) + longint'(nb) + 1 + longint'(check_len);
-      wr(REG_DELAY, delay_for_cutoff(c, 20), OKAY);
-      follower = make_frame(c, hard);
+      e1 = first.capture + longint'(m.full) + longint'(m.nb) + 1 + longint'(m.check_len);
+      wr(REG_DELAY, delay_for_cutoff(m.c, 20), OKAY);
+      follower = make_frame(m.c, m.hard);
       send_decided_at(follower, e1 - 1 + longint'(offset), lead);
       drain();
       mem_compare($sformatf("slot taken again, offset %0d", offset));
@@ -237,46 +208,34 @@
   // A dense UE acts at E0 with a step in the cycle before, in and after it, and an adjacency
   // UE acts at the end of an H.e check that a step crosses.
   task test_mem_step_act();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    int                 full;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_DENSE, column, 0, 2, 3);
-    use_bank(1);
-    full = delay_full(c);
-    hard = hard_syndrome(1, c);
+    inject_aside(m.c, RAM_DENSE, m.column, 0, 2, 3);
 
     for (int d = -1; d <= 1; d++) begin
       lbo_tb_frame     f;
       longint unsigned e0;
-      wr(REG_DELAY, full, OKAY);
-      f = make_frame(c, hard);
+      wr(REG_DELAY, m.full, OKAY);
+      f = make_frame(m.c, m.hard);
       send(f);
-      e0 = f.t_last + longint'(rel_osd0(c));
+      e0 = f.t_last + longint'(rel_osd0(m.c));
       step_time(e0 - 1 + longint'(d), e0 + 40_000);
       drain();
       mem_compare($sformatf("step %0d from E0", d));
       mem_clear_all();
     end
 
-    use_bank(0);
-    rewrite_unit(c, 1, RAM_DENSE, column, 0);
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 2, 3);
-    use_bank(1);
+    move_error_to_adjacency(m);
     for (int k = 0; k < 4; k++) begin
       lbo_tb_frame     f;
       longint unsigned r;
       int              after[4];
       after = '{0, 2, 5, 9};
-      wr(REG_DELAY, full, OKAY);
-      f = make_frame(c, hard);
+      wr(REG_DELAY, m.full, OKAY);
+      f = make_frame(m.c, m.hard);
       send(f);
-      r = f.capture + longint'(full);
+      r = f.capture + longint'(m.full);
       step_time(r + longint'(after[k]), r + 40_000);
       drain();
       mem_compare($sformatf("step %0d after the header", after[k]));
@@ -288,26 +247,18 @@
   // A one-cycle reset drops a pending injection and both captures, while a stored error
   // stays in the RAM.
   task test_mem_reset_inject();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    logic       [ 31:0] value;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup         m;
+    logic            [ 31:0] value;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_SCHED, 0, 0, 5);
-    use_bank(1);
-    wr(REG_DELAY, delay_full(c), OKAY);
-    hard = hard_syndrome(1, c);
-    send(make_frame(c, hard));
+    inject_aside(m.c, RAM_SCHED, 0, 0, 5);
+    send(make_frame(m.c, m.hard));
     drain();
     mem_compare("before reset");
 
     // Bank 1 is active and locked, so the arm waits
     inject_arm(RAM_DENSE, 1, 0, 3, 4);
-    rewrite_unit(c, 1, RAM_DENSE, column, 0, SLVERR);
+    rewrite_unit(m.c, 1, RAM_DENSE, m.column, 0, SLVERR);
     reset(1);
     rd(REG_MEM_INJECT, value);
     if (value[1:0] != 2'b00) sb.fail($sformatf("MEM_INJECT reads %h after reset", value));
@@ -315,11 +266,11 @@
     if (value != 0) sb.fail($sformatf("MEM_CE_INFO reads %h after reset", value));
 
     // Bank 1 is no longer active, so the write goes in clean
-    rewrite_unit(c, 1, RAM_DENSE, column, 0);
+    rewrite_unit(m.c, 1, RAM_DENSE, m.column, 0);
     wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_DELAY, m.full, OKAY);
     wr(REG_CTRL, 32'h1, OKAY);
-    send(make_frame(c, hard));
+    send(make_frame(m.c, m.hard));
     drain();
     mem_compare("after reset");
   endtask
@@ -328,58 +279,52 @@
   // Each pair puts a double error into the last chunk or column that counts and into the
   // first one that does not, on a code whose N and M are not multiples of 64.
   task test_mem_use_edges();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 used_words;
-    int                 targets    [$];  // ram, word, chunk
-    load_case(1, "hgp", c);
+    lbo_tb_mem_setup m;
+    int              used_words;
+    int              targets    [$];  // ram, word, chunk
+    mem_setup(m, -1, "hgp");
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    wr(REG_DELAY, delay_full(c), OKAY);
-    hard = hard_syndrome(1, c);
     used_words = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
 
     // Schedule: last slot and last used word, then the tail
     targets.push_back(RAM_SCHED);
-    targets.push_back(c.sched_len - 1);
+    targets.push_back(m.c.sched_len - 1);
     targets.push_back(used_words - 1);
     if (used_words < lbo_pkg::SCHED_SLOT_WORDS) begin
       targets.push_back(RAM_SCHED);
-      targets.push_back(c.sched_len - 1);
+      targets.push_back(m.c.sched_len - 1);
       targets.push_back(used_words);
     end
 
     // Dense: last column, last chunk below M, first chunk at or above M
     targets.push_back(RAM_DENSE);
-    targets.push_back(c.n - 1);
-    targets.push_back((c.m - 1) / 64);
-    if ((c.m + 63) / 64 < lbo_pkg::DENSE_UNIT) begin
+    targets.push_back(m.c.n - 1);
+    targets.push_back((m.c.m - 1) / 64);
+    if ((m.c.m + 63) / 64 < lbo_pkg::DENSE_UNIT) begin
       targets.push_back(RAM_DENSE);
-      targets.push_back(c.n - 1);
-      targets.push_back((c.m + 63) / 64);
+      targets.push_back(m.c.n - 1);
+      targets.push_back((m.c.m + 63) / 64);
     end
 
     // Adjacency: last column, then the one above it in the same word
     targets.push_back(RAM_ADJ);
-    targets.push_back((c.n - 1) / 8);
-    targets.push_back((c.n - 1) % 8);
-    if (c.n % 8 != 0) begin
+    targets.push_back((m.c.n - 1) / 8);
+    targets.push_back((m.c.n - 1) % 8);
+    if (m.c.n % 8 != 0) begin
       targets.push_back(RAM_ADJ);
-      targets.push_back(c.n / 8);
-      targets.push_back(c.n % 8);
+      targets.push_back(m.c.n / 8);
+      targets.push_back(m.c.n % 8);
     end
 
     for (int k = 0; k + 2 < targets.size(); k += 3) begin
       $display("MEM RAM %0d word %0d chunk %0d", targets[k], targets[k+1], targets[k+2]);
-      use_bank(0);
-      inject_word(c, 1, targets[k], targets[k+1], targets[k+2], 1, 2);
-      use_bank(1);
-      send(make_frame(c, hard));
+      inject_aside(m.c, targets[k], targets[k+1], targets[k+2], 1, 2);
+      send(make_frame(m.c, m.hard));
       drain();
       mem_compare($sformatf("RAM %0d word %0d chunk %0d", targets[k], targets[k+1], targets[k+2]));
       mem_clear_all();
       use_bank(0);
-      rewrite_unit(c, 1, targets[k], targets[k+1], targets[k+2]);
+      rewrite_unit(m.c, 1, targets[k], targets[k+1], targets[k+2]);
     end
   endtask
 
@@ -396,63 +341,44 @@
   endtask
 
   task test_mem_flush_act();
-    lbo_tb_case              c;
-    bit              [255:0] hard;
-    int                      column;
-    int                      full;
-    int                      nb;
-    int                      check_len;
-    longint unsigned         write_rel;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    longint unsigned write_rel;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_DENSE, column, 0, 2, 3);
-    use_bank(1);
-    full      = delay_full(c);
-    nb        = c.correction_beats();
-    check_len = (c.n + 7) / 8 + 6;
-    hard      = hard_syndrome(1, c);
-    wr(REG_DELAY, full, OKAY);
+    inject_aside(m.c, RAM_DENSE, m.column, 0, 2, 3);
 
     for (int d = -1; d <= 1; d++) begin
       lbo_tb_frame f;
-      f = make_frame(c, hard);
+      f = make_frame(m.c, m.hard);
       send(f);
-      flush_in(f.t_last + longint'(rel_osd0(c)) + longint'(d));
+      flush_in(f.t_last + longint'(rel_osd0(m.c)) + longint'(d));
       drain();
       mem_compare($sformatf("flush %0d from E0", d));
       mem_clear_all();
     end
 
-    use_bank(0);
-    rewrite_unit(c, 1, RAM_DENSE, column, 0);
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 2, 3);
-    use_bank(1);
+    move_error_to_adjacency(m);
     for (int d = -1; d <= 1; d++) begin
       lbo_tb_frame     first;
       lbo_tb_frame     second;
       longint unsigned e1;
-      first = make_frame(c, hard);
+      first = make_frame(m.c, m.hard);
       send(first);
-      second = make_frame(c, hard);
+      second = make_frame(m.c, m.hard);
       second.capture_fixed = 1;
       second.capture = first.capture + 40;
       send(second);
-      e1 = first.capture + longint'(full) + longint'(nb) + 1 + longint'(check_len);
+      e1 = first.capture + longint'(m.full) + longint'(m.nb) + 1 + longint'(m.check_len);
       flush_in(e1 + longint'(d));
       drain();
       mem_compare($sformatf("flush %0d from E of the released job", d));
       mem_clear_all();
     end
 
-    use_bank(0);
-    rewrite_unit(c, 1, RAM_ADJ, column / 8, column % 8);
-    use_bank(1);
+    rewrite_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8);
     begin
       lbo_tb_frame f;
-      f = make_frame(c, hard);
+      f = make_frame(m.c, m.hard);
       send(f);
       write_rel = lbo_model_cstore_write(0) - f.t_last;
       drain();
@@ -460,11 +386,11 @@
     for (int d = -1; d <= 1; d++) begin
       lbo_tb_frame f;
       inject_arm(RAM_CSTORE, 0, 0, 1, 2);
-      f = make_frame(c, hard);
+      f = make_frame(m.c, m.hard);
       send(f);
       flush_in(f.t_last + write_rel + longint'(d));
       drain();
-      send(make_frame(c, hard));
+      send(make_frame(m.c, m.hard));
       drain();
       mem_compare($sformatf("flush %0d from the first column-store write", d));
       inject_disarm();
@@ -476,13 +402,9 @@
   // A burst of two units whose first has a bad strobe stores only the second, which takes the
   // injection. A refused burst before it takes none.
   task test_mem_inject_strobe();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    wr(REG_DELAY, delay_full(c), OKAY);
-    hard = hard_syndrome(1, c);
 
     for (int ram = 0; ram < 3; ram += 2) begin
       bit   [63:0] words  [$];
@@ -496,7 +418,7 @@
       for (int k = 0; k < 2 * unit; k++) begin
         bit [63:0] value;
         value = '0;
-        foreach (c.tbl_offset[x]) if (c.tbl_offset[x] == offset + 8 * k) value = c.tbl_word[x];
+        foreach (m.c.tbl_offset[x]) if (m.c.tbl_offset[x] == offset + 8 * k) value = m.c.tbl_word[x];
         words.push_back(value);
       end
       tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd2);
@@ -504,12 +426,12 @@
       tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd3, 1);
       if (resp != 2'(SLVERR)) sb.fail($sformatf("RAM %0d: bad strobe answered %0d", ram, resp));
       use_bank(1);
-      send(make_frame(c, hard));
+      send(make_frame(m.c, m.hard));
       drain();
       mem_compare($sformatf("RAM %0d, second unit of a burst", ram));
       mem_clear_all();
       use_bank(0);
-      for (int w = 0; w < 2; w++) rewrite_unit(c, 1, ram, w, 0);
+      for (int w = 0; w < 2; w++) rewrite_unit(m.c, 1, ram, w, 0);
     end
     expect_count("UEs from the second units", lbo_model_mem_count(now() + 1, 1), 2);
   endtask
@@ -569,40 +491,26 @@
   // The older job (slot 0) ends its H.e check with an adjacency UE in the cycle in which the
   // newer job (slot 1) reaches E0 with a dense UE. Both records enter, slot 0 first.
   task test_mem_both_ue();
-    lbo_tb_case         c;
-    bit         [255:0] hard;
-    int                 column;
-    int                 full;
-    int                 nb;
-    int                 check_len;
-    int                 lead;
-    load_case(1, default_case(), c);
+    lbo_tb_mem_setup m;
+    int              lead;
+    mem_setup(m);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
-    use_bank(0);
-    column = $urandom_range(c.n - 1);
-    inject_word(c, 1, RAM_DENSE, column, 0, 2, 3);
-    inject_word(c, 1, RAM_ADJ, column / 8, column % 8, 2, 3);
-    use_bank(1);
-    full      = delay_full(c);
-    nb        = c.correction_beats();
-    check_len = (c.n + 7) / 8 + 6;
-    hard      = hard_syndrome(1, c);
-    wr(REG_DELAY, full, OKAY);
-    measure_lead(c, lead);
+    inject_aside(m.c, RAM_DENSE, m.column, 0, 2, 3);
+    inject_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8, 2, 3);
+    measure_lead(m.c, lead);
 
     for (int offset = -1; offset <= 1; offset++) begin
       lbo_tb_frame     first;
       lbo_tb_frame     second;
       longint unsigned e1;
-      first = make_frame(c, hard);
+      first = make_frame(m.c, m.hard);
       send(first);
-      e1 = first.capture + longint'(full) + longint'(nb) + 1 + longint'(check_len);
-      second = make_frame(c, hard);
-      send_decided_at(second, e1 - longint'(rel_osd0(c)) + longint'(offset), lead);
+      e1 = first.capture + longint'(m.full) + longint'(m.nb) + 1 + longint'(m.check_len);
+      second = make_frame(m.c, m.hard);
+      send_decided_at(second, e1 - longint'(rel_osd0(m.c)) + longint'(offset), lead);
       drain();
       $display("MEM offset %0d: first E %0d, second E0 %0d", offset, e1,
-               second.t_last + longint'(rel_osd0(c)));
+               second.t_last + longint'(rel_osd0(m.c)));
       mem_compare($sformatf("both UEs, offset %0d", offset));
       mem_clear_all();
     end

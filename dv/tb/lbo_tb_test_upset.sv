@@ -46,16 +46,12 @@
   } upset_case_t;
 
   task test_mem_sched_upset();
+    lbo_tb_mem_setup m;
     upset_case_t        cases      [$];
-    lbo_tb_case         c;
-    bit         [255:0] hard;
     int                 used_words;
-    load_case(1, default_case(), c, 8);
+    mem_setup(m, 8);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h2, OKAY);
     use_bank(1);
-    wr(REG_DELAY, delay_full(c), OKAY);
-    hard       = hard_syndrome(1, c);
     used_words = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
     cases = '{
         '{4, 0, 0, "single, check pass 2"},
@@ -76,17 +72,17 @@
       int              bit0;
       int              bit1;
       int              act_pass;
-      slot  = $urandom_range(c.sched_len - 1);
+      slot  = $urandom_range(m.c.sched_len - 1);
       chunk = $urandom_range(used_words - 1);
       bit0  = $urandom_range(71);
       bit1  = cases[k].two ? (bit0 + 1 + $urandom_range(70)) % 72 : -1;
 
-      f = make_frame(c, hard);
+      f = make_frame(m.c, m.hard);
       send(f);
       start    = f.t_last + 3;
       act_pass = cases[k].pass + cases[k].late;
-      act      = sched_pass_end(c, start, act_pass);
-      sched_upset(sched_read(c, start, cases[k].pass, slot) - 1 + longint'(cases[k].late), 1,
+      act      = sched_pass_end(m.c, start, act_pass);
+      sched_upset(sched_read(m.c, start, cases[k].pass, slot) - 1 + longint'(cases[k].late), 1,
                   slot, chunk, bit0, bit1);
       poll_mem_counts(cases[k].label, act + 8);
       drain();
@@ -96,35 +92,31 @@
       else
         expect_reg(REG_MEM_CE_INFO, 32'h1 | (32'd1 << 3) | (32'(chunk) << 4) | (32'(bit0) << 10));
 
-      next = make_frame(c, hard);
+      next = make_frame(m.c, m.hard);
       send(next);
       drain();
       mem_compare({cases[k].label, ", next job"});
       if (cases[k].two)
-        expect_last_records('{record_of(10, next, next.t_last + longint'(rel_check_pass(c, 0)) - 1)
+        expect_last_records('{record_of(10, next, next.t_last + longint'(rel_check_pass(m.c, 0)) - 1)
                             }, {cases[k].label, ", next job"});
       mem_clear_all();
 
-      use_bank(0);
-      rewrite_unit(c, 1, RAM_SCHED, slot, chunk);
-      use_bank(1);
+      rewrite_aside(m.c, RAM_SCHED, slot, chunk);
     end
 
     // Slots at and above L are never read
-    if (c.sched_len < lbo_pkg::SCHED_SLOTS) begin
+    if (m.c.sched_len < lbo_pkg::SCHED_SLOTS) begin
       lbo_tb_frame f;
       int          slot;
-      slot = c.sched_len + $urandom_range(lbo_pkg::SCHED_SLOTS - c.sched_len - 1);
-      f    = make_frame(c, hard);
+      slot = m.c.sched_len + $urandom_range(lbo_pkg::SCHED_SLOTS - m.c.sched_len - 1);
+      f    = make_frame(m.c, m.hard);
       send(f);
-      sched_upset(f.t_last + longint'(rel_check_pass(c, 1)), 1, slot, 0, 3, 40);
+      sched_upset(f.t_last + longint'(rel_check_pass(m.c, 1)), 1, slot, 0, 3, 40);
       drain();
-      send(make_frame(c, hard));
+      send(make_frame(m.c, m.hard));
       drain();
       mem_compare("slot at or above L");
-      use_bank(0);
-      rewrite_unit(c, 1, RAM_SCHED, slot, 0);
-      use_bank(1);
+      rewrite_aside(m.c, RAM_SCHED, slot, 0);
     end
     expect_mem("schedule upsets", 6, 6, 6);
   endtask
