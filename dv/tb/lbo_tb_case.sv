@@ -12,6 +12,7 @@ class lbo_tb_case;
   bit [255:0]      h_col[512];
   int              prior[512];
   int              rank;
+  int              nonpivot[$];  // non-pivot columns in sorted order, from the last osd0
   int unsigned     tbl_offset[$];
   bit [63:0]       tbl_word[$];
 
@@ -211,8 +212,10 @@ class lbo_tb_case;
 
     // Pivot columns in sorted order
     count = 0;
+    nonpivot.delete();
     foreach (order[k]) begin
       if (reduce_column(order[k], basis, lead, count)) pivot_col[count-1] = order[k];
+      else nonpivot.push_back(order[k]);
     end
     r = count;
 

@@ -383,6 +383,7 @@ class lbo_tb_test;
       "flat_priors":      test_flat_priors();
       "last_iteration":   test_last_iteration();
       "lambda_above_k":   test_lambda_above_k();
+      "pair_first_column": test_pair_first_column();
       "close_jobs":       test_close_jobs();
       "cutoff_race":      test_cutoff_race();
       "time_step":        test_time_step();
@@ -898,6 +899,45 @@ class lbo_tb_test;
     end
     send_cut(c, hard_syndrome(1, c), rel_osd0(c) + 13 + (c.n - c.rank + 7) / 8 + 3);
     drain();
+  endtask
+
+  // WEIGHT-2 PAIRS ON THE FIRST NON-PIVOT COLUMN
+  // With lambda 16 and more than 16 non-pivot columns, each job carries an error whose
+  // non-pivot part is u[0] and one other of u[1] to u[15], found from the model's posteriors
+  // and the testbench's own elimination, so the pair (u[0], u[j]) rebuilds it.
+  task test_pair_first_column();
+    lbo_tb_case c;
+    int         jobs;
+    bring_up(default_case(), c, 3072, -1, 16);
+    if (aborted) return;
+    if (c.n - c.rank <= 16)
+      sb.fail($sformatf("%0d non-pivot columns, not above lambda", c.n - c.rank));
+    wr(REG_DELAY, delay_full(c), OKAY);
+    jobs = 0;
+    for (int tries = 0; tries < 8000 && jobs < 8; tries++) begin
+      bit [ 511:0] e;
+      bit [ 255:0] s;
+      bit [ 511:0] hd;
+      bit [5119:0] post_bits;
+      int          post      [512];
+      bit [ 511:0] e0;
+      int          r;
+      int          hits      [$];
+      e = c.random_error($urandom_range(2, 5));
+      s = c.syndrome_of(e);
+      if (s == '0 || conv_iter(1, c, s) >= 0) continue;
+      void'(lbo_model_bp_trace(1, s, c.iters, hd, post_bits));
+      for (int j = 0; j < 512; j++) post[j] = (j < c.n) ? int'(signed'(post_bits[10*j+:10])) : 0;
+      if (!c.osd0(post, s, e0, r)) continue;
+      foreach (c.nonpivot[k]) if (e[c.nonpivot[k]]) hits.push_back(k);
+      if (hits.size() != 2 || hits[0] != 0 || hits[1] >= 16) continue;
+      $display("PAIR u[0] = %0d, u[%0d] = %0d", c.nonpivot[0], hits[1], c.nonpivot[hits[1]]);
+      send(make_frame(c, s));
+      drain();
+      jobs++;
+    end
+    measure("jobs", jobs);
+    if (jobs < 8) sb.fail($sformatf("%0d errors found on a pair with u[0]", jobs));
   endtask
 
   task test_close_jobs();
