@@ -236,7 +236,7 @@ offset    table        words                       unit (words)
 0x2000    ADJ          N_MAX                       8
 0x3000    SCHED        12 x SCHED_SLOT_WORDS       4
 0x4000    DENSE        N_MAX x DENSE_UNIT          DENSE_UNIT
-0x5000    ALPHA        4                           1
+0x8000    ALPHA        4                           1
 ========= ============ =========================== ====================
 
 with ``DENSE_UNIT = ceil(M_MAX/64)``, ``SW = ceil(S/64)`` where

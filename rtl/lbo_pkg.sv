@@ -84,7 +84,7 @@ package lbo_pkg;
   localparam logic [15:0] TBL_ADJ_BASE = 16'h2000;
   localparam logic [15:0] TBL_SCHED_BASE = 16'h3000;
   localparam logic [15:0] TBL_DENSE_BASE = 16'h4000;
-  localparam logic [15:0] TBL_ALPHA_BASE = 16'h5000;
+  localparam logic [15:0] TBL_ALPHA_BASE = 16'h8000;
   localparam int PARAM_WORDS = 2;  // PARAM, then PARAM2
   localparam int PRIOR_WORDS = N_MAX / 8;
   localparam int ADJ_WORDS = N_MAX;  // one word per column
