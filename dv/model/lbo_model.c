@@ -59,6 +59,11 @@ static llr_t sat_msg(llr_t x)
 #endif
 }
 
+static int alpha_of(const lbo_code_t *code, int k)
+{
+  return code->asched ? code->alpha_sched[k] : code->alpha;
+}
+
 static llr_t scale_mag(int alpha, llr_t mag)
 {
 #ifdef LBO_MODEL_DOUBLE
@@ -129,10 +134,11 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *sy
     if (k == iters || dec.passes >= pass_limit) return -1;
 
     /* variable pass */
+    int alpha = alpha_of(code, k);
     for (int j = 0; j < n; j++) dec.post[j] = prior[j];
     for (int i = 0; i < m; i++) {
       for (int t = 0; t < code->row_deg[i]; t++) {
-        llr_t v = scale_mag(code->alpha, t == idx[i] ? min2[i] : min1[i]);
+        llr_t v = scale_mag(alpha, t == idx[i] ? min2[i] : min1[i]);
         if (sgn[i] ^ (q[i][t] < 0)) v = -v;
         msg[i][t] = v;
         dec.post[code->row_col[i][t]] += v;
@@ -481,8 +487,10 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
 {
   int sched_len = code->sched_len, alpha = code->alpha, iters = code->iters,
       lambda = code->lambda;
-  int prior[LBO_N_LIMIT];
+  int erase = code->erase, erase_llr = code->erase_llr, asched = code->asched;
+  int prior[LBO_N_LIMIT], alpha_sched[LBO_ITER_LIMIT];
   memcpy(prior, code->prior, sizeof(prior));
+  memcpy(alpha_sched, code->alpha_sched, sizeof(alpha_sched));
   memset(code, 0, sizeof(*code));
   if (n < 1 || n > LBO_N_LIMIT || m < 1 || m > LBO_M_LIMIT) return 1;
   code->n = n;
@@ -491,6 +499,10 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   code->alpha = alpha;
   code->iters = iters;
   code->lambda = lambda;
+  code->erase = erase;
+  code->erase_llr = erase_llr;
+  code->asched = asched;
+  memcpy(code->alpha_sched, alpha_sched, sizeof(alpha_sched));
   memcpy(code->prior, prior, sizeof(prior));
   for (int i = 0; i < m; i++) {
     if ((int)strlen(rows[i]) < n) return 1;
@@ -553,6 +565,12 @@ int lbo_load_code(lbo_code_t *code, const char *case_dir)
   return 0;
 }
 
+void lbo_effective_prior(const lbo_code_t *code, const uint64_t *erase, int *ep)
+{
+  for (int j = 0; j < code->n; j++)
+    ep[j] = code->erase && erase && bit_get(erase, j) ? code->erase_llr : code->prior[j];
+}
+
 /* DPI BIT VECTORS */
 static void from_sv(const svBitVecVal *sv, int bits, uint64_t *out)
 {
@@ -607,6 +625,7 @@ typedef struct {
   int id, slot, bank, n;
   u64 capture, t_last, admit, release, cutoff;
   uint64_t syndrome[LBO_MW];
+  uint64_t erase[LBO_NW];             /* map as applied, empty on a bank with ERASE clear */
   u64 bp_in, osd_in, bp_out, osd_out;  /* engine free times before and after */
   int flushed;
   u64 flush_t;
@@ -645,6 +664,7 @@ typedef struct {
   int floor_late;
   int step_late;                       /* a time step between decision and admission */
   uint64_t syndrome[LBO_MW];
+  uint64_t erase[LBO_NW];
 } frame_t;
 
 /* Timing state that a late flush call can roll back to. */
@@ -691,6 +711,7 @@ static struct {
   int clear_count[4];
   int pop_flag, pop_adj_void;          /* memory outcome of the job popped last */
   int unpredicted;                     /* injections the model could not place */
+  uint64_t erase_pending[LBO_NW];      /* map for the next frame */
 } g;
 
 /* RAM contents outlive a reset, like the tables themselves. */
@@ -1032,11 +1053,13 @@ static void schedule_job(job_t *j)
   int iters = code->iters;
   u64 start = max_u64(j->admit + 1, j->bp_in);
   static int sorted_pos[LBO_N_LIMIT];
+  static int ep[LBO_N_LIMIT];
   mem_event_t ce, ue;
 
   j->bp_start = j->bp_end = j->handover = j->osd0 = j->sweep_end = NEVER;
-  int conv = bp_run(code, code->prior, j->syndrome, LBO_ITER_LIMIT);
-  if (conv < 0) osd_run(code, code->prior, dec.post, j->syndrome);
+  lbo_effective_prior(code, j->erase, ep);
+  int conv = bp_run(code, ep, j->syndrome, LBO_ITER_LIMIT);
+  if (conv < 0) osd_run(code, ep, dec.post, j->syndrome);
 
   j->status = LBO_ST_BP_HD;
   j->iters = 0;
@@ -1219,6 +1242,7 @@ static int decide(const frame_t *f)
   j->cutoff = release - 8;
   j->serial = g.tm.serial_next;
   memcpy(j->syndrome, f->syndrome, sizeof(j->syndrome));
+  memcpy(j->erase, f->erase, sizeof(j->erase));
   j->bp_in = g.tm.bp_free;
   j->osd_in = g.tm.osd_free;
   schedule_job(j);
@@ -1391,8 +1415,12 @@ void lbo_model_init(int n_max, int m_max)
   model_ready = 1;
   g.n_max = n_max;
   g.m_max = m_max;
-  g.bank[0].valid = 0;
-  g.bank[1].valid = 0;
+  for (int b = 0; b < 2; b++) {
+    g.bank[b].valid = 0;
+    g.bank[b].code.erase = 0;
+    g.bank[b].code.erase_llr = 0;
+    g.bank[b].code.asched = 0;
+  }
   g.delay = 3072;
   g.tm.slot_job[0] = -1;
   g.tm.slot_job[1] = -1;
@@ -1403,7 +1431,13 @@ int lbo_model_load_bank(int bank, const char *case_dir)
 {
   if (bank < 0 || bank > 1) return 1;
   bank_t *b = &g.bank[bank];
-  if (lbo_load_code(&b->code, case_dir)) {
+  lbo_code_t kept = b->code;
+  int failed = lbo_load_code(&b->code, case_dir);
+  b->code.erase = kept.erase;
+  b->code.erase_llr = kept.erase_llr;
+  b->code.asched = kept.asched;
+  memcpy(b->code.alpha_sched, kept.alpha_sched, sizeof(kept.alpha_sched));
+  if (failed) {
     b->loaded = 0;
     return 1;
   }
@@ -1423,6 +1457,23 @@ void lbo_model_set_params(int bank, int alpha, int iters, int lambda)
   g.bank[bank].code.iters = iters;
   g.bank[bank].code.lambda = lambda;
 }
+
+void lbo_model_set_params2(int bank, int erase, int erase_llr, int asched)
+{
+  if (bank < 0 || bank > 1) return;
+  g.bank[bank].code.erase = erase != 0;
+  g.bank[bank].code.erase_llr = (int)(int8_t)(erase_llr & 0xff);
+  g.bank[bank].code.asched = asched != 0;
+}
+
+void lbo_model_set_alpha(int bank, const svBitVecVal *alpha)
+{
+  if (bank < 0 || bank > 1) return;
+  for (int k = 0; k < LBO_ITER_LIMIT; k++)
+    g.bank[bank].code.alpha_sched[k] = (int)(alpha[k / 4] >> (8 * (k % 4)) & 0xffu);
+}
+
+void lbo_model_set_erase(const svBitVecVal *erase) { from_sv(erase, LBO_N_LIMIT, g.erase_pending); }
 
 void lbo_model_set_enable(int enable) { g.enable = enable != 0; }
 
@@ -1502,6 +1553,10 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
   if (b->loaded)
     for (int i = b->code.m; i < LBO_M_LIMIT; i++)
       f->syndrome[i >> 6] &= ~((uint64_t)1 << (i & 63));
+  if (b->loaded && b->code.erase)
+    for (int c = 0; c < b->code.n; c++)
+      if (bit_get(g.erase_pending, c)) bit_set(f->erase, c);
+  memset(g.erase_pending, 0, sizeof(g.erase_pending));
 
   g.last_saved = g.tm;
   g.last_valid = 1;
@@ -1821,11 +1876,13 @@ int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal
 {
   uint64_t syn[LBO_MW];
   const lbo_code_t *code = &g.bank[bank & 1].code;
+  static int ep[LBO_N_LIMIT];
   from_sv(syndrome, LBO_M_LIMIT, syn);
   for (int i = code->m; i < LBO_M_LIMIT; i++) syn[i >> 6] &= ~((uint64_t)1 << (i & 63));
+  lbo_effective_prior(code, g.erase_pending, ep);
 
-  int conv = bp_run(code, code->prior, syn, LBO_ITER_LIMIT);
-  bp_run(code, code->prior, syn, k < 0 ? 0 : k);
+  int conv = bp_run(code, ep, syn, LBO_ITER_LIMIT);
+  bp_run(code, ep, syn, k < 0 ? 0 : k);
 
   uint64_t hd_bits[LBO_NW] = {0};
   for (int j = 0; j < code->n; j++)
@@ -1843,9 +1900,11 @@ int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal
 int lbo_model_cost(int bank, const svBitVecVal *correction)
 {
   uint64_t v[LBO_NW];
+  static int ep[LBO_N_LIMIT];
   const lbo_code_t *code = &g.bank[bank & 1].code;
   from_sv(correction, LBO_N_LIMIT, v);
-  return (int)vector_cost(code, code->prior, v);
+  lbo_effective_prior(code, g.erase_pending, ep);
+  return (int)vector_cost(code, ep, v);
 }
 
 #endif

@@ -126,7 +126,9 @@ unsigned long long lbo_model_cstore_write(int word);
 void lbo_model_forget_faults(void);
 
 /* ERASURE MAP AND SCALING SCHEDULE
-   PARAM2 of a bank as stored; lbo_model_init clears it in both banks, as reset does. */
+   PARAM2 of a bank as stored; lbo_model_init clears it in both banks, as reset does.
+   lbo_model_load_bank keeps PARAM2 and the ALPHA table of the bank, as a table load
+   that writes neither does. */
 void lbo_model_set_params2(int bank, int erase, int erase_llr, int asched);
 /* ALPHA table of a bank as its four table words carry it: alpha_k in bits 8k+7:8k. */
 void lbo_model_set_alpha(int bank, const svBitVecVal *alpha);
@@ -140,6 +142,8 @@ void lbo_model_set_erase(const svBitVecVal *erase);
 typedef struct {
   int n, m;
   int sched_len, alpha, iters, lambda;
+  int erase, erase_llr, asched;           /* PARAM2, erase_llr sign-extended */
+  int alpha_sched[LBO_ITER_LIMIT];        /* ALPHA table, entry k scales variable pass k */
   int prior[LBO_N_LIMIT];
   int row_deg[LBO_M_LIMIT];
   int row_col[LBO_M_LIMIT][LBO_ROW_WEIGHT];
@@ -166,7 +170,12 @@ int lbo_load_code(lbo_code_t *code, const char *case_dir);
 /* Sets row i of H from a string of '0' and '1', for codes built in place. */
 int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows);
 
-/* Fixed-point decode to completion. */
+/* Effective priors of a job with the given erasure map (NULL for none): erase_llr on
+   every marked column below N when the code has erase set, the prior elsewhere. */
+void lbo_effective_prior(const lbo_code_t *code, const uint64_t *erase, int *ep);
+
+/* Fixed-point decode to completion. The prior given is the effective one, and the scaling
+   of variable pass k is alpha_sched[k] when asched is set, else alpha. */
 void lbo_fx_decode(const lbo_code_t *code, const int *prior, const uint64_t *syndrome,
                    lbo_result_t *result);
 /* OSD alone from given posteriors, ignoring BP. */
