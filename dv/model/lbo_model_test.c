@@ -771,6 +771,190 @@ static void test_trace(void)
         "trace k 1: post %08x", post[0]);
 }
 
+/* ERASURE MAP */
+static svBitVecVal erase_sv[16];
+
+static void set_map(const char *s)
+{
+  memset(erase_sv, 0, sizeof(erase_sv));
+  for (int j = 0; s[j]; j++)
+    if (s[j] == '1') erase_sv[j >> 5] |= (svBitVecVal)1 << (j & 31);
+}
+
+/* A frame of the wide code captured at t, decided at t + 1, popped. */
+static void wide_frame(int id, unsigned long long t, int delay, packet_t *p)
+{
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  lbo_model_set_delay(delay);
+  CHECK(lbo_model_frame(id, t, t, t + 1, 0, syn_sv) == 0, "erasure job %d admitted", id);
+  CHECK(pop(p) == 1, "erasure job %d: no packet", id);
+}
+
+static void test_erasure(void)
+{
+  static const int delays[] = {29, 30, 170, 182, 184, 186, 187, 200, 201, 400};
+  static svBitVecVal plain_cor[16];
+  packet_t plain, p;
+
+  /* an all-zero map, and map bits at or above N, decode as ERASE clear */
+  int differ = 0;
+  for (size_t c = 0; c < sizeof(delays) / sizeof(delays[0]); c++) {
+    for (int variant = 0; variant < 3; variant++) {
+      setup_wide();
+      if (variant > 0) lbo_model_set_params2(0, 1, -128, 0);
+      set_map("");
+      if (variant == 2)
+        for (int w = 0; w < 16; w++) erase_sv[w] = w ? 0xffffffffu : 0xfffff000u;
+      lbo_model_set_erase(erase_sv);
+      wide_frame(40 + variant, 1000, delays[c], variant ? &p : &plain);
+      if (!variant) {
+        memcpy(plain_cor, cor_sv, sizeof(plain_cor));
+      } else if (p.status != plain.status || p.iters != plain.iters || p.rank != plain.rank ||
+                 p.scored != plain.scored || memcmp(plain_cor, cor_sv, sizeof(plain_cor))) {
+        differ++;
+      }
+    }
+  }
+  CHECK(differ == 0, "zero map: %d jobs differ from ERASE clear", differ);
+
+  /* With D 20 the cutoff at 1012 drops C_0, so the job sends the hard decision of ep even
+     where ep satisfies the syndrome. A job cannot be cut before S, because the late and
+     collision rules keep every cutoff after the BP engine is free. */
+  setup_wide();
+  lbo_model_set_params2(0, 1, 3, 0);
+  set_map("001000100000");
+  lbo_model_set_erase(erase_sv);
+  wide_frame(50, 1000, 20, &p);
+  CHECK(p.status == 4 && p.iters == 0 && sv_is(cor_sv, "110100000000"),
+        "cut before C_0, ERASE_LLR 3: status %d", p.status);
+  lbo_model_set_params2(0, 1, 0x80, 0);
+  set_map("000001000000");
+  lbo_model_set_erase(erase_sv);
+  wide_frame(51, 2000, 20, &p);
+  CHECK(p.status == 4 && sv_is(cor_sv, "111101000000"), "cut before C_0, ERASE_LLR -128");
+
+  /* the map is applied once, and not at all on a bank with ERASE clear */
+  wide_frame(52, 3000, 20, &p);
+  CHECK(sv_is(cor_sv, "111100000000"), "map emptied by the frame");
+  lbo_model_set_params2(0, 0, -128, 0);
+  lbo_model_set_erase(erase_sv);
+  wide_frame(53, 4000, 20, &p);
+  CHECK(sv_is(cor_sv, "111100000000"), "map ignored with ERASE clear");
+
+  /* five negative effective priors satisfy s = 1 at check pass 0 */
+  setup_wide();
+  lbo_model_set_params2(0, 1, -128, 0);
+  set_map("000001000000");
+  lbo_model_set_erase(erase_sv);
+  wide_frame(54, 1000, 400, &p);
+  CHECK(p.status == 0 && p.iters == 0 && sv_is(cor_sv, "111101000000"),
+        "convergence at check pass 0: status %d iters %d", p.status, p.iters);
+
+  /* a schedule UE at C_0 sends the hard decision of ep */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(0, 0, 0, 3, 5));
+  lbo_model_table_store(11, 0, 0x3000, 4);
+  lbo_model_set_params2(0, 1, -1, 0);
+  set_map("000000100001");
+  lbo_model_set_erase(erase_sv);
+  wide_frame(55, 1000, 400, &p);
+  CHECK(p.status == 4 && p.iters == 0 && lbo_model_job_mem(&(int){0}) == 1 &&
+            sv_is(cor_sv, "111100100001"),
+        "schedule UE with a map: status %d", p.status);
+  lbo_model_forget_faults();
+
+  /* an erased column with ERASE_LLR 0 costs nothing */
+  setup_wide();
+  lbo_model_set_params2(0, 1, 0, 0);
+  set_map("000010000000");
+  lbo_model_set_erase(erase_sv);
+  memset(cor_sv, 0, sizeof(cor_sv));
+  cor_sv[0] = 0x10;
+  CHECK(lbo_model_cost(0, cor_sv) == 0, "cost of an erased column");
+  wide_frame(56, 1000, 400, &p);
+  memset(cor_sv, 0, sizeof(cor_sv));
+  cor_sv[0] = 0x10;
+  CHECK(lbo_model_cost(0, cor_sv) == 20, "cost after the frame emptied the map");
+}
+
+/* SCALING SCHEDULE */
+static void set_table(const int *alpha)
+{
+  static svBitVecVal table_sv[8];
+  memset(table_sv, 0, sizeof(table_sv));
+  for (int k = 0; k < LBO_ITER_LIMIT; k++)
+    table_sv[k / 4] |= (svBitVecVal)alpha[k] << (8 * (k % 4));
+  lbo_model_set_alpha(0, table_sv);
+}
+
+static unsigned post3(int p0, int p1, int p2)
+{
+  return ((unsigned)p0 & 0x3ffu) | ((unsigned)p1 & 0x3ffu) << 10 | ((unsigned)p2 & 0x3ffu) << 20;
+}
+
+static void test_schedule(void)
+{
+  static svBitVecVal hd[16], post[160];
+  static const char *const rep[] = {"110", "011"};
+  int table[LBO_ITER_LIMIT];
+  char dir[4200];
+  snprintf(dir, sizeof(dir), "%s_sched", case_dir);
+  CHECK(write_case(dir, "3 2 1 16 8 0", rep, 2, (const int[]){5, 10, 10}, 3) == 0,
+        "write schedule case");
+
+  /* alpha 0, 16, 16: nothing moves in pass 0, then the pass-0 messages of alpha 16 */
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "load schedule case");
+  for (int k = 0; k < LBO_ITER_LIMIT; k++) table[k] = k ? 16 : 0;
+  set_table(table);
+  lbo_model_set_params2(0, 0, 0, 1);
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  int conv = lbo_model_bp_trace(0, syn_sv, 1, hd, post);
+  CHECK(conv == 2 && hd[0] == 0 && post[0] == post3(5, 10, 10), "table 0, 16: k 1 conv %d", conv);
+  lbo_model_bp_trace(0, syn_sv, 2, hd, post);
+  CHECK(hd[0] == 1 && post[0] == post3(-5, 15, 20), "table 0, 16: k 2 post %08x", post[0]);
+
+  /* Syndrome 11 under 16, 0, 16, 8, 16:
+     pass 0: m = -10, -5 | -10, -10, so P = -5, -5, 0
+     check 1: q = 5, 0 | 5, 10, min1 0 on column 1, pass 1 scales by 0, so P = 5, 10, 10
+     check 2 repeats check 0, pass 2 repeats pass 0
+     check 3: as check 1, pass 3 by 8: m = 0, -2 | -5, -2, so P = 5, 3, 8
+     check 4: q = 5, 5 | 8, 10, pass 4 by 16: m = -5, -5 | -10, -8, so P = 0, -5, 2
+     check 5 converges on column 1 */
+  static const int steps[] = {16, 0, 16, 8, 16};
+  for (int k = 0; k < LBO_ITER_LIMIT; k++) table[k] = k < 5 ? steps[k] : 16;
+  set_table(table);
+  syn_sv[0] = 3;
+  static const int expect[6][3] = {{5, 10, 10}, {-5, -5, 0}, {5, 10, 10},
+                                   {-5, -5, 0}, {5, 3, 8},   {0, -5, 2}};
+  for (int k = 0; k <= 5; k++) {
+    conv = lbo_model_bp_trace(0, syn_sv, k, hd, post);
+    CHECK(conv == 5 && post[0] == post3(expect[k][0], expect[k][1], expect[k][2]),
+          "table 16, 0, 16, 8, 16: k %d conv %d post %08x", k, conv, post[0]);
+  }
+  CHECK(hd[0] == 2, "table 16, 0, 16, 8, 16: hard decision 010");
+
+  /* the PARAM alpha of 16 converges at check 2 on the same syndrome */
+  lbo_model_set_params2(0, 0, 0, 0);
+  conv = lbo_model_bp_trace(0, syn_sv, 2, hd, post);
+  CHECK(conv == 2 && hd[0] == 2 && post[0] == post3(5, -5, 5), "ASCHED clear: conv %d", conv);
+
+  /* in the core, with 8 iterations: converged at 5 on column 1 */
+  make_code(3, 2, rep, (const int[]){5, 10, 10}, 16, 8, 0);
+  code.asched = 1;
+  memcpy(code.alpha_sched, table, sizeof(table));
+  uint64_t syn[LBO_MW] = {3};
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.status == 0 && res.conv == 5 && res.iters == 5 && cor_is(res.cor, "010"),
+        "core schedule: status %d conv %d", res.status, res.conv);
+  code.iters = 4;
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.conv == -1 && res.iters == 4, "core schedule, I = 4: conv %d", res.conv);
+}
+
 /* GENERATED CASES */
 static uint64_t rng_state = 0x243f6a8885a308d3ULL;
 
@@ -789,7 +973,10 @@ static void check_case(const char *dir)
     CHECK(0, "cannot load %s", dir);
     return;
   }
-  int bad = 0;
+  static lbo_result_t plain;
+  static int ep[LBO_N_LIMIT];
+  uint64_t erase[LBO_NW];
+  int bad = 0, sched_differ = 0;
   for (int sample = 0; sample < 200; sample++) {
     memset(err, 0, sizeof(err));
     memset(syn, 0, sizeof(syn));
@@ -799,7 +986,23 @@ static void check_case(const char *dir)
         for (int t = 0; t < code.col_deg[j]; t++) syn[code.col_row[j][t] >> 6] ^=
             (uint64_t)1 << (code.col_row[j][t] & 63);
       }
+    lbo_fx_decode(&code, code.prior, syn, &plain);
+    code.asched = 1;
+    for (int k = 0; k < LBO_ITER_LIMIT; k++) code.alpha_sched[k] = code.alpha;
     lbo_fx_decode(&code, code.prior, syn, &res);
+    code.asched = 0;
+    if (memcmp(&plain, &res, sizeof(res))) sched_differ++;
+
+    /* the odd samples erase about one column in eight, with ERASE_LLR 0 */
+    memset(erase, 0, sizeof(erase));
+    if (sample & 1)
+      for (int j = 0; j < code.n; j++)
+        if (rng_next() % 8 == 0) erase[j >> 6] |= (uint64_t)1 << (j & 63);
+    code.erase = 1;
+    code.erase_llr = 0;
+    lbo_effective_prior(&code, erase, ep);
+    code.erase = 0;
+    lbo_fx_decode(&code, ep, syn, &res);
     memset(check, 0, sizeof(check));
     for (int j = 0; j < code.n; j++)
       if (res.cor[j >> 6] >> (j & 63) & 1)
@@ -810,6 +1013,8 @@ static void check_case(const char *dir)
       bad++;
   }
   CHECK(bad == 0, "%s: %d of 200 samples break H e = s or the cost rule", dir, bad);
+  CHECK(sched_differ == 0, "%s: %d of 200 samples differ under a constant ALPHA table", dir,
+        sched_differ);
 }
 
 static int walk_cases(const char *root)
@@ -856,6 +1061,8 @@ int main(int argc, char **argv)
   test_osd();
   test_sort();
   test_trace();
+  test_erasure();
+  test_schedule();
   test_cutoff();
   test_engines();
   test_admission();
