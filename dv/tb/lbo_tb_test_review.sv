@@ -418,7 +418,8 @@
       for (int k = 0; k < 2 * unit; k++) begin
         bit [63:0] value;
         value = '0;
-        foreach (m.c.tbl_offset[x]) if (m.c.tbl_offset[x] == offset + 8 * k) value = m.c.tbl_word[x];
+        foreach (m.c.tbl_offset[x])
+          if (m.c.tbl_offset[x] == offset + 8 * k) value = m.c.tbl_word[x];
         words.push_back(value);
       end
       tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd2);

@@ -34,10 +34,6 @@
     end while (now() < last_time && !sb.watchdog_fired);
   endtask
 
-  // Each case aims an upset at the read of its slot in one pass (late 0) or in the cycle after
-  // that read (late 1), which only the next pass sees. The counts are polled across the act,
-  // a UE is checked against its record at the pass end, and the next job on the bank sees the
-  // upset from C_0. A table write of the unit then clears it.
   typedef struct {
     int    pass;
     int    late;
@@ -45,10 +41,15 @@
     string label;
   } upset_case_t;
 
+  // Each case flips bits at the end of the cycle before its slot's read in one pass, so that
+  // this pass is the first to see them, or (late) at the end of the read cycle itself, so that
+  // only the next pass does. The counts are polled across the act, a UE is checked against its
+  // record at the pass end, and the next job on the bank sees the upset from C_0. A table
+  // write of the unit then clears it.
   task test_mem_sched_upset();
     lbo_tb_mem_setup m;
-    upset_case_t        cases      [$];
-    int                 used_words;
+    upset_case_t     cases      [$];
+    int              used_words;
     mem_setup(m, 8);
     if (aborted) return;
     use_bank(1);
@@ -67,6 +68,7 @@
       lbo_tb_frame     next;
       longint unsigned start;
       longint unsigned act;
+      longint unsigned next_check0;
       int              slot;
       int              chunk;
       int              bit0;
@@ -96,9 +98,10 @@
       send(next);
       drain();
       mem_compare({cases[k].label, ", next job"});
+      next_check0 = next.t_last + longint'(rel_check_pass(m.c, 0));
       if (cases[k].two)
-        expect_last_records('{record_of(10, next, next.t_last + longint'(rel_check_pass(m.c, 0)) - 1)
-                            }, {cases[k].label, ", next job"});
+        expect_last_records('{record_of(10, next, next_check0 - 1)},
+                            {cases[k].label, ", next job"});
       mem_clear_all();
 
       rewrite_aside(m.c, RAM_SCHED, slot, chunk);
