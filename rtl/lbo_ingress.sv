@@ -2,49 +2,50 @@
 module lbo_ingress
   import lbo_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_port_rst_n,
-    input  logic        [  TIME_W-1:0] i_time_prev,
-    input  logic                       i_syn_tvalid,
-    output logic                       o_syn_tready,
-    input  logic        [  AXIS_W-1:0] i_syn_tdata,
-    input  logic        [JOB_ID_W-1:0] i_syn_tuser,
-    input  logic                       i_syn_tlast,
-    input  logic                       i_enable,
-    input  logic        [ DELAY_W-1:0] i_delay,
-    input  logic        [         1:0] i_bank_valid,
-    input  bank_param_t [         1:0] i_bank_param,
-    input  bank_param2_t [        1:0] i_bank_param2,
-    input  logic                       i_bind_split,
-    input  logic                       i_bind_old,
-    input  logic                       i_bind_new,
-    input  logic        [  TIME_W-1:0] i_bind_boundary,
-    input  logic                       i_floor_valid,
-    input  logic        [  TIME_W-1:0] i_floor_boundary,
-    input  logic        [   SLOTS-1:0] i_slot_busy,
-    input  logic                       i_flush,
-    input  logic                       i_time_step,
-    output logic                       o_adm_valid,
-    output logic        [JOB_ID_W-1:0] o_adm_job_id,
-    output logic                       o_adm_bank,
-    output logic        [  TIME_W-1:0] o_adm_capture,
-    output logic        [  TIME_W-1:0] o_adm_release,
-    output logic        [   M_MAX-1:0] o_adm_syndrome,
-    output logic        [   N_MAX-1:0] o_adm_erase,
-    output logic                       o_rej_valid,
-    output err_rec_t                   o_rej_rec
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_port_rst_n,
+    input  logic         [  TIME_W-1:0] i_time_prev,
+    input  logic                        i_syn_tvalid,
+    output logic                        o_syn_tready,
+    input  logic         [  AXIS_W-1:0] i_syn_tdata,
+    input  logic         [JOB_ID_W-1:0] i_syn_tuser,
+    input  logic                        i_syn_tlast,
+    input  logic                        i_enable,
+    input  logic         [ DELAY_W-1:0] i_delay,
+    input  logic         [         1:0] i_bank_valid,
+    input  bank_param_t  [         1:0] i_bank_param,
+    input  bank_param2_t [         1:0] i_bank_param2,
+    input  logic                        i_bind_split,
+    input  logic                        i_bind_old,
+    input  logic                        i_bind_new,
+    input  logic         [  TIME_W-1:0] i_bind_boundary,
+    input  logic                        i_floor_valid,
+    input  logic         [  TIME_W-1:0] i_floor_boundary,
+    input  logic         [   SLOTS-1:0] i_slot_busy,
+    input  logic                        i_flush,
+    input  logic                        i_time_step,
+    output logic                        o_adm_valid,
+    output logic         [JOB_ID_W-1:0] o_adm_job_id,
+    output logic                        o_adm_bank,
+    output logic         [  TIME_W-1:0] o_adm_capture,
+    output logic         [  TIME_W-1:0] o_adm_release,
+    output logic         [   M_MAX-1:0] o_adm_syndrome,
+    output logic         [   N_MAX-1:0] o_adm_erase,
+    output logic                        o_rej_valid,
+    output err_rec_t                    o_rej_rec
 );
 
   localparam int HALF_W = TIME_W / 2;
-  localparam int BEAT_CNT_W = $clog2(SYN_BEATS_MAX + 2);
+  localparam int FRAME_BEATS_MAX = SYN_BEATS_MAX + ERASE_BEATS_MAX;
+  localparam int BEAT_CNT_W = $clog2(FRAME_BEATS_MAX + 2);
   localparam int LOW_W = DELAY_W;  // low part of a time that D reaches
   localparam int UP_W = TIME_W - LOW_W;
   localparam int BOUND_W = LOW_W + 2;
   localparam int PKT_W = $clog2(COR_BEATS_MAX + 2);
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int unsigned BEAT_ROUND = AXIS_W - 1;
-  localparam logic [BEAT_CNT_W-1:0] BEAT_SAT = BEAT_CNT_W'(SYN_BEATS_MAX + 1);
+  localparam logic [BEAT_CNT_W-1:0] BEAT_SAT = BEAT_CNT_W'(FRAME_BEATS_MAX + 1);
   localparam logic [BOUND_W-1:0] LATE_BOUND = BOUND_W'(LATE_MIN);
 
   typedef enum logic [1:0] {
@@ -54,96 +55,109 @@ module lbo_ingress
   } frame_state_e;
 
   // FRAME STATE
-  frame_state_e                  frame_state_r;
-  frame_state_e                  frame_state_nxt;
-  logic         [BEAT_CNT_W-1:0] beat_r;
-  logic         [BEAT_CNT_W-1:0] beat_nxt;
-  logic         [    TIME_W-1:0] capture_r;
-  logic         [  JOB_ID_W-1:0] job_id_r;
-  logic         [     M_MAX-1:0] syndrome_r;
+  frame_state_e                       frame_state_r;
+  frame_state_e                       frame_state_nxt;
+  logic         [     BEAT_CNT_W-1:0] beat_r;
+  logic         [     BEAT_CNT_W-1:0] beat_nxt;
+  logic         [         TIME_W-1:0] capture_r;
+  logic         [       JOB_ID_W-1:0] job_id_r;
+  logic         [          M_MAX-1:0] syndrome_r;
+  logic         [          N_MAX-1:0] erase_r;
 
   // BANK BINDING, COMPARED IN HALVES AT THE HEADER BEAT
-  logic                          bind_split_r;
-  logic                          bind_old_r;
-  logic                          bind_new_r;
-  logic                          bind_hi_gt_r;
-  logic                          bind_hi_eq_r;
-  logic                          bind_lo_ge_r;
-  logic                          frame_bank;
-  logic         [    MCNT_W-1:0] frame_m;
-  logic         [BEAT_CNT_W-1:0] frame_beats;
-  logic                          frame_live;
+  logic                               bind_split_r;
+  logic                               bind_old_r;
+  logic                               bind_new_r;
+  logic                               bind_hi_gt_r;
+  logic                               bind_hi_eq_r;
+  logic                               bind_lo_ge_r;
+  logic                               frame_bank;
+  logic         [         MCNT_W-1:0] frame_m;
+  logic         [         NCNT_W-1:0] frame_n;
+  logic                               frame_erase;
+  logic         [     BEAT_CNT_W-1:0] frame_syn_beats;
+  logic         [     BEAT_CNT_W-1:0] frame_col_beats;
+  logic         [     BEAT_CNT_W-1:0] frame_map_beats;
+  logic         [     BEAT_CNT_W-1:0] frame_beats;
+  logic                               frame_live;
 
   // BEAT DECODE
-  logic                          beat_fire;
-  logic                          header_beat;
-  logic                          body_beat;
-  logic                          last_expected;
-  logic                          decide;
-  logic                          framing_err;
+  logic                               beat_fire;
+  logic                               header_beat;
+  logic                               body_beat;
+  logic                               last_beat;
+  logic                               last_expected;
+  logic                               decide;
+  logic                               framing_err;
+
+  // ERASURE MAP
+  logic         [         AXIS_W-1:0] tail_mask;
+  logic         [         AXIS_W-1:0] map_data;
+  logic         [ERASE_BEATS_MAX-1:0] map_words;
 
   // STAGE 1, CYCLE AFTER THE DECISION BEAT
-  logic                          s1_valid_r;
-  logic                          s1_enable_r;
-  logic         [           1:0] s1_bank_valid_r;
-  logic                          s1_framing_r;
-  logic         [     LOW_W-1:0] s1_release_low_r;
-  logic                          s1_release_carry_r;
-  logic         [     LOW_W-1:0] s1_bound_low_r;
-  logic                          s1_bound_neg_r;
-  logic                          s1_bound_high_r;
-  logic         [      UP_W-1:0] s1_capture_inc_r;
-  logic         [     PKT_W-1:0] s1_packet_beats_r;
-  logic                          s1_floor_valid_r;
-  logic                          s1_floor_hi_lt_r;
-  logic                          s1_floor_hi_eq_r;
-  logic                          s1_floor_lo_lt_r;
+  logic                               s1_valid_r;
+  logic                               s1_enable_r;
+  logic         [                1:0] s1_bank_valid_r;
+  logic                               s1_framing_r;
+  logic         [          LOW_W-1:0] s1_release_low_r;
+  logic                               s1_release_carry_r;
+  logic         [          LOW_W-1:0] s1_bound_low_r;
+  logic                               s1_bound_neg_r;
+  logic                               s1_bound_high_r;
+  logic         [           UP_W-1:0] s1_capture_inc_r;
+  logic         [          PKT_W-1:0] s1_packet_beats_r;
+  logic                               s1_floor_valid_r;
+  logic                               s1_floor_hi_lt_r;
+  logic                               s1_floor_hi_eq_r;
+  logic                               s1_floor_lo_lt_r;
 
-  logic         [       LOW_W:0] release_low_sum;
-  logic         [   BOUND_W-1:0] bound_sum;
-  logic         [     PKT_W-1:0] packet_beats;
-  logic         [    TIME_W-1:0] release_time;
-  logic                          now_up_gt;
-  logic                          now_up_eq;
-  logic                          now_up_eq_inc;
-  logic                          now_low_lt;
-  logic                          now_low_gt_bound;
-  logic                          age_up_zero;
-  logic                          late_low;
-  logic                          future;
-  logic                          late_time;
-  logic                          late_floor;
-  logic         [      HALF_W:0] end_lo_sum;
-  logic         [     M_MAX-1:0] row_mask;
-  reason_e                       pre_reason;
+  logic         [            LOW_W:0] release_low_sum;
+  logic         [        BOUND_W-1:0] bound_sum;
+  logic         [          PKT_W-1:0] packet_beats;
+  logic         [         TIME_W-1:0] release_time;
+  logic                               now_up_gt;
+  logic                               now_up_eq;
+  logic                               now_up_eq_inc;
+  logic                               now_low_lt;
+  logic                               now_low_gt_bound;
+  logic                               age_up_zero;
+  logic                               late_low;
+  logic                               future;
+  logic                               late_time;
+  logic                               late_floor;
+  logic         [           HALF_W:0] end_lo_sum;
+  logic         [          M_MAX-1:0] row_mask;
+  reason_e                            pre_reason;
 
   // STAGE 2, ADMISSION CYCLE
-  logic                          s2_valid_r;
-  reason_e                       s2_pre_reason_r;
-  logic                          s2_late_r;
-  logic                          s2_coll_hi_lt_r;
-  logic                          s2_coll_hi_eq_r;
-  logic                          s2_coll_lo_lt_r;
-  logic         [    TIME_W-1:0] s2_release_r;
-  logic         [    HALF_W-1:0] s2_end_lo_r;
-  logic                          s2_end_carry_r;
-  logic         [    TIME_W-1:0] s2_capture_r;
-  logic         [    TIME_W-1:0] s2_decision_time_r;
-  logic         [  JOB_ID_W-1:0] s2_job_id_r;
-  logic                          s2_bank_r;
-  logic         [     M_MAX-1:0] s2_row_mask_r;
-  logic                          collision;
-  reason_e                       reason;
+  logic                               s2_valid_r;
+  reason_e                            s2_pre_reason_r;
+  logic                               s2_late_r;
+  logic                               s2_coll_hi_lt_r;
+  logic                               s2_coll_hi_eq_r;
+  logic                               s2_coll_lo_lt_r;
+  logic         [         TIME_W-1:0] s2_release_r;
+  logic         [         HALF_W-1:0] s2_end_lo_r;
+  logic                               s2_end_carry_r;
+  logic         [         TIME_W-1:0] s2_capture_r;
+  logic         [         TIME_W-1:0] s2_decision_time_r;
+  logic         [       JOB_ID_W-1:0] s2_job_id_r;
+  logic                               s2_bank_r;
+  logic         [          M_MAX-1:0] s2_row_mask_r;
+  logic         [ERASE_BEATS_MAX-1:0] s2_map_words_r;
+  logic                               collision;
+  reason_e                            reason;
 
   // COLLISION REFERENCE, END OF THE PREVIOUS ADMITTED PACKET
-  logic                          ref_valid_r;
-  logic                          ref_valid_nxt;
-  logic         [    TIME_W-1:0] ref_end_r;
+  logic                               ref_valid_r;
+  logic                               ref_valid_nxt;
+  logic         [         TIME_W-1:0] ref_end_r;
 
   // READY
   // The ready flop takes the port reset, a cycle ahead of the logic reset, so
   // it is low from the second cycle of reset through the first cycle after it.
-  logic                          ready_r;
+  logic                               ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_port_rst_n) begin
@@ -163,10 +177,16 @@ module lbo_ingress
   assign frame_bank =
       (bind_split_r && (bind_hi_gt_r || (bind_hi_eq_r && bind_lo_ge_r))) ? bind_new_r : bind_old_r;
   assign frame_m = i_bank_param[frame_bank].m;
-  assign frame_beats = BEAT_CNT_W'((32'(frame_m) + BEAT_ROUND) >> BEAT_SHIFT);
+  assign frame_n = i_bank_param[frame_bank].n;
+  assign frame_erase = i_bank_param2[frame_bank].erase;
+  assign frame_syn_beats = BEAT_CNT_W'((32'(frame_m) + BEAT_ROUND) >> BEAT_SHIFT);
+  assign frame_col_beats = BEAT_CNT_W'((32'(frame_n) + BEAT_ROUND) >> BEAT_SHIFT);
+  assign frame_map_beats = frame_erase ? frame_col_beats : '0;
+  assign frame_beats = frame_syn_beats + frame_map_beats;
   assign frame_live = i_enable && i_bank_valid[frame_bank];
 
-  assign last_expected = body_beat && frame_live && ((beat_r + 1'b1) == frame_beats);
+  assign last_beat = (beat_r + 1'b1) == frame_beats;
+  assign last_expected = body_beat && frame_live && last_beat;
   assign decide = (header_beat && i_syn_tlast) || (body_beat && (i_syn_tlast || last_expected));
   assign framing_err = !(last_expected && i_syn_tlast);
 
@@ -227,14 +247,42 @@ module lbo_ingress
     end
   end
 
+  // ERASURE MAP
+  // Bits at or above N are cleared as the last map beat is written, and words
+  // past the frame's map are masked at admission, so no full column mask is
+  // kept. Like the syndrome, the map is not copied down the pipeline, because
+  // the next frame's map beats come after its syndrome beats.
+  always_comb begin
+    for (int i = 0; i < AXIS_W; i++) begin
+      tail_mask[i] = (frame_n[BEAT_SHIFT-1:0] == '0) || (BEAT_SHIFT'(i) < frame_n[BEAT_SHIFT-1:0]);
+    end
+  end
+
+  assign map_data = last_beat ? (i_syn_tdata & tail_mask) : i_syn_tdata;
+
+  for (genvar w = 0; w < ERASE_BEATS_MAX; w++) begin : g_map_word
+    localparam int LSB = w * AXIS_W;
+    localparam int WORD_W = (N_MAX - LSB < AXIS_W) ? (N_MAX - LSB) : AXIS_W;
+    always_ff @(posedge i_clk) begin
+      if (body_beat && (beat_r == frame_syn_beats + BEAT_CNT_W'(w))) begin
+        erase_r[LSB+:WORD_W] <= map_data[WORD_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < ERASE_BEATS_MAX; w++) begin
+      map_words[w] = BEAT_CNT_W'(w) < frame_map_beats;
+    end
+  end
+
   // STAGE 1
   // D reaches only the low part of R = T_c + D, and the upper part takes the
   // carry in stage 2. The late bound B = T_c + D - LATE_MIN is kept as its
   // low part with two flags, which is all the compare in stage 2 needs.
   assign release_low_sum = {1'b0, capture_r[LOW_W-1:0]} + {1'b0, i_delay};
   assign bound_sum = BOUND_W'(capture_r[LOW_W-1:0]) + BOUND_W'(i_delay) - LATE_BOUND;
-  assign packet_beats =
-      PKT_W'(((32'(i_bank_param[frame_bank].n) + BEAT_ROUND) >> BEAT_SHIFT) + 1'b1);
+  assign packet_beats = PKT_W'(frame_col_beats) + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -336,6 +384,7 @@ module lbo_ingress
       s2_job_id_r <= job_id_r;
       s2_bank_r <= frame_bank;
       s2_row_mask_r <= row_mask;
+      s2_map_words_r <= map_words;
     end
   end
 
@@ -364,7 +413,12 @@ module lbo_ingress
   assign o_adm_capture = s2_capture_r;
   assign o_adm_release = s2_release_r;
   assign o_adm_syndrome = syndrome_r & s2_row_mask_r;
-  assign o_adm_erase = '0;
+
+  for (genvar w = 0; w < ERASE_BEATS_MAX; w++) begin : g_map_out
+    localparam int LSB = w * AXIS_W;
+    localparam int WORD_W = (N_MAX - LSB < AXIS_W) ? (N_MAX - LSB) : AXIS_W;
+    assign o_adm_erase[LSB+:WORD_W] = erase_r[LSB+:WORD_W] & {WORD_W{s2_map_words_r[w]}};
+  end
 
   assign o_rej_valid = s2_valid_r && (reason != RSN_NONE);
   assign o_rej_rec.reason = reason;
@@ -418,6 +472,16 @@ module lbo_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rej_valid |-> ((reason >= RSN_DISABLED) && (reason <= RSN_COLLISION)))
   else $error("rejection reason out of range");
+
+  a_map_below_n :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_valid |-> ((o_adm_erase >> i_bank_param[o_adm_bank].n) == '0))
+  else $error("admitted map marks a column at or above N");
+
+  a_no_map_on_plain_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_adm_valid && !i_bank_param2[o_adm_bank].erase) |-> (o_adm_erase == '0))
+  else $error("admitted map on a bank with ERASE clear");
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_syn_tready)
