@@ -2,79 +2,79 @@
 module lbo_job_seq
   import lbo_pkg::*;
 (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
-    input  logic        [    TIME_W-1:0]                         i_time_base,
-    input  logic        [    TIME_W-1:0]                         i_time_prev,
-    input  logic                                                 i_step_now,
-    input  logic                                                 i_time_step,
-    input  logic                                                 i_adm_valid,
-    input  logic        [  JOB_ID_W-1:0]                         i_adm_job_id,
-    input  logic                                                 i_adm_bank,
-    input  logic        [    TIME_W-1:0]                         i_adm_capture,
-    input  logic        [    TIME_W-1:0]                         i_adm_release,
-    input  logic        [     M_MAX-1:0]                         i_adm_syndrome,
-    input  logic        [     N_MAX-1:0]                         i_adm_erase,
-    input  bank_param_t [           1:0]                         i_bank_param,
-    input  logic        [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
-    input  bank_param2_t [          1:0]                         i_bank_param2,
-    input  logic                                                 i_sw_flush,
-    output logic        [     SLOTS-1:0]                         o_slot_busy,
-    output logic        [     SLOTS-1:0]                         o_slot_bank,
-    output logic                                                 o_flush,
-    output logic        [     SLOTS-1:0]                         o_err_valid,
-    output err_rec_t    [     SLOTS-1:0]                         o_err_rec,
-    output mem_report_t [     SLOTS-1:0]                         o_mem_report,
-    output logic                                                 o_bp_start,
-    output job_tag_t                                             o_bp_tag,
-    output logic                                                 o_bp_bank,
-    output logic        [     M_MAX-1:0]                         o_bp_syndrome,
-    output logic        [     N_MAX-1:0]                         o_bp_erase,
-    output logic                                                 o_bp_abort,
-    output logic                                                 o_bp_release,
-    input  job_tag_t                                             i_bp_tag,
-    input  logic                                                 i_bp_hd_wr,
-    input  logic        [     N_MAX-1:0]                         i_bp_hd,
-    input  logic        [    ITER_W-1:0]                         i_bp_iters,
-    input  logic                                                 i_bp_conv,
-    input  logic                                                 i_bp_done,
-    input  logic                                                 i_bp_mem_ev,
-    input  mem_flag_t                                            i_bp_mem_flag,
-    output logic                                                 o_osd_start,
-    output job_tag_t                                             o_osd_tag,
-    output logic                                                 o_osd_bank,
-    output logic        [     M_MAX-1:0]                         o_osd_syndrome,
-    output logic        [     N_MAX-1:0]                         o_osd_erase,
-    output logic                                                 o_osd_abort,
-    input  job_tag_t                                             i_osd_tag,
-    input  logic                                                 i_osd_map_wr,
-    input  logic        [     COL_W-1:0]                         i_osd_map_col,
-    input  map_entry_t                                           i_osd_map_entry,
-    input  logic                                                 i_osd0_wr,
-    input  logic        [    MCNT_W-1:0]                         i_osd0_rank,
-    input  logic                                                 i_osd0_inconsistent,
-    input  logic        [     M_MAX-1:0]                         i_osd0_sol,
-    input  logic                                                 i_best_wr,
-    input  logic        [     M_MAX-1:0]                         i_best_sol,
-    input  logic        [           1:0]                         i_best_flip_valid,
-    input  logic        [           1:0][COL_W-1:0]              i_best_flip_col,
-    input  logic        [  SCORED_W-1:0]                         i_best_scored,
-    input  logic                                                 i_best_complete,
-    input  logic                                                 i_osd_done,
-    input  logic                                                 i_osd_mem_ev,
-    input  ram_e                                                 i_osd_mem_ram,
-    input  mem_flag_t                                            i_osd_mem_flag,
-    input  logic                                                 i_egr_mem_ev,
-    input  logic        [SLOT_IDX_W-1:0]                         i_egr_mem_slot,
-    input  mem_flag_t                                            i_egr_mem_flag,
-    output logic                                                 o_cut_valid,
-    output logic        [SLOT_IDX_W-1:0]                         o_cut_slot,
-    output slot_rec_t   [     SLOTS-1:0]                         o_rec,
-    output map_entry_t  [     SLOTS-1:0][N_MAX-1:0]              o_rec_map,
-    input  logic                                                 i_released_valid,
-    input  logic        [SLOT_IDX_W-1:0]                         i_released_slot,
-    input  logic                                                 i_free_valid,
-    input  logic        [SLOT_IDX_W-1:0]                         i_free_slot
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic         [    TIME_W-1:0]                         i_time_base,
+    input  logic         [    TIME_W-1:0]                         i_time_prev,
+    input  logic                                                  i_step_now,
+    input  logic                                                  i_time_step,
+    input  logic                                                  i_adm_valid,
+    input  logic         [  JOB_ID_W-1:0]                         i_adm_job_id,
+    input  logic                                                  i_adm_bank,
+    input  logic         [    TIME_W-1:0]                         i_adm_capture,
+    input  logic         [    TIME_W-1:0]                         i_adm_release,
+    input  logic         [     M_MAX-1:0]                         i_adm_syndrome,
+    input  logic         [     N_MAX-1:0]                         i_adm_erase,
+    input  bank_param_t  [           1:0]                         i_bank_param,
+    input  logic         [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
+    input  bank_param2_t [           1:0]                         i_bank_param2,
+    input  logic                                                  i_sw_flush,
+    output logic         [     SLOTS-1:0]                         o_slot_busy,
+    output logic         [     SLOTS-1:0]                         o_slot_bank,
+    output logic                                                  o_flush,
+    output logic         [     SLOTS-1:0]                         o_err_valid,
+    output err_rec_t     [     SLOTS-1:0]                         o_err_rec,
+    output mem_report_t  [     SLOTS-1:0]                         o_mem_report,
+    output logic                                                  o_bp_start,
+    output job_tag_t                                              o_bp_tag,
+    output logic                                                  o_bp_bank,
+    output logic         [     M_MAX-1:0]                         o_bp_syndrome,
+    output logic         [     N_MAX-1:0]                         o_bp_erase,
+    output logic                                                  o_bp_abort,
+    output logic                                                  o_bp_release,
+    input  job_tag_t                                              i_bp_tag,
+    input  logic                                                  i_bp_hd_wr,
+    input  logic         [     N_MAX-1:0]                         i_bp_hd,
+    input  logic         [    ITER_W-1:0]                         i_bp_iters,
+    input  logic                                                  i_bp_conv,
+    input  logic                                                  i_bp_done,
+    input  logic                                                  i_bp_mem_ev,
+    input  mem_flag_t                                             i_bp_mem_flag,
+    output logic                                                  o_osd_start,
+    output job_tag_t                                              o_osd_tag,
+    output logic                                                  o_osd_bank,
+    output logic         [     M_MAX-1:0]                         o_osd_syndrome,
+    output logic         [     N_MAX-1:0]                         o_osd_erase,
+    output logic                                                  o_osd_abort,
+    input  job_tag_t                                              i_osd_tag,
+    input  logic                                                  i_osd_map_wr,
+    input  logic         [     COL_W-1:0]                         i_osd_map_col,
+    input  map_entry_t                                            i_osd_map_entry,
+    input  logic                                                  i_osd0_wr,
+    input  logic         [    MCNT_W-1:0]                         i_osd0_rank,
+    input  logic                                                  i_osd0_inconsistent,
+    input  logic         [     M_MAX-1:0]                         i_osd0_sol,
+    input  logic                                                  i_best_wr,
+    input  logic         [     M_MAX-1:0]                         i_best_sol,
+    input  logic         [           1:0]                         i_best_flip_valid,
+    input  logic         [           1:0][COL_W-1:0]              i_best_flip_col,
+    input  logic         [  SCORED_W-1:0]                         i_best_scored,
+    input  logic                                                  i_best_complete,
+    input  logic                                                  i_osd_done,
+    input  logic                                                  i_osd_mem_ev,
+    input  ram_e                                                  i_osd_mem_ram,
+    input  mem_flag_t                                             i_osd_mem_flag,
+    input  logic                                                  i_egr_mem_ev,
+    input  logic         [SLOT_IDX_W-1:0]                         i_egr_mem_slot,
+    input  mem_flag_t                                             i_egr_mem_flag,
+    output logic                                                  o_cut_valid,
+    output logic         [SLOT_IDX_W-1:0]                         o_cut_slot,
+    output slot_rec_t    [     SLOTS-1:0]                         o_rec,
+    output map_entry_t   [     SLOTS-1:0][N_MAX-1:0]              o_rec_map,
+    input  logic                                                  i_released_valid,
+    input  logic         [SLOT_IDX_W-1:0]                         i_released_slot,
+    input  logic                                                  i_free_valid,
+    input  logic         [SLOT_IDX_W-1:0]                         i_free_slot
 );
 
   typedef enum logic [2:0] {
@@ -87,71 +87,73 @@ module lbo_job_seq
   } phase_e;
 
   // SLOTS
-  slot_rec_t   [SLOTS-1:0]            rec;
-  logic        [SLOTS-1:0][TAG_W-1:0] slot_tag;
-  logic        [SLOTS-1:0]            busy;
-  logic        [SLOTS-1:0]            released;
-  logic        [SLOTS-1:0]            cut_done;
-  logic        [SLOTS-1:0]            cut_hit;
-  phase_e      [SLOTS-1:0]            phase_r;
-  phase_e      [SLOTS-1:0]            phase_nxt;
-  logic        [TAG_W-1:0]            adm_count_r;
+  slot_rec_t   [SLOTS-1:0]              rec;
+  logic        [SLOTS-1:0][  TAG_W-1:0] slot_tag;
+  logic        [SLOTS-1:0]              busy;
+  logic        [SLOTS-1:0]              released;
+  logic        [SLOTS-1:0]              cut_done;
+  logic        [SLOTS-1:0]              cut_hit;
+  phase_e      [SLOTS-1:0]              phase_r;
+  phase_e      [SLOTS-1:0]              phase_nxt;
+  logic        [TAG_W-1:0]              adm_count_r;
+  logic        [SLOTS-1:0][  N_MAX-1:0] slot_erase;
 
   // ADMISSION
-  logic                               adm_slot;
-  logic        [SLOTS-1:0]            admit;
-  logic        [N_MAX-1:0]            prior_hd;
-  logic        [      1:0][N_MAX-1:0] col_mask;
+  logic                                 adm_slot;
+  logic        [SLOTS-1:0]              admit;
+  logic        [N_MAX-1:0][PRIOR_W-1:0] adm_prior;
+  logic        [N_MAX-1:0]              prior_hd;
+  logic        [      1:0][  N_MAX-1:0] col_mask;
 
   // FLUSH AND CUTOFF
-  logic        [SLOTS-1:0]            releasing;
-  logic        [SLOTS-1:0]            flush_slot;
-  logic        [SLOTS-1:0]            cut_now;
-  logic        [SLOTS-1:0]            stop;
-  logic        [SLOTS-1:0]            free;
-  reason_e                            flush_reason;
+  logic        [SLOTS-1:0]              releasing;
+  logic        [SLOTS-1:0]              flush_slot;
+  logic        [SLOTS-1:0]              cut_now;
+  logic        [SLOTS-1:0]              stop;
+  logic        [SLOTS-1:0]              free;
+  reason_e                              flush_reason;
 
   // ENGINES
-  logic                               bp_busy_r;
-  logic                               bp_busy_nxt;
-  logic                               bp_owner_r;
-  logic                               bp_owner_nxt;
-  logic                               osd_busy_r;
-  logic                               osd_busy_nxt;
-  logic                               osd_owner_r;
-  logic                               osd_owner_nxt;
-  logic        [SLOTS-1:0]            bp_queued;
-  logic        [SLOTS-1:0]            osd_queued;
-  logic        [SLOTS-1:0]            bp_waiting;
-  logic        [SLOTS-1:0]            osd_waiting;
-  logic                               bp_grant_slot;
-  logic                               osd_grant_slot;
-  logic                               bp_sel;
-  logic                               osd_sel;
+  logic                                 bp_busy_r;
+  logic                                 bp_busy_nxt;
+  logic                                 bp_owner_r;
+  logic                                 bp_owner_nxt;
+  logic                                 osd_busy_r;
+  logic                                 osd_busy_nxt;
+  logic                                 osd_owner_r;
+  logic                                 osd_owner_nxt;
+  logic        [SLOTS-1:0]              bp_queued;
+  logic        [SLOTS-1:0]              osd_queued;
+  logic        [SLOTS-1:0]              bp_waiting;
+  logic        [SLOTS-1:0]              osd_waiting;
+  logic                                 bp_grant_slot;
+  logic                                 osd_grant_slot;
+  logic                                 bp_sel;
+  logic                                 osd_sel;
 
   // ENGINE EVENTS
-  logic                               bp_event_slot;
-  logic                               bp_event_ok;
-  logic                               osd_event_slot;
-  logic                               osd_event_ok;
-  logic                               bp_hd_take;
-  logic                               bp_conv_take;
-  logic                               bp_done_take;
-  logic                               osd_done_take;
-  logic        [N_MAX-1:0]            bp_hd_masked;
-  logic                               bp_ue_take;
-  logic                               osd_ue_take;
+  logic                                 bp_event_slot;
+  logic                                 bp_event_ok;
+  logic                                 osd_event_slot;
+  logic                                 osd_event_ok;
+  logic                                 bp_hd_take;
+  logic                                 bp_conv_take;
+  logic                                 bp_done_take;
+  logic                                 osd_done_take;
+  logic        [N_MAX-1:0]              bp_hd_masked;
+  logic                                 bp_ue_take;
+  logic                                 osd_ue_take;
 
   // MEMORY ERROR ACTS
-  logic        [SLOTS-1:0]            act;
-  ram_e        [SLOTS-1:0]            act_ram;
-  mem_flag_t   [SLOTS-1:0]            act_flag;
-  logic        [SLOTS-1:0]            act_engine_ue;
-  logic        [SLOTS-1:0][ RAMS-1:0] mark_ce;
-  logic        [SLOTS-1:0][ RAMS-1:0] mark_ue;
-  logic        [SLOTS-1:0][ RAMS-1:0] mark_ce_set;
-  logic        [SLOTS-1:0][ RAMS-1:0] mark_ue_set;
-  mem_report_t [SLOTS-1:0]            report;
+  logic        [SLOTS-1:0]              act;
+  ram_e        [SLOTS-1:0]              act_ram;
+  mem_flag_t   [SLOTS-1:0]              act_flag;
+  logic        [SLOTS-1:0]              act_engine_ue;
+  logic        [SLOTS-1:0][   RAMS-1:0] mark_ce;
+  logic        [SLOTS-1:0][   RAMS-1:0] mark_ue;
+  logic        [SLOTS-1:0][   RAMS-1:0] mark_ce_set;
+  logic        [SLOTS-1:0][   RAMS-1:0] mark_ue_set;
+  mem_report_t [SLOTS-1:0]              report;
 
   // FLUSH
   assign o_flush = i_time_step || i_sw_flush;
@@ -203,9 +205,16 @@ module lbo_job_seq
       end
     end
     for (int j = 0; j < N_MAX; j++) begin
-      prior_hd[j] = i_bank_prior[i_adm_bank][j][PRIOR_W-1] && col_mask[i_adm_bank][j];
+      prior_hd[j] = adm_prior[j][PRIOR_W-1] && col_mask[i_adm_bank][j];
     end
   end
+
+  assign adm_prior = eff_priors(
+      i_bank_prior[i_adm_bank],
+      i_adm_erase,
+      i_bank_param2[i_adm_bank].erase,
+      i_bank_param2[i_adm_bank].erase_llr
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,13 +252,13 @@ module lbo_job_seq
   assign o_bp_tag.tag = slot_tag[bp_sel];
   assign o_bp_bank = rec[bp_sel].bank;
   assign o_bp_syndrome = rec[bp_sel].syndrome;
-  assign o_bp_erase = '0;
+  assign o_bp_erase = slot_erase[bp_sel];
 
   assign o_osd_tag.slot = osd_sel;
   assign o_osd_tag.tag = slot_tag[osd_sel];
   assign o_osd_bank = rec[osd_sel].bank;
   assign o_osd_syndrome = rec[osd_sel].syndrome;
-  assign o_osd_erase = '0;
+  assign o_osd_erase = slot_erase[osd_sel];
 
   // ABORTS
   assign o_bp_abort = bp_busy_r && stop[bp_owner_r];
@@ -413,6 +422,7 @@ module lbo_job_seq
         .i_adm_capture      (i_adm_capture),
         .i_adm_release      (i_adm_release),
         .i_adm_syndrome     (i_adm_syndrome),
+        .i_adm_erase        (i_adm_erase),
         .i_adm_hd           (prior_hd),
         .i_adm_tag          (adm_count_r),
         .i_hd_wr            (bp_hd_take && bp_here),
@@ -440,6 +450,7 @@ module lbo_job_seq
         .i_free             (free[s]),
         .o_rec              (rec[s]),
         .o_map              (o_rec_map[s]),
+        .o_erase            (slot_erase[s]),
         .o_tag              (slot_tag[s]),
         .o_mark_ce          (mark_ce[s]),
         .o_mark_ue          (mark_ue[s]),
@@ -521,6 +532,15 @@ module lbo_job_seq
       {o_flush, o_cut_valid, o_bp_start, o_osd_start}
   ))
   else $error("sequencer control output unknown");
+
+  a_bp_erase_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bp_busy_r |-> $stable(o_bp_erase))
+  else $error("BP map changed while the engine is held");
+
+  a_osd_erase_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_busy_r |-> $stable(o_osd_erase))
+  else $error("OSD map changed while the engine is held");
+
   a_one_bp_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_queued))
   else $error("two jobs wait for the BP engine");

@@ -12,6 +12,7 @@ module lbo_slot_rec
     input  logic       [  TIME_W-1:0]            i_adm_capture,
     input  logic       [  TIME_W-1:0]            i_adm_release,
     input  logic       [   M_MAX-1:0]            i_adm_syndrome,
+    input  logic       [   N_MAX-1:0]            i_adm_erase,
     input  logic       [   N_MAX-1:0]            i_adm_hd,
     input  logic       [   TAG_W-1:0]            i_adm_tag,
     input  logic                                 i_hd_wr,
@@ -39,6 +40,7 @@ module lbo_slot_rec
     input  logic                                 i_free,
     output slot_rec_t                            o_rec,
     output map_entry_t [   N_MAX-1:0]            o_map,
+    output logic       [   N_MAX-1:0]            o_erase,
     output logic       [   TAG_W-1:0]            o_tag,
     output logic       [    RAMS-1:0]            o_mark_ce,
     output logic       [    RAMS-1:0]            o_mark_ue,
@@ -74,6 +76,7 @@ module lbo_slot_rec
   logic       [         1:0]            flip_valid_r;
   logic       [         1:0][COL_W-1:0] flip_col_r;
   logic       [   M_MAX-1:0]            syndrome_r;
+  logic       [   N_MAX-1:0]            erase_r;
   logic       [   TAG_W-1:0]            tag_r;
   map_entry_t [   N_MAX-1:0]            map_r;
 
@@ -161,6 +164,7 @@ module lbo_slot_rec
       release_r <= i_adm_release;
       capture_r <= i_adm_capture;
       syndrome_r <= i_adm_syndrome;
+      erase_r <= i_adm_erase;
       tag_r <= i_adm_tag;
     end
   end
@@ -268,6 +272,7 @@ module lbo_slot_rec
   end
 
   assign o_map = map_r;
+  assign o_erase = erase_r;
   assign o_tag = tag_r;
   assign o_mark_ce = mark_ce_r;
   assign o_mark_ue = mark_ue_r;
@@ -303,6 +308,12 @@ module lbo_slot_rec
   a_armed_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> ##2 armed_r)
   else $error("cutoff time not ready two cycles after admission");
+
+  a_erase_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_admit |=> (erase_r === $past(
+      erase_r
+  )))
+  else $error("erasure map changed outside admission");
 
   a_mem_error_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
