@@ -74,12 +74,16 @@ module lbo_ingress
   logic                               frame_bank;
   logic         [         MCNT_W-1:0] frame_m;
   logic         [         NCNT_W-1:0] frame_n;
-  logic                               frame_erase;
   logic         [     BEAT_CNT_W-1:0] frame_syn_beats;
   logic         [     BEAT_CNT_W-1:0] frame_col_beats;
   logic         [     BEAT_CNT_W-1:0] frame_map_beats;
   logic         [     BEAT_CNT_W-1:0] frame_beats;
   logic                               frame_live;
+
+  // FRAME LENGTH PER BANK
+  logic         [     BEAT_CNT_W-1:0] bank_syn_beats_r   [2];
+  logic         [     BEAT_CNT_W-1:0] bank_map_beats_r   [2];
+  logic         [     BEAT_CNT_W-1:0] bank_beats_r       [2];
 
   // BEAT DECODE
   logic                               beat_fire;
@@ -169,6 +173,24 @@ module lbo_ingress
 
   assign o_syn_tready = ready_r;
 
+  // FRAME LENGTH PER BANK
+  // The lengths trail the bank parameters by a cycle, which keeps the
+  // parameter ports off the decision beat. A bank that a frame is bound to is
+  // locked, so its parameters have long been stable when the frame's first
+  // syndrome beat arrives.
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      logic [BEAT_CNT_W-1:0] syn_beats;
+      logic [BEAT_CNT_W-1:0] map_beats;
+      syn_beats = BEAT_CNT_W'((32'(i_bank_param[b].m) + BEAT_ROUND) >> BEAT_SHIFT);
+      map_beats = i_bank_param2[b].erase
+          ? BEAT_CNT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT) : '0;
+      bank_syn_beats_r[b] <= syn_beats;
+      bank_map_beats_r[b] <= map_beats;
+      bank_beats_r[b] <= syn_beats + map_beats;
+    end
+  end
+
   // BEAT DECODE
   assign beat_fire = i_syn_tvalid && o_syn_tready;
   assign header_beat = beat_fire && (frame_state_r == FR_HEADER);
@@ -178,11 +200,10 @@ module lbo_ingress
       (bind_split_r && (bind_hi_gt_r || (bind_hi_eq_r && bind_lo_ge_r))) ? bind_new_r : bind_old_r;
   assign frame_m = i_bank_param[frame_bank].m;
   assign frame_n = i_bank_param[frame_bank].n;
-  assign frame_erase = i_bank_param2[frame_bank].erase;
-  assign frame_syn_beats = BEAT_CNT_W'((32'(frame_m) + BEAT_ROUND) >> BEAT_SHIFT);
   assign frame_col_beats = BEAT_CNT_W'((32'(frame_n) + BEAT_ROUND) >> BEAT_SHIFT);
-  assign frame_map_beats = frame_erase ? frame_col_beats : '0;
-  assign frame_beats = frame_syn_beats + frame_map_beats;
+  assign frame_syn_beats = bank_syn_beats_r[frame_bank];
+  assign frame_map_beats = bank_map_beats_r[frame_bank];
+  assign frame_beats = bank_beats_r[frame_bank];
   assign frame_live = i_enable && i_bank_valid[frame_bank];
 
   assign last_beat = (beat_r + 1'b1) == frame_beats;
