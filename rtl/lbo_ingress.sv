@@ -175,9 +175,9 @@ module lbo_ingress
 
   // FRAME LENGTH PER BANK
   // The lengths trail the bank parameters by a cycle, which keeps the
-  // parameter ports off the decision beat. A bank that a frame is bound to is
-  // locked, so its parameters have long been stable when the frame's first
-  // syndrome beat arrives.
+  // parameter ports off the decision beat. Frames bind only to a locked bank,
+  // so its parameters have been stable for many cycles by the first syndrome
+  // beat.
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
       logic [BEAT_CNT_W-1:0] syn_beats;
