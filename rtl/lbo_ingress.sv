@@ -75,7 +75,6 @@ module lbo_ingress
   logic         [         MCNT_W-1:0] frame_m;
   logic         [         NCNT_W-1:0] frame_n;
   logic         [     BEAT_CNT_W-1:0] frame_syn_beats;
-  logic         [     BEAT_CNT_W-1:0] frame_col_beats;
   logic         [     BEAT_CNT_W-1:0] frame_map_beats;
   logic         [     BEAT_CNT_W-1:0] frame_beats;
   logic                               frame_live;
@@ -200,7 +199,6 @@ module lbo_ingress
       (bind_split_r && (bind_hi_gt_r || (bind_hi_eq_r && bind_lo_ge_r))) ? bind_new_r : bind_old_r;
   assign frame_m = i_bank_param[frame_bank].m;
   assign frame_n = i_bank_param[frame_bank].n;
-  assign frame_col_beats = BEAT_CNT_W'((32'(frame_n) + BEAT_ROUND) >> BEAT_SHIFT);
   assign frame_syn_beats = bank_syn_beats_r[frame_bank];
   assign frame_map_beats = bank_map_beats_r[frame_bank];
   assign frame_beats = bank_beats_r[frame_bank];
@@ -303,7 +301,7 @@ module lbo_ingress
   // low part with two flags, which is all the compare in stage 2 needs.
   assign release_low_sum = {1'b0, capture_r[LOW_W-1:0]} + {1'b0, i_delay};
   assign bound_sum = BOUND_W'(capture_r[LOW_W-1:0]) + BOUND_W'(i_delay) - LATE_BOUND;
-  assign packet_beats = PKT_W'(frame_col_beats) + 1'b1;
+  assign packet_beats = PKT_W'(((32'(frame_n) + BEAT_ROUND) >> BEAT_SHIFT) + 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
