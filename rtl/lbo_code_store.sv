@@ -87,49 +87,53 @@ module lbo_code_store
   localparam int SCHED_UNIT_W = $clog2(SCHED_UNIT);
 
   // TABLE WRITES
-  logic                                                     wr_param;
-  logic                                                     wr_prior;
-  logic                                                     wr_adj;
-  logic                                                     wr_sched;
-  logic                                                     wr_dense;
-  logic                                                     wr_bank;
-  logic        [   COL_W-1:0]                               wr_addr;
-  logic        [ CHUNK_W-1:0]                               wr_chunk;
-  logic        [ADJ_UNIT-1:0][ TBL_DATA_W-1:0]              wr_data;
-  logic        [ADJ_UNIT-1:0][ECC_CHECK_W-1:0]              wr_check;
-  logic                                                     wr_drop;
-  logic        [         1:0]                               bank_lock;
-  bank_param_t                                              wr_param_word;
+  logic                                                      wr_param;
+  logic                                                      wr_prior;
+  logic                                                      wr_adj;
+  logic                                                      wr_sched;
+  logic                                                      wr_dense;
+  logic                                                      wr_alpha;
+  logic                                                      wr_bank;
+  logic         [   COL_W-1:0]                               wr_addr;
+  logic         [ CHUNK_W-1:0]                               wr_chunk;
+  logic         [ADJ_UNIT-1:0][ TBL_DATA_W-1:0]              wr_data;
+  logic         [ADJ_UNIT-1:0][ECC_CHECK_W-1:0]              wr_check;
+  logic                                                      wr_drop;
+  logic         [         1:0]                               bank_lock;
+  bank_param_t                                               wr_param_word;
+  bank_param2_t                                              wr_param2_word;
 
   // READ PORTS
-  logic        [         1:0]                               sched_rd;
-  logic        [         1:0]                               dense_rd;
-  logic        [         1:0]                               adj_rd;
-  logic        [         1:0]                               sched_wr;
-  logic        [         1:0]                               dense_wr;
-  logic        [         1:0]                               adj_wr;
-  logic                                                     sched_bank_r;
-  logic                                                     dense_bank_r;
-  logic                                                     adj_bank_r;
-  logic        [         1:0][ SCHED_BITS-1:0]              sched_rdata;
-  logic        [         1:0][      M_MAX-1:0]              dense_rdata;
-  logic        [         1:0][   ADJ_BITS-1:0]              adj_rdata;
-  logic        [ADJ_BITS-1:0]                               adj_wdata;
-  mem_flag_t   [         1:0]                               sched_flag;
-  mem_flag_t   [         1:0]                               dense_flag;
-  mem_flag_t   [         1:0]                               adj_flag;
+  logic         [         1:0]                               sched_rd;
+  logic         [         1:0]                               dense_rd;
+  logic         [         1:0]                               adj_rd;
+  logic         [         1:0]                               sched_wr;
+  logic         [         1:0]                               dense_wr;
+  logic         [         1:0]                               adj_wr;
+  logic                                                      sched_bank_r;
+  logic                                                      dense_bank_r;
+  logic                                                      adj_bank_r;
+  logic         [         1:0][ SCHED_BITS-1:0]              sched_rdata;
+  logic         [         1:0][      M_MAX-1:0]              dense_rdata;
+  logic         [         1:0][   ADJ_BITS-1:0]              adj_rdata;
+  logic         [ADJ_BITS-1:0]                               adj_wdata;
+  mem_flag_t    [         1:0]                               sched_flag;
+  mem_flag_t    [         1:0]                               dense_flag;
+  mem_flag_t    [         1:0]                               adj_flag;
 
   // INJECTION
-  logic        [         1:0]                               sched_flip;
-  logic        [         1:0]                               dense_flip;
-  logic        [         1:0]                               adj_flip;
-  logic        [         1:0]                               sched_inject;
-  logic        [         1:0]                               dense_inject;
-  logic        [         1:0]                               adj_inject;
+  logic         [         1:0]                               sched_flip;
+  logic         [         1:0]                               dense_flip;
+  logic         [         1:0]                               adj_flip;
+  logic         [         1:0]                               sched_inject;
+  logic         [         1:0]                               dense_inject;
+  logic         [         1:0]                               adj_inject;
 
   // BANK STORAGE
-  bank_param_t [         1:0]                               param_r;
-  logic        [         1:0][      N_MAX-1:0][PRIOR_W-1:0] prior_r;
+  bank_param_t  [         1:0]                               param_r;
+  bank_param2_t [         1:0]                               param2_r;
+  alpha_sched_t [         1:0]                               alpha_r;
+  logic         [         1:0][      N_MAX-1:0][PRIOR_W-1:0] prior_r;
 
   // TABLE PORT
   lbo_tbl_axi u_tbl_axi (
@@ -158,6 +162,7 @@ module lbo_code_store
       .o_wr_adj     (wr_adj),
       .o_wr_sched   (wr_sched),
       .o_wr_dense   (wr_dense),
+      .o_wr_alpha   (wr_alpha),
       .o_wr_bank    (wr_bank),
       .o_wr_addr    (wr_addr),
       .o_wr_chunk   (wr_chunk),
@@ -201,19 +206,43 @@ module lbo_code_store
 
   assign o_bank_lock = bank_lock;
 
-  // PARAM AND PRIOR FLOPS
+  // PARAM, PARAM2, ALPHA AND PRIOR FLOPS
   // Table contents survive reset, as the bank valid bits guard their use.
+  // PARAM2 is the exception and is cleared, so that software which never
+  // writes it decodes as in release 1.1.
   assign wr_param_word.n = NCNT_W'(wr_data[0][9:0]);
   assign wr_param_word.m = MCNT_W'(wr_data[0][25:16]);
   assign wr_param_word.sched_len = wr_data[0][35:32];
   assign wr_param_word.alpha = wr_data[0][44:40];
   assign wr_param_word.iters = wr_data[0][53:48];
   assign wr_param_word.lambda = wr_data[0][60:56];
+  assign wr_param2_word.erase = wr_data[0][0];
+  assign wr_param2_word.asched = wr_data[0][1];
+  assign wr_param2_word.erase_llr = wr_data[0][15:8];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      param2_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (wr_param && (wr_bank == b[0]) && wr_addr[0]) begin
+          param2_r[b] <= wr_param2_word;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
-      if (wr_param && (wr_bank == b[0])) begin
+      if (wr_param && (wr_bank == b[0]) && !wr_addr[0]) begin
         param_r[b] <= wr_param_word;
+      end
+      for (int w = 0; w < ALPHA_WORDS; w++) begin
+        if (wr_alpha && (wr_bank == b[0]) && (wr_addr == w[COL_W-1:0])) begin
+          for (int k = 0; k < ALPHA_PER_WORD; k++) begin
+            alpha_r[b][ALPHA_PER_WORD*w+k] <= wr_data[0][8*k+:ALPHA_W];
+          end
+        end
       end
       for (int w = 0; w < PRIOR_WORDS; w++) begin
         if (wr_prior && (wr_bank == b[0]) && (wr_addr == w[COL_W-1:0])) begin
@@ -227,8 +256,8 @@ module lbo_code_store
 
   assign o_bank_param = param_r;
   assign o_bank_prior = prior_r;
-  assign o_bank_param2 = '0;
-  assign o_bank_alpha = '0;
+  assign o_bank_param2 = param2_r;
+  assign o_bank_alpha  = alpha_r;
 
   // RAM ACCESS
   // A read has priority over a write into the same RAM. The bank being read
@@ -477,6 +506,9 @@ module lbo_code_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sched_rd_en |-> (i_sched_rd_addr < SLOT_LIMIT))
   else $error("schedule slot out of range");
+  a_param2_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (param2_r == '0))
+  else $error("PARAM2 not cleared by reset");
   a_inject_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {sched_inject, dense_inject, adj_inject}

@@ -30,6 +30,7 @@ module lbo_tbl_axi
     output logic                                   o_wr_adj,
     output logic                                   o_wr_sched,
     output logic                                   o_wr_dense,
+    output logic                                   o_wr_alpha,
     output logic                                   o_wr_bank,
     output logic [     COL_W-1:0]                  o_wr_addr,
     output logic [   CHUNK_W-1:0]                  o_wr_chunk,
@@ -43,7 +44,7 @@ module lbo_tbl_axi
   localparam logic [2:0] SIZE_64 = 3'd3;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int TABLES = 5;  // one write strobe per table
+  localparam int TABLES = 6;  // one write strobe per table
   localparam int WORD_W = 14;  // word offset within a table, plus carry
   localparam int BEAT_W = $clog2(ADJ_UNIT);
   localparam logic [9:0] N_LIMIT = 10'(N_MAX);
@@ -52,6 +53,8 @@ module lbo_tbl_axi
   localparam logic [4:0] ALPHA_LIMIT = 5'(ALPHA_MAX);
   localparam logic [5:0] ITER_LIMIT = 6'(ITER_MAX);
   localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
+  localparam logic [7:0] SCALE_LIMIT = 8'(ALPHA_MAX);  // one ALPHA byte
+  localparam logic [3:0] ALPHA_PAGE = TBL_ALPHA_BASE[15:12];
   localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
   localparam int DENSE_WORD_W = (M_MAX < TBL_DATA_W) ? M_MAX : TBL_DATA_W;  // rows in a dense word
   localparam logic [TBL_DATA_W-1:0] ADJ_KEEP = TBL_DATA_W'((65'd1 << ADJ_ENTRY_W) - 1);
@@ -70,7 +73,8 @@ module lbo_tbl_axi
     TB_PRIOR,
     TB_ADJ,
     TB_SCHED,
-    TB_DENSE
+    TB_DENSE,
+    TB_ALPHA
   } table_e;
 
   typedef enum logic [1:0] {
@@ -127,15 +131,22 @@ module lbo_tbl_axi
   logic                                  unit_end;
   logic                                  unit_good;
   logic                                  param_ok;
+  logic                                  alpha_ok;
+  logic                                  word_ok;
   logic                                  wr_any;
 
   assign aw_hs = i_tbl_awvalid && o_tbl_awready;
   assign w_hs  = i_tbl_wvalid && o_tbl_wready;
 
+  // The ALPHA page is decoded ahead of DENSE, which takes every other page
+  // from 0x4000 up.
   always_comb begin
     aw_word  = '0;
     aw_table = TB_DENSE;
-    if (i_tbl_awaddr[15:14] != 2'b00) begin
+    if (i_tbl_awaddr[15:12] == ALPHA_PAGE) begin
+      aw_word  = WORD_W'(i_tbl_awaddr[11:3]);
+      aw_table = TB_ALPHA;
+    end else if (i_tbl_awaddr[15:14] != 2'b00) begin
       aw_word = {1'b0, i_tbl_awaddr[15:14] - 2'd1, i_tbl_awaddr[13:3]};
     end else begin
       aw_word = WORD_W'(i_tbl_awaddr[11:3]);
@@ -155,6 +166,12 @@ module lbo_tbl_axi
     sched_unit = aw_word >> 2;
     case (aw_table)
       TB_PARAM: begin
+        aw_words = WORD_W'(PARAM_WORDS);
+        aw_unit_addr = COL_W'(aw_word);
+      end
+      TB_ALPHA: begin
+        aw_words = WORD_W'(ALPHA_WORDS);
+        aw_unit_addr = COL_W'(aw_word);
       end
       TB_PRIOR: begin
         aw_words = WORD_W'(PRIOR_WORDS);
@@ -226,10 +243,30 @@ module lbo_tbl_axi
             && (lambda <= LAMBDA_LIMIT);
   end
 
+  function automatic logic alpha_word_ok(input logic [TBL_DATA_W-1:0] word);
+    alpha_word_ok = 1'b1;
+    for (int k = 0; k < ALPHA_PER_WORD; k++) begin
+      if (word[8*k+:8] > SCALE_LIMIT) begin
+        alpha_word_ok = 1'b0;
+      end
+    end
+  endfunction
+
+  assign alpha_ok = alpha_word_ok(i_tbl_wdata);
+
+  // Word 0 of PARAM and every ALPHA word are range-checked, PARAM2 takes any
+  // value.
+  always_comb begin
+    case (table_r)
+      TB_PARAM: word_ok = unit_addr_r[0] || param_ok;
+      TB_ALPHA: word_ok = alpha_ok;
+      default:  word_ok = 1'b1;
+    endcase
+  end
+
   // BURST CONTROL
-  assign unit_end = (beat_r == unit_last_r);
-  assign unit_good = burst_ok_r && unit_strb_ok_r && (i_tbl_wstrb == '1)
-                  && ((table_r != TB_PARAM) || param_ok);
+  assign unit_end  = (beat_r == unit_last_r);
+  assign unit_good = burst_ok_r && unit_strb_ok_r && (i_tbl_wstrb == '1) && word_ok;
 
   always_comb begin
     state_nxt = state_r;
@@ -357,6 +394,7 @@ module lbo_tbl_axi
   assign o_wr_adj = wr_r[TB_ADJ];
   assign o_wr_sched = wr_r[TB_SCHED];
   assign o_wr_dense = wr_r[TB_DENSE];
+  assign o_wr_alpha = wr_r[TB_ALPHA];
   assign o_wr_bank = wr_bank_r;
   assign o_wr_addr = wr_addr_r;
   assign o_wr_chunk = wr_chunk_r;
@@ -461,6 +499,15 @@ module lbo_tbl_axi
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_r))
   else $error("two table writes in one cycle");
+  a_param_units :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wr_param || o_wr_alpha) |-> (o_wr_addr < COL_W'(o_wr_param ? PARAM_WORDS : ALPHA_WORDS)))
+  else $error("PARAM or ALPHA write past its table");
+  a_alpha_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_alpha |-> alpha_word_ok(
+      o_wr_data[0]
+  ))
+  else $error("ALPHA word out of range written");
   a_check_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_adj || o_wr_dense || o_wr_sched) |-> (wr_r[table_r] == 1'b1))
