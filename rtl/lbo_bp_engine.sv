@@ -64,6 +64,8 @@ module lbo_bp_engine
       .i_abort        (i_abort),
       .i_release      (i_release),
       .i_param        (i_param),
+      .i_asched       (i_param2.asched),
+      .i_alpha_sched  (i_alpha_sched),
       .i_all_ok       (all_ok),
       .o_sched_rd_en  (o_sched_rd_en),
       .o_sched_rd_addr(o_sched_rd_addr),
@@ -184,14 +186,19 @@ module lbo_bp_engine
   assign all_ok = &group_ok_r;
 
   // VARIABLE-NODE BANKS
+  // The banks reload the prior at every variable pass, so the erasure mux
+  // stays on the live path for the whole job.
   logic [VN_BANKS-1:0][1:0][POST_W-1:0] post;
+  logic [N_MAX-1:0][PRIOR_W-1:0] prior;
+
+  assign prior = eff_priors(i_prior, i_erase, i_param2.erase, i_param2.erase_llr);
 
   for (genvar p = 0; p < VN_BANKS; p++) begin : g_bank
     lbo_vnp u_vnp (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_load       (load),
-        .i_prior      (i_prior[2*p+:2]),
+        .i_prior      (prior[2*p+:2]),
         .i_send       (send),
         .i_send_valid (bank_bits_now[2*p]),
         .i_send_select(bank_bits_now[2*p+1]),
@@ -235,6 +242,16 @@ module lbo_bp_engine
   a_done_post_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !$isunknown(o_post))
   else $error("BP posteriors unknown at done");
+  // The effective prior of every variable pass is the one loaded at BP start.
+  logic [N_MAX-1:0][PRIOR_W-1:0] start_prior;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) start_prior <= prior;
+  end
+
+  a_prior_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && !i_start |-> prior == start_prior)
+  else $error("effective prior of a variable pass differs from the one at BP start");
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> !$isunknown(
       i_sched_rd_data[NET_SWITCH_BITS-1:0]

@@ -4,40 +4,42 @@ module lbo_bp_router
 #(
     parameter int NET_LATENCY = 3
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_start,
-    input  job_tag_t                  i_tag,
-    input  logic                      i_abort,
-    input  logic                      i_release,
-    input  bank_param_t               i_param,
-    input  logic                      i_all_ok,
-    output logic                      o_sched_rd_en,
-    output logic        [ SLOT_W-1:0] o_sched_rd_addr,
-    output logic                      o_sched_rd_use,
-    input  mem_flag_t                 i_sched_rd_flag,
-    output logic                      o_capture,
-    output logic                      o_send,
-    output logic        [ SLOT_W-1:0] o_msg_slot,
-    output logic        [ SLOT_W-1:0] o_old_slot,
-    output logic                      o_add,
-    output logic                      o_update,
-    output logic                      o_direct,
-    output logic        [ SLOT_W-1:0] o_update_slot,
-    output logic                      o_begin,
-    output logic                      o_first,
-    output logic                      o_finish,
-    output logic                      o_load,
-    output logic        [ALPHA_W-1:0] o_alpha,
-    output logic        [ NCNT_W-1:0] o_n,
-    output logic                      o_busy,
-    output job_tag_t                  o_tag,
-    output logic                      o_hd_wr,
-    output logic        [ ITER_W-1:0] o_iters,
-    output logic                      o_conv,
-    output logic                      o_done,
-    output logic                      o_mem_ev,
-    output mem_flag_t                 o_mem_flag
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_start,
+    input  job_tag_t                   i_tag,
+    input  logic                       i_abort,
+    input  logic                       i_release,
+    input  bank_param_t                i_param,
+    input  logic                       i_asched,
+    input  alpha_sched_t               i_alpha_sched,
+    input  logic                       i_all_ok,
+    output logic                       o_sched_rd_en,
+    output logic         [ SLOT_W-1:0] o_sched_rd_addr,
+    output logic                       o_sched_rd_use,
+    input  mem_flag_t                  i_sched_rd_flag,
+    output logic                       o_capture,
+    output logic                       o_send,
+    output logic         [ SLOT_W-1:0] o_msg_slot,
+    output logic         [ SLOT_W-1:0] o_old_slot,
+    output logic                       o_add,
+    output logic                       o_update,
+    output logic                       o_direct,
+    output logic         [ SLOT_W-1:0] o_update_slot,
+    output logic                       o_begin,
+    output logic                       o_first,
+    output logic                       o_finish,
+    output logic                       o_load,
+    output logic         [ALPHA_W-1:0] o_alpha,
+    output logic         [ NCNT_W-1:0] o_n,
+    output logic                       o_busy,
+    output job_tag_t                   o_tag,
+    output logic                       o_hd_wr,
+    output logic         [ ITER_W-1:0] o_iters,
+    output logic                       o_conv,
+    output logic                       o_done,
+    output logic                       o_mem_ev,
+    output mem_flag_t                  o_mem_flag
 );
 
   // Cycles from a schedule read to the stages that use it. Every pass but the
@@ -76,6 +78,7 @@ module lbo_bp_router
   logic [SLOT_W-1:0] len_r;
   logic [ITER_W-1:0] iters_r;
   logic [ALPHA_W-1:0] alpha_r;
+  logic asched_r;
   logic [NCNT_W-1:0] n_r;
   job_tag_t tag_r;
   logic [DEPTH:1] issue_r;
@@ -109,6 +112,8 @@ module lbo_bp_router
   logic [CYC_W-1:0] cp_last;
   logic [CYC_W-1:0] vp_decide;
   logic [CYC_W-1:0] vp_last;
+  logic iter_step;
+  logic [ITER_W-2:0] next_index;
 
   assign param = i_param;
   assign kill = i_abort && (phase_r != PH_IDLE);
@@ -180,7 +185,7 @@ module lbo_bp_router
         end
       end
       PH_VAR: begin
-        if (cyc_r == vp_decide && !pass_ue) begin
+        if (iter_step) begin
           iter_nxt = iter_r + 1'b1;
         end
         if (cyc_r == vp_last) begin
@@ -222,15 +227,33 @@ module lbo_bp_router
     if (!i_rst_n) begin
       len_r <= '0;
       iters_r <= '0;
-      alpha_r <= '0;
+      asched_r <= 1'b0;
       n_r <= '0;
       tag_r <= '0;
     end else if (i_start) begin
       len_r <= param.sched_len;
       iters_r <= param.iters;
-      alpha_r <= param.alpha;
+      asched_r <= i_asched;
       n_r <= param.n;
       tag_r <= i_tag;
+    end
+  end
+
+  // SCALING OF THE NEXT VARIABLE PASS
+  // alpha_k is loaded when iteration k begins, a whole check pass before the
+  // lanes scale with it at the end of check pass k. The table is read live,
+  // since the job's bank is locked. The entry loaded for check pass I scales
+  // nothing that is sent.
+  assign iter_step  = (phase_r == PH_VAR) && (cyc_r == vp_decide) && !pass_ue;
+  assign next_index = iter_r[ITER_W-2:0] + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alpha_r <= '0;
+    end else if (i_start) begin
+      alpha_r <= i_asched ? i_alpha_sched[0] : param.alpha;
+    end else if (iter_step && asched_r) begin
+      alpha_r <= i_alpha_sched[next_index];
     end
   end
 
@@ -375,6 +398,18 @@ module lbo_bp_router
   a_ue_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_busy && !issue_r[1])
   else $error("BP engine runs on after a UE act");
+  a_alpha_in_check_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_CHECK) |=> $stable(
+      alpha_r
+  ))
+  else $error("scaling changed inside a check pass");
+  a_alpha_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && !asched_r |=> $stable(alpha_r))
+  else $error("scaling changed in a job without a schedule");
+  a_alpha_of_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_finish && asched_r && (iter_r < iters_r) |-> (alpha_r == i_alpha_sched[iter_r[ITER_W-2:0]]))
+  else $error("check pass k does not scale with alpha_k");
   a_tag_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_busy && !i_start) |=> (!o_busy || $stable(
