@@ -247,7 +247,7 @@ module lbo_osd_engine
       .o_syndrome     (reduced_syndrome)
   );
 
-  // RETIRING COLUMN INDEX AND PRIOR
+  // RETIRING COLUMN INDEX AND EFFECTIVE PRIOR
   // The lookup of sorted column k starts a cycle before its step, so the index
   // and the prior line up with the registered retire outputs.
   logic               lookup;
@@ -271,8 +271,10 @@ module lbo_osd_engine
   always_ff @(posedge i_clk) begin
     if (lookup) lookup_idx_r <= perm[lookup_pos];
     if (step) begin
-      retire_idx_r   <= lookup_idx_r;
-      retire_prior_r <= i_prior[lookup_idx_r];
+      retire_idx_r <= lookup_idx_r;
+      retire_prior_r <= eff_prior(
+          i_prior[lookup_idx_r], i_erase[lookup_idx_r], i_param2.erase, i_param2.erase_llr
+      );
     end
   end
 
@@ -454,6 +456,14 @@ module lbo_osd_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_ev && o_mem_ram == RAM_CSTORE && o_mem_flag.ue.valid |-> o_done && !o_best_wr ##1 !o_busy)
   else $error("sweep went on after a column store UE");
+
+  a_erase_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (phase_r == PH_LOAD || phase_r == PH_ELIM) |=>
+        !(phase_r == PH_LOAD || phase_r == PH_ELIM) || $stable(
+      {i_erase, i_param2}
+  ))
+  else $error("erasure map or PARAM2 changed while priors are read");
 
   a_map_in_elim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_wr |-> phase_r == PH_ELIM || $past(
