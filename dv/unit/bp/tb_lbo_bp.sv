@@ -21,6 +21,9 @@ module tb_lbo_bp;
   logic release_post;
   bank_param_t param;
   logic [N_MAX-1:0][PRIOR_W-1:0] prior;
+  bank_param2_t param2;
+  alpha_sched_t alpha_sched;
+  logic [N_MAX-1:0] erase;
   logic sched_rd_en;
   logic [SLOT_W-1:0] sched_rd_addr;
   logic sched_rd_use;
@@ -61,6 +64,9 @@ module tb_lbo_bp;
   int jobs_ce = 0;
   int jobs_ue = 0;
   int jobs_ue_aborted = 0;
+  int jobs_sched = 0;
+  int jobs_erase = 0;
+  int jobs_same = 0;
   int cases_run = 0;
   int case_iter_time;
   int iter_time_l12 = -1;
@@ -75,6 +81,11 @@ module tb_lbo_bp;
   mem_err_t inject_err[INJECT_MAX];
   int read_index = 0;
 
+  // RESULTS OF THE LAST JOB, FOR RUNS THAT MUST AGREE
+  logic [N_MAX-1:0] job_hd[ITER_MAX+1];
+  logic [N_MAX-1:0][POST_W-1:0] job_post;
+  int job_conv;
+
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -88,9 +99,9 @@ module tb_lbo_bp;
       .i_release      (release_post),
       .i_param        (param),
       .i_prior        (prior),
-      .i_param2       ('0),
-      .i_alpha_sched  ('0),
-      .i_erase        ('0),
+      .i_param2       (param2),
+      .i_alpha_sched  (alpha_sched),
+      .i_erase        (erase),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -271,13 +282,34 @@ module tb_lbo_bp;
     return syndrome_of(error);
   endfunction
 
+  // The model takes the ALPHA table as its four table words and the map as sent.
+  function automatic void model_setup(input int alpha, input int iters);
+    bit [ITER_MAX*8-1:0] table_words;
+    bit [  COL_BITS-1:0] map;
+    table_words = '0;
+    for (int k = 0; k < ITER_MAX; k++) table_words[8*k+:8] = 8'(alpha_sched[k]);
+    map = COL_BITS'(erase);
+    lbo_model_set_params(0, alpha, iters, case_lambda);
+    lbo_model_set_params2(0, int'(param2.erase), int'($signed(param2.erase_llr)),
+                          int'(param2.asched));
+    lbo_model_set_alpha(0, table_words);
+    lbo_model_set_erase(map);
+  endfunction
+
   function automatic int model_conv(input logic [M_MAX-1:0] s, input int alpha, input int iters);
     bit [ SYN_BITS-1:0] s_wide;
     bit [ COL_BITS-1:0] hd_model;
     bit [POST_BITS-1:0] post_model;
     s_wide = SYN_BITS'(s);
-    lbo_model_set_params(0, alpha, iters, case_lambda);
+    model_setup(alpha, iters);
     return lbo_model_bp_trace(0, s_wide, 0, hd_model, post_model);
+  endfunction
+
+  function automatic logic [N_MAX-1:0] random_map(input int weight);
+    logic [N_MAX-1:0] map;
+    map = '0;
+    for (int w = 0; w < weight; w++) map[$urandom_range(0, case_n-1)] = 1'b1;
+    return map;
   endfunction
 
   task automatic drive_idle();
@@ -385,7 +417,7 @@ module tb_lbo_bp;
     bit is_abort;
 
     s_wide = SYN_BITS'(s);
-    lbo_model_set_params(0, alpha, iters, case_lambda);
+    model_setup(alpha, iters);
     conv_k = lbo_model_bp_trace(0, s_wide, 0, hd_model[0], post_scratch);
     if (conv_k > iters) fail($sformatf("model converged at %0d past I = %0d", conv_k, iters));
     last_k = (conv_k >= 0) ? conv_k : iters;
@@ -409,6 +441,9 @@ module tb_lbo_bp;
     end
     stopped = (ue_pass >= 0) && (ue_pass <= last_pass);
     if (stopped) last_pass = ue_pass;
+    for (int k = 0; k <= ITER_MAX; k++) job_hd[k] = '0;
+    job_post = '0;
+    job_conv = -1;
 
     @(negedge clk);
     s_cycle = cycle;
@@ -517,6 +552,7 @@ module tb_lbo_bp;
         if (iters_out !== ITER_W'(conv_k))
           fail($sformatf("o_iters %0d at convergence %0d", iters_out, conv_k));
         if (tag_out !== job_tag) fail("o_tag wrong at convergence");
+        job_conv = conv_k;
         jobs_conv++;
       end
       if (hd_wr === 1'b1 && kind_hd) begin
@@ -526,6 +562,7 @@ module tb_lbo_bp;
         if (hd !== hd_model[k_hd+1][N_MAX-1:0]) begin
           fail($sformatf("o_hd differs from the model after %0d iterations", k_hd + 1));
         end
+        job_hd[k_hd+1] = hd;
         if (k_hd == 0) first_hd = int'(t - s_cycle);
         if (k_hd == 1) begin
           if (int'(t - s_cycle) - first_hd != t_it)
@@ -552,6 +589,7 @@ module tb_lbo_bp;
           end
         end
         post_held = post;
+        job_post  = post;
         jobs_done++;
       end
 
@@ -575,10 +613,191 @@ module tb_lbo_bp;
       if (t == end_cycle) break;
     end
     jobs++;
+    if (param2.asched) jobs_sched++;
+    if (param2.erase && erase != '0) jobs_erase++;
     if (conv_k >= 0 && conv_k == iters && !is_abort && !stopped) jobs_last_iter++;
     if (stopped && !is_abort) jobs_ue++;
     else if (inject_count > 0 && !is_abort) jobs_ce++;
     inject_clear();
+  endtask
+
+  // DECODING INPUTS OF RELEASE 1.2
+  // Without ASCHED the table is filled at random, since it must be ignored.
+  function automatic void plain_decode();
+    param2 = '0;
+    erase  = '0;
+    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+  endfunction
+
+  // Results of the last job against those saved from an earlier one.
+  function automatic void compare_runs(input logic [N_MAX-1:0] hd_saved[ITER_MAX+1],
+                                       input logic [N_MAX-1:0][POST_W-1:0] post_saved,
+                                       input int conv_saved, input string what);
+    if (job_conv != conv_saved) begin
+      fail($sformatf("%s: converged at %0d, the plain run at %0d", what, job_conv, conv_saved));
+    end
+    for (int k = 0; k <= ITER_MAX; k++) begin
+      if (job_hd[k] !== hd_saved[k])
+        fail($sformatf("%s: o_hd differs after %0d iterations", what, k));
+    end
+    if (job_post !== post_saved) fail($sformatf("%s: o_post differs at done", what));
+    jobs_same++;
+  endfunction
+
+  // SCALING SCHEDULE
+  task automatic run_schedule_cases();
+    logic [M_MAX-1:0] s;
+    logic [N_MAX-1:0] hd_saved[ITER_MAX+1];
+    logic [N_MAX-1:0][POST_W-1:0] post_saved;
+    int conv_saved;
+    int conv_k;
+    int found;
+    int pos;
+    int constant;
+    int other;
+
+    // 16 and 0 in turn, from either end
+    param2 = '0;
+    param2.asched = 1'b1;
+    for (int start = 0; start < 2; start++) begin
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ((k + start) % 2 == 0) ? 5'd16 : 5'd0;
+      for (int r = 0; r < 2; r++) begin
+        s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+        run_job(s, $urandom_range(0, ALPHA_MAX), (r == 0) ? ITER_MAX : case_iters, -1, 1, -1);
+      end
+    end
+
+    // A new value every iteration with 0, 16, 0 in a row. Entries at or above I
+    // are unknown, so a read of one shows in the results.
+    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+    pos = $urandom_range(0, case_iters - 1);
+    for (int d = 0; d < 3; d++) begin
+      if (pos + d < ITER_MAX) alpha_sched[pos+d] = (d == 1) ? 5'd16 : 5'd0;
+    end
+    for (int k = case_iters; k < ITER_MAX; k++) alpha_sched[k] = 'x;
+    for (int r = 0; r < 3; r++) begin
+      s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+      run_job(s, case_alpha, case_iters, -1, $urandom_range(0, 2), -1);
+    end
+
+    // abort in mid-job, then a full job
+    s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+    run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+
+    // convergence in the last allowed check pass
+    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+    found = 0;
+    for (int tries = 0; tries < 200 && found < 1; tries++) begin
+      s = random_syndrome($urandom_range(1, 1 + case_n / 8));
+      conv_k = model_conv(s, case_alpha, ITER_MAX);
+      if (conv_k >= 1) begin
+        run_job(s, case_alpha, conv_k, -1, 0, -1);
+        found++;
+      end
+    end
+
+    // A constant table decodes as the same PARAM alpha without ASCHED, whatever
+    // PARAM alpha the scheduled run carries.
+    for (int r = 0; r < 3; r++) begin
+      constant = (r == 0) ? 0 : (r == 1) ? ALPHA_MAX : $urandom_range(1, ALPHA_MAX - 1);
+      other = (constant + $urandom_range(1, ALPHA_MAX)) % (ALPHA_MAX + 1);
+      s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+      plain_decode();
+      run_job(s, constant, case_iters, -1, 1, -1);
+      hd_saved = job_hd;
+      post_saved = job_post;
+      conv_saved = job_conv;
+      param2.asched = 1'b1;
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'(constant);
+      run_job(s, other, case_iters, -1, 1, -1);
+      compare_runs(hd_saved, post_saved, conv_saved, "constant table");
+    end
+    plain_decode();
+  endtask
+
+  // ERASURE MAP
+  task automatic run_erasure_cases();
+    logic [M_MAX-1:0] s;
+    logic [N_MAX-1:0] error;
+    logic [N_MAX-1:0] positive;
+    logic [N_MAX-1:0] negative;
+    logic [N_MAX-1:0] hd_saved[ITER_MAX+1];
+    logic [N_MAX-1:0][POST_W-1:0] post_saved;
+    int conv_saved;
+    int c;
+
+    for (int j = 0; j < N_MAX; j++) begin
+      positive[j] = (j < case_n) && !prior[j][PRIOR_W-1];
+      negative[j] = (j < case_n) && prior[j][PRIOR_W-1];
+    end
+
+    // ERASE_LLR of 0, then of the other sign from the bank prior of the erased
+    // columns, with errors inside the erased set and, last, one outside it
+    plain_decode();
+    param2.erase = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      case (r)
+        0: param2.erase_llr = '0;
+        1: param2.erase_llr = PRIOR_W'(-128);
+        default: param2.erase_llr = PRIOR_W'(-$urandom_range(1, 40));
+      endcase
+      erase = random_map($urandom_range(1, 1 + case_n / 6));
+      if (r > 0) erase &= positive;
+      error = erase & random_map($urandom_range(1, 1 + case_n / 8));
+      if (r == 3) error[$urandom_range(0, case_n-1)] = 1'b1;
+      run_job(syndrome_of(error), case_alpha, case_iters, -1, 1, -1);
+    end
+    if (negative != '0) begin
+      param2.erase_llr = PRIOR_W'(127);
+      erase = negative & random_map($urandom_range(1, case_n));
+      run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 1,
+              -1);
+    end
+
+    // One erased column of prior -128 that the syndrome points at, which
+    // converges in check pass 0 where the other priors are positive.
+    c = $urandom_range(0, case_n - 1);
+    param2.erase_llr = PRIOR_W'(-128);
+    erase = '0;
+    erase[c] = 1'b1;
+    error = '0;
+    error[c] = 1'b1;
+    run_job(syndrome_of(error), case_alpha, case_iters, -1, 0, -1);
+
+    // every column erased, with map bits at or above N set as well
+    param2.erase_llr = '0;
+    erase = '1;
+    run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 1, -1);
+
+    // map and schedule together, then an abort and a reset with a map
+    param2.erase_llr = PRIOR_W'(-$urandom_range(1, 128));
+    param2.asched = 1'b1;
+    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+    erase = random_map($urandom_range(1, 1 + case_n / 6));
+    s = syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 8)));
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+    run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+    run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 2 * case_len + 16));
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+
+    // A map without ERASE is ignored, and an empty map with ERASE changes
+    // nothing.
+    plain_decode();
+    s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+    hd_saved = job_hd;
+    post_saved = job_post;
+    conv_saved = job_conv;
+    param2.erase_llr = PRIOR_W'(-128);
+    erase = random_map($urandom_range(1, case_n));
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+    compare_runs(hd_saved, post_saved, conv_saved, "map without ERASE");
+    param2.erase = 1'b1;
+    erase = '0;
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+    compare_runs(hd_saved, post_saved, conv_saved, "empty map");
+    plain_decode();
   endtask
 
   // ONE CASE
@@ -595,6 +814,7 @@ module tb_lbo_bp;
     case_iter_time = -1;
     job_len = case_len;
     inject_clear();
+    plain_decode();
 
     // zero syndrome
     run_job('0, case_alpha, case_iters, -1, 0, -1);
@@ -696,6 +916,10 @@ module tb_lbo_bp;
       job_len = case_len;
     end
 
+    run_schedule_cases();
+    run_erasure_cases();
+    plain_decode();
+
     if (case_iter_time < 0) begin
       fail("no iteration time measured");
     end else begin
@@ -713,6 +937,7 @@ module tb_lbo_bp;
     drive_idle();
     scramble_inputs();
     param.lambda = '0;
+    plain_decode();
     lbo_model_init(N_MAX, M_MAX);
     if (!$value$plusargs("CASES=%s", cases_dir)) begin
       fail("no +CASES folder given");
@@ -736,6 +961,8 @@ module tb_lbo_bp;
     if (jobs_last_iter == 0) fail("no job converged in its last allowed check pass");
     if (jobs_abort == 0) fail("no job was aborted");
     if (jobs_ce == 0 || jobs_ue == 0 || jobs_ue_aborted == 0) fail("memory flag cases missing");
+    if (jobs_sched == 0 || jobs_erase == 0 || jobs_same == 0)
+      fail("schedule or erasure cases missing");
     if (iter_time_l12 < 0) begin
       fail("no iteration measured at L = 12");
     end else if (iter_time_l12 > 40) begin
@@ -747,6 +974,8 @@ module tb_lbo_bp;
              cases_run, jobs, jobs_conv, jobs_last_iter, jobs_done, jobs_abort);
     $display("reset in mid-job %0d, with a CE %0d, stopped by a UE %0d, UE then abort %0d,",
              jobs_reset, jobs_ce, jobs_ue, jobs_ue_aborted);
+    $display("with a schedule %0d, with a map %0d, matched to a plain run %0d,", jobs_sched,
+             jobs_erase, jobs_same);
     $display("cycles %0d", cycle);
     if (errors == 0) begin
       $display("TEST bp PASS");
