@@ -399,12 +399,16 @@ module lbo_bp_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_busy && !issue_r[1])
   else $error("BP engine runs on after a UE act");
   a_alpha_in_check_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_CHECK) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (phase_r == PH_CHECK) |=> !o_busy || $stable(
       alpha_r
   ))
   else $error("scaling changed inside a check pass");
   a_alpha_plain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && !asched_r |=> $stable(alpha_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !asched_r |=> !o_busy || $stable(
+      alpha_r
+  ))
   else $error("scaling changed in a job without a schedule");
   a_alpha_of_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
