@@ -24,6 +24,9 @@ DEFAULTS = {
 P_RANGE = (0.01, 0.1)
 P_FLAT = 0.05
 OSD_SYNDROMES = 4
+ERASURE_P = 0.03
+ERASURE_P_ERASE = 0.15
+ERASURE_SAMPLES = 20000
 
 
 class CodeError(Exception):
@@ -33,14 +36,21 @@ class CodeError(Exception):
 # CASE LIST
 
 CASES = {
-    "small/qc32": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, prior_seed=111),
-    "small/qc32_flat": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, p=P_FLAT),
-    "small/hgp": dict(kind="hgp", classical=(5, 6, 2), code_seed=12, prior_seed=112),
-    "small/tiny": dict(kind="surface", distance=4, prior_seed=113),
-    "layout/qc64": dict(kind="qc", circulant=64, weights=(4, 6), code_seed=21, prior_seed=121),
-    "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122),
-    "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131),
-    "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132),
+    "small/qc32": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, prior_seed=111,
+                       erasure_seed=211),
+    "small/qc32_flat": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, p=P_FLAT,
+                            erasure_seed=212),
+    "small/hgp": dict(kind="hgp", classical=(5, 6, 2), code_seed=12, prior_seed=112,
+                      erasure_seed=213),
+    "small/tiny": dict(kind="surface", distance=4, prior_seed=113, erasure_seed=214),
+    "layout/qc64": dict(kind="qc", circulant=64, weights=(4, 6), code_seed=21, prior_seed=121,
+                        erasure_seed=221),
+    "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122,
+                       erasure_seed=222),
+    "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131,
+                       erasure_seed=231),
+    "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132,
+                     erasure_seed=232),
 }
 
 
@@ -356,6 +366,15 @@ def write_case(folder, name, spec, build, command):
         for prior in priors:
             handle.write(f"{prior}\n")
 
+    with open(os.path.join(folder, "erasure.txt"), "w") as handle:
+        handle.write(header)
+        handle.write("# erasure samples, drawn by dv/model/lbo_lfr.c: a column is erased with "
+                     "probability P_E,\n# an erased column is in error with probability one half "
+                     "and any other with probability P\n")
+        handle.write("# P P_E SEED SAMPLES\n")
+        handle.write(f"{ERASURE_P} {ERASURE_P_ERASE} {spec.get('erasure_seed', 1)} "
+                     f"{ERASURE_SAMPLES}\n")
+
     lbo_tables.write_tables(folder, lbo_tables.build_from_name(build), command)
     return dict(name=name, n=n, m=m, rank=rank_x, rank_z=rank_z, k=n - rank_x - rank_z,
                 sched_len=sched_len, row_weight=row_weight, col_weight=col_weight,
@@ -390,6 +409,7 @@ def parse():
     parser.add_argument("--prior-seed", type=int)
     parser.add_argument("--p", type=float, help="one error probability for every column")
     parser.add_argument("--p-range", type=float, nargs=2, metavar=("LOW", "HIGH"))
+    parser.add_argument("--erasure-seed", type=int, help="seed of the erasure samples")
     parser.add_argument("--alpha", type=int)
     parser.add_argument("--iters", type=int)
     parser.add_argument("--lambda", dest="lam", type=int)
@@ -416,6 +436,8 @@ def extra_spec(args):
         spec["classical"] = tuple(args.classical)
     if args.code_seed is not None:
         spec["code_seed"] = args.code_seed
+    if args.erasure_seed is not None:
+        spec["erasure_seed"] = args.erasure_seed
     spec.setdefault("code_seed", 1)
     if args.p is not None:
         spec["p"] = args.p
@@ -446,7 +468,7 @@ def main():
     command = " ".join(["python3 dv/gen/lbo_codegen.py"] + words)
     single = any(getattr(args, key) is not None for key in (
         "case", "kind", "circulant", "weights", "classical", "distance", "build", "code_seed",
-        "prior_seed", "p", "p_range", "alpha", "iters", "lam"))
+        "prior_seed", "erasure_seed", "p", "p_range", "alpha", "iters", "lam"))
     try:
         if single:
             spec, build = extra_spec(args)
