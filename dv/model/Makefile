@@ -26,19 +26,25 @@ $(OUT)/lbo_lfr: lbo_lfr.c $(OUT)/lbo_model_fx.o $(OUT)/lbo_model_dbl.o
 test: $(OUT)/lbo_model_test
 	$(OUT)/lbo_model_test $(CASES)
 
-# LOGICAL FAILURES, ONE RUN PER CASE FOLDER
-# Runs go LFR_JOBS at a time, and the full build's folders sort first, so the
-# longest runs start first. Every run ends before the verdict, and a folder
-# that does not load fails. A run listed as "lfr BUILD CASE" in KNOWN is a known
-# failure: it is reported as XFAIL and does not fail the target, and a listed
-# run that passes is reported as XPASS.
+# LOGICAL FAILURES, FOUR RUNS PER CASE FOLDER
+# Each folder gets the flat run at LFR_P and three runs on its erasure samples:
+# the map (suffix _map), the map withheld (_withheld) and the map with the
+# scaling schedule (_schedule). Runs go LFR_JOBS at a time, and the full
+# build's folders sort first, so the longest runs start first. Every run ends
+# before the verdict, and a folder that does not load fails. A run listed as
+# "lfr BUILD NAME" in KNOWN is a known failure: it is reported as XFAIL and does
+# not fail the target, and a listed run that passes is reported as XPASS.
 KNOWN ?= ../tests/known_failures.txt
+LFR_MODES = flat map withheld schedule
 
 lfr: $(OUT)/lbo_lfr
 	@rm -rf $(OUT)/lfr && mkdir -p $(OUT)/lfr
-	@printf '%s\n' $(CASES)/*/*/ | xargs -P $(LFR_JOBS) -I{} sh -c 'dir={}; \
-	  log=$(OUT)/lfr/$$(basename $$(dirname $$dir))_$$(basename $$dir).log; \
-	  $(OUT)/lbo_lfr $$dir $(LFR_P) $(LFR_SAMPLES) > $$log 2>&1; echo $$? > $$log.rc' || true
+	@for dir in $(CASES)/*/*/; do for mode in $(LFR_MODES); do echo "$$dir $$mode"; done; done | \
+	  xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; \
+	  run=$$(basename $$(dirname $$dir))_$$(basename $$dir); \
+	  if [ $$mode = flat ]; then args="$(LFR_P) $(LFR_SAMPLES)"; else run=$${run}_$$mode; args=$$mode; fi; \
+	  log=$(OUT)/lfr/$$run.log; \
+	  $(OUT)/lbo_lfr $$dir $$args > $$log 2>&1; echo $$? > $$log.rc' || true
 	@cat $(OUT)/lfr/*.log
 	@passed=0; failed=0; known=0; \
 	for rc in $(OUT)/lfr/*.log.rc; do \

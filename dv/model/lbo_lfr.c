@@ -85,25 +85,9 @@ static int logical_failure(const uint64_t *err, const uint64_t *cor)
   return !reduce_other(residual);
 }
 
-int main(int argc, char **argv)
+/* Prior of p on every column, in both builds. */
+static long prior_of(double p, int *prior_fixed, double *prior_double)
 {
-  if (argc < 3) {
-    fprintf(stderr, "usage: lbo_lfr CASE_DIR P [SAMPLES [SEED]]\n");
-    return 2;
-  }
-  const char *dir = argv[1];
-  double p = atof(argv[2]);
-  long samples = argc > 3 ? atol(argv[3]) : 20000;
-  unsigned long long seed = argc > 4 ? strtoull(argv[4], NULL, 0) : 1;
-  if (!(p > 0 && p < 0.5) || samples < 1) {
-    fprintf(stderr, "lbo_lfr: P must lie in (0, 0.5) and SAMPLES be positive\n");
-    return 2;
-  }
-  if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
-
-  /* one prior for every column */
-  static int prior_fixed[LBO_N_LIMIT];
-  static double prior_double[LBO_N_LIMIT];
   double llr = log((1 - p) / p);
   long quantized = lround(4 * llr);
   if (quantized > 127) quantized = 127;
@@ -113,6 +97,39 @@ int main(int argc, char **argv)
     prior_double[j] = llr;
     code.prior[j] = (int)quantized;
   }
+  return quantized;
+}
+
+static void print_case(const char *dir)
+{
+  printf("case %s N %d M %d iterations %d alpha %d lambda %d\n", dir, code.n, code.m,
+         code.iters, code.alpha, code.lambda);
+}
+
+/* Compared in integers, so a count exactly on a band edge passes. */
+static int verdict_band(long fail_fixed, long fail_double)
+{
+  printf("logical failures fixed %ld double %ld ratio ", fail_fixed, fail_double);
+  if (fail_double > 0)
+    printf("%.3f\n", (double)fail_fixed / (double)fail_double);
+  else
+    printf("%s\n", fail_fixed ? "inf" : "n/a");
+  int below = 10 * fail_fixed < 9 * fail_double;
+  int above = 10 * fail_fixed > 11 * fail_double;
+  if (below)
+    printf("FAIL fixed more than 10%% below double\n");
+  else if (above)
+    printf("FAIL fixed more than 10%% above double\n");
+  else
+    printf("PASS fixed within 10%% of double\n");
+  return below || above;
+}
+
+static int run_flat(const char *dir, double p, long samples, unsigned long long seed)
+{
+  static int prior_fixed[LBO_N_LIMIT];
+  static double prior_double[LBO_N_LIMIT];
+  long quantized = prior_of(p, prior_fixed, prior_double);
 
   long fail_fixed = 0, fail_double = 0, weight = 0;
   lbo_result_t res;
@@ -131,24 +148,139 @@ int main(int argc, char **argv)
     fail_double += logical_failure(err, res.cor);
   }
 
-  printf("case %s N %d M %d iterations %d alpha %d lambda %d\n", dir, code.n, code.m,
-         code.iters, code.alpha, code.lambda);
+  print_case(dir);
   printf("p %g prior %ld samples %ld seed %llu mean weight %.3f\n", p, quantized, samples, seed,
          (double)weight / (double)samples);
-  printf("logical failures fixed %ld double %ld ratio ", fail_fixed, fail_double);
-  if (fail_double > 0)
-    printf("%.3f\n", (double)fail_fixed / (double)fail_double);
-  else
-    printf("%s\n", fail_fixed ? "inf" : "n/a");
+  return verdict_band(fail_fixed, fail_double);
+}
 
-  /* Compared in integers, so a count exactly on a band edge passes. */
-  int below = 10 * fail_fixed < 9 * fail_double;
-  int above = 10 * fail_fixed > 11 * fail_double;
-  if (below)
-    printf("FAIL fixed more than 10%% below double\n");
-  else if (above)
-    printf("FAIL fixed more than 10%% above double\n");
-  else
-    printf("PASS fixed within 10%% of double\n");
-  return below || above;
+/* ERASURE SAMPLES */
+enum { RUN_MAP, RUN_WITHHELD, RUN_SCHEDULE };
+
+#define ERASE_LLR 0
+
+/* The schedule of the schedule runs, the same for every code. */
+static int schedule_alpha(int k) { return 8 + k < 16 ? 8 + k : 16; }
+
+static int read_erasure(const char *dir, double *p, double *p_erase, unsigned long long *seed,
+                        long *samples)
+{
+  char path[4200], line[512];
+  snprintf(path, sizeof(path), "%s/erasure.txt", dir);
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    fprintf(stderr, "lbo_lfr: cannot open %s\n", path);
+    return 1;
+  }
+  int got = 0;
+  while (!got && fgets(line, sizeof(line), f))
+    if (line[0] != '#' && line[strspn(line, " \t")] != '\n')
+      got = sscanf(line, "%lf %lf %llu %ld", p, p_erase, seed, samples) == 4;
+  fclose(f);
+  if (!got || !(*p > 0 && *p < 0.5) || !(*p_erase >= 0 && *p_erase <= 1) || *samples < 1) {
+    fprintf(stderr, "lbo_lfr: bad line in %s\n", path);
+    return 1;
+  }
+  return 0;
+}
+
+/* Every column takes two draws: erased when the first is below p_e, in error when the second
+   is below one half on an erased column and below p on any other. */
+static void erasure_sample(double p, double p_erase, uint64_t *err, uint64_t *erased,
+                           long *weight, long *erased_count)
+{
+  memset(err, 0, sizeof(uint64_t) * LBO_NW);
+  memset(erased, 0, sizeof(uint64_t) * LBO_NW);
+  for (int j = 0; j < code.n; j++) {
+    int is_erased = rng_uniform() < p_erase;
+    int is_error = rng_uniform() < (is_erased ? 0.5 : p);
+    if (is_erased) {
+      erased[j >> 6] |= (uint64_t)1 << (j & 63);
+      (*erased_count)++;
+    }
+    if (is_error) {
+      err[j >> 6] |= (uint64_t)1 << (j & 63);
+      (*weight)++;
+    }
+  }
+}
+
+static int run_erasure(const char *dir, int mode)
+{
+  static int prior_fixed[LBO_N_LIMIT], ep_fixed[LBO_N_LIMIT];
+  static double prior_double[LBO_N_LIMIT], ep_double[LBO_N_LIMIT];
+  double p, p_erase;
+  unsigned long long seed;
+  long samples;
+  if (read_erasure(dir, &p, &p_erase, &seed, &samples)) return 2;
+  long quantized = prior_of(p, prior_fixed, prior_double);
+  code.erase = 1;
+  code.erase_llr = ERASE_LLR;
+  code.asched = mode == RUN_SCHEDULE;
+  for (int k = 0; k < LBO_ITER_LIMIT; k++) code.alpha_sched[k] = schedule_alpha(k);
+
+  long fail_fixed = 0, fail_other = 0, weight = 0, erased_count = 0;
+  lbo_result_t res;
+  rng_state = seed;
+  for (long s = 0; s < samples; s++) {
+    uint64_t err[LBO_NW], erased[LBO_NW], syn[LBO_MW];
+    erasure_sample(p, p_erase, err, erased, &weight, &erased_count);
+    syndrome_of(err, syn);
+    lbo_effective_prior(&code, erased, ep_fixed);
+    for (int j = 0; j < code.n; j++)
+      ep_double[j] = erased[j >> 6] >> (j & 63) & 1 ? ERASE_LLR / 4.0 : prior_double[j];
+    lbo_fx_decode(&code, ep_fixed, syn, &res);
+    fail_fixed += logical_failure(err, res.cor);
+    if (mode == RUN_WITHHELD)
+      lbo_fx_decode(&code, prior_fixed, syn, &res);
+    else
+      lbo_dbl_decode(&code, ep_double, syn, &res);
+    fail_other += logical_failure(err, res.cor);
+  }
+
+  print_case(dir);
+  printf("erasure samples p %g p_e %g prior %ld ERASE_LLR %d samples %ld seed %llu "
+         "mean weight %.3f mean erased %.3f\n",
+         p, p_erase, quantized, ERASE_LLR, samples, seed, (double)weight / (double)samples,
+         (double)erased_count / (double)samples);
+  if (mode == RUN_SCHEDULE) {
+    printf("scaling schedule");
+    for (int k = 0; k < code.iters; k++) printf(" %d", code.alpha_sched[k]);
+    printf("\n");
+  }
+  if (mode != RUN_WITHHELD) return verdict_band(fail_fixed, fail_other);
+
+  printf("logical failures fixed with the map %ld, map withheld %ld\n", fail_fixed, fail_other);
+  if (fail_fixed < fail_other) {
+    printf("PASS fewer failures with the map\n");
+    return 0;
+  }
+  printf("FAIL no fewer failures with the map\n");
+  return 1;
+}
+
+int main(int argc, char **argv)
+{
+  static const char *const modes[] = {"map", "withheld", "schedule"};
+  if (argc < 3) {
+    fprintf(stderr, "usage: lbo_lfr CASE_DIR P [SAMPLES [SEED]]\n"
+                    "       lbo_lfr CASE_DIR map|withheld|schedule\n");
+    return 2;
+  }
+  const char *dir = argv[1];
+  for (int mode = 0; mode < 3; mode++)
+    if (!strcmp(argv[2], modes[mode])) {
+      if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
+      return run_erasure(dir, mode);
+    }
+
+  double p = atof(argv[2]);
+  long samples = argc > 3 ? atol(argv[3]) : 20000;
+  unsigned long long seed = argc > 4 ? strtoull(argv[4], NULL, 0) : 1;
+  if (!(p > 0 && p < 0.5) || samples < 1) {
+    fprintf(stderr, "lbo_lfr: P must lie in (0, 0.5) and SAMPLES be positive\n");
+    return 2;
+  }
+  if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
+  return run_flat(dir, p, samples, seed);
 }
