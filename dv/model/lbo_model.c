@@ -1812,7 +1812,9 @@ void lbo_model_table_store(unsigned long long t, int bank, int offset, int words
       hi = lo + words - 1;
       break;
     default:
-      if (offset < 0x4000) return;
+      /* PARAM, PRIOR and the ALPHA table at 0x8000 are flops, so their writes take no
+         injection. */
+      if (offset < 0x4000 || offset >= 0x8000) return;
       ram = RAM_DENSE;
       index = (offset - 0x4000) / 8;
       word = index / dense_unit();

@@ -865,6 +865,15 @@ static void test_erasure(void)
         "schedule UE with a map: status %d", p.status);
   lbo_model_forget_faults();
 
+  /* an ALPHA unit is not a stored RAM write and leaves a dense injection armed */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(1, 0, 0, 0, 1));
+  lbo_model_table_store(11, 0, 0x8000, 1);
+  CHECK(lbo_model_inject_status(12) == 1, "ALPHA store: injection status %d",
+        lbo_model_inject_status(12));
+  lbo_model_forget_faults();
+
   /* an erased column with ERASE_LLR 0 costs nothing */
   setup_wide();
   lbo_model_set_params2(0, 1, 0, 0);
