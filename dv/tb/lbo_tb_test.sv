@@ -412,6 +412,7 @@ class lbo_tb_test;
       "switch_step_traffic": test_switch_step_traffic();
       "sw_done_irq":      test_sw_done_irq();
       "mixed":            test_mixed();
+      "param_alpha_range": test_param_alpha_range();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -424,6 +425,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_mem.sv"
   `include "lbo_tb_test_review.sv"
   `include "lbo_tb_test_upset.sv"
+  `include "lbo_tb_test_param_alpha.sv"
 
   // CASE OF THE BUILD
   function string default_case();
