@@ -4,9 +4,13 @@ Known issues
 Each entry is a failing check, a missed target, a limitation an integrator
 must plan for, or a weakness found by review, with its reason. The release has
 every feature of the specification, and no entry is a known data corruption or
-hang. Two entries are failing checks, the logical-failure target and the
-injection of one bit twice. Both are listed in dv/tests/known_failures.txt, so
-make lfr and make test report them as XFAIL and CI does not fail on them.
+hang. Only the logical-failure entry is a failing check. It is listed in
+dv/tests/known_failures.txt, so make lfr reports it as XFAIL and CI does not
+fail on it.
+
+An injection that names the same bit twice stores a single-bit error, as the
+Error injection section of the specification states. This is not an issue,
+and the mem_same_bit test checks it on the small and layout builds.
 
 Open items
 ----------
