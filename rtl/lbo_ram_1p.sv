@@ -28,16 +28,11 @@ module lbo_ram_1p #(
                              : (DEPTH <= 64) ? 64 : (WIDTH <= 64 + NARROW_W) ? 128 : 256;
   localparam int MACRO_WIDTH = (WIDTH <= NARROW_W) ? NARROW_W
                              : (DEPTH <= 64) ? 256 : (WIDTH <= 64 + NARROW_W) ? 64 : 256;
-  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int OVERHANG = WIDTH % MACRO_WIDTH;
   localparam bit SPLIT = (WIDTH > MACRO_WIDTH) && (OVERHANG != 0) && (OVERHANG <= NARROW_W);
   localparam int REST_W = SPLIT ? OVERHANG : 0;
   localparam int MAIN_W = WIDTH - REST_W;
   localparam bit REST_FLOPS = DEPTH * REST_W <= REST_FLOP_BITS_MAX;
-  localparam int STACKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int SLICES = (MAIN_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int STACK_W = (STACKS > 1) ? $clog2(STACKS) : 1;
-  localparam int PAD_W = SLICES * MACRO_WIDTH;
   localparam logic [ADDR_W-1:0] ADDR_LAST = ADDR_W'(DEPTH - 1);
 
   if (USE_FLOPS) begin : g_flops
@@ -59,87 +54,104 @@ module lbo_ram_1p #(
 
   end else begin : g_macros
 
-    // ADDRESS SPLIT
-    logic [MACRO_ADDR_W-1:0]            macro_addr;
-    logic [     STACK_W-1:0]            stack;
-    logic [       PAD_W-1:0]            wdata_pad;
-    logic [      STACKS-1:0]            stack_ce;
-    logic [      STACKS-1:0][PAD_W-1:0] stack_rdata;
-    logic [      MAIN_W-1:0]            main_rdata;
-    logic [       WIDTH-1:0]            read_data;
+    // MACRO PARTS
+    // Part 0 holds the full slices and part 1 an overhang that is too large
+    // for flops. Each part stacks its macros in depth.
+    localparam int PARTS = (SPLIT && !REST_FLOPS) ? 2 : 1;
 
-    if (DEPTH > MACRO_DEPTH) begin : g_stack_addr
-      assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
-      assign stack = STACK_W'(i_addr[ADDR_W-1:MACRO_ADDR_W]);
-    end else begin : g_flat_addr
-      assign macro_addr = MACRO_ADDR_W'(i_addr);
-      assign stack = '0;
-    end
+    logic [WIDTH-1:0] read_data;
 
-    assign wdata_pad = PAD_W'(i_wdata[MAIN_W-1:0]);
+    for (genvar p = 0; p < PARTS; p++) begin : g_part
+      localparam int LSB = (p == 0) ? 0 : MAIN_W;
+      localparam int PART_W = (p == 0) ? MAIN_W : REST_W;
+      localparam int PART_DEPTH = (p == 0) ? MACRO_DEPTH : NARROW_DEPTH;
+      localparam int PART_MACRO_W = (p == 0) ? MACRO_WIDTH : NARROW_W;
+      localparam int PART_ADDR_W = $clog2(PART_DEPTH);
+      localparam int STACKS = (DEPTH + PART_DEPTH - 1) / PART_DEPTH;
+      localparam int SLICES = (PART_W + PART_MACRO_W - 1) / PART_MACRO_W;
+      localparam int STACK_W = (STACKS > 1) ? $clog2(STACKS) : 1;
+      localparam int PAD_W = SLICES * PART_MACRO_W;
 
-    for (genvar s = 0; s < STACKS; s++) begin : g_stack
-      assign stack_ce[s] = i_ce && (stack == s[STACK_W-1:0]);
+      // ADDRESS SPLIT
+      logic [PART_ADDR_W-1:0]            macro_addr;
+      logic [    STACK_W-1:0]            stack;
+      logic [      PAD_W-1:0]            wdata_pad;
+      logic [     STACKS-1:0]            stack_ce;
+      logic [     STACKS-1:0][PAD_W-1:0] stack_rdata;
 
-      for (genvar w = 0; w < SLICES; w++) begin : g_slice
-        if (MACRO_WIDTH == NARROW_W) begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .addr_in(macro_addr),
-              .we_in  (i_we),
-              .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .clk    (i_clk),
-              .ce_in  (stack_ce[s])
-          );
-        end else if (MACRO_DEPTH == 64) begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .addr_in(macro_addr),
-              .we_in  (i_we),
-              .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .clk    (i_clk),
-              .ce_in  (stack_ce[s])
-          );
-        end else if (MACRO_DEPTH == 128) begin : g_128x64
-          fakeram7_128x64 u_macro (
-              .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .addr_in(macro_addr),
-              .we_in  (i_we),
-              .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .clk    (i_clk),
-              .ce_in  (stack_ce[s])
-          );
-        end else begin : g_256x256
-          fakeram7_256x256 u_macro (
-              .rd_out (stack_rdata[s][w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .addr_in(macro_addr),
-              .we_in  (i_we),
-              .wd_in  (wdata_pad[w*MACRO_WIDTH+:MACRO_WIDTH]),
-              .clk    (i_clk),
-              .ce_in  (stack_ce[s])
-          );
+      if (DEPTH > PART_DEPTH) begin : g_stack_addr
+        assign macro_addr = i_addr[PART_ADDR_W-1:0];
+        assign stack = STACK_W'(i_addr[ADDR_W-1:PART_ADDR_W]);
+      end else begin : g_flat_addr
+        assign macro_addr = PART_ADDR_W'(i_addr);
+        assign stack = '0;
+      end
+
+      assign wdata_pad = PAD_W'(i_wdata[LSB+:PART_W]);
+
+      // MACROS
+      for (genvar s = 0; s < STACKS; s++) begin : g_stack
+        assign stack_ce[s] = i_ce && (stack == s[STACK_W-1:0]);
+
+        for (genvar w = 0; w < SLICES; w++) begin : g_slice
+          if (PART_MACRO_W == NARROW_W) begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .rd_out (stack_rdata[s][w*PART_MACRO_W+:PART_MACRO_W]),
+                .addr_in(macro_addr),
+                .we_in  (i_we),
+                .wd_in  (wdata_pad[w*PART_MACRO_W+:PART_MACRO_W]),
+                .clk    (i_clk),
+                .ce_in  (stack_ce[s])
+            );
+          end else if (PART_DEPTH == 64) begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .rd_out (stack_rdata[s][w*PART_MACRO_W+:PART_MACRO_W]),
+                .addr_in(macro_addr),
+                .we_in  (i_we),
+                .wd_in  (wdata_pad[w*PART_MACRO_W+:PART_MACRO_W]),
+                .clk    (i_clk),
+                .ce_in  (stack_ce[s])
+            );
+          end else if (PART_DEPTH == 128) begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .rd_out (stack_rdata[s][w*PART_MACRO_W+:PART_MACRO_W]),
+                .addr_in(macro_addr),
+                .we_in  (i_we),
+                .wd_in  (wdata_pad[w*PART_MACRO_W+:PART_MACRO_W]),
+                .clk    (i_clk),
+                .ce_in  (stack_ce[s])
+            );
+          end else begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .rd_out (stack_rdata[s][w*PART_MACRO_W+:PART_MACRO_W]),
+                .addr_in(macro_addr),
+                .we_in  (i_we),
+                .wd_in  (wdata_pad[w*PART_MACRO_W+:PART_MACRO_W]),
+                .clk    (i_clk),
+                .ce_in  (stack_ce[s])
+            );
+          end
         end
+      end
+
+      // STACK SELECT
+      if (STACKS > 1) begin : g_stack_mux
+        logic [STACK_W-1:0] read_stack_r;
+
+        always_ff @(posedge i_clk) begin
+          if (i_ce && !i_we) begin
+            read_stack_r <= stack;
+          end
+        end
+
+        assign read_data[LSB+:PART_W] = stack_rdata[read_stack_r][PART_W-1:0];
+      end else begin : g_one_stack
+        assign read_data[LSB+:PART_W] = stack_rdata[0][PART_W-1:0];
       end
     end
 
-    if (STACKS > 1) begin : g_stack_mux
-      logic [STACK_W-1:0] read_stack_r;
-
-      always_ff @(posedge i_clk) begin
-        if (i_ce && !i_we) begin
-          read_stack_r <= stack;
-        end
-      end
-
-      assign main_rdata = stack_rdata[read_stack_r][MAIN_W-1:0];
-    end else begin : g_one_stack
-      assign main_rdata = stack_rdata[0][MAIN_W-1:0];
-    end
-
-    // OVERHANG
-    if (!SPLIT) begin : g_no_rest
-      assign read_data = main_rdata;
-    end else if (REST_FLOPS) begin : g_rest_flops
+    // OVERHANG IN FLOPS
+    if (SPLIT && REST_FLOPS) begin : g_rest_flops
       logic [REST_W-1:0] rest_mem     [DEPTH];
       logic [REST_W-1:0] rest_rdata_r;
 
@@ -152,48 +164,7 @@ module lbo_ram_1p #(
         end
       end
 
-      assign read_data = {rest_rdata_r, main_rdata};
-    end else begin : g_rest_macros
-      localparam int REST_STACKS = (DEPTH + NARROW_DEPTH - 1) / NARROW_DEPTH;
-      localparam int REST_STACK_W = (REST_STACKS > 1) ? $clog2(REST_STACKS) : 1;
-      localparam int NARROW_ADDR_W = $clog2(NARROW_DEPTH);
-
-      logic [NARROW_ADDR_W-1:0]               rest_addr;
-      logic [ REST_STACK_W-1:0]               rest_stack;
-      logic [  REST_STACKS-1:0][NARROW_W-1:0] rest_rdata;
-
-      if (DEPTH > NARROW_DEPTH) begin : g_rest_stack_addr
-        assign rest_addr  = i_addr[NARROW_ADDR_W-1:0];
-        assign rest_stack = REST_STACK_W'(i_addr[ADDR_W-1:NARROW_ADDR_W]);
-      end else begin : g_rest_flat_addr
-        assign rest_addr  = NARROW_ADDR_W'(i_addr);
-        assign rest_stack = '0;
-      end
-
-      for (genvar s = 0; s < REST_STACKS; s++) begin : g_rest_stack
-        fakeram7_256x32 u_macro (
-            .rd_out (rest_rdata[s]),
-            .addr_in(rest_addr),
-            .we_in  (i_we),
-            .wd_in  (NARROW_W'(i_wdata[WIDTH-1:MAIN_W])),
-            .clk    (i_clk),
-            .ce_in  (i_ce && (rest_stack == s[REST_STACK_W-1:0]))
-        );
-      end
-
-      if (REST_STACKS > 1) begin : g_rest_stack_mux
-        logic [REST_STACK_W-1:0] rest_stack_r;
-
-        always_ff @(posedge i_clk) begin
-          if (i_ce && !i_we) begin
-            rest_stack_r <= rest_stack;
-          end
-        end
-
-        assign read_data = {rest_rdata[rest_stack_r][REST_W-1:0], main_rdata};
-      end else begin : g_rest_one_stack
-        assign read_data = {rest_rdata[0][REST_W-1:0], main_rdata};
-      end
+      assign read_data[WIDTH-1:MAIN_W] = rest_rdata_r;
     end
 
     // READ HOLD
