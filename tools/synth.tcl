@@ -21,17 +21,23 @@ foreach macro $::env(MACROS) {
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
 
 # SOURCES
-# The build's file list comes first. Units that are not listed yet are found
-# by module name in rtl/.
-set files {}
-set list [open $root/rtl/lbo_$build.f]
-foreach line [split [read $list] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line] && ![string match "+*" $line]} {
-    lappend files $root/rtl/$line
+# The build's file list comes first, with the shared list of units after -F.
+# Units that are not listed yet are found by module name in rtl/.
+proc read_list {path} {
+  set files {}
+  set list [open $path]
+  foreach line [split [read $list] "\n"] {
+    set line [string trim $line]
+    if {[regexp {^-[Ff]\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[read_list [file join [file dirname $path] $nested]]
+    } elseif {$line ne "" && ![string match "#*" $line] && ![string match "+*" $line]} {
+      lappend files [file join [file dirname $path] $line]
+    }
   }
+  close $list
+  return $files
 }
-close $list
+set files [read_list $root/rtl/lbo_$build.f]
 read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions -library_dir $root/rtl {*}$files
 
 # Registers keep their polarity so that the layout can be proved against the RTL.
