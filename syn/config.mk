@@ -11,7 +11,11 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 SYN_DIR := $(dir $(DESIGN_CONFIG))
 RTL_DIR := $(abspath $(SYN_DIR)../rtl)
 
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter-out +% #%,$(shell cat $(RTL_DIR)/lbo_layout.f)))
+# The build's list names its configuration package and then the shared list
+# of units after -F.
+BUILD_LIST = $(filter-out +% #%,$(shell cat $(RTL_DIR)/lbo_layout.f))
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter-out -F %.f,$(BUILD_LIST)) \
+  $(filter-out +% #%,$(shell cat $(addprefix $(RTL_DIR)/,$(filter %.f,$(BUILD_LIST))))))
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(SYN_DIR)lbo.sdc
 

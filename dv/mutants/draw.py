@@ -556,6 +556,9 @@ def unit_files(file_list):
     with open(file_list) as handle:
         for text in handle:
             text = text.split("//", 1)[0].strip()
+            if text.startswith(("-F ", "-f ")):
+                files += unit_files(os.path.join(base, text[3:].strip()))
+                continue
             if not text or text.startswith(("+", "-")):
                 continue
             if text.endswith("_pkg.sv") or "/" in text:
