@@ -1,26 +1,3 @@
 // Simulation model of the ASAP7 fakeram7_256x256 one-port macro.
-module fakeram7_256x256 (
-  output logic [255:0] rd_out,
-  input  logic [  7:0] addr_in,
-  input  logic         we_in,
-  input  logic [255:0] wd_in,
-  input  logic         clk,
-  input  logic         ce_in
-);
-
-  logic [255:0] mem[256];
-
-  // The output is only defined in the cycle after a read. It goes unknown
-  // after a write or an idle cycle, so a user that relies on held data fails.
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
-
-endmodule
+`include "lbo_fakeram_model.svh"
+`LBO_FAKERAM_MODEL(fakeram7_256x256, 256, 256)
