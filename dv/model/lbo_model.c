@@ -59,6 +59,11 @@ static llr_t sat_msg(llr_t x)
 #endif
 }
 
+static int alpha_of(const lbo_code_t *code, int k)
+{
+  return code->asched ? code->alpha_sched[k] : code->alpha;
+}
+
 static llr_t scale_mag(int alpha, llr_t mag)
 {
 #ifdef LBO_MODEL_DOUBLE
@@ -129,10 +134,11 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *sy
     if (k == iters || dec.passes >= pass_limit) return -1;
 
     /* variable pass */
+    int alpha = alpha_of(code, k);
     for (int j = 0; j < n; j++) dec.post[j] = prior[j];
     for (int i = 0; i < m; i++) {
       for (int t = 0; t < code->row_deg[i]; t++) {
-        llr_t v = scale_mag(code->alpha, t == idx[i] ? min2[i] : min1[i]);
+        llr_t v = scale_mag(alpha, t == idx[i] ? min2[i] : min1[i]);
         if (sgn[i] ^ (q[i][t] < 0)) v = -v;
         msg[i][t] = v;
         dec.post[code->row_col[i][t]] += v;
@@ -481,8 +487,10 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
 {
   int sched_len = code->sched_len, alpha = code->alpha, iters = code->iters,
       lambda = code->lambda;
-  int prior[LBO_N_LIMIT];
+  int erase = code->erase, erase_llr = code->erase_llr, asched = code->asched;
+  int prior[LBO_N_LIMIT], alpha_sched[LBO_ITER_LIMIT];
   memcpy(prior, code->prior, sizeof(prior));
+  memcpy(alpha_sched, code->alpha_sched, sizeof(alpha_sched));
   memset(code, 0, sizeof(*code));
   if (n < 1 || n > LBO_N_LIMIT || m < 1 || m > LBO_M_LIMIT) return 1;
   code->n = n;
@@ -491,6 +499,10 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   code->alpha = alpha;
   code->iters = iters;
   code->lambda = lambda;
+  code->erase = erase;
+  code->erase_llr = erase_llr;
+  code->asched = asched;
+  memcpy(code->alpha_sched, alpha_sched, sizeof(alpha_sched));
   memcpy(code->prior, prior, sizeof(prior));
   for (int i = 0; i < m; i++) {
     if ((int)strlen(rows[i]) < n) return 1;
@@ -553,6 +565,12 @@ int lbo_load_code(lbo_code_t *code, const char *case_dir)
   return 0;
 }
 
+void lbo_effective_prior(const lbo_code_t *code, const uint64_t *erase, int *ep)
+{
+  for (int j = 0; j < code->n; j++)
+    ep[j] = code->erase && erase && bit_get(erase, j) ? code->erase_llr : code->prior[j];
+}
+
 /* DPI BIT VECTORS */
 static void from_sv(const svBitVecVal *sv, int bits, uint64_t *out)
 {
@@ -607,6 +625,7 @@ typedef struct {
   int id, slot, bank, n;
   u64 capture, t_last, admit, release, cutoff;
   uint64_t syndrome[LBO_MW];
+  uint64_t erase[LBO_NW];             /* map as applied, empty on a bank with ERASE clear */
   u64 bp_in, osd_in, bp_out, osd_out;  /* engine free times before and after */
   int flushed;
   u64 flush_t;
@@ -645,6 +664,7 @@ typedef struct {
   int floor_late;
   int step_late;                       /* a time step between decision and admission */
   uint64_t syndrome[LBO_MW];
+  uint64_t erase[LBO_NW];
 } frame_t;
 
 /* Timing state that a late flush call can roll back to. */
@@ -691,12 +711,15 @@ static struct {
   int clear_count[4];
   int pop_flag, pop_adj_void;          /* memory outcome of the job popped last */
   int unpredicted;                     /* injections the model could not place */
+  uint64_t erase_pending[LBO_NW];      /* map for the next frame */
 } g;
 
-/* RAM contents outlive a reset, like the tables themselves. */
+/* RAM contents outlive a reset, like the tables themselves. A backdoor flip is seen by
+   reads from cycle "from" on, and faults of one chunk add up by XOR. */
 typedef struct {
   int ram, bank, word, chunk, flips;
   int bit[2];
+  u64 from;
 } fault_t;
 
 #define FAULTS_MAX 1024
@@ -909,6 +932,7 @@ static void fault_add(int ram, int bank, int word, int chunk, int flips, const i
   x->flips = flips;
   x->bit[0] = bits[0];
   x->bit[1] = flips > 1 ? bits[1] : 0;
+  x->from = 0;
 }
 
 /* Keeps the earlier of two events by their order key. */
@@ -925,9 +949,9 @@ static void event_take(mem_event_t *ev, int *best_key, int key, int ram, int ban
   *best_key = key;
 }
 
-/* First CE and first UE among the counted chunks of a table RAM, for the job's bank and
-   code. The order key follows the reads: slots and adjacency words in address order, dense
-   columns in sorted order, then the chunk. */
+/* First CE and first UE among the counted chunks of the dense image or the adjacency, for
+   the job's bank and code. The order key follows the reads: dense columns in sorted order,
+   adjacency words in address order, then the chunk. */
 static void table_events(int ram, int bank, const lbo_code_t *code, const int *sorted_pos,
                          mem_event_t *ce, mem_event_t *ue)
 {
@@ -938,10 +962,7 @@ static void table_events(int ram, int bank, const lbo_code_t *code, const int *s
     const fault_t *x = &faults[i];
     int key;
     if (x->ram != ram || x->bank != bank) continue;
-    if (ram == RAM_SCHED) {
-      if (x->word >= code->sched_len || x->chunk >= switch_words() + g.n_max / 64) continue;
-      key = x->word * 64 + x->chunk;
-    } else if (ram == RAM_DENSE) {
+    if (ram == RAM_DENSE) {
       if (x->word >= code->n || 64 * x->chunk >= code->m) continue;
       key = sorted_pos[x->word] * 8 + x->chunk;
     } else {
@@ -953,6 +974,79 @@ static void table_events(int ram, int bank, const lbo_code_t *code, const int *s
     if (kind == 1) event_take(ce, &ce_key, key, ram, bank, x->word, x->chunk, bit);
     if (kind == 2) event_take(ue, &ue_key, key, ram, bank, x->word, x->chunk, 0);
   }
+}
+
+/* SCHEDULE PASSES */
+/* Pass p is check pass p / 2 for even p and variable pass p / 2 for odd p. Check pass 0
+   reads slot s in S + s, and pass p > 0 in S + p T_CP + s - 1. */
+static u64 sched_read_cycle(u64 start, u64 cp, int p, int slot)
+{
+  return p == 0 ? start + (u64)slot : start + (u64)p * cp + (u64)slot - 1;
+}
+
+static u64 sched_pass_end(u64 start, u64 cp, int p) { return start + (u64)(p + 1) * cp - 1; }
+
+/* First CE and first UE that pass p reads, in slot order, then chunk. Each counted chunk is
+   decoded from the XOR of its faults that the slot's read sees. */
+static void sched_pass_events(int bank, const lbo_code_t *code, u64 start, u64 cp, int p,
+                              mem_event_t *ce, mem_event_t *ue)
+{
+  int ce_key = 0, ue_key = 0;
+  memset(ce, 0, sizeof(*ce));
+  memset(ue, 0, sizeof(*ue));
+  for (int i = 0; i < fault_count; i++) {
+    const fault_t *x = &faults[i];
+    if (x->ram != RAM_SCHED || x->bank != bank) continue;
+    if (x->word >= code->sched_len || x->chunk >= switch_words() + g.n_max / 64) continue;
+    int seen_before = 0;
+    for (int k = 0; k < i && !seen_before; k++)
+      seen_before = faults[k].ram == RAM_SCHED && faults[k].bank == bank &&
+                    faults[k].word == x->word && faults[k].chunk == x->chunk;
+    if (seen_before) continue;
+
+    u64 read = sched_read_cycle(start, cp, p, x->word);
+    uint64_t mask[2] = {0, 0};
+    for (int k = i; k < fault_count; k++) {
+      const fault_t *y = &faults[k];
+      if (y->ram != RAM_SCHED || y->bank != bank || y->word != x->word || y->chunk != x->chunk ||
+          y->from > read)
+        continue;
+      for (int b = 0; b < y->flips; b++) mask[y->bit[b] >> 6] ^= (uint64_t)1 << (y->bit[b] & 63);
+    }
+    int bits[72], flips = 0;
+    for (int b = 0; b < 72; b++)
+      if (mask[b >> 6] >> (b & 63) & 1) bits[flips++] = b;
+    if (flips > 2) {
+      /* Three or more flips can be miscorrected into wrong routing, which the model does not
+         decode. */
+      fprintf(stderr, "lbo_model: schedule slot %d chunk %d holds %d flipped bits\n", x->word,
+              x->chunk, flips);
+      g.unpredicted++;
+    }
+    int bit = 0;
+    int kind = ecc_decode(RAM_SCHED, x->chunk, flips, bits, &bit);
+    int key = x->word * 64 + x->chunk;
+    if (kind == 1) event_take(ce, &ce_key, key, RAM_SCHED, bank, x->word, x->chunk, bit);
+    if (kind == 2) event_take(ue, &ue_key, key, RAM_SCHED, bank, x->word, x->chunk, 0);
+  }
+}
+
+static void job_act(job_t *j, u64 t, const mem_event_t *ce, const mem_event_t *ue);
+
+/* Acts of the passes of a job's BP that end before its cutoff, check passes 0 to last and
+   variable passes below last. Returns the pass whose UE stops BP, or -1. */
+static int sched_acts(job_t *j, const lbo_code_t *code, u64 start, int last)
+{
+  u64 cp = (u64)code->sched_len + 8;
+  mem_event_t ce, ue;
+  for (int p = 0; p <= 2 * last; p++) {
+    u64 end = sched_pass_end(start, cp, p);
+    if (end >= j->cutoff) break;
+    sched_pass_events(j->bank, code, start, cp, p, &ce, &ue);
+    job_act(j, end, &ce, &ue);
+    if (ue.valid) return p;
+  }
+  return -1;
 }
 
 /* An act of a job in cycle t: reports each kind whose mark is clear. */
@@ -1032,11 +1126,13 @@ static void schedule_job(job_t *j)
   int iters = code->iters;
   u64 start = max_u64(j->admit + 1, j->bp_in);
   static int sorted_pos[LBO_N_LIMIT];
+  static int ep[LBO_N_LIMIT];
   mem_event_t ce, ue;
 
   j->bp_start = j->bp_end = j->handover = j->osd0 = j->sweep_end = NEVER;
-  int conv = bp_run(code, code->prior, j->syndrome, LBO_ITER_LIMIT);
-  if (conv < 0) osd_run(code, code->prior, dec.post, j->syndrome);
+  lbo_effective_prior(code, j->erase, ep);
+  int conv = bp_run(code, ep, j->syndrome, LBO_ITER_LIMIT);
+  if (conv < 0) osd_run(code, ep, dec.post, j->syndrome);
 
   j->status = LBO_ST_BP_HD;
   j->iters = 0;
@@ -1054,23 +1150,21 @@ static void schedule_job(job_t *j)
   memcpy(j->cor, dec.hd[0], sizeof(j->cor));
   if (start >= cut) return;
 
-  /* Every pass reads every slot below L, so a schedule error acts at C_0 */
+  /* A schedule UE stops BP at the end of the pass that reads it, with the hard decision
+     of the variable passes completed before it */
   j->bp_start = start;
-  u64 check0 = start + cp - 1;
-  table_events(RAM_SCHED, j->bank, code, NULL, &ce, &ue);
-  if (check0 < cut) {
-    job_act(j, check0, &ce, &ue);
-    if (ue.valid) {
-      j->mem_flag = 1;
-      j->bp_end = check0;
-      j->bp_out = check0 + 1;
-      return;
-    }
+  int last = conv >= 0 ? conv : iters;
+  int ue_pass = sched_acts(j, code, start, last);
+  if (ue_pass >= 0) {
+    j->iters = ue_pass / 2;
+    memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
+    j->mem_flag = 1;
+    j->bp_end = sched_pass_end(start, cp, ue_pass);
+    j->bp_out = j->bp_end + 1;
+    return;
   }
 
   /* BP */
-  j->bp_start = start;
-  int last = conv >= 0 ? conv : iters;
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
   memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
@@ -1219,6 +1313,7 @@ static int decide(const frame_t *f)
   j->cutoff = release - 8;
   j->serial = g.tm.serial_next;
   memcpy(j->syndrome, f->syndrome, sizeof(j->syndrome));
+  memcpy(j->erase, f->erase, sizeof(j->erase));
   j->bp_in = g.tm.bp_free;
   j->osd_in = g.tm.osd_free;
   schedule_job(j);
@@ -1327,6 +1422,11 @@ static void rebase_past(long long shift)
   }
   for (int which = 0; which < 4; which++)
     for (int i = 0; i < g.clear_count[which]; i++) g.clear_t[which][i] += (u64)shift;
+  for (int i = 0; i < fault_count; i++)
+    if (faults[i].from) {
+      long long from = (long long)faults[i].from + shift;
+      faults[i].from = from > 1 ? (u64)from : 1;
+    }
 }
 
 static void flush_event(u64 t_prev, u64 t, int reason)
@@ -1391,8 +1491,12 @@ void lbo_model_init(int n_max, int m_max)
   model_ready = 1;
   g.n_max = n_max;
   g.m_max = m_max;
-  g.bank[0].valid = 0;
-  g.bank[1].valid = 0;
+  for (int b = 0; b < 2; b++) {
+    g.bank[b].valid = 0;
+    g.bank[b].code.erase = 0;
+    g.bank[b].code.erase_llr = 0;
+    g.bank[b].code.asched = 0;
+  }
   g.delay = 3072;
   g.tm.slot_job[0] = -1;
   g.tm.slot_job[1] = -1;
@@ -1403,7 +1507,13 @@ int lbo_model_load_bank(int bank, const char *case_dir)
 {
   if (bank < 0 || bank > 1) return 1;
   bank_t *b = &g.bank[bank];
-  if (lbo_load_code(&b->code, case_dir)) {
+  lbo_code_t kept = b->code;
+  int failed = lbo_load_code(&b->code, case_dir);
+  b->code.erase = kept.erase;
+  b->code.erase_llr = kept.erase_llr;
+  b->code.asched = kept.asched;
+  memcpy(b->code.alpha_sched, kept.alpha_sched, sizeof(kept.alpha_sched));
+  if (failed) {
     b->loaded = 0;
     return 1;
   }
@@ -1423,6 +1533,23 @@ void lbo_model_set_params(int bank, int alpha, int iters, int lambda)
   g.bank[bank].code.iters = iters;
   g.bank[bank].code.lambda = lambda;
 }
+
+void lbo_model_set_params2(int bank, int erase, int erase_llr, int asched)
+{
+  if (bank < 0 || bank > 1) return;
+  g.bank[bank].code.erase = erase != 0;
+  g.bank[bank].code.erase_llr = (int)(int8_t)(erase_llr & 0xff);
+  g.bank[bank].code.asched = asched != 0;
+}
+
+void lbo_model_set_alpha(int bank, const svBitVecVal *alpha)
+{
+  if (bank < 0 || bank > 1) return;
+  for (int k = 0; k < LBO_ITER_LIMIT; k++)
+    g.bank[bank].code.alpha_sched[k] = (int)(alpha[k / 4] >> (8 * (k % 4)) & 0xffu);
+}
+
+void lbo_model_set_erase(const svBitVecVal *erase) { from_sv(erase, LBO_N_LIMIT, g.erase_pending); }
 
 void lbo_model_set_enable(int enable) { g.enable = enable != 0; }
 
@@ -1502,6 +1629,10 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
   if (b->loaded)
     for (int i = b->code.m; i < LBO_M_LIMIT; i++)
       f->syndrome[i >> 6] &= ~((uint64_t)1 << (i & 63));
+  if (b->loaded && b->code.erase)
+    for (int c = 0; c < b->code.n; c++)
+      if (bit_get(g.erase_pending, c)) bit_set(f->erase, c);
+  memset(g.erase_pending, 0, sizeof(g.erase_pending));
 
   g.last_saved = g.tm;
   g.last_valid = 1;
@@ -1757,7 +1888,9 @@ void lbo_model_table_store(unsigned long long t, int bank, int offset, int words
       hi = lo + words - 1;
       break;
     default:
-      if (offset < 0x4000) return;
+      /* PARAM, PRIOR and the ALPHA table at 0x8000 are flops, so their writes take no
+         injection. */
+      if (offset < 0x4000 || offset >= 0x8000) return;
       ram = RAM_DENSE;
       index = (offset - 0x4000) / 8;
       word = index / dense_unit();
@@ -1772,6 +1905,39 @@ void lbo_model_table_store(unsigned long long t, int bank, int offset, int words
 }
 
 void lbo_model_forget_faults(void) { fault_count = 0; }
+
+void lbo_model_sched_flip(unsigned long long t, int bank, int slot, int chunk, int bit0, int bit1)
+{
+  int bits[2], flips = 0;
+  int want[2] = {bit0, bit1};
+  for (int i = 0; i < 2; i++)
+    if (want[i] >= 0 && want[i] <= 71 && !(flips == 1 && bits[0] == want[i]))
+      bits[flips++] = want[i];
+  bank &= 1;
+  if (!flips || slot < 0 || slot >= 12 || chunk < 0 || chunk >= slot_words()) return;
+  int count = fault_count;
+  fault_add(RAM_SCHED, bank, slot, chunk, flips, bits);
+  if (fault_count == count) return;
+  faults[count].from = t + 1;
+
+  /* Jobs on the bank whose BP reads after t are planned again. A job other than the last
+     admitted one may not change its engine times, because every later job was planned on
+     them. */
+  for (int x = 0; x < g.tm.job_count; x++) {
+    job_t *j = &g.jobs[x];
+    if (j->flushed || j->bank != bank || j->released) continue;
+    if (j->bp_start != NEVER && j->bp_end != NEVER && j->bp_end <= t) continue;
+    u64 bp_out = j->bp_out, osd_out = j->osd_out;
+    schedule_job(j);
+    if (x == g.tm.job_count - 1) {
+      g.tm.bp_free = j->bp_out;
+      g.tm.osd_free = j->osd_out;
+    } else if (j->bp_out != bp_out || j->osd_out != osd_out) {
+      fprintf(stderr, "lbo_model: schedule flip at %llu moves the engines of job %d\n", t, j->id);
+      g.unpredicted++;
+    }
+  }
+}
 
 /* PHASES OF THE JOBS IN FLIGHT */
 /* Phase bit p is set when some job that is neither flushed nor past its H.e check
@@ -1821,11 +1987,13 @@ int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal
 {
   uint64_t syn[LBO_MW];
   const lbo_code_t *code = &g.bank[bank & 1].code;
+  static int ep[LBO_N_LIMIT];
   from_sv(syndrome, LBO_M_LIMIT, syn);
   for (int i = code->m; i < LBO_M_LIMIT; i++) syn[i >> 6] &= ~((uint64_t)1 << (i & 63));
+  lbo_effective_prior(code, g.erase_pending, ep);
 
-  int conv = bp_run(code, code->prior, syn, LBO_ITER_LIMIT);
-  bp_run(code, code->prior, syn, k < 0 ? 0 : k);
+  int conv = bp_run(code, ep, syn, LBO_ITER_LIMIT);
+  bp_run(code, ep, syn, k < 0 ? 0 : k);
 
   uint64_t hd_bits[LBO_NW] = {0};
   for (int j = 0; j < code->n; j++)
@@ -1843,9 +2011,11 @@ int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal
 int lbo_model_cost(int bank, const svBitVecVal *correction)
 {
   uint64_t v[LBO_NW];
+  static int ep[LBO_N_LIMIT];
   const lbo_code_t *code = &g.bank[bank & 1].code;
   from_sv(correction, LBO_N_LIMIT, v);
-  return (int)vector_cost(code, code->prior, v);
+  lbo_effective_prior(code, g.erase_pending, ep);
+  return (int)vector_cost(code, ep, v);
 }
 
 #endif

@@ -372,6 +372,7 @@ class lbo_tb_test;
       "mem_inject_strobe": test_mem_inject_strobe();
       "mem_inject_meet":  test_mem_inject_meet();
       "mem_both_ue":      test_mem_both_ue();
+      "mem_sched_upset":  test_mem_sched_upset();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();
@@ -382,6 +383,7 @@ class lbo_tb_test;
       "flat_priors":      test_flat_priors();
       "last_iteration":   test_last_iteration();
       "lambda_above_k":   test_lambda_above_k();
+      "pair_first_column": test_pair_first_column();
       "close_jobs":       test_close_jobs();
       "cutoff_race":      test_cutoff_race();
       "time_step":        test_time_step();
@@ -421,6 +423,7 @@ class lbo_tb_test;
   // TESTS
   `include "lbo_tb_test_mem.sv"
   `include "lbo_tb_test_review.sv"
+  `include "lbo_tb_test_upset.sv"
 
   // CASE OF THE BUILD
   function string default_case();
@@ -453,6 +456,22 @@ class lbo_tb_test;
     if (delay_full(c0) > full) full = delay_full(c0);
     wr(REG_DELAY, full, OKAY);
     wr(REG_BANK_CTRL, 32'h1, OKAY);
+  endtask
+
+  // Bank 1 valid and selected, D and the enable written again, as after a reset.
+  task enable_bank1(int delay);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, delay, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+  endtask
+
+  // One frame on which BP does not converge, drained, whose header must leave once.
+  task decode_one(lbo_tb_case c, string what);
+    lbo_tb_frame f;
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    drain();
+    expect_headers(f, 1, what);
   endtask
 
   task send_d(lbo_tb_case c, bit [255:0] s, int delay);
@@ -882,6 +901,45 @@ class lbo_tb_test;
     drain();
   endtask
 
+  // WEIGHT-2 PAIRS ON THE FIRST NON-PIVOT COLUMN
+  // With lambda 16 and more than 16 non-pivot columns, each job carries an error whose
+  // non-pivot part is u[0] and one other of u[1] to u[15], found from the model's posteriors
+  // and the testbench's own elimination, so the pair (u[0], u[j]) rebuilds it.
+  task test_pair_first_column();
+    lbo_tb_case c;
+    int         jobs;
+    bring_up(default_case(), c, 3072, -1, 16);
+    if (aborted) return;
+    if (c.n - c.rank <= 16)
+      sb.fail($sformatf("%0d non-pivot columns, not above lambda", c.n - c.rank));
+    wr(REG_DELAY, delay_full(c), OKAY);
+    jobs = 0;
+    for (int tries = 0; tries < 8000 && jobs < 8; tries++) begin
+      bit [ 511:0] e;
+      bit [ 255:0] s;
+      bit [ 511:0] hd;
+      bit [5119:0] post_bits;
+      int          post      [512];
+      bit [ 511:0] e0;
+      int          r;
+      int          hits      [$];
+      e = c.random_error($urandom_range(2, 5));
+      s = c.syndrome_of(e);
+      if (s == '0 || conv_iter(1, c, s) >= 0) continue;
+      void'(lbo_model_bp_trace(1, s, c.iters, hd, post_bits));
+      for (int j = 0; j < 512; j++) post[j] = (j < c.n) ? int'(signed'(post_bits[10*j+:10])) : 0;
+      if (!c.osd0(post, s, e0, r)) continue;
+      foreach (c.nonpivot[k]) if (e[c.nonpivot[k]]) hits.push_back(k);
+      if (hits.size() != 2 || hits[0] != 0 || hits[1] >= 16) continue;
+      $display("PAIR u[0] = %0d, u[%0d] = %0d", c.nonpivot[0], hits[1], c.nonpivot[hits[1]]);
+      send(make_frame(c, s));
+      drain();
+      jobs++;
+    end
+    measure("jobs", jobs);
+    if (jobs < 8) sb.fail($sformatf("%0d errors found on a pair with u[0]", jobs));
+  endtask
+
   task test_close_jobs();
     lbo_tb_case c;
     int         full;
@@ -1264,9 +1322,7 @@ class lbo_tb_test;
     check_records();
 
     // Tables survive reset, so bank 1 is marked valid again without a reload
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_CTRL, 1, OKAY);
+    enable_bank1(full);
     for (int k = 0; k < 3; k++) begin
       send(make_frame(c, hard_syndrome(1, c)));
       cycles(400);
@@ -1626,14 +1682,9 @@ class lbo_tb_test;
       end
       sys.rst_n <= 1'b1;
       cycles(2);
-      wr(REG_BANK_CTRL, 32'h32, OKAY);
-      wr(REG_DELAY, full, OKAY);
-      wr(REG_CTRL, 1, OKAY);
+      enable_bank1(full);
     end
-    f = make_frame(c, hard_syndrome(1, c));
-    send(f);
-    drain();
-    expect_headers(f, 1, "after the resets");
+    decode_one(c, "after the resets");
   endtask
 
   // RESET WITH TRANSFERS HELD
@@ -1737,13 +1788,8 @@ class lbo_tb_test;
 
     // The block decodes again once enabled
     wr(REG_IRQ_ENABLE, 32'h0, OKAY);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_DELAY, full, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-    f = make_frame(c, hard_syndrome(1, c));
-    send(f);
-    drain();
-    expect_headers(f, 1, "after reset");
+    enable_bank1(full);
+    decode_one(c, "after reset");
   endtask
 
   task test_smaller_code();
