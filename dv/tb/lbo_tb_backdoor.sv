@@ -17,12 +17,12 @@ module lbo_tb_sched_backdoor;
             bit_index = lbo_tb.sys.flip_bits[k];
             if (bit_index < 0) continue;
             if (bit_index < lbo_pkg::ECC_DATA_W)
-              lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_stack[0]
-                  .g_slice[0].g_64x256.u_macro.flip(
+              lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_part[0]
+                  .g_stack[0].g_slice[0].g_64x256.u_macro.flip(
                   6'(lbo_tb.sys.flip_slot), 8'(64 * word + bit_index));
             else
-              lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros
-                  .g_rest_macros.g_rest_stack[0].u_macro.flip(
+              lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_part[1]
+                  .g_stack[0].g_slice[0].g_256x32.u_macro.flip(
                   8'(lbo_tb.sys.flip_slot), 5'(8 * word + bit_index - lbo_pkg::ECC_DATA_W));
           end
         end
