@@ -37,7 +37,7 @@ elab-%:
 # FORMAL, JOB PATH OF THE SMALL BUILD AND THE SECDED CODE
 # Bounded proofs; dv/formal/README.rst gives each depth. Tasks named ecc_*
 # are in lbo_ecc.sby, the others in lbo_job.sby.
-FORMAL_TASKS := release release_step fallback ownership record reach ecc_wide ecc_narrow
+FORMAL_TASKS := release release_step fallback ownership record memory reach ecc_wide ecc_narrow
 FORMAL_JOBS ?= $(JOBS)
 
 formal:

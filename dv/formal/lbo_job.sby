@@ -4,6 +4,7 @@ ownership bmc split_own
 release_step bmc step
 fallback bmc fixed
 record bmc steady
+memory bmc split_mem
 reach cover split_reach
 
 [options]
@@ -13,6 +14,7 @@ ownership: depth 47
 release_step: depth 22
 fallback: depth 22
 record: depth 20
+memory: depth 47
 cover: mode cover
 cover: depth 47
 multiclock off
@@ -23,6 +25,7 @@ split_own: smtbmc yices
 step: smtbmc yices
 fixed: smtbmc yices
 steady: smtbmc yices
+split_mem: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -31,14 +34,16 @@ step: read_slang -D FORMAL -D SYNTHESIS -G TIME_STEPS=1 lbo_cfg_pkg.sv lbo_pkg.s
 fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_own: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+split_mem: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_reach: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 -G QUIET=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_job_seq.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 prep -top lbo_job_formal
 flatten
-release: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
-ownership: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write
-release_step: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
-fallback: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
-record: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_slot_* c:*a_bp_* c:*a_osd_*
+release: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
+ownership: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_mem_*
+release_step: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
+fallback: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_no_handover c:*a_mem_bp_held c:*a_mem_*_free c:*a_mem_egress_end
+record: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
+memory: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
 reach: chformal -assert -remove
 
 [files]

@@ -37,5 +37,7 @@ bind lbo_top lbo_job_checker u_job_checker (
     .i_rec_map          (rec_map),
     .i_cor_tvalid       (o_cor_tvalid),
     .i_cor_tdata        (o_cor_tdata),
-    .i_cor_tuser        (o_cor_tuser)
+    .i_cor_tuser        (o_cor_tuser),
+    .i_egr_mem_ev       (egr_mem_ev),
+    .i_egr_mem_slot     (egr_mem_slot)
 );

@@ -39,7 +39,9 @@ module lbo_job_checker
     input map_entry_t  [     SLOTS-1:0][N_MAX-1:0]  i_rec_map,
     input logic                                     i_cor_tvalid,
     input logic        [    AXIS_W-1:0]             i_cor_tdata,
-    input logic        [BEAT_IDX_W-1:0]             i_cor_tuser
+    input logic        [BEAT_IDX_W-1:0]             i_cor_tuser,
+    input logic                                     i_egr_mem_ev,
+    input logic        [SLOT_IDX_W-1:0]             i_egr_mem_slot
 );
 
   localparam int COUNT_W = 10;  // cycles to the end of a check
@@ -122,6 +124,7 @@ module lbo_job_checker
   logic      [  SLOTS-1:0]              merged_r;
   logic      [  SLOTS-1:0]              complete_r;
   logic      [  SLOTS-1:0]              mem_r;  // a UE stopped part of the work
+  logic      [  SLOTS-1:0]              bp_ue_r;  // a UE stopped BP
   logic      [  SLOTS-1:0][  ITER_W-1:0] iters_r;
   logic      [  SLOTS-1:0][  MCNT_W-1:0] rank_r;
   logic      [  SLOTS-1:0][SCORED_W-1:0] scored_r;
@@ -330,6 +333,7 @@ module lbo_job_checker
         if ((bp_take_slot[s] && i_bp_mem_ue) || (osd_take_slot[s] && i_osd_mem_ue)) begin
           mem_r[s] <= 1'b1;
         end
+        if (bp_take_slot[s] && i_bp_mem_ue) bp_ue_r[s] <= 1'b1;
         if (osd_take_slot[s] && i_best_wr) begin
           merged_r[s] <= 1'b1;
           complete_r[s] <= complete_r[s] || i_best_complete;
@@ -356,6 +360,7 @@ module lbo_job_checker
         merged_r[adm_slot] <= 1'b0;
         complete_r[adm_slot] <= 1'b0;
         mem_r[adm_slot] <= 1'b0;
+        bp_ue_r[adm_slot] <= 1'b0;
         iters_r[adm_slot] <= '0;
         rank_r[adm_slot] <= '0;
         scored_r[adm_slot] <= '0;
@@ -416,6 +421,30 @@ module lbo_job_checker
   logic p_bp_held;
   logic p_osd_held;
   logic p_stale_write;
+  logic p_mem_no_handover;
+  logic p_mem_bp_held;
+  logic p_mem_bp_status;
+  logic p_mem_bp_free;
+  logic p_mem_osd_free;
+  logic p_mem_header;
+  logic p_mem_egress_end;
+  logic bp_ue_take_r;
+  logic osd_ue_take_r;
+  logic [SLOTS-1:0] bp_ue_kept;
+
+  always_ff @(posedge i_clk) begin
+    bp_ue_take_r  <= live && bp_take && i_bp_mem_ue;
+    osd_ue_take_r <= live && osd_take && i_osd_mem_ue;
+  end
+
+  // A job stopped in BP keeps its slot, with status BP hard decision, until
+  // its header.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      bp_ue_kept[s] = !(bp_ue_r[s] && pending[s])
+          || (i_rec[s].busy && (i_rec[s].status == ST_BP_HD));
+    end
+  end
 
   // 1. release rule
   assign p_release_at_r = !header_beat || header_due;
@@ -444,6 +473,18 @@ module lbo_job_checker
   assign p_osd_held = (i_osd_busy == osd_held_r);
   assign p_stale_write = &rec_still;
 
+  // 5. memory-error acts
+  assign p_mem_no_handover = !i_osd_start || !bp_ue_r[i_osd_start_tag.slot];
+  assign p_mem_bp_held = &bp_ue_kept;
+  assign p_mem_bp_status = !(header_beat && header_due && bp_ue_r[header_slot])
+      || (i_cor_tdata[HDR_STATUS_LSB+:4] == ST_BP_HD);
+  assign p_mem_bp_free = !bp_ue_take_r || (!i_bp_busy && (i_bp_start == (|bp_wait_now)));
+  assign p_mem_osd_free = !osd_ue_take_r || (!i_osd_busy && (i_osd_start == (|osd_wait_now)));
+  assign p_mem_header = !(header_beat && header_due)
+      || (i_cor_tdata[HDR_MEM_LSB] == mem_r[header_slot]);
+  assign p_mem_egress_end = !i_egr_mem_ev || (held_r[i_egr_mem_slot] && sent_r[i_egr_mem_slot]
+      && (end_left_r[i_egr_mem_slot] == '0));
+
 `ifdef FORMAL
   a_release_at_r : assert property (@(posedge i_clk) !live || p_release_at_r);
   a_release_due : assert property (@(posedge i_clk) !live || p_release_due);
@@ -461,6 +502,13 @@ module lbo_job_checker
   a_bp_held : assert property (@(posedge i_clk) !live || p_bp_held);
   a_osd_held : assert property (@(posedge i_clk) !live || p_osd_held);
   a_stale_write : assert property (@(posedge i_clk) !live || p_stale_write);
+  a_mem_no_handover : assert property (@(posedge i_clk) !live || p_mem_no_handover);
+  a_mem_bp_held : assert property (@(posedge i_clk) !live || p_mem_bp_held);
+  a_mem_bp_status : assert property (@(posedge i_clk) !live || p_mem_bp_status);
+  a_mem_bp_free : assert property (@(posedge i_clk) !live || p_mem_bp_free);
+  a_mem_osd_free : assert property (@(posedge i_clk) !live || p_mem_osd_free);
+  a_mem_header : assert property (@(posedge i_clk) !live || p_mem_header);
+  a_mem_egress_end : assert property (@(posedge i_clk) !live || p_mem_egress_end);
 `else
   // A simulator takes disable iff at its current value, which turns live on in the same tick
   // whose sampled values come from the last reset cycle. After a one-cycle reset the slots
@@ -539,6 +587,44 @@ module lbo_job_checker
   a_stale_write :
   assert property (@(posedge i_clk) disable iff (!checked) &rec_still)
   else $error("slot record changed without an accepted write");
+
+  a_mem_no_handover :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    i_osd_start |-> !bp_ue_r[i_osd_start_tag.slot])
+  else $error("OSD handover of job %0h after a UE in BP", job_id_r[i_osd_start_tag.slot]);
+
+  a_mem_bp_held :
+  assert property (@(posedge i_clk) disable iff (!checked) &bp_ue_kept)
+  else $error("job stopped by a UE in BP left its slot or its status BP hard decision");
+
+  a_mem_bp_status :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    (header_beat && header_due && bp_ue_r[header_slot])
+    |-> (i_cor_tdata[HDR_STATUS_LSB+:4] == ST_BP_HD))
+  else $error("header of job %0h after a UE in BP without status BP hard decision",
+              job_id_r[header_slot]);
+
+  a_mem_bp_free :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    (bp_take && i_bp_mem_ue) |=> (!i_bp_busy && (i_bp_start == (|bp_wait_now))))
+  else $error("BP engine not free in the cycle after a UE act");
+
+  a_mem_osd_free :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    (osd_take && i_osd_mem_ue) |=> (!i_osd_busy && (i_osd_start == (|osd_wait_now))))
+  else $error("OSD engine not free in the cycle after a UE act");
+
+  a_mem_header :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    (header_beat && header_due) |-> (i_cor_tdata[HDR_MEM_LSB] == mem_r[header_slot]))
+  else $error("header of job %0h has memory flag %b, expected %b", job_id_r[header_slot],
+              i_cor_tdata[HDR_MEM_LSB], mem_r[header_slot]);
+
+  a_mem_egress_end :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    i_egr_mem_ev |-> (held_r[i_egr_mem_slot] && sent_r[i_egr_mem_slot]
+                      && (end_left_r[i_egr_mem_slot] == '0)))
+  else $error("H.e check act for slot %0d outside the end of its check", i_egr_mem_slot);
 `endif
 
 endmodule

@@ -36,6 +36,7 @@ module lbo_job_formal
     input logic                                     i_floor_valid,
     input logic [    TIME_W-1:0]                    i_floor_boundary,
     input logic [           7:0][ADJ_ENTRY_W-1:0]   i_adj_rd_data,
+    input mem_flag_t                                i_adj_rd_flag,
 
     // BP ENGINE OUTPUTS
     input logic                      i_bp_stray,
@@ -45,6 +46,8 @@ module lbo_job_formal
     input logic        [ITER_W-1:0]  i_bp_iters,
     input logic                      i_bp_conv,
     input logic                      i_bp_done,
+    input logic                      i_bp_mem_ev,
+    input mem_flag_t                 i_bp_mem_flag,
 
     // OSD ENGINE OUTPUTS
     input logic                               i_osd_stray,
@@ -62,7 +65,10 @@ module lbo_job_formal
     input logic       [         1:0][COL_W-1:0] i_best_flip_col,
     input logic       [SCORED_W-1:0]          i_best_scored,
     input logic                               i_best_complete,
-    input logic                               i_osd_done
+    input logic                               i_osd_done,
+    input logic                               i_osd_mem_ev,
+    input ram_e                               i_osd_mem_ram,
+    input mem_flag_t                          i_osd_mem_flag
 );
 
   // The fixed start puts a carry out of bit 31 of the time base in the
@@ -152,8 +158,8 @@ module lbo_job_formal
     if ((SPLIT != 0) && !i_deep && started_r) assume (step_r < 6'(SPLIT));
     if ((SPLIT != 0) && i_deep) assume (i_syn_tvalid);
     if (quiet) begin
-      assume (!i_bp_hd_wr && !i_bp_conv && !i_bp_done);
-      assume (!i_osd_map_wr && !i_osd0_wr && !i_best_wr && !i_osd_done);
+      assume (!i_bp_hd_wr && !i_bp_conv && !i_bp_done && !i_bp_mem_ev);
+      assume (!i_osd_map_wr && !i_osd0_wr && !i_best_wr && !i_osd_done && !i_osd_mem_ev);
     end
     for (int b = 0; b < 2; b++) begin
       assume ((bank_param[b].n >= 1) && (bank_param[b].n <= N_MAX));
@@ -224,6 +230,9 @@ module lbo_job_formal
   logic     bp_done_r;
   job_tag_t bp_tag_r;
   logic [1:0] bp_age_r;  // busy cycles since the start, saturating
+  logic     bp_ue;  // UE act of the running job
+
+  assign bp_ue = i_bp_mem_ev && i_bp_mem_flag.ue.valid && !i_bp_stray;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -236,7 +245,7 @@ module lbo_job_formal
       bp_age_r  <= 2'd1;
     end else begin
       if (bp_age_r != 2'd3) bp_age_r <= bp_age_r + 1'b1;
-      if (bp_abort || bp_release || (i_bp_conv && !i_bp_stray)) bp_busy_r <= 1'b0;
+      if (bp_abort || bp_release || (i_bp_conv && !i_bp_stray) || bp_ue) bp_busy_r <= 1'b0;
       if (i_bp_done && !i_bp_stray) bp_done_r <= 1'b1;
     end
   end
@@ -244,16 +253,22 @@ module lbo_job_formal
   always_comb begin
     if (rst_n_r) begin
       assume (32'(i_bp_hd_wr) + 32'(i_bp_conv) + 32'(i_bp_done) <= 1);
+      if (i_bp_mem_ev) assume (i_bp_mem_flag.ce.valid || i_bp_mem_flag.ue.valid);
       if (i_bp_stray) begin
-        // a late write of an earlier job, never the current one
+        // a late write or act of an earlier job, never the current one
         assume (!i_bp_conv && !i_bp_done);
         if (bp_busy_r) assume (i_bp_tag != bp_tag_r);
-      end else if (i_bp_hd_wr || i_bp_conv || i_bp_done) begin
+      end else if (i_bp_hd_wr || i_bp_conv || i_bp_done || i_bp_mem_ev) begin
         assume (bp_busy_r && !bp_done_r && (i_bp_tag == bp_tag_r));
       end
+      // A pass that ends with a UE gives no result, and the engine is free
+      // from the next cycle.
+      if (bp_ue) assume (!i_bp_hd_wr && !i_bp_conv && !i_bp_done);
       // A deep run keeps BP short: it writes only in its second busy cycle,
       // or stays silent until the cutoff.
-      if (deep && (i_bp_hd_wr || i_bp_conv || i_bp_done)) assume (bp_age_r == 2'd2);
+      if (deep && (i_bp_hd_wr || i_bp_conv || i_bp_done || i_bp_mem_ev)) begin
+        assume (bp_age_r == 2'd2);
+      end
     end
   end
 
@@ -288,22 +303,58 @@ module lbo_job_formal
   always_comb begin
     if (rst_n_r) begin
       assume (32'(i_osd_map_wr) + 32'(i_osd0_wr) + 32'(i_best_wr) <= 1);
+      if (i_osd_mem_ev) begin
+        assume (i_osd_mem_flag.ce.valid || i_osd_mem_flag.ue.valid);
+        assume ((i_osd_mem_ram == RAM_DENSE) || (i_osd_mem_ram == RAM_CSTORE));
+      end
       if (i_osd_stray) begin
         assume (!i_osd_done);
         if (osd_busy_r) assume (i_osd_tag != osd_tag_r);
       end else begin
-        if (i_osd_map_wr || i_osd0_wr || i_best_wr || i_osd_done) begin
+        if (i_osd_map_wr || i_osd0_wr || i_best_wr || i_osd_done || i_osd_mem_ev) begin
           assume (osd_busy_r && (i_osd_tag == osd_tag_r));
         end
         if (i_osd_map_wr || i_osd0_wr) assume (!osd_zero_r);
         if (i_best_wr) assume (osd_zero_r && !osd_inconsistent_r);
-        assume (i_osd_done == ((i_best_wr && i_best_complete) || (i_osd0_wr && i_osd0_inconsistent)));
+        // The load acts at E0 with OSD-0, or in its place with a UE, and a
+        // group of the sweep acts with its merge, or in its place with a UE.
+        if (i_osd_mem_ev && (i_osd_mem_ram == RAM_DENSE)) begin
+          assume (!osd_zero_r && !i_osd_map_wr && !i_best_wr);
+          assume (i_osd0_wr == !i_osd_mem_flag.ue.valid);
+        end
+        if (i_osd_mem_ev && (i_osd_mem_ram == RAM_CSTORE)) begin
+          assume (osd_zero_r && !osd_inconsistent_r && !i_osd_map_wr && !i_osd0_wr);
+          assume (i_best_wr == !i_osd_mem_flag.ue.valid);
+        end
+        assume (i_osd_done == ((i_best_wr && i_best_complete) || (i_osd0_wr && i_osd0_inconsistent)
+                               || (i_osd_mem_ev && i_osd_mem_flag.ue.valid)));
       end
       // Likewise OSD-0 and the map come in the second OSD cycle and the sweep
       // in the third.
       if (deep && (i_osd_map_wr || i_osd0_wr)) assume (osd_age_r == 2'd2);
       if (deep && i_best_wr) assume (osd_age_r == 2'd3);
+      if (deep && i_osd_mem_ev) begin
+        assume (osd_age_r == ((i_osd_mem_ram == RAM_DENSE) ? 2'd2 : 2'd3));
+      end
     end
+  end
+
+  // ADJACENCY READ CONTRACT
+  // A flag comes only with the data of a read that has a counted column, two
+  // cycles after it. The address and chunk fields are left free, because no
+  // property reads them.
+  logic [1:0] adj_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      adj_used_r <= '0;
+    end else begin
+      adj_used_r <= {adj_used_r[0], adj_rd_en && (|adj_rd_use)};
+    end
+  end
+
+  always_comb begin
+    if (!adj_used_r[1]) assume (!i_adj_rd_flag.ce.valid && !i_adj_rd_flag.ue.valid);
   end
 
   // UNITS
@@ -388,8 +439,8 @@ module lbo_job_formal
       .i_bp_iters         (i_bp_iters),
       .i_bp_conv          (i_bp_conv),
       .i_bp_done          (i_bp_done),
-      .i_bp_mem_ev        (1'b0),
-      .i_bp_mem_flag      ('0),
+      .i_bp_mem_ev        (i_bp_mem_ev),
+      .i_bp_mem_flag      (i_bp_mem_flag),
       .o_osd_start        (osd_start),
       .o_osd_tag          (osd_tag_in),
       .o_osd_bank         (osd_bank),
@@ -411,9 +462,9 @@ module lbo_job_formal
       .i_best_scored      (i_best_scored),
       .i_best_complete    (i_best_complete),
       .i_osd_done         (i_osd_done),
-      .i_osd_mem_ev       (1'b0),
-      .i_osd_mem_ram      (RAM_DENSE),
-      .i_osd_mem_flag     ('0),
+      .i_osd_mem_ev       (i_osd_mem_ev),
+      .i_osd_mem_ram      (i_osd_mem_ram),
+      .i_osd_mem_flag     (i_osd_mem_flag),
       .i_egr_mem_ev       (egr_mem_ev),
       .i_egr_mem_slot     (egr_mem_slot),
       .i_egr_mem_flag     (egr_mem_flag),
@@ -448,7 +499,7 @@ module lbo_job_formal
       .o_adj_rd_addr   (adj_rd_addr),
       .o_adj_rd_use    (adj_rd_use),
       .i_adj_rd_data   (i_adj_rd_data),
-      .i_adj_rd_flag   ('0),
+      .i_adj_rd_flag   (i_adj_rd_flag),
       .o_cor_tvalid    (cor_tvalid),
       .i_cor_tready    (i_cor_tready),
       .o_cor_tdata     (cor_tdata),
@@ -485,7 +536,7 @@ module lbo_job_formal
       .i_bp_iters         (i_bp_iters),
       .i_bp_conv          (i_bp_conv),
       .i_bp_done          (i_bp_done),
-      .i_bp_mem_ue        (1'b0),
+      .i_bp_mem_ue        (i_bp_mem_ev && i_bp_mem_flag.ue.valid),
       .i_osd_busy         (osd_busy_r),
       .i_osd_start        (osd_start),
       .i_osd_start_tag    (osd_tag_in),
@@ -498,12 +549,14 @@ module lbo_job_formal
       .i_best_scored      (i_best_scored),
       .i_best_complete    (i_best_complete),
       .i_osd_done         (i_osd_done),
-      .i_osd_mem_ue       (1'b0),
+      .i_osd_mem_ue       (i_osd_mem_ev && i_osd_mem_flag.ue.valid),
       .i_rec              (rec),
       .i_rec_map          (rec_map),
       .i_cor_tvalid       (cor_tvalid),
       .i_cor_tdata        (cor_tdata),
-      .i_cor_tuser        (cor_tuser)
+      .i_cor_tuser        (cor_tuser),
+      .i_egr_mem_ev       (egr_mem_ev),
+      .i_egr_mem_slot     (egr_mem_slot)
   );
 
   // REACHABILITY
@@ -515,6 +568,8 @@ module lbo_job_formal
   logic       checked_r;  // an H.e check has ended
   logic       flushed_r;
   logic       both_held;
+  logic       bp_ue_r;  // UE act of the running BP job in the cycle before
+  logic [3:0] header_status;
 
   assign live = i_rst_n && rst_n_r;
 
@@ -530,7 +585,10 @@ module lbo_job_formal
       if (free_valid) checked_r <= 1'b1;
       if (flush) flushed_r <= 1'b1;
     end
+    bp_ue_r <= live && bp_ue;
   end
+
+  assign header_status = cor_tdata[HDR_STATUS_LSB+:4];
 
   assign both_held = rec[0].busy && rec[1].busy;
 
@@ -545,6 +603,13 @@ module lbo_job_formal
   c_reuse : cover property (@(posedge i_clk) live && adm_valid && (admitted_r == 2'd2)
       && checked_r && !flushed_r);
   c_third_header : cover property (@(posedge i_clk) live && (headers_r == 2'd3) && !flushed_r);
+  // memory-error acts
+  c_mem_bp_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
+      && cor_tdata[HDR_MEM_LSB] && (header_status == ST_BP_HD));
+  c_mem_osd_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
+      && cor_tdata[HDR_MEM_LSB] && (header_status == ST_OSD_CS_PARTIAL));
+  c_mem_bp_regrant : cover property (@(posedge i_clk) live && bp_ue_r && bp_start);
+  c_mem_egress_ue : cover property (@(posedge i_clk) live && egr_mem_ev && egr_mem_flag.ue.valid);
 `endif
 
 endmodule
