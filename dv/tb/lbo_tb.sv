@@ -120,6 +120,7 @@ module lbo_tb;
   assign mon.tbl_awsize  = tbl.awsize;
   assign mon.tbl_awburst = tbl.awburst;
   assign mon.tbl_wstrb   = tbl.wstrb;
+  assign mon.tbl_wdata   = tbl.wdata;
   assign mon.tbl_bresp   = tbl.bresp;
 
   // HANDSHAKES AROUND RESET

@@ -69,6 +69,20 @@ module lbo_tb_cover
   logic       mem_flag_bp = '0;
   logic       mem_flag_osd = '0;
   logic       mem_adj_void = '0;
+  logic       erase_admitted = '0;
+  logic       erase_osd = '0;
+  logic       erase_converged_iter0 = '0;
+  logic       erase_fallback_iter0 = '0;
+  logic       erase_all_columns = '0;
+  logic       erase_map_above_n = '0;
+  logic       erase_map_on_plain = '0;
+  logic       erase_map_missing = '0;
+  logic       erase_reject_busy = '0;
+  logic       erase_reject_late = '0;
+  logic       erase_plain_in_flight = '0;
+  logic       asched_job = '0;
+  logic       alpha_slverr = '0;
+  logic       params2_locked = '0;
 
   // HISTORY
   longint unsigned cycle = 0;
@@ -82,6 +96,12 @@ module lbo_tb_cover
   bit              prev_pending = 0;
   int              prev_step_lates = 0;
   int              prev_header_flushes = 0;
+  int              prev_erase_rejected[10] = '{default: 0};
+  int              prev_map_above_n = 0;
+  int              prev_map_on_plain = 0;
+  int              prev_map_missing = 0;
+  int              prev_alpha_refused = 0;
+  int              prev_locked_refusals = 0;
 
   // PHASE TIMES OF A JOB THAT FINDS BOTH ENGINES FREE, FROM ITS DECISION BEAT
   function automatic int check_pass_end(lbo_tb_case c, int k);
@@ -109,6 +129,15 @@ module lbo_tb_cover
     return 0;
   endfunction
 
+  // A job of the other bank in flight, one bank with ERASE set and the other without
+  function automatic bit other_erase_kind_unreleased(lbo_tb_scoreboard::job_t job);
+    for (int k = 0; k < sb.jobs.size() - 1; k++)
+    if (!sb.jobs[k].flushed && sb.jobs[k].bank != job.bank &&
+        sb.jobs[k].erase_bank != job.erase_bank)
+      return 1;
+    return 0;
+  endfunction
+
   // ADMISSION
   function automatic void admit();
     lbo_tb_scoreboard::job_t job;
@@ -124,6 +153,7 @@ module lbo_tb_cover
 
     // Cutoff R - 8 against the decision beat, whose time the scoreboard keeps as prev_time
     rel_cut = int'(job.release_time - 8 - sb.prev_time);
+    lbo_model_set_erase(job.erase);
     conv = lbo_model_bp_trace(job.bank, job.syndrome, 0, hd, post);
     if (conv > c.iters) conv = -1;
     entry.alone = (unreleased(1) == 0);
@@ -140,6 +170,8 @@ module lbo_tb_cover
     d_below_worst = (rel_cut <= last_merge(c));
     both_slots    = !entry.alone;
     both_banks    = other_bank_unreleased(job.bank);
+    erase_admitted        = job.erase_bank;
+    erase_plain_in_flight = other_erase_kind_unreleased(job);
   endfunction
 
   // CORRECTION HEADER
@@ -164,6 +196,14 @@ module lbo_tb_cover
     lambda_above_k           = (status inside {1, 2, 3}) && (c.lambda > c.n - rank);
     zero_syndrome            = sb.pkt_active && ((sb.pkt_entry.syndrome & mask) == '0);
     flat_priors              = (status inside {1, 2, 3});
+    if (sb.pkt_active && sb.pkt_entry.erase_bank) begin
+      erase_osd             = (status inside {1, 2, 3}) && (sb.pkt_entry.erase != '0);
+      erase_converged_iter0 = (status == 0) && (iter == 0) && (sb.pkt_entry.erase != '0);
+      erase_fallback_iter0  = (status == 4) && (iter == 0) && (sb.pkt_entry.erase != '0);
+      erase_all_columns     = 1;
+      for (int j = 0; j < c.n; j++) if (!sb.pkt_entry.erase[j]) erase_all_columns = 0;
+    end
+    asched_job = sb.pkt_active && sb.pkt_entry.asched && iter > 0;
     for (int j = 1; j < c.n; j++) if (c.prior[j] != c.prior[0]) flat_priors = 0;
 
     // Cutoff position of a job that found both engines free
@@ -228,6 +268,20 @@ module lbo_tb_cover
     mem_flag_bp              = 0;
     mem_flag_osd             = 0;
     mem_adj_void             = 0;
+    erase_admitted           = 0;
+    erase_osd                = 0;
+    erase_converged_iter0    = 0;
+    erase_fallback_iter0     = 0;
+    erase_all_columns        = 0;
+    erase_map_above_n        = 0;
+    erase_map_on_plain       = 0;
+    erase_map_missing        = 0;
+    erase_reject_busy        = 0;
+    erase_reject_late        = 0;
+    erase_plain_in_flight    = 0;
+    asched_job               = 0;
+    alpha_slverr             = 0;
+    params2_locked           = 0;
   endfunction
 
   // EVERY CYCLE
@@ -291,6 +345,21 @@ module lbo_tb_cover
       // Bank switch armed
       if (sb.pending && !prev_pending) arm_in_flight = (unreleased(0) > 0);
       prev_pending = sb.pending;
+
+      // Erasure frames and the tables of release 1.2
+      erase_reject_busy    = (sb.erase_rejected[5] > prev_erase_rejected[5]);
+      erase_reject_late    = (sb.erase_rejected[6] > prev_erase_rejected[6]);
+      erase_map_above_n    = (sb.map_above_n > prev_map_above_n);
+      erase_map_on_plain   = (sb.map_on_plain > prev_map_on_plain);
+      erase_map_missing    = (sb.map_missing > prev_map_missing);
+      alpha_slverr         = (sb.alpha_refused > prev_alpha_refused);
+      params2_locked       = (sb.locked_refusals > prev_locked_refusals);
+      prev_erase_rejected  = sb.erase_rejected;
+      prev_map_above_n     = sb.map_above_n;
+      prev_map_on_plain    = sb.map_on_plain;
+      prev_map_missing     = sb.map_missing;
+      prev_alpha_refused   = sb.alpha_refused;
+      prev_locked_refusals = sb.locked_refusals;
     end
   end
 
@@ -348,6 +417,21 @@ module lbo_tb_cover
   c_mem_flag_bp : cover property (@(posedge clk) mem_flag_bp);
   c_mem_flag_osd : cover property (@(posedge clk) mem_flag_osd);
   c_mem_adj_void : cover property (@(posedge clk) mem_adj_void);
+
+  c_erase_admitted : cover property (@(posedge clk) erase_admitted);
+  c_erase_osd : cover property (@(posedge clk) erase_osd);
+  c_erase_converged_iter0 : cover property (@(posedge clk) erase_converged_iter0);
+  c_erase_fallback_iter0 : cover property (@(posedge clk) erase_fallback_iter0);
+  c_erase_all_columns : cover property (@(posedge clk) erase_all_columns);
+  c_erase_map_above_n : cover property (@(posedge clk) erase_map_above_n);
+  c_erase_map_on_plain : cover property (@(posedge clk) erase_map_on_plain);
+  c_erase_map_missing : cover property (@(posedge clk) erase_map_missing);
+  c_erase_reject_busy : cover property (@(posedge clk) erase_reject_busy);
+  c_erase_reject_late : cover property (@(posedge clk) erase_reject_late);
+  c_erase_plain_in_flight : cover property (@(posedge clk) erase_plain_in_flight);
+  c_asched_job : cover property (@(posedge clk) asched_job);
+  c_alpha_slverr : cover property (@(posedge clk) alpha_slverr);
+  c_params2_locked : cover property (@(posedge clk) params2_locked);
 
 endmodule
 

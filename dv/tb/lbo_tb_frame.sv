@@ -14,6 +14,8 @@ class lbo_tb_frame;
   int              lag = 4;
   bit [255:0]      syndrome;
   int              beats = 1;
+  bit [511:0]      erase_map;  // column c on bit c
+  int              map_beats;  // erasure beats after the syndrome beats
   fault_e          fault = FRAME_GOOD;
   int              gap;  // idle cycles before the header
   int              beat_gap_max;  // idle cycles between beats, drawn up to this

@@ -48,6 +48,7 @@ interface lbo_tb_mon_if (
   logic [ 2:0] tbl_awsize;
   logic [ 1:0] tbl_awburst;
   logic [ 7:0] tbl_wstrb;
+  logic [63:0] tbl_wdata;
   logic [ 1:0] tbl_bresp;
 
   clocking cb @(posedge clk);
@@ -89,6 +90,7 @@ interface lbo_tb_mon_if (
     input tbl_awsize;
     input tbl_awburst;
     input tbl_wstrb;
+    input tbl_wdata;
     input tbl_bresp;
   endclocking
 

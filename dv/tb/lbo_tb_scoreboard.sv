@@ -9,6 +9,10 @@ class lbo_tb_scoreboard;
     int              bank;
     longint unsigned admit_cycle;
     bit              flushed;
+    bit [511:0]      erase;  // columns erased for this job, none on a plain bank
+    int              erase_llr;
+    bit              erase_bank;
+    bit              asched;
   } job_t;
 
   virtual lbo_tb_mon_if vif;
@@ -34,6 +38,18 @@ class lbo_tb_scoreboard;
   int                   cost_checks;
   int                   headers_of[int unsigned];  // correction headers per job ID
   int                   bank_of[int unsigned];  // bank field of the last header per job ID
+  logic [63:0]          header_of[int unsigned];  // last header per job ID
+  bit [511:0]           correction_of[int unsigned];  // last correction per job ID
+
+  // SECOND PARAMETER WORD AND ALPHA TABLE AS STORED
+  bit                   erase_on[2];
+  bit                   asched_on[2];
+  int                   erase_llr[2];
+  bit [255:0]           alpha_table[2];  // kept over reset, as the block keeps it
+  int                   params2_writes;
+  int                   alpha_writes;
+  int                   alpha_refused;
+  int                   locked_refusals;  // PARAM2 or ALPHA bursts refused for the lock
 
   // REGISTER SHADOW
   bit                   enable;
@@ -65,6 +81,14 @@ class lbo_tb_scoreboard;
   int                   fr_expect;
   int                   fr_bank;
   bit [255:0]           fr_syndrome;
+  int                   fr_syn_beats;
+  bit [511:0]           fr_map;
+  int                   erase_frames;  // decided frames bound to an ERASE bank
+  int                   erase_rejected[10];
+  int                   map_on_plain;  // a map's worth of beats after a plain bank's last
+  int                   map_missing;  // TLAST on the last syndrome beat of an ERASE bank
+  int                   map_above_n;  // maps with bits of columns at or above N
+  int                   fr_dropped;
 
   // PACKET IN FLIGHT
   bit                   pkt_active;
@@ -92,6 +116,11 @@ class lbo_tb_scoreboard;
   bit                   tb_locked;
   bit                   tb_unit_bad;
   bit                   tb_any_bad;
+  bit                   tb_lock_unsure;  // a released job of the bank may still hold its slot
+  int                   tb_table;  // base offset of the burst's table
+  bit [63:0]            tb_store_data[$];  // first word of each unit
+  longint unsigned      hold_until[2];  // end of the last H.e check window per bank
+  int                   bresp_checked;
   longint unsigned      tb_store_time[$];
   int                   tb_store_offset[$];
   bit                   tb_store_good[$];
@@ -149,10 +178,21 @@ class lbo_tb_scoreboard;
     code[bank] = c;
     if (lbo_model_load_bank(bank, c.dir) != 0) fail($sformatf("model cannot load %s", c.dir));
     lbo_model_set_params(bank, c.alpha, c.iters, c.lambda);
+    params2_to_model(bank);
+  endfunction
+
+  function void params2_to_model(int bank);
+    lbo_model_set_params2(bank, int'(erase_on[bank]), erase_llr[bank], int'(asched_on[bank]));
+    lbo_model_set_alpha(bank, alpha_table[bank]);
   endfunction
 
   function void clear_state();
+    erase_on  = '{0, 0};
+    asched_on = '{0, 0};
+    erase_llr = '{0, 0};
+    hold_until = '{0, 0};
     lbo_model_init(lbo_pkg::N_MAX, lbo_pkg::M_MAX);
+    for (int b = 0; b < 2; b++) if (code[b] == null) params2_to_model(b);
     for (int b = 0; b < 2; b++) if (code[b] != null) bind_case(b, code[b]);
     accepted    = 0;
     rejected    = '{default: 0};
@@ -179,6 +219,7 @@ class lbo_tb_scoreboard;
     tb_store_time.delete();
     tb_store_offset.delete();
     tb_store_good.delete();
+    tb_store_data.delete();
     tb_beat = 0;
     jobs.delete();
     last_reason         = 0;
@@ -198,7 +239,19 @@ class lbo_tb_scoreboard;
 
   function int beats_of(int bank);
     if (code[bank] == null) return 1;
-    return code[bank].syndrome_beats();
+    return code[bank].syndrome_beats() + (erase_on[bank] ? code[bank].correction_beats() : 0);
+  endfunction
+
+  // Effective prior of a column for a job, and the cost of a correction with it
+  function int eff_prior(lbo_tb_case c, job_t job, int column);
+    return job.erase[column] ? job.erase_llr : c.prior[column];
+  endfunction
+
+  function int eff_cost(lbo_tb_case c, job_t job, bit [511:0] e);
+    int sum;
+    sum = 0;
+    for (int j = 0; j < c.n; j++) if (e[j]) sum += eff_prior(c, job, j);
+    return sum;
   endfunction
 
   // REGISTER WRITE TAKES EFFECT
@@ -303,6 +356,7 @@ class lbo_tb_scoreboard;
   function void decide(longint unsigned t, bit framing_bad);
     int   reason;
     job_t job;
+    lbo_model_set_erase(fr_map);
     reason =
         lbo_model_frame(int'(fr_job), fr_capture, fr_header, t, int'(framing_bad), fr_syndrome);
     if (verbose)
@@ -322,6 +376,19 @@ class lbo_tb_scoreboard;
     job.bank         = fr_bank;
     job.admit_cycle  = cycle + 2;
     job.flushed      = 0;
+    job.erase        = '0;
+    job.erase_llr    = erase_llr[fr_bank];
+    job.erase_bank   = erase_on[fr_bank];
+    job.asched       = asched_on[fr_bank];
+    if (erase_on[fr_bank] && code[fr_bank] != null) begin
+      for (int j = 0; j < code[fr_bank].n; j++) job.erase[j] = fr_map[j];
+      for (int j = code[fr_bank].n; j < 512; j++) if (fr_map[j]) begin
+        map_above_n++;
+        break;
+      end
+      erase_frames++;
+      if (reason >= 1 && reason <= 7) erase_rejected[reason]++;
+    end
     last_job         = job;
     last_reason      = reason;
     if (reason == 0) begin
@@ -337,7 +404,13 @@ class lbo_tb_scoreboard;
   function void watch_syndrome(longint unsigned t);
     if (!(vif.cb.syn_tvalid && vif.cb.syn_tready)) return;
     if (dropping) begin
-      if (vif.cb.syn_tlast) dropping = 0;
+      fr_dropped++;
+      if (vif.cb.syn_tlast) begin
+        dropping = 0;
+        if (!erase_on[fr_bank] && code[fr_bank] != null &&
+            fr_dropped == code[fr_bank].correction_beats())
+          map_on_plain++;
+      end
       return;
     end
     if (!in_frame) begin
@@ -346,20 +419,27 @@ class lbo_tb_scoreboard;
       fr_header   = t;
       fr_count    = 0;
       fr_syndrome = '0;
+      fr_map      = '0;
       fr_bank     = bound_bank(fr_capture);
+      fr_syn_beats = (code[fr_bank] != null) ? code[fr_bank].syndrome_beats() : 1;
       fr_expect   = (enable && bank_valid[fr_bank]) ? beats_of(fr_bank) : -1;
       if (vif.cb.syn_tlast) decide(t, 1);
       else in_frame = 1;
       return;
     end
     fr_count++;
-    if (fr_count <= 4) fr_syndrome[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
+    if (fr_count <= fr_syn_beats && fr_count <= 4)
+      fr_syndrome[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
+    else if (erase_on[fr_bank] && fr_count > fr_syn_beats && fr_count - fr_syn_beats <= 8)
+      fr_map[64*(fr_count-fr_syn_beats-1)+:64] = vif.cb.syn_tdata;
     if (vif.cb.syn_tlast) begin
       in_frame = 0;
+      if (erase_on[fr_bank] && fr_expect >= 0 && fr_count == fr_syn_beats) map_missing++;
       decide(t, (fr_expect >= 0) && (fr_count != fr_expect));
     end else if (fr_expect >= 0 && fr_count == fr_expect) begin
       in_frame = 0;
       dropping = 1;
+      fr_dropped = 0;
       decide(t, 1);
     end
   endfunction
@@ -438,6 +518,7 @@ class lbo_tb_scoreboard;
     if (hdr[21]) mem_flags_seen++;
     headers_of[hdr[15:0]] = headers_of.exists(hdr[15:0]) ? headers_of[hdr[15:0]] + 1 : 1;
     bank_of[hdr[15:0]]    = int'(hdr[20]);
+    header_of[hdr[15:0]]  = hdr;
     if (!t_valid) fail($sformatf("header of job %0d in a cycle with no expected time", job_id));
     if (verbose)
       note($sformatf(
@@ -509,6 +590,8 @@ class lbo_tb_scoreboard;
            pkt_entry.capture[15:0]
            ));
     pkt_beats = (code[pkt_bank] != null) ? code[pkt_bank].correction_beats() : 1;
+    hold_until[pkt_bank&1] = vif.cb.time_base +
+        2 * (lbo_pkg::N_MAX / 64 + lbo_pkg::N_MAX / 8 + 8);
     if (vif.cb.cor_tlast) fail($sformatf("job %0d: TLAST on the header", job_id));
     pkt_active = 1;
     pkt_next   = 1;
@@ -538,6 +621,7 @@ class lbo_tb_scoreboard;
     bit [255:0] s_seen;
     pkt_active = 0;
     packets++;
+    correction_of[pkt_job] = pkt_seen;
     if (pkt_status >= 0 && pkt_status < 6) begin
       released[pkt_status]++;
       status_seen[pkt_status]++;
@@ -577,6 +661,7 @@ class lbo_tb_scoreboard;
     // A frame made for the other bank's code can carry bits at or above M, which are ignored
     s = '0;
     for (int i = 0; i < c.m; i++) s[i] = pkt_entry.syndrome[i];
+    lbo_model_set_erase(pkt_entry.erase);
     if (!posteriors(pkt_entry.bank, s, c.iters, post)) return;
     if (!c.osd0(post, s, e0, r)) begin
       fail($sformatf("job %0d status %0d: the testbench finds s inconsistent", pkt_job, pkt_status
@@ -586,8 +671,8 @@ class lbo_tb_scoreboard;
     if (r != pkt_rank)
       fail($sformatf("job %0d: rank %0d, the testbench finds %0d", pkt_job, pkt_rank, r));
     cost_checks++;
-    cost_seen = c.cost(pkt_seen);
-    cost0     = c.cost(e0);
+    cost_seen = eff_cost(c, pkt_entry, pkt_seen);
+    cost0     = eff_cost(c, pkt_entry, e0);
     if (lbo_model_cost(pkt_entry.bank, pkt_seen) != cost_seen)
       fail($sformatf(
            "job %0d: model cost %0d, testbench cost %0d",
@@ -679,94 +764,164 @@ class lbo_tb_scoreboard;
 
   // TABLE PORT
   // Every unit is stored in the cycle after its last beat. The model learns of the stored
-  // units at the response, when BRESP tells a refused burst from a written one.
+  // units at the response. The lock is known from the register shadow and the jobs in flight,
+  // except for a short window after a header while the released job may still hold its slot
+  // for the H.e check. There BRESP tells a locked burst from a written one.
   // The logic runs through the first cycle of reset, so a table burst that reset cuts off
   // keeps the units it stored before, although no response comes. A burst that the lock
   // would refuse stores none.
+  function bit unit_in_range(int table_base, int offset, bit [63:0] word);
+    if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 0)
+      return word[9:0] >= 1 && word[9:0] <= lbo_pkg::N_MAX && word[25:16] >= 1 &&
+          word[25:16] <= lbo_pkg::M_MAX && word[35:32] >= 1 && word[35:32] <= 12 &&
+          word[44:40] <= 16 && word[53:48] >= 1 && word[53:48] <= 32 && word[60:56] <= 16;
+    if (table_base == int'(lbo_pkg::TBL_ALPHA_BASE))
+      for (int k = 0; k < 8; k++) if (word[8*k+:8] > 8'd16) return 0;
+    return 1;
+  endfunction
+
+  function void unit_stored(int bank, int offset, bit [63:0] word, longint unsigned t);
+    int index;
+    if (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE)) begin
+      index = (offset - int'(lbo_pkg::TBL_ALPHA_BASE)) / 8;
+      alpha_table[bank][64*index+:64] = word;
+      lbo_model_set_alpha(bank, alpha_table[bank]);
+      alpha_writes++;
+      return;
+    end
+    if (tb_table == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 8) begin
+      erase_on[bank]  = word[0];
+      asched_on[bank] = word[1];
+      erase_llr[bank] = int'($signed(word[15:8]));
+      lbo_model_set_params2(bank, int'(erase_on[bank]), erase_llr[bank], int'(asched_on[bank]));
+      params2_writes++;
+      return;
+    end
+    lbo_model_table_store(t, bank, offset, tb_unit);
+    table_units_stored++;
+  endfunction
+
   function void store_cut_units();
-    if (tb_shape_ok && !tb_locked)
+    if (tb_shape_ok && !tb_locked && !tb_lock_unsure)
       foreach (tb_store_time[k]) begin
         if (!tb_store_good[k]) continue;
-        lbo_model_table_store(tb_store_time[k], int'(tb_addr[16]), tb_store_offset[k], tb_unit);
-        table_units_stored++;
+        unit_stored(int'(tb_addr[16]), tb_store_offset[k], tb_store_data[k], tb_store_time[k]);
       end
+  endfunction
+
+  function bit bank_has_job(int bank);
+    foreach (jobs[k]) if (!jobs[k].flushed && jobs[k].bank == bank) return 1;
+    return 0;
   endfunction
 
   function void watch_table(longint unsigned t);
     logic [15:0] offset;
-    int          base;
     int          words;
     int          index;
+    int          bank;
     if (vif.cb.tbl_awvalid && vif.cb.tbl_awready) begin
       tb_addr = vif.cb.tbl_awaddr;
       offset  = tb_addr[15:0];
-      case (offset[15:12])
-        4'h0: begin
-          base = 16'h0000;
-          tb_unit = 1;
-          words = 1;
-        end
-        4'h1: begin
-          base = 16'h1000;
-          tb_unit = 1;
-          words = lbo_pkg::N_MAX / 8;
-        end
-        4'h2: begin
-          base = 16'h2000;
-          tb_unit = 8;
-          words = lbo_pkg::N_MAX;
-        end
-        4'h3: begin
-          base = 16'h3000;
-          tb_unit = 4;
-          words = 12 * lbo_pkg::SCHED_SLOT_WORDS;
-        end
-        default: begin
-          base = 16'h4000;
-          tb_unit = lbo_pkg::DENSE_UNIT;
-          words = lbo_pkg::N_MAX * lbo_pkg::DENSE_UNIT;
-        end
-      endcase
-      index = (int'(offset) - base) / 8;
+      bank    = int'(tb_addr[16]);
+      tb_unit = 1;
+
+      // A DENSE offset wins where the full build's DENSE table reaches past the ALPHA base
+      if (offset >= lbo_pkg::TBL_DENSE_BASE &&
+          int'(offset) < int'(lbo_pkg::TBL_DENSE_BASE) + 8 * lbo_pkg::DENSE_WORDS) begin
+        tb_table = int'(lbo_pkg::TBL_DENSE_BASE);
+        tb_unit  = lbo_pkg::DENSE_UNIT;
+        words    = lbo_pkg::DENSE_WORDS;
+      end else if (offset[15:12] == lbo_pkg::TBL_ALPHA_BASE[15:12]) begin
+        tb_table = int'(lbo_pkg::TBL_ALPHA_BASE);
+        words    = lbo_pkg::ALPHA_WORDS;
+      end else begin
+        case (offset[15:12])
+          4'h0: begin
+            tb_table = 16'h0000;
+            words = lbo_pkg::PARAM_WORDS;
+          end
+          4'h1: begin
+            tb_table = 16'h1000;
+            words = lbo_pkg::N_MAX / 8;
+          end
+          4'h2: begin
+            tb_table = 16'h2000;
+            tb_unit = 8;
+            words = lbo_pkg::N_MAX;
+          end
+          4'h3: begin
+            tb_table = 16'h3000;
+            tb_unit = 4;
+            words = 12 * lbo_pkg::SCHED_SLOT_WORDS;
+          end
+          default: begin
+            tb_table = int'(lbo_pkg::TBL_DENSE_BASE);
+            tb_unit = lbo_pkg::DENSE_UNIT;
+            words = lbo_pkg::DENSE_WORDS;
+          end
+        endcase
+      end
+      index = (int'(offset) - tb_table) / 8;
       tb_shape_ok = vif.cb.tbl_awburst == 2'd1 && vif.cb.tbl_awsize == 3'd3 &&
-          tb_addr[19:17] == 3'd0 && offset[2:0] == 3'd0 && int'(offset) >= base &&
+          tb_addr[19:17] == 3'd0 && offset[2:0] == 3'd0 && int'(offset) >= tb_table &&
           index % tb_unit == 0 && (int'(vif.cb.tbl_awlen) + 1) % tb_unit == 0 &&
           index + int'(vif.cb.tbl_awlen) + 1 <= words;
-      tb_locked = pending || int'(tb_addr[16]) == active_bank;
+      tb_locked = pending || bank == active_bank || bank_has_job(bank);
+      tb_lock_unsure = !tb_locked && t <= hold_until[bank];
       tb_beat = 0;
       tb_unit_bad = 0;
       tb_any_bad = 0;
       tb_store_time.delete();
       tb_store_offset.delete();
       tb_store_good.delete();
+      tb_store_data.delete();
     end
     if (vif.cb.tbl_wvalid && vif.cb.tbl_wready) begin
-      if (vif.cb.tbl_wstrb != 8'hff) begin
-        tb_unit_bad = 1;
-        tb_any_bad  = 1;
-      end
+      int unit_offset;
+      if (vif.cb.tbl_wstrb != 8'hff) tb_unit_bad = 1;
+      if (tb_beat % tb_unit == 0) tb_store_data.push_back(vif.cb.tbl_wdata);
       tb_beat++;
       if (tb_beat % tb_unit == 0) begin
+        unit_offset = int'(tb_addr[15:0]) + 8 * (tb_beat - tb_unit);
+        if (!unit_in_range(tb_table, unit_offset - tb_table, tb_store_data[$])) tb_unit_bad = 1;
+        if (tb_unit_bad) tb_any_bad = 1;
         tb_store_time.push_back(t + 1);
-        tb_store_offset.push_back(int'(tb_addr[15:0]) + 8 * (tb_beat - tb_unit));
+        tb_store_offset.push_back(unit_offset);
         tb_store_good.push_back(!tb_unit_bad);
         tb_unit_bad = 0;
       end
     end
     if (vif.cb.tbl_bvalid && vif.cb.tbl_bready) begin
-      // SLVERR on a well-formed burst with clean strobes can only be the lock
-      bit written;
-      written = (vif.cb.tbl_bresp == 2'd0) ||
-          (tb_shape_ok && tb_any_bad && !tb_locked);
+      bit         written;
+      logic [1:0] expect_resp;
+      expect_resp = (!tb_shape_ok || tb_locked || tb_any_bad) ? 2'd2 : 2'd0;
+      if (tb_lock_unsure && tb_shape_ok) begin
+        // SLVERR on clean units here can only be the lock of a job still in its H.e check
+        written = (vif.cb.tbl_bresp == 2'd0) || tb_any_bad;
+        if (vif.cb.tbl_bresp != 2'd2 && tb_any_bad)
+          fail($sformatf("table burst at %h with a refused unit: BRESP %0d, expected 2", tb_addr,
+                         vif.cb.tbl_bresp));
+      end else begin
+        written = tb_shape_ok && !tb_locked;
+        bresp_checked++;
+        if (vif.cb.tbl_bresp != expect_resp)
+          fail($sformatf("table burst at %h: BRESP %0d, expected %0d", tb_addr, vif.cb.tbl_bresp,
+                         expect_resp));
+      end
+      if (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE) && tb_shape_ok && !tb_locked)
+        foreach (tb_store_good[k]) if (!tb_store_good[k]) alpha_refused++;
+      if (tb_shape_ok && tb_locked && (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE) ||
+          (tb_table == 0 && tb_store_offset.size() > 0 && tb_store_offset[$] == 8)))
+        locked_refusals++;
       if (written)
         foreach (tb_store_time[k]) begin
           if (!tb_store_good[k]) continue;
-          lbo_model_table_store(tb_store_time[k], int'(tb_addr[16]), tb_store_offset[k], tb_unit);
-          table_units_stored++;
+          unit_stored(int'(tb_addr[16]), tb_store_offset[k], tb_store_data[k], tb_store_time[k]);
         end
       tb_store_time.delete();
       tb_store_offset.delete();
       tb_store_good.delete();
+      tb_store_data.delete();
     end
   endfunction
 

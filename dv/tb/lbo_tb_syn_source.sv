@@ -53,19 +53,19 @@ class lbo_tb_syn_source;
     if (!frame.at_once) while (!vif.cb.rst_n) @(vif.cb);
 
     // Beats after the header, and the one that carries TLAST
-    total   = frame.beats;
-    last_at = frame.beats;
+    total   = frame.beats + frame.map_beats;
+    last_at = total;
     case (frame.fault)
       lbo_tb_frame::TLAST_ON_HEADER: begin
         total   = 0;
         last_at = 0;
       end
       lbo_tb_frame::TLAST_EARLY: begin
-        total   = (frame.beats > 1) ? frame.beats - 1 : 0;
+        total   = (last_at > 1) ? last_at - 1 : 0;
         last_at = total;
       end
       lbo_tb_frame::TLAST_MISSING: begin
-        total   = frame.beats + 1;
+        total   = last_at + 1;
         last_at = total;
       end
       default: ;
@@ -80,7 +80,7 @@ class lbo_tb_syn_source;
       return;
     end
 
-    // Syndrome beats
+    // Syndrome beats, then the erasure map
     for (int b = 1; b <= total; b++) begin
       if (frame.beat_gap_max > 0) begin
         int wait_cycles;
@@ -90,7 +90,9 @@ class lbo_tb_syn_source;
           repeat (wait_cycles) @(vif.cb);
         end
       end
-      data = (b <= 4) ? frame.syndrome[64*(b-1)+:64] : $urandom();
+      if (b > frame.beats && b <= frame.beats + frame.map_beats)
+        data = frame.erase_map[64*(b-frame.beats-1)+:64];
+      else data = (b <= 4) ? frame.syndrome[64*(b-1)+:64] : $urandom();
       beat(data, 16'($urandom()), b == last_at, ok);
       if (!ok) begin
         abort(frame);

@@ -49,6 +49,7 @@ class lbo_tb_test;
   string                cases_dir;
   string                name;
   int unsigned          next_job         = 1;
+  lbo_tb_frame          last_frame;  // the frame make_frame gave last
   bit                   aborted;
   bit                   background_stop;
   logic          [83:0] records[$];  // records read back, {reason, job ID, time}
@@ -167,6 +168,7 @@ class lbo_tb_test;
     lbo_tb_frame f;
     f = new(next_job, syndrome, c.syndrome_beats());
     next_job = (next_job + 1) & 16'hffff;
+    last_frame = f;
     return f;
   endfunction
 
@@ -205,10 +207,11 @@ class lbo_tb_test;
 
   // BP SEARCH THROUGH THE MODEL
   // First check pass at which the model's BP converges, or -1.
-  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s);
+  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s, bit [511:0] map = '0);
     bit [ 511:0] hd;
     bit [5119:0] post;
     for (int k = 0; k <= c.iters; k++) begin
+      lbo_model_set_erase(map);
       void'(lbo_model_bp_trace(bank, s, k, hd, post));
       if (c.syndrome_of(hd) == s) return k;
     end
