@@ -413,6 +413,15 @@ class lbo_tb_test;
       "switch_step_traffic": test_switch_step_traffic();
       "sw_done_irq":      test_sw_done_irq();
       "mixed":            test_mixed();
+      "erase_map":        test_erase_map();
+      "erase_zero_map":   test_erase_zero_map();
+      "erase_llr":        test_erase_llr();
+      "erase_iter0":      test_erase_iter0();
+      "erase_framing":    test_erase_framing();
+      "erase_switch":     test_erase_switch();
+      "erase_prior_reload": test_erase_prior_reload();
+      "rate_2048_erase":  test_rate_2048_erase();
+      "full_latency_erase": test_full_latency_erase();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -424,6 +433,7 @@ class lbo_tb_test;
   // TESTS
   `include "lbo_tb_test_mem.sv"
   `include "lbo_tb_test_review.sv"
+  `include "lbo_tb_test_erase.sv"
 
   // CASE OF THE BUILD
   function string default_case();
