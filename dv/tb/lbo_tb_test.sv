@@ -422,6 +422,11 @@ class lbo_tb_test;
       "erase_prior_reload": test_erase_prior_reload();
       "rate_2048_erase":  test_rate_2048_erase();
       "full_latency_erase": test_full_latency_erase();
+      "alpha_constant":   test_alpha_constant();
+      "alpha_schedule":   test_alpha_schedule();
+      "alpha_last_iteration": test_alpha_last_iteration();
+      "alpha_table_errors": test_alpha_table_errors();
+      "params2_reset":    test_params2_reset();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -434,6 +439,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_mem.sv"
   `include "lbo_tb_test_review.sv"
   `include "lbo_tb_test_erase.sv"
+  `include "lbo_tb_test_alpha.sv"
 
   // CASE OF THE BUILD
   function string default_case();
