@@ -275,7 +275,7 @@
     tbl.beat_gap_max = 0;
     sys.rst_n <= 1'b0;
     cycles(4);
-    words = '{params2_word(1, 7, 0)};
+    words = '{params2_word(1, 7, 1)};
     sys.rst_n <= 1'b1;
     tbl.burst((20'h1 << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h8, words, resp);
     expect_count("BRESP of PARAM2 offered in the first cycle after reset", resp, OKAY);
@@ -287,4 +287,16 @@
     send_map(c, c.syndrome_of(c.random_error(2)), map, full, f);
     drain();
     expect_headers(f, 1, "ERASE frame after PARAM2 written at reset");
+
+    // A one-cycle reset inside check pass 1 of an ASCHED job, then decoding again
+    send_map(c, hard_syndrome_map(1, c, map), map, full, f);
+    wait_until(f.t_last + longint'(rel_check_pass(c, 1)) - 4);
+    reset(1);
+    cycles(2);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, delay_full(c), OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    send_d(c, hard_syndrome(1, c), delay_full(c));
+    drain();
+    expect_headers(last_frame, 1, "plain frame after a reset in BP");
   endtask
