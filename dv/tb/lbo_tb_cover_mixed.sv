@@ -12,6 +12,7 @@ module lbo_tb_cover_mixed
 
   lbo_tb_scoreboard                                 sb;
   logic             [MIX_KINDS-1:0][MIX_PHASES-1:0] landed = '0;
+  logic             [MIX_KINDS-1:0][MIX_JOB_KINDS-1:0] landed_on_kind = '0;
 
   // PREDICTED PHASES
   int                                               phases_now = 0;  // the cycle just handled
@@ -32,9 +33,30 @@ module lbo_tb_cover_mixed
     return (mon.cb.cor_tuser == 4'd0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
   endfunction
 
+  // ERASE and ASCHED jobs among those in flight, and a packet on the port
+  function automatic int job_kinds();
+    int kinds;
+    kinds = 0;
+    foreach (sb.jobs[k])
+    if (!sb.jobs[k].flushed) begin
+      if (sb.jobs[k].erase_bank) kinds |= 1 << MIX_JOB_ERASE;
+      if (sb.jobs[k].asched) kinds |= 1 << MIX_JOB_ASCHED;
+    end
+    if (sb.pkt_active && sb.pkt_entry.erase_bank) kinds |= 1 << MIX_JOB_ERASE;
+    if (sb.pkt_active && sb.pkt_entry.asched) kinds |= 1 << MIX_JOB_ASCHED;
+    return kinds;
+  endfunction
+
   function automatic void land(int kind, int mask);
     string phases;
+    int    kinds;
     phases = "";
+    kinds  = (mask != 0) ? job_kinds() : 0;
+    for (int j = 0; j < MIX_JOB_KINDS; j++)
+    if (kinds[j]) begin
+      landed_on_kind[kind][j] = 1'b1;
+      lbo_tb_mixed::landed_on_kind[kind][j]++;
+    end
     for (int p = 0; p < MIX_PHASES; p++)
     if (mask[p]) begin
       landed[kind][p] = 1'b1;
@@ -47,6 +69,7 @@ module lbo_tb_cover_mixed
   always @(negedge clk) begin
     sb     = lbo_tb.scoreboard;
     landed = '0;
+    landed_on_kind = '0;
     if (sb != null && lbo_tb_mixed::active) begin
       phases_last  = phases_now;
       phases_now   = ahead_one;
@@ -94,6 +117,10 @@ module lbo_tb_cover_mixed
     for (genvar p = 0; p < MIX_PHASES; p++) begin : g_phase
       c_landed :
       cover property (@(posedge clk) landed[k][p]);
+    end
+    for (genvar j = 0; j < MIX_JOB_KINDS; j++) begin : g_job_kind
+      c_landed_on_kind :
+      cover property (@(posedge clk) landed_on_kind[k][j]);
     end
   end
 

@@ -27,12 +27,16 @@ localparam int MIX_PH_CHECK = 7;
 localparam int MIX_PH_DONE = 8;
 localparam int MIX_AIMED_PHASES = 8;  // every phase but done
 localparam int MIX_PHASES = 9;
+localparam int MIX_JOB_ERASE = 0;  // a job of an ERASE bank in flight
+localparam int MIX_JOB_ASCHED = 1;  // a job of an ASCHED bank in flight
+localparam int MIX_JOB_KINDS = 2;
 
 class lbo_tb_mixed;
 
   // LANDINGS, COUNTED BY THE COVER MODULE
   static bit active;
   static int landed[MIX_KINDS][MIX_PHASES];
+  static int landed_on_kind[MIX_KINDS][MIX_JOB_KINDS];
 
   lbo_tb_test t;
   lbo_tb_case code[2];
@@ -58,6 +62,8 @@ class lbo_tb_mixed;
   longint unsigned cycle;
   longint unsigned last_header_cycle[2];
   bit stop_watch;
+  int params2_loads;  // background passes that rewrote PARAM2
+  int mixed_switches;  // switches armed between an ERASE or ASCHED bank and a plain one
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -231,6 +237,7 @@ class lbo_tb_mixed;
     t.ctl.write(lbo_tb_test::REG_SWITCH_LO, b[31:0], resp);
     t.ctl.write(lbo_tb_test::REG_SWITCH_HI, b[63:32], resp);
     t.ctl.write(lbo_tb_test::REG_SWITCH_ARM, 1, resp);
+    if (resp == 2'd0 && bank_kind(0) != bank_kind(1)) mixed_switches++;
     sequence_lock.put();
     t.cycles(2);
     while (t.sb.pending && !t.sb.watchdog_fired) t.cycles(1);
@@ -433,6 +440,42 @@ class lbo_tb_mixed;
     return cycle > last_header_cycle[bank] + longint'(margin);
   endfunction
 
+  // ERASE and ASCHED of a bank, 0 for a plain one
+  function int bank_kind(int bank);
+    return {t.sb.asched_on[bank], t.sb.erase_on[bank]};
+  endfunction
+
+  // Half of the passes also give the bank a new PARAM2, mostly of the other kind than the
+  // active bank's, with the ALPHA table written first when ASCHED is to be set.
+  task reload_params2(int bank, ref int errors);
+    bit   [ 63:0] words[$];
+    bit   [255:0] alphas;
+    logic [  1:0] resp;
+    bit           erase;
+    bit           asched;
+    int           erase_llr;
+    if ($urandom_range(1) == 0) return;
+    if (bank_kind(1 - bank) == 0 || $urandom_range(3) == 0) begin
+      erase  = $urandom_range(1);
+      asched = !erase || $urandom_range(1);
+    end else begin
+      erase  = 0;
+      asched = 0;
+    end
+    erase_llr = ($urandom_range(1) == 0) ? 0 : $urandom_range(255) - 128;
+    if (asched) begin
+      alphas = t.alpha_random();
+      for (int w = 0; w < lbo_pkg::ALPHA_WORDS; w++) words.push_back(alphas[64*w+:64]);
+      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_ALPHA_BASE), words, resp);
+      if (resp != 2'd0) errors++;
+      if (t.tbl.reset_cut) return;
+    end
+    words = '{t.params2_word(erase, erase_llr, asched)};
+    t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h8, words, resp);
+    if (resp != 2'd0) errors++;
+    params2_loads++;
+  endtask
+
   task tables(ref bit done);
     int bank;
     int errors;
@@ -444,6 +487,7 @@ class lbo_tb_mixed;
       if (!hold[bank] && bank_quiet(bank)) begin
         resets_before = resets;
         t.tbl.load(code[bank], bank, errors);
+        if (!t.tbl.reset_cut) reload_params2(bank, errors);
         if (errors > 0 && resets == resets_before && !t.tbl.reset_cut)
           t.sb.fail($sformatf("%0d table bursts refused writing inactive bank %0d", errors, bank));
         if (carry[bank]) hold[bank] = 1;
@@ -484,6 +528,13 @@ class lbo_tb_mixed;
     else begin
       f = t.make_frame(c, c.random_syndrome());
       f.fault = lbo_tb_frame::TLAST_MISSING;
+    end
+    if (t.sb.erase_on[bank]) begin
+      pick = $urandom_range(9);
+      f.map_beats = c.correction_beats();
+      if (pick == 0) f.erase_map = t.all_columns(c);
+      else if (pick > 1) f.erase_map = c.random_error($urandom_range(1, c.n / 4));
+      if (pick > 6) f.syndrome = c.syndrome_of(t.error_in(c, f.erase_map, $urandom_range(1, 6)));
     end
     f.lag          = $urandom_range(2, 40);
     f.beat_gap_max = $urandom_range(1);
@@ -544,6 +595,18 @@ class lbo_tb_mixed;
       t.measure({"armed_", ram_names[ram], "_double"}, injected[ram][1]);
     end
     t.measure("inject_missed", missed);
+    t.measure("params2_loads", params2_loads);
+    t.measure("mixed_switches", mixed_switches);
+    t.measure("erase_frames", t.sb.erase_frames);
+    hit = 0;
+    for (int k = 0; k < MIX_KINDS; k++)
+    for (int j = 0; j < MIX_JOB_KINDS; j++) begin
+      t.measure($sformatf("landed_%s_on_%s", kind_name(k), (j == MIX_JOB_ERASE) ? "erase" :
+                          "asched"), landed_on_kind[k][j]);
+      if (landed_on_kind[k][j] > 0) hit++;
+    end
+    t.measure("job_kind_bins_hit", hit);
+    t.measure("job_kind_bins", MIX_KINDS * MIX_JOB_KINDS);
     t.measure("injections_reset", injections_reset);
     t.measure("mem_ce_since_reset", lbo_model_mem_count(t.now() + 1, 0));
     t.measure("mem_ue_since_reset", lbo_model_mem_count(t.now() + 1, 1));
@@ -567,6 +630,8 @@ class lbo_tb_mixed;
     t.step_time(t.now() + 2, 64'h100_0000_0000);
     t.bring_up_two_banks(code[1], code[0], full);
     if (t.aborted) return;
+    t.write_alpha(0, t.alpha_random());
+    t.write_params2(0, 1, $urandom_range(255) - 128, $urandom_range(1));
     t.wr(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, lbo_tb_test::OKAY);
     read_knobs();
     plan(after_job);
