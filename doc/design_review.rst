@@ -346,3 +346,66 @@ build.
      - The reason given is that a locked bank takes no writes by design and
        a single upset is corrected on every read.
      - Specification, Memory protection, Reporting
+
+Review of the erasure-map and scaling-schedule plan
+---------------------------------------------------
+
+Release 1.2 adds a per-job erasure map and a per-pass scaling schedule. A
+reviewer who had no part in the plan read it against the requirements, the
+architecture and the 1.1 specification and RTL, and worked cases through it.
+Each finding below is fixed in the specification. The ids S1 to S5 of this
+section are its own and are not the S1 to S5 of the findings above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - ERASE_LLR = -128, every bank prior +40, column 5 erased and syndrome
+       H e5. Check pass 0 converges on the effective priors, but the slot's
+       hard decision was loaded at admission from the bank priors, so the
+       block sent zero with status BP converged where the model sends e5. A
+       job cut off before BP and a schedule UE at iteration 0 did the same.
+     - serious
+     - One effective-prior function in the package serves every consumer of
+       a prior, the admission hard decision included.
+     - erase_iter0 (small, layout)
+   * - S2
+     - The effective prior was formed once at BP start. The variable-node
+       banks reload the prior at every variable pass, so from variable pass 0
+       on an erased column went back to its bank prior, and every later
+       message, the sort and the OSD result differed from the model.
+     - serious
+     - The effective prior sits on the live prior path for the whole job, and
+       the architecture no longer says that the banks hold their priors.
+     - erase_prior_reload, erase_map (small, layout, full), erase_llr
+   * - S3
+     - An all-zero map compared with the same frame on a plain bank. The
+       erasure beats move BP's start, so below the worst-case D a cut-off job
+       can differ honestly.
+     - minor
+     - The plain-bank comparison holds only at a D that completes every job,
+       and the model decides below it. A bank with both features off matches
+       release 1.1 in results and statuses, and a phase length changes only
+       where the formulas say.
+     - erase_zero_map
+   * - S4
+     - PARAM has no free 8-bit field, and 1.1 software may leave its unused
+       bits set.
+     - minor
+     - ERASE, ASCHED and ERASE_LLR go in a second parameter word, PARAM2.
+     - alpha_table_errors, params2_reset (small, layout)
+   * - S5
+     - The iteration index of alpha was ambiguous against the header's
+       iteration count, and the mutants of the changed units were picked by
+       hand.
+     - minor
+     - alpha_k scales variable pass k of the specification. Mutant rows are
+       drawn by the mutant table's own seeded rule.
+     - alpha_schedule (small, layout, full), alpha_last_iteration,
+       alpha_constant (small, layout), make mutants

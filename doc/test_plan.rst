@@ -246,6 +246,47 @@ mem_inject_meet      small            an arm, an earlier arm, a re-arm and a
                                       disarm aimed at a column-store write
 mem_both_ue          small, layout    an adjacency UE of slot 0 and a dense UE of
                                       slot 1 aimed at one cycle
+erase_map            small, layout,   maps of no column, every column, one column
+                     full             and random sets on an ERASE bank, errors
+                                      inside and around them, cutoffs in BP, OSD
+                                      and the sweep, and maps with bits at or
+                                      above N on the hgp code
+erase_zero_map       small            an all-zero map on an ERASE bank against the
+                                      same syndromes on a plain bank with the same
+                                      code, then cutoffs below the worst case
+erase_llr            small            ERASE_LLR of -128, 0 and 127, and equal to
+                                      the prior of an erased column
+erase_iter0          small, layout    ERASE_LLR of -100 against positive priors:
+                                      convergence at check pass 0, cutoffs before
+                                      C_0 alone and after waiting for the BP
+                                      engine, and a schedule UE at C_0
+erase_framing        small            no map to an ERASE bank, a map to a plain
+                                      bank, TLAST early and missing around a map,
+                                      and busy, late and future map frames
+erase_switch         small, layout    switches from an ERASE bank to a plain bank
+                                      and back, with frames captured at B - 12
+                                      and B in flight together
+erase_prior_reload   small            ten map frames with ERASE_LLR of -30 that
+                                      run past check pass 0
+rate_2048_erase      small, layout,   rate_2048 with a map on every frame
+                     full
+full_latency_erase   full             full_latency with 24 erased columns
+alpha_constant       small, layout    a table holding the PARAM alpha on bank 0
+                                      against the PARAM alpha on bank 1 (same
+                                      code), complete and cut off
+alpha_schedule       small, layout,   five tables that change every pass (0 and 16
+                     full             alternating both ways, a ramp, 16, 0, 14
+                                      repeating, random), six frames each
+alpha_last_iteration small            BP converging on check pass I with a random
+                                      table of 6 to 16, cutoffs on C_I and C_I + 1
+alpha_table_errors   small            refused ALPHA units and bursts, PARAM with
+                                      PARAM2, writes to the active bank and while
+                                      a switch is pending, then decodes
+params2_reset        small, layout    reset in the erasure beats of a frame,
+                                      PARAM2 clear and ALPHA kept after reset,
+                                      PARAM2 written in the first cycle after
+                                      reset, a one-cycle reset in check pass 1 of
+                                      an ASCHED job
 ==================== ================ =============================================
 
 Unit tests
@@ -482,6 +523,103 @@ SECDED unit test and bounded proof           the ecc unit test, make formal
                                              (ecc_wide, ecc_narrow)
 ============================================ ==================================
 
+Erasure map and scaling schedule
+--------------------------------
+
+The frame source sends ceil(N/64) erasure beats after the syndrome beats when
+a frame is made with a map, with TLAST on the last, so a map can also be sent
+to a plain bank or left off an ERASE bank. The scoreboard follows PARAM2 and
+the ALPHA table of each bank from the table port, and hands every stored unit
+to the model (lbo_model_set_params2, lbo_model_set_alpha). PARAM2 is cleared
+at reset in the scoreboard and the model, and the ALPHA table is kept. The
+expected length of a frame is SB + EB of its bound bank, taken at the header
+beat, and the map beats are gathered and given to the model with
+lbo_model_set_erase before the frame is decided. The OSD-0 cost check uses
+the effective priors of the job.
+
+The scoreboard also checks BRESP of every table burst: SLVERR for a burst of
+the wrong shape, for a locked bank, and for a burst with a unit refused for
+its strobes or its range (a PARAM word with a field out of range, an ALPHA
+word with a byte above 16), whose other units are written. The lock is known
+from the register shadow and the jobs in flight. In the few cycles after a
+header in which the released job may still hold its slot for the H.e check,
+BRESP itself decides between the lock and a write, as before. The response of
+a table burst reaches the model at the clock edge that the master sees it, so
+the table helpers wait one cycle before a test asks the model about the bank.
+
+The plan's verification items map to tests as follows:
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+erasure frames against the model, zero map   erase_map, erase_zero_map
+zero map equals a plain bank at a complete D erase_zero_map
+map of all ones, one column erased           erase_map
+ERASE_LLR of -128, 0, 127 and equal to the   erase_llr
+prior
+iteration-0 hard decision of ep              erase_iter0
+map bits at or above N                       erase_map
+map to a plain bank, none to an ERASE bank   erase_framing
+busy and late frames with maps               erase_framing
+switch between an ERASE and a plain bank     erase_switch, mixed
+with jobs of both in flight
+rate and worst-case latency with maps        rate_2048_erase, full_latency_erase
+constant table equals the PARAM alpha        alpha_constant
+table that changes every pass, 0 next to 16  alpha_schedule
+convergence on the last iteration            alpha_last_iteration
+ALPHA unit out of range, locked writes       alpha_table_errors
+reset clears PARAM2 and keeps ALPHA          params2_reset
+maps and schedules under random disturbances mixed
+mission invariants on every job              every test (the scoreboard and the
+                                             job checker)
+============================================ ==================================
+
+The findings of the review of this plan (doc/design_review.rst, section
+Review of the erasure-map and scaling-schedule plan) map to tests and cover
+points as follows:
+
+====== ======================================== ================================
+id     tests or runs                            cover points
+====== ======================================== ================================
+S1     erase_iter0                              c_erase_converged_iter0,
+                                                c_erase_fallback_iter0
+S2     erase_prior_reload, erase_map, erase_llr c_erase_osd
+S3     erase_zero_map                           c_erase_admitted
+S4     alpha_table_errors, params2_reset        c_params2_locked
+S5     alpha_schedule, alpha_last_iteration,    c_asched_job
+       alpha_constant
+====== ======================================== ================================
+
+Note the following about these tests:
+
+* A job cut off before its BP starts cannot occur. The BP engine is free from
+  the cutoff of the job that holds it plus one, and the collision rule puts
+  the next job's cutoff at least ceil(N/64) cycles later. erase_iter0 covers
+  the nearest case, a job that waits for the engine and is cut off NB cycles
+  after its BP starts, and cutoffs before C_0 of a job alone.
+* The schedule UE at iteration 0 is a double error stored in slot 0 of the
+  bank, which acts at C_0 of every job. The slot is rewritten clean after it.
+* In the full build the DENSE table (2,048 words from 0x4000) reaches past
+  the ALPHA offset 0x5000. The testbench decodes such an offset as DENSE and
+  writes ALPHA at lbo_pkg::TBL_ALPHA_BASE, so it follows a move of the table.
+  Until the interface moves ALPHA, every full-build test that loads qc256
+  fails at its table load (see known issues).
+* erase_prior_reload checks that its jobs run past check pass 0 and that the
+  map changes the convergence of some of them. The testbench has no BP of its
+  own, so it cannot show that a prior taken from the bank after BP start would
+  change each result, only that the model and the block agree.
+
+The new tests were run on the small and layout builds with the 1.2 RTL before
+its merge. Every one passed except params2_reset, which stops on the BP
+router's assertion a_alpha_in_check_pass in the second cycle of a one-cycle
+reset. Small mixed seeds 10, 18, 24, 32, 34, 46 and 60 of a sweep of 1 to 60
+show the same assertion, and the CI seeds pass. On the full build
+full_latency_erase gave 2,555 cycles from the last erasure beat to the last
+merge (R - T_L of 2,564 for a complete sweep, 2,580 cycles from capture with
+a lag of 4), within D = 3,072, and rate_2048_erase had no rejection, but both
+failed at the table load above. make coverage was not run, so the new cover
+points have not been counted.
+
 Mixed disturbances
 ------------------
 
@@ -548,6 +686,23 @@ resolves a switch can still bind to the old bank.
 
 Adding a kind takes an enum value, a rate plusarg and one branch of
 ``perform``.
+
+Bank 0 starts with ERASE set, a random ERASE_LLR, ASCHED at random and a
+random ALPHA table. Half of the background passes also write a new PARAM2 to
+the inactive bank, mostly of the other kind than the active bank's (ERASE,
+ASCHED or both against plain), with the ALPHA table written first when ASCHED
+is set. Frames for an ERASE bank carry a map: all columns one time in ten,
+none one time in ten, else a random set, with the syndrome of an error inside
+the map three times in ten. A switch between banks of different kinds lets
+jobs of both in flight, and a reset leaves both banks plain until the next
+pass. The test prints ``params2_loads``, ``mixed_switches`` (switches armed
+between banks of different kinds) and ``erase_frames``.
+
+Each event also lands on the kinds of the jobs in flight: a job of an ERASE
+bank and a job of an ASCHED bank, including a packet on the port. These are
+the cover points ``g_kind[k].g_job_kind[j].c_landed_on_kind``, seven kinds by
+two, printed as ``landed_KIND_on_erase`` and ``landed_KIND_on_asched`` with
+``job_kind_bins_hit`` of 14. The 11 CI seeds hit 0 to 6 of them each.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -822,6 +977,24 @@ c_mem_flag_bp              a header with the memory flag and status BP hard
 c_mem_flag_osd             a header with the memory flag and status OSD-CS
                            partial or OSD-0
 c_mem_adj_void             a packet whose H.e check the model voids
+c_erase_admitted           a frame admitted on an ERASE bank
+c_erase_osd                an OSD status of a job with at least one erased
+                           column
+c_erase_converged_iter0    status 0 at iteration 0 with a column erased
+c_erase_fallback_iter0     status 4 at iteration 0 with a column erased
+c_erase_all_columns        a job with every column erased
+c_erase_map_above_n        a map with bits of columns at or above N
+c_erase_map_on_plain       a map's worth of beats after the last syndrome beat
+                           of a plain bank
+c_erase_map_missing        TLAST on the last syndrome beat of an ERASE bank
+c_erase_reject_busy        a frame of an ERASE bank rejected as busy
+c_erase_reject_late        a frame of an ERASE bank rejected as late
+c_erase_plain_in_flight    a job admitted while a job of the other bank is
+                           unreleased, one bank with ERASE set and one without
+c_asched_job               a job of an ASCHED bank released after at least one
+                           variable pass
+c_alpha_slverr             an ALPHA unit refused for its range or strobe
+c_params2_locked           a PARAM2 or ALPHA burst refused by the lock
 ========================== ====================================================
 
 Phase times for the cutoff points use the specification's formulas for a job
