@@ -22,6 +22,7 @@ module lbo_tb_cover_mixed
   int                                               ahead_two = 0;
 
   // HISTORY
+  int                                               kinds_last = 0;
   bit                                               in_reset_prev = 1'b1;
   bit                                               pending_prev = 1'b0;
   longint unsigned                                  flush_time_prev = 0;
@@ -47,11 +48,13 @@ module lbo_tb_cover_mixed
     return kinds;
   endfunction
 
-  function automatic void land(int kind, int mask);
+  // A reset, a step or a flush has already removed the jobs it lands on when the cover module
+  // samples, so those take the kinds of the cycle before.
+  function automatic void land(int kind, int mask, bit removes = 0);
     string phases;
     int    kinds;
     phases = "";
-    kinds  = (mask != 0) ? job_kinds() : 0;
+    kinds  = (mask == 0) ? 0 : removes ? kinds_last : job_kinds();
     for (int j = 0; j < MIX_JOB_KINDS; j++)
     if (kinds[j]) begin
       landed_on_kind[kind][j] = 1'b1;
@@ -76,7 +79,7 @@ module lbo_tb_cover_mixed
       phases_flush = ahead_two;
 
       // Reset, from its first cycle
-      if (sb.in_reset && !in_reset_prev) land(MIX_RESET, phases_now | port_phases());
+      if (sb.in_reset && !in_reset_prev) land(MIX_RESET, phases_now | port_phases(), 1);
       in_reset_prev = sb.in_reset;
 
       if (!sb.in_reset) begin
@@ -84,8 +87,8 @@ module lbo_tb_cover_mixed
         // Step cycle, and a software flush whose flush cycle is the next one
         if (sb.step_now)
           land((sb.prev_time > sb.expected) ? MIX_STEP_FORWARD : MIX_STEP_BACK,
-               phases_now | port_phases());
-        if (sb.last_flush_cycle_time != flush_time_prev) land(MIX_FLUSH, phases_flush);
+               phases_now | port_phases(), 1);
+        if (sb.last_flush_cycle_time != flush_time_prev) land(MIX_FLUSH, phases_flush, 1);
 
         // TREADY low
         if (mon.cb.rst_n && !mon.cb.cor_tready) land(MIX_TREADY, phases_now | port_phases());
@@ -109,6 +112,7 @@ module lbo_tb_cover_mixed
       // The scoreboard keeps the time base of the cycle just handled
       ahead_one = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 1);
       ahead_two = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 2);
+      kinds_last = sb.in_reset ? 0 : job_kinds();
     end
   end
 
