@@ -599,26 +599,35 @@ Note the following about these tests:
   after its BP starts, and cutoffs before C_0 of a job alone.
 * The schedule UE at iteration 0 is a double error stored in slot 0 of the
   bank, which acts at C_0 of every job. The slot is rewritten clean after it.
-* In the full build the DENSE table (2,048 words from 0x4000) reaches past
-  the ALPHA offset 0x5000. The testbench decodes such an offset as DENSE and
-  writes ALPHA at lbo_pkg::TBL_ALPHA_BASE, so it follows a move of the table.
-  Until the interface moves ALPHA, every full-build test that loads qc256
-  fails at its table load (see known issues).
+* The testbench writes ALPHA at lbo_pkg::TBL_ALPHA_BASE and decodes the table
+  of a burst from the package's bases, so the full build's DENSE table, which
+  fills 0x4000 to 0x7FFF, is checked against the same map as the block.
 * erase_prior_reload checks that its jobs run past check pass 0 and that the
   map changes the convergence of some of them. The testbench has no BP of its
   own, so it cannot show that a prior taken from the bank after BP start would
   change each result, only that the model and the block agree.
 
-The new tests were run on the small and layout builds with the 1.2 RTL before
-its merge. Every one passed except params2_reset, which stops on the BP
-router's assertion a_alpha_in_check_pass in the second cycle of a one-cycle
-reset. Small mixed seeds 10, 18, 24, 32, 34, 46 and 60 of a sweep of 1 to 60
-show the same assertion, and the CI seeds pass. On the full build
-full_latency_erase gave 2,555 cycles from the last erasure beat to the last
-merge (R - T_L of 2,564 for a complete sweep, 2,580 cycles from capture with
-a lag of 4), within D = 3,072, and rate_2048_erase had no rejection, but both
-failed at the table load above. make coverage was not run, so the new cover
-points have not been counted.
+Every test of dv/tests/tests.txt, the new ones included, passed in the
+simulator on the 1.2 RTL before its merge, 150 runs over the three builds.
+Results of the new tests that measure a target:
+
+=================== ==================== ====================================
+test                builds               result
+=================== ==================== ====================================
+full_latency_erase  full                 2,555 cycles from the last erasure
+                                         beat to the last merge (R - T_L of
+                                         2,564 for a complete sweep), 2,580
+                                         from capture with a lag of 4,
+                                         within D = 3,072
+rate_2048_erase     small, layout, full  no rejection and release error 0,
+                                         with table writes to the other bank
+=================== ==================== ====================================
+
+A first run found that a one-cycle reset inside a check pass of an ASCHED job
+stopped the BP router's scaling assertions, which did not allow the clear of
+the job at the end of the reset. That is fixed, and params2_reset keeps the
+case. make coverage was not run, so the new cover points have not been
+counted.
 
 Mixed disturbances
 ------------------
@@ -702,7 +711,11 @@ Each event also lands on the kinds of the jobs in flight: a job of an ERASE
 bank and a job of an ASCHED bank, including a packet on the port. These are
 the cover points ``g_kind[k].g_job_kind[j].c_landed_on_kind``, seven kinds by
 two, printed as ``landed_KIND_on_erase`` and ``landed_KIND_on_asched`` with
-``job_kind_bins_hit`` of 14. The 11 CI seeds hit 0 to 6 of them each.
+``job_kind_bins_hit`` of 14. A reset, a step or a flush lands on the kinds
+of the cycle before it, because the jobs it removes are gone when the cover
+module samples. The 11 CI seeds hit 0 to 10 of these bins each. Small seeds
+8 to 60, run on the 1.2 RTL before its merge, all passed and hit every one of
+them, each in 10 to 37 seeds.
 
 Error injection
 ~~~~~~~~~~~~~~~

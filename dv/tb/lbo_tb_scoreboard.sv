@@ -825,7 +825,6 @@ class lbo_tb_scoreboard;
       bank    = int'(tb_addr[16]);
       tb_unit = 1;
 
-      // A DENSE offset wins where the full build's DENSE table reaches past the ALPHA base
       if (offset >= lbo_pkg::TBL_DENSE_BASE &&
           int'(offset) < int'(lbo_pkg::TBL_DENSE_BASE) + 8 * lbo_pkg::DENSE_WORDS) begin
         tb_table = int'(lbo_pkg::TBL_DENSE_BASE);
