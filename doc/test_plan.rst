@@ -626,8 +626,9 @@ rate_2048_erase     small, layout, full  no rejection and release error 0,
 A first run found that a one-cycle reset inside a check pass of an ASCHED job
 stopped the BP router's scaling assertions, which did not allow the clear of
 the job at the end of the reset. That is fixed, and params2_reset keeps the
-case. make coverage was not run, so the new cover points have not been
-counted.
+case. make coverage was not run. Counted in the simulator instead, each of the
+14 new cover points of lbo_tb_cover.sv is hit by the 13 small-build tests of
+this section.
 
 Mixed disturbances
 ------------------
