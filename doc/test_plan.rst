@@ -608,7 +608,7 @@ Note the following about these tests:
   change each result, only that the model and the block agree.
 
 Every test of dv/tests/tests.txt, the new ones included, passed in the
-simulator on the 1.2 RTL before its merge, 150 runs over the three builds.
+simulator on the merged 1.2 RTL, 154 runs over the three builds.
 Results of the new tests that measure a target:
 
 =================== ==================== ====================================
