@@ -57,8 +57,11 @@ The effective prior replaces the bank prior in every use:
 
 * BP's initial posteriors and every posterior sum of a variable pass.
 * The hard decision of ep, which is the result of a job cut off before its
-  BP starts, of a job stopped by a schedule error at iteration 0, and of
-  convergence at check pass 0.
+  first variable pass ends, of a job stopped by a schedule error at
+  iteration 0, and of convergence at check pass 0. A job is never cut off
+  before its BP starts, because the BP engine is free from the cutoff of the
+  job that holds it plus one, and the collision rule puts the next cutoff
+  later.
 * The soft weights of OSD, and so the OSD-0 cost and every candidate cost.
 
 The sort, the elimination, the candidate order, the H.e check, the fallback
