@@ -12,6 +12,7 @@ module lbo_tb_cover_mixed
 
   lbo_tb_scoreboard                                 sb;
   logic             [MIX_KINDS-1:0][MIX_PHASES-1:0] landed = '0;
+  logic             [MIX_KINDS-1:0][MIX_JOB_KINDS-1:0] landed_on_kind = '0;
 
   // PREDICTED PHASES
   int                                               phases_now = 0;  // the cycle just handled
@@ -21,6 +22,7 @@ module lbo_tb_cover_mixed
   int                                               ahead_two = 0;
 
   // HISTORY
+  int                                               kinds_last = 0;
   bit                                               in_reset_prev = 1'b1;
   bit                                               pending_prev = 1'b0;
   longint unsigned                                  flush_time_prev = 0;
@@ -32,9 +34,32 @@ module lbo_tb_cover_mixed
     return (mon.cb.cor_tuser == 4'd0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
   endfunction
 
-  function automatic void land(int kind, int mask);
+  // ERASE and ASCHED jobs among those in flight, and a packet on the port
+  function automatic int job_kinds();
+    int kinds;
+    kinds = 0;
+    foreach (sb.jobs[k])
+    if (!sb.jobs[k].flushed) begin
+      if (sb.jobs[k].erase_bank) kinds |= 1 << MIX_JOB_ERASE;
+      if (sb.jobs[k].asched) kinds |= 1 << MIX_JOB_ASCHED;
+    end
+    if (sb.pkt_active && sb.pkt_entry.erase_bank) kinds |= 1 << MIX_JOB_ERASE;
+    if (sb.pkt_active && sb.pkt_entry.asched) kinds |= 1 << MIX_JOB_ASCHED;
+    return kinds;
+  endfunction
+
+  // A reset, a step or a flush has already removed the jobs it lands on when the cover module
+  // samples, so those take the kinds of the cycle before.
+  function automatic void land(int kind, int mask, bit removes = 0);
     string phases;
+    int    kinds;
     phases = "";
+    kinds  = (mask == 0) ? 0 : removes ? kinds_last : job_kinds();
+    for (int j = 0; j < MIX_JOB_KINDS; j++)
+    if (kinds[j]) begin
+      landed_on_kind[kind][j] = 1'b1;
+      lbo_tb_mixed::landed_on_kind[kind][j]++;
+    end
     for (int p = 0; p < MIX_PHASES; p++)
     if (mask[p]) begin
       landed[kind][p] = 1'b1;
@@ -47,13 +72,14 @@ module lbo_tb_cover_mixed
   always @(negedge clk) begin
     sb     = lbo_tb.scoreboard;
     landed = '0;
+    landed_on_kind = '0;
     if (sb != null && lbo_tb_mixed::active) begin
       phases_last  = phases_now;
       phases_now   = ahead_one;
       phases_flush = ahead_two;
 
       // Reset, from its first cycle
-      if (sb.in_reset && !in_reset_prev) land(MIX_RESET, phases_now | port_phases());
+      if (sb.in_reset && !in_reset_prev) land(MIX_RESET, phases_now | port_phases(), 1);
       in_reset_prev = sb.in_reset;
 
       if (!sb.in_reset) begin
@@ -61,8 +87,8 @@ module lbo_tb_cover_mixed
         // Step cycle, and a software flush whose flush cycle is the next one
         if (sb.step_now)
           land((sb.prev_time > sb.expected) ? MIX_STEP_FORWARD : MIX_STEP_BACK,
-               phases_now | port_phases());
-        if (sb.last_flush_cycle_time != flush_time_prev) land(MIX_FLUSH, phases_flush);
+               phases_now | port_phases(), 1);
+        if (sb.last_flush_cycle_time != flush_time_prev) land(MIX_FLUSH, phases_flush, 1);
 
         // TREADY low
         if (mon.cb.rst_n && !mon.cb.cor_tready) land(MIX_TREADY, phases_now | port_phases());
@@ -86,6 +112,7 @@ module lbo_tb_cover_mixed
       // The scoreboard keeps the time base of the cycle just handled
       ahead_one = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 1);
       ahead_two = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 2);
+      kinds_last = sb.in_reset ? 0 : job_kinds();
     end
   end
 
@@ -94,6 +121,10 @@ module lbo_tb_cover_mixed
     for (genvar p = 0; p < MIX_PHASES; p++) begin : g_phase
       c_landed :
       cover property (@(posedge clk) landed[k][p]);
+    end
+    for (genvar j = 0; j < MIX_JOB_KINDS; j++) begin : g_job_kind
+      c_landed_on_kind :
+      cover property (@(posedge clk) landed_on_kind[k][j]);
     end
   end
 

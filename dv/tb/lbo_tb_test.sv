@@ -49,6 +49,7 @@ class lbo_tb_test;
   string                cases_dir;
   string                name;
   int unsigned          next_job         = 1;
+  lbo_tb_frame          last_frame;  // the frame make_frame gave last
   bit                   aborted;
   bit                   background_stop;
   logic          [83:0] records[$];  // records read back, {reason, job ID, time}
@@ -167,6 +168,7 @@ class lbo_tb_test;
     lbo_tb_frame f;
     f = new(next_job, syndrome, c.syndrome_beats());
     next_job = (next_job + 1) & 16'hffff;
+    last_frame = f;
     return f;
   endfunction
 
@@ -205,10 +207,11 @@ class lbo_tb_test;
 
   // BP SEARCH THROUGH THE MODEL
   // First check pass at which the model's BP converges, or -1.
-  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s);
+  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s, bit [511:0] map = '0);
     bit [ 511:0] hd;
     bit [5119:0] post;
     for (int k = 0; k <= c.iters; k++) begin
+      lbo_model_set_erase(map);
       void'(lbo_model_bp_trace(bank, s, k, hd, post));
       if (c.syndrome_of(hd) == s) return k;
     end
@@ -412,6 +415,20 @@ class lbo_tb_test;
       "switch_step_traffic": test_switch_step_traffic();
       "sw_done_irq":      test_sw_done_irq();
       "mixed":            test_mixed();
+      "erase_map":        test_erase_map();
+      "erase_zero_map":   test_erase_zero_map();
+      "erase_llr":        test_erase_llr();
+      "erase_iter0":      test_erase_iter0();
+      "erase_framing":    test_erase_framing();
+      "erase_switch":     test_erase_switch();
+      "erase_prior_reload": test_erase_prior_reload();
+      "rate_2048_erase":  test_rate_2048_erase();
+      "full_latency_erase": test_full_latency_erase();
+      "alpha_constant":   test_alpha_constant();
+      "alpha_schedule":   test_alpha_schedule();
+      "alpha_last_iteration": test_alpha_last_iteration();
+      "alpha_table_errors": test_alpha_table_errors();
+      "params2_reset":    test_params2_reset();
       "param_alpha_range": test_param_alpha_range();
       default: begin
         sb.fail({"unknown test ", test_name});
@@ -424,6 +441,8 @@ class lbo_tb_test;
   // TESTS
   `include "lbo_tb_test_mem.sv"
   `include "lbo_tb_test_review.sv"
+  `include "lbo_tb_test_erase.sv"
+  `include "lbo_tb_test_alpha.sv"
   `include "lbo_tb_test_upset.sv"
   `include "lbo_tb_test_param_alpha.sv"
 
