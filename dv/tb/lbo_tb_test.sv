@@ -430,6 +430,7 @@ class lbo_tb_test;
       "alpha_table_errors": test_alpha_table_errors();
       "params2_reset":    test_params2_reset();
       "param_alpha_range": test_param_alpha_range();
+      "alpha_late_passes": test_alpha_late_passes();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -445,6 +446,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_alpha.sv"
   `include "lbo_tb_test_upset.sv"
   `include "lbo_tb_test_param_alpha.sv"
+  `include "lbo_tb_test_alpha_tail.sv"
 
   // CASE OF THE BUILD
   function string default_case();
