@@ -16,20 +16,53 @@ start=$(date +%s)
 rm -rf "$out/data" "$out/logs" "$out/annotated"
 mkdir -p "$out/data" "$out/logs"
 
-vl_flags=(--binary --timing --assert --coverage-line --coverage-user
-  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
-  -CFLAGS -O1 -j "$jobs")
+# JOB SLOTS
+# Every build and run takes a slot of a make job server, and the C++ compile of
+# a build is a sub-make that takes further slots from it. Under make -j the
+# script uses make's server and lends its own slot back while it waits, so that
+# parallel targets share the cores. Otherwise it serves JOBS slots itself.
+server=$(printf '%s\n' ${MAKEFLAGS:-} | sed -n 's/^--jobserver-auth=fifo://p')
+if [ -n "$server" ]; then
+  printf + >"$server"
+  trap 'IFS= read -r -n 1 -d "" _ <"$server"' EXIT
+else
+  slots=$(mktemp -d)
+  server=$slots/fifo
+  mkfifo "$server"
+  exec 9<>"$server"
+  trap 'rm -rf "$slots"' EXIT
+  printf "%${jobs}s" "" | tr ' ' + >"$server"
+  export MAKEFLAGS="-j$jobs --jobserver-auth=fifo:$server"
+fi
+on_slot() {
+  local token status
+  IFS= read -r -n 1 -d '' token <"$server"
+  "$@"
+  status=$?
+  printf '%s' "$token" >"$server"
+  return $status
+}
+
+# Verilator writes the model and its makefile, and make compiles it, so that
+# the compile can join the job server. The start-up code (the Slow files) is
+# compiled without optimization, because -O1 took about three minutes on the
+# largest such file of the top-level testbench and -O0 eight seconds.
+vl_flags=(--main --exe --timing --assert --coverage-line --coverage-user
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique)
+cxx_opt=(OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
 
 # BUILDS
 build_one() {
   local name=$1 top=$2
   shift 2
   local dir=$out/obj_$name
+  local log=$out/logs/build_$name.log
   echo "build $name"
   if ! verilator "${vl_flags[@]}" --top-module "$top" -Mdir "$dir" \
       -F "$root/rtl/lbo_$build.f" -F "$root/rtl/lbo_sim_models.f" "$@" \
-      -CFLAGS "-I$root/dv/model" "$root/dv/model/lbo_model.c" >"$out/logs/build_$name.log" 2>&1; then
-    echo "FAIL build $name, see $out/logs/build_$name.log"
+      -CFLAGS "-I$root/dv/model" "$root/dv/model/lbo_model.c" >"$log" 2>&1 ||
+    ! make -C "$dir" -f "V$top.mk" "${cxx_opt[@]}" >>"$log" 2>&1; then
+    echo "FAIL build $name, see $log"
     return 1
   fi
 }
@@ -60,28 +93,52 @@ tests_of() {
 status=0
 summary=$out/summary.txt
 : >"$summary"
+units=$(tests_of "$root/dv/tests/unit_tests.txt" | awk '{ print $1 }' | sort -u)
 
-if build_one top lbo_tb -F "$root/dv/tb/lbo_tb.f"; then
-  while read -r test seed; do
-    run_one top "$test" "$seed" lbo_tb top | tee -a "$summary"
-  done < <(tests_of "$root/dv/tests/tests.txt")
-else
-  echo "FAIL build top" | tee -a "$summary"
-  status=1
-fi
-
-for unit in $(tests_of "$root/dv/tests/unit_tests.txt" | awk '{ print $1 }' | sort -u); do
-  if build_one "$unit" "tb_lbo_$unit" -F "$root/dv/unit/$unit/tb.f" -CFLAGS "-I$root/dv/model" \
-      +incdir+"$root/dv/model"; then
-    while read -r test seed; do
-      [ "$test" = "$unit" ] || continue
-      run_one "$unit" "$test" "$seed" "tb_lbo_$unit" unit | tee -a "$summary"
-    done < <(tests_of "$root/dv/tests/unit_tests.txt")
+# The top-level testbench takes longest to compile, so it starts first, and
+# every testbench builds at the same time.
+on_slot build_one top lbo_tb -F "$root/dv/tb/lbo_tb.f" &
+pids=($!)
+for unit in $units; do
+  on_slot build_one "$unit" "tb_lbo_$unit" -F "$root/dv/unit/$unit/tb.f" -CFLAGS "-I$root/dv/model" \
+    +incdir+"$root/dv/model" &
+  pids+=($!)
+done
+built=()
+for name in top $units; do
+  if wait "${pids[0]}"; then
+    built+=("$name")
+  elif [ "$name" = top ]; then
+    echo "FAIL build top" | tee -a "$summary"
+    status=1
   else
-    echo "FAIL build unit $unit" | tee -a "$summary"
+    echo "FAIL build unit $name" | tee -a "$summary"
     status=1
   fi
+  pids=("${pids[@]:1}")
 done
+
+# The runs of every built testbench go into one queue, in list order, and the
+# summary keeps that order.
+{
+  case " ${built[*]} " in
+    *" top "*) tests_of "$root/dv/tests/tests.txt" | awk '{ print "top", $1, $2, "lbo_tb", "top" }' ;;
+  esac
+  tests_of "$root/dv/tests/unit_tests.txt" | while read -r test seed; do
+    case " ${built[*]} " in
+      *" $test "*) echo "$test $test $seed tb_lbo_$test unit" ;;
+    esac
+  done
+} | nl -ba -w1 -s' ' >"$out/runs.txt"
+run_numbered() {
+  local number=$1
+  shift
+  echo "$number $(run_one "$@")"
+}
+export -f run_one run_numbered on_slot
+export out limit root build known server
+xargs -P "$jobs" -L 1 bash -c 'on_slot run_numbered "$@"' _ <"$out/runs.txt" |
+  sort -n -k1,1 | cut -d' ' -f2- | tee -a "$summary"
 
 # MERGE
 data=("$out"/data/*.dat)

@@ -22,6 +22,25 @@ done
 [ -f "$table" ] || { echo "no table $table"; exit 2; }
 mkdir -p "$out"
 
+# JOB SLOTS
+# Under make -j each test or proof waits for a slot of make's job server, and
+# the script lends its own slot back while it waits, so that parallel targets
+# share the cores.
+server=$(printf '%s\n' ${MAKEFLAGS:-} | sed -n 's/^--jobserver-auth=fifo://p')
+on_slot() {
+  [ -n "$server" ] || { "$@"; return; }
+  local token status
+  IFS= read -r -n 1 -d '' token <"$server"
+  "$@"
+  status=$?
+  printf '%s' "$token" >"$server"
+  return $status
+}
+if [ -n "$server" ]; then
+  printf + >"$server"
+  trap 'IFS= read -r -n 1 -d "" _ <"$server"' EXIT
+fi
+
 # ROW SELECTION
 # Prints id, unit, CI flag and test of each chosen row.
 select_rows() {
@@ -86,7 +105,8 @@ run_test() {
   local kind=$1 build=$2 name=$3 seed=$4 rtl=$5 dir=$6
   mkdir -p "$dir"
   echo "$build $name $seed" >"$dir/list.txt"
-  RTL_DIR=$rtl TEST_OUT=$dir TEST_TIMEOUT=$limit \
+  # The test runs on the slot of its caller, so it must not see the job server.
+  MAKEFLAGS= RTL_DIR=$rtl TEST_OUT=$dir TEST_TIMEOUT=$limit \
     bash "$root/tools/run_tests.sh" "$kind" "$dir/list.txt" 1 >"$dir/run.txt" 2>&1
   local log=$dir/${kind}_${build}_${name}_${seed}.log
   if grep -q "^PASS $kind" "$dir/run.txt"; then
@@ -99,6 +119,22 @@ run_test() {
     echo FAIL
   else
     echo NONE
+  fi
+}
+
+# Reruns the eqy proof of a row against its mutated copy and prints PASS or FAIL.
+prove_row() {
+  local id=$1 config=$2
+  local dir=$out/$id/eqy
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  ln -s "$root/rtl" "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+  ln -s "$out/$id" "$dir/mutant"
+  if (cd "$dir" && timeout "$limit" eqy -f -j 1 -d work "$root/$config" >eqy.log 2>&1); then
+    echo PASS
+  else
+    echo FAIL
   fi
 }
 
@@ -129,9 +165,15 @@ run_row() {
     *) verdict=no-verdict detail="time-out or crash, see $log" ;;
   esac
   echo "$id $unit $ci $verdict $detail"
+
+  # A survivor recorded as proved reruns its proof at once, on the same slot.
+  [ "$verdict" = survived ] && [ -f "$equivalent" ] || return 0
+  local config
+  config=$(awk -F'\t' -v id="$id" '$1 == id && $2 == "proved" && $4 != "" {print $4}' "$equivalent")
+  [ -z "$config" ] || prove_row "$id" "$config" >"$out/$id/proof.txt"
 }
-export -f apply_row run_test run_row
-export root table out limit
+export -f apply_row run_test prove_row run_row on_slot
+export root table out limit equivalent server
 
 mapfile -t rows < <(select_rows "${ids[@]}")
 [ ${#rows[@]} -gt 0 ] || { echo "no rows selected"; exit 2; }
@@ -145,7 +187,7 @@ export -f baseline_test
 
 fail=0
 printf '%s\n' "${rows[@]}" | awk '{print $4, $5, $6, $7}' | sort -u |
-  xargs -P "$jobs" -L 1 bash -c 'baseline_test "$@"' _ | sort >"$out/baseline.txt"
+  xargs -P "$jobs" -L 1 bash -c 'on_slot baseline_test "$@"' _ | sort >"$out/baseline.txt"
 cat "$out/baseline.txt"
 if [ ! -s "$out/baseline.txt" ] || grep -qv ': PASS$' "$out/baseline.txt"; then
   echo "a test fails on the unchanged RTL, mutants not run"
@@ -153,33 +195,15 @@ if [ ! -s "$out/baseline.txt" ] || grep -qv ': PASS$' "$out/baseline.txt"; then
 fi
 
 # MUTANTS
-printf '%s\n' "${rows[@]}" |
-  xargs -P "$jobs" -L 1 bash -c 'run_row "$@"' _ | sort >"$out/summary.txt"
-
-# Reruns the eqy proof of a row against its mutated copy and prints PASS or FAIL.
-prove_row() {
-  local id=$1 config=$2
-  local dir=$out/$id/eqy
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  ln -s "$root/rtl" "$dir/rtl"
-  ln -s "$root/dv" "$dir/dv"
-  ln -s "$out/$id" "$dir/mutant"
-  if (cd "$dir" && timeout "$limit" eqy -f -j 1 -d work "$root/$config" >eqy.log 2>&1); then
-    echo PASS
-  else
-    echo FAIL
-  fi
-}
-export -f prove_row
-
-# PROOFS
-# Survivors recorded as proved rerun their proofs, JOBS at a time.
-while read -r id unit ci verdict detail; do
-  [ "$verdict" = survived ] && [ -f "$equivalent" ] || continue
-  awk -F'\t' -v id="$id" '$1 == id && $2 == "proved" && $4 != "" {print $1, $4}' "$equivalent"
-done <"$out/summary.txt" |
-  xargs -P "$jobs" -L 1 bash -c 'prove_row "$1" "$2" >"$out/$1/proof.txt"' _
+# Rows with a recorded proof start first, because a proof takes minutes.
+proved=" $(awk -F'\t' '$2 == "proved" {printf "%s ", $1}' "$equivalent" 2>/dev/null)"
+for row in "${rows[@]}"; do
+  case $proved in *" ${row%% *} "*) echo "$row" ;; esac
+done >"$out/order.txt"
+for row in "${rows[@]}"; do
+  case $proved in *" ${row%% *} "*) ;; *) echo "$row" ;; esac
+done >>"$out/order.txt"
+xargs -P "$jobs" -L 1 bash -c 'on_slot run_row "$@"' _ <"$out/order.txt" | sort >"$out/summary.txt"
 
 # VERDICTS
 waived=0

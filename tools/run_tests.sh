@@ -13,6 +13,24 @@ limit=${TEST_TIMEOUT:-1800}
 known=$root/dv/tests/known_failures.txt
 mkdir -p "$out"
 
+# JOB SLOTS
+# Under make -j each test waits for a slot of make's job server, and the script
+# lends its own slot back while it waits, so that parallel targets share the cores.
+server=$(printf '%s\n' ${MAKEFLAGS:-} | sed -n 's/^--jobserver-auth=fifo://p')
+on_slot() {
+  [ -n "$server" ] || { "$@"; return; }
+  local token status
+  IFS= read -r -n 1 -d '' token <"$server"
+  "$@"
+  status=$?
+  printf '%s' "$token" >"$server"
+  return $status
+}
+if [ -n "$server" ]; then
+  printf + >"$server"
+  trap 'IFS= read -r -n 1 -d "" _ <"$server"' EXIT
+fi
+
 run_one() {
   local build=$1 name=$2 seed=$3
   local log=$out/${kind}_${build}_${name}_${seed}.log
@@ -34,11 +52,13 @@ run_one() {
   fi
   echo "$verdict $kind $build $name $seed $log"
 }
-export -f run_one
-export kind rtl out limit root known
+export -f run_one on_slot
+export kind rtl out limit root known server
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/summary_$kind.txt"
+# Larger builds run longer, and full, layout, small happens to be their
+# alphabetical order, so a stable sort starts the longest tests first.
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | sort -s -k1,1 |
+  xargs -P "$jobs" -L 1 bash -c 'on_slot run_one "$@"' _ | tee "$out/summary_$kind.txt"
 passed=$(grep -c '^PASS\|^XPASS' "$out/summary_$kind.txt")
 failed=$(grep -c '^FAIL' "$out/summary_$kind.txt")
 xfail=$(grep -c '^XFAIL' "$out/summary_$kind.txt")
