@@ -13,9 +13,18 @@ RAM_MACROS := $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/config.m
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr synth synth-unit pnr pnr-unit equiv gates clean
+.PHONY: ci ci-steps lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr synth synth-unit pnr pnr-unit equiv gates clean
 
-ci: lint test elab coverage formal mutants
+# CI
+# The steps run side by side under one make job server of JOBS slots. Every
+# script takes a slot for each of its jobs and lends its own slot back while it
+# waits, so the cores stay busy until the last step ends. -k lets every step
+# finish and print its verdict, and make still fails if any step fails. The
+# logical-failure runs take no slots, so CI runs them two at a time.
+ci:
+	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target LFR_JOBS=2 ci-steps
+
+ci-steps: formal mutants coverage test lint elab
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -36,20 +45,26 @@ elab-%:
 
 # FORMAL, JOB PATH OF THE SMALL BUILD AND THE SECDED CODE
 # Bounded proofs; dv/formal/README.rst gives each depth. Tasks named ecc_*
-# are in lbo_ecc.sby, the others in lbo_job.sby.
-FORMAL_TASKS := release release_step fallback ownership record reach ecc_wide ecc_narrow
+# are in lbo_ecc.sby, the others in lbo_job.sby. The longest tasks are listed
+# first, because make starts them in this order.
+FORMAL_TASKS := reach record release_step ownership release fallback ecc_wide ecc_narrow
 FORMAL_JOBS ?= $(JOBS)
+FORMAL_RESULTS := $(addprefix $(OUT)/formal/,$(addsuffix .result,$(FORMAL_TASKS)))
 
+# A make that already has a job server shares it with the tasks.
 formal:
-	@mkdir -p $(OUT)/formal
-	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
-	  'case {} in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \
-	  if cd dv/formal && TMPDIR=/tmp timeout 1200 sby -f -d ../../$(OUT)/formal/{} $$file {} \
-	  > ../../$(OUT)/formal/{}.log 2>&1; then echo "PASS {}"; else echo "FAIL {}"; fi' \
-	  | tee $(OUT)/formal/summary.txt
+	@mkdir -p $(OUT)/formal && rm -f $(FORMAL_RESULTS)
+	+@case " $$MAKEFLAGS " in *jobserver-auth*) jobs= ;; *) jobs=-j$(FORMAL_JOBS) ;; esac; \
+	  $(MAKE) --no-print-directory $$jobs $(FORMAL_RESULTS)
+	@cat $(FORMAL_RESULTS) | tee $(OUT)/formal/summary.txt
 	@pass=$$(grep -c '^PASS' $(OUT)/formal/summary.txt); \
 	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+$(OUT)/formal/%.result:
+	@case $* in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \
+	  if cd dv/formal && TMPDIR=/tmp timeout 1200 sby -f -d $(abspath $(OUT))/formal/$* $$file $* \
+	  > $(abspath $(OUT))/formal/$*.log 2>&1; then echo "PASS $*"; else echo "FAIL $*"; fi > $(abspath $@)
 
 # LINE, BRANCH AND COVER-POINT COVERAGE, SMALL BUILD
 COV_JOBS ?= $(JOBS)
@@ -59,7 +74,7 @@ coverage:
 
 # MUTANTS, DELIBERATE ONE-LINE TEST BUGS ON COPIES OF THE RTL
 mutants:
-	bash tools/mutants.sh
+	JOBS=$(JOBS) bash tools/mutants.sh
 
 # TESTS
 test: test-model test-lfr test-unit test-top
@@ -100,9 +115,11 @@ test-mixed:
 # LOGICAL FAILURE RATE AGAINST THE DOUBLE-PRECISION BUILD
 test-lfr: lfr
 
+LFR_JOBS ?= $(JOBS)
+
 lfr:
 	@mkdir -p $(OUT)/model
-	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model lfr
+	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model LFR_JOBS=$(LFR_JOBS) lfr
 
 # SYNTHESIS AND TIMING, FULL SIZE
 SYNTH_BUILD ?= full
