@@ -20,9 +20,10 @@ OUT := build
 # script takes a slot for each of its jobs and lends its own slot back while it
 # waits, so the cores stay busy until the last step ends. -k lets every step
 # finish and print its verdict, and make still fails if any step fails. The
-# logical-failure runs take no slots, so CI runs them two at a time.
+# logical-failure runs do not take slots, so CI runs them one at a time on the
+# slot of their target.
 ci:
-	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target LFR_JOBS=2 ci-steps
+	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target LFR_JOBS=1 ci-steps
 
 ci-steps: formal mutants coverage test lint elab
 

@@ -72,11 +72,11 @@ loops, undriven and multiply driven nets), `make coverage`, `make formal` and
 `make mutants`. The six targets run side by side under one make job server
 with a slot for each core (`JOBS`, which defaults to `nproc`), and every test,
 build, proof and mutant row takes a slot of its own, so a step that is ending
-leaves its cores to the others. The logical-failure runs take no slot and go
-two at a time. A failing step still fails `make ci`, after
-every other step has finished and printed its verdict. At release 1.1, with
-the targets run one after the other, a clean clone passed `.ci/run` in
-26 minutes 53 seconds on 8 cores.
+leaves its cores to the others. The logical-failure runs take no slots and go
+one at a time on the slot of their target. A failing step still fails
+`make ci`, after every other step has finished and printed its verdict. At
+release 1.1, with the targets run one after the other, a clean clone passed
+`.ci/run` in 26 minutes 53 seconds on 8 cores.
 
 Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
