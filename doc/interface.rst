@@ -160,8 +160,8 @@ offset  name            type reset    fields
 0x0F0   MEM_INJECT      RW   0        [0] ARM, [1] DONE (RO), [3:2] RAM,
                                       [4] BANK, [10:5] CHUNK, [17:11] BIT0,
                                       [24:18] BIT1, [25] TWO
-0x0FC   VERSION         RO   00010001 [15:0] MINOR, [31:16] MAJOR, release
-                                      1.1
+0x0FC   VERSION         RO   00010002 [15:0] MINOR, [31:16] MAJOR, release
+                                      1.2
 ======= =============== ==== ======== =========================================
 
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.

@@ -39,7 +39,7 @@
 
 /* RESET AND LIMIT VALUES */
 #define LBO_ID_VALUE         0x4C424F44u
-#define LBO_VERSION_VALUE    0x00010001u
+#define LBO_VERSION_VALUE    0x00010002u
 #define LBO_DELAY_RESET      3072u
 #define LBO_DELAY_MAX        8191u
 #define LBO_ERR_DEPTH        16u
