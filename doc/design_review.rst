@@ -370,7 +370,8 @@ section are its own and are not the S1 to S5 of the findings above.
        H e5. Check pass 0 converges on the effective priors, but the slot's
        hard decision was loaded at admission from the bank priors, so the
        block sent zero with status BP converged where the model sends e5. A
-       job cut off before BP and a schedule UE at iteration 0 did the same.
+       job cut off before its first variable pass and a schedule UE at
+       iteration 0 did the same.
      - serious
      - One effective-prior function in the package serves every consumer of
        a prior, the admission hard decision included.
@@ -382,7 +383,8 @@ section are its own and are not the S1 to S5 of the findings above.
        message, the sort and the OSD result differed from the model.
      - serious
      - The effective prior sits on the live prior path for the whole job, and
-       the architecture no longer says that the banks hold their priors.
+       the unit contracts say that the banks reload it at every variable
+       pass.
      - erase_prior_reload, erase_map (small, layout, full), erase_llr
    * - S3
      - An all-zero map compared with the same frame on a plain bank. The
