@@ -4,13 +4,9 @@ Known issues
 Each entry is a failing check, a missed target, a limitation an integrator
 must plan for, or a weakness found by review, with its reason. The release has
 every feature of the specification, and no entry is a known data corruption or
-hang. Only the logical-failure entry is a failing check. It is listed in
-dv/tests/known_failures.txt, so make lfr reports it as XFAIL and CI does not
-fail on it.
-
-An injection that names the same bit twice stores a single-bit error, as the
-Error injection section of the specification states. This is not an issue,
-and the mem_same_bit test checks it on the small and layout builds.
+hang. The two logical-failure entries are the only failing checks. Their
+four runs are listed in dv/tests/known_failures.txt, so make lfr reports them
+as XFAIL and CI does not fail on them.
 
 Open items
 ----------
@@ -35,6 +31,20 @@ Open items
        of every code, so the two builds run the same algorithm. The target and
        the specification's rounding are kept. The other codes lie within the
        band (make lfr).
+   * - Logical-failure target missed on three erasure runs
+     - make lfr gives 7,355 fixed-point failures against 8,400 in double
+       precision on qc256 with the erasure map (ratio 0.876), 2,867 against
+       3,203 on qc64 with the map (0.895), and 3,385 against 3,856 on qc64
+       with the map and the scaling schedule (0.878), where the band is 0.9
+       to 1.1. As on the flat qc256 run, the fixed-point build fails less
+       often, because the floor in floor(alpha_k x min / 16) damps BP. A
+       diagnostic double build with only the floor added gives 7,194, 2,773
+       and 3,302 failures (ratios 1.022, 1.034, 1.025). With saturation, the
+       floor, the sort bins and the start value of 63 added, and fed the
+       fixed-point priors, it gives exactly the fixed-point counts. The target
+       and the specification's rounding are kept. The other 21 erasure runs
+       lie within the band, and on every code the map lowers the failure
+       count (make lfr).
    * - Formal proofs are bounded
      - Every formal task is a bounded check from reset, with the depths in
        dv/formal/README.rst. Slot reuse (a third admission into a slot freed
@@ -149,18 +159,37 @@ Verification gaps
        one job ahead, and the mixed test arms it only past the handover of the
        last admitted job or with no job in flight, holding new frames back
        until the arm has taken effect.
-   * - Memory-error paths outside the formal proofs
-     - The job-path proofs tie the engines' and the egress's memory acts to
-       zero, so the UE outcomes (no handover, an engine freed at the act,
-       a void H.e check) are checked in simulation only, against the
-       reference model.
+   * - Memory-error reports outside the formal proofs
+     - The job-path proofs give the engines' memory acts and the adjacency
+       read flags to the solver, and prove the job outcomes of a UE (no
+       handover after a BP UE, the engine free in the next cycle, the memory
+       flag in the header) to the depths in dv/formal/README.rst. The harness
+       lets an engine act in any cycle in which it may write, not only at a
+       pass end. The error records, counters, captures and per-slot marks of
+       the acts, and the void H.e check after an adjacency UE, are checked in
+       simulation only, against the reference model.
+   * - Erasure map outside the formal proofs
+     - The job-path proofs keep ERASE clear, so every frame has the length of
+       release 1.1 there. Frame lengths with erasure beats, and switches
+       between a bank with ERASE and a plain bank, are checked in simulation
+       only (erase_framing, erase_switch and the mixed test).
+   * - Mutant M47 waived
+     - M47 loads the high half of a slot's cutoff time a cycle late. The
+       stale half is compared only in the second cycle after admission, where
+       the admission rules keep the low halves apart, so no test can see it.
+       It is waived with that reason in dv/mutants/equivalent.tsv rather than
+       proved, because a proof would need the admission rules and a counting
+       time base around the slot record.
    * - SECDED proof on zero data
      - The bounded proof of the code (ecc_wide, ecc_narrow) places every
        single and double error on the zero codeword and shows separately that
        the decoder equals the reference code on every codeword, which covers
        all data because the code is linear. Runs with free data under the
        errors gave no answer within 5 minutes (dv/formal/README.rst).
-   * - Schedule acts after C_0 only in the unit test
-     - Every pass reads every slot below L from a locked bank, so at the top
-       level a schedule error always acts at C_0. Acts at a later check pass
-       or at a variable pass are checked only by the BP unit test.
+   * - Schedule upsets through a simulation backdoor
+     - An error stored through MEM_INJECT always acts at C_0, because every
+       pass reads every slot below L. Acts at a later check pass and at a
+       variable pass are checked at the top level by mem_sched_upset, which
+       flips stored bits through a task in the macro simulation models. The
+       flip is placed from the RAM wrapper's layout, so it covers the
+       schedule RAM only, in the small and layout builds.
