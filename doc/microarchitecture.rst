@@ -351,7 +351,10 @@ map bit and its bank's ERASE and ERASE_LLR through them.
   check pass k finishes, where the lanes scale min1 and min2 once and keep the
   scaled state, so the message that check pass k + 1 rebuilds and subtracts
   is scaled by the same alpha_k. With ASCHED clear o_alpha is the PARAM alpha
-  in every pass, as in release 1.1.
+  in every pass, as in release 1.1. The router samples ASCHED at i_start with
+  the other parameters and reads the ALPHA table live, because the job's bank
+  is locked until it is released. alpha_k is loaded when iteration k begins,
+  a whole check pass before the lanes scale with it.
 * lbo_osd_engine takes i_param2 and i_erase of its job. The loader registers
   ``eff_prior`` of i_prior[idx] and i_erase[idx] where it registered
   ``i_prior[idx]``, so every soft weight downstream is the effective prior and
