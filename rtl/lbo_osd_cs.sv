@@ -376,30 +376,41 @@ module lbo_osd_cs
     min_flag_r   <= pipe_flag_r[COST_STAGE];
   end
 
-  logic        [       1:0]      quad_pick_hi;
-  logic        [       1:0]      quad_ok;
-  logic signed [COST_W-1:0]      quad_cost     [2];
-  logic        [       1:0][1:0] quad_index;
-  logic                          final_pick_hi;
-  logic        [       1:0]      winner;
+  // All six pair compares run side by side, so the winner is one compare level
+  // and an AND deep rather than two compares with a cost mux between them.
+  logic [HALF-1:0][HALF-1:0] beats;
+  logic [HALF-1:0]           wins;
+  logic [     1:0]           winner;
 
   always_comb begin
-    for (int q = 0; q < 2; q++) begin
-      quad_pick_hi[q] =
-          pick_second(pair_ok_r[2*q], pair_cost_r[2*q], pair_ok_r[2*q+1], pair_cost_r[2*q+1]);
-      quad_ok[q] = pair_ok_r[2*q] || pair_ok_r[2*q+1];
-      quad_index[q] = 2'(2 * q) + 2'(quad_pick_hi[q]);
-      quad_cost[q] = pair_cost_r[quad_index[q]];
+    for (int i = 0; i < HALF; i++) begin
+      for (int j = 0; j < HALF; j++) begin
+        if (j < i) begin
+          beats[i][j] = pick_second(pair_ok_r[j], pair_cost_r[j], pair_ok_r[i], pair_cost_r[i]);
+        end else if (j > i) begin
+          beats[i][j] = !pick_second(pair_ok_r[i], pair_cost_r[i], pair_ok_r[j], pair_cost_r[j]);
+        end else begin
+          beats[i][j] = 1'b1;
+        end
+      end
     end
-    final_pick_hi = pick_second(quad_ok[0], quad_cost[0], quad_ok[1], quad_cost[1]);
-    winner        = quad_index[final_pick_hi];
+  end
+
+  always_comb begin
+    for (int i = 0; i < HALF; i++) begin
+      wins[i] = pair_ok_r[i] && (&beats[i]);
+    end
+    winner = '0;
+    for (int i = HALF - 1; i > 0; i--) begin
+      if (wins[i]) winner = 2'(i);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     win_cost_r  <= pair_cost_r[winner];
     win_tag_r   <= pair_tag_r[winner];
     win_mask_r  <= pair_mask_r[winner];
-    win_ok_r    <= quad_ok[0] || quad_ok[1];
+    win_ok_r    <= |pair_ok_r;
     win_count_r <= pair_count_r;
     win_last_r  <= min_last_r;
     win_flag_r  <= min_flag_r;
