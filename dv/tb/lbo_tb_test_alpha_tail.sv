@@ -30,5 +30,5 @@
       drain();
     end
     measure("iterations", c.iters);
-    measure("rounds", tails.size());
+    measure("rounds", $size(tails));
   endtask

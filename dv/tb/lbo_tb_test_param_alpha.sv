@@ -33,5 +33,5 @@
       send(make_frame(c0, hard_syndrome(0, c0)));
       drain();
     end
-    measure("refused_words", bad.size());
+    measure("refused_words", $size(bad));
   endtask
