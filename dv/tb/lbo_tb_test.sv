@@ -431,6 +431,7 @@ class lbo_tb_test;
       "params2_reset":    test_params2_reset();
       "param_alpha_range": test_param_alpha_range();
       "alpha_late_passes": test_alpha_late_passes();
+      "long_frames":      test_long_frames();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -447,6 +448,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_upset.sv"
   `include "lbo_tb_test_param_alpha.sv"
   `include "lbo_tb_test_alpha_tail.sv"
+  `include "lbo_tb_test_long_frames.sv"
 
   // CASE OF THE BUILD
   function string default_case();
