@@ -287,6 +287,11 @@ params2_reset        small, layout    reset in the erasure beats of a frame,
                                       PARAM2 written in the first cycle after
                                       reset, a one-cycle reset in check pass 1 of
                                       an ASCHED job
+long_frames          small, layout    frames of 1 to SYN_BEATS_MAX +
+                                      ERASE_BEATS_MAX + 4 data beats while
+                                      disabled and to a bank that is not valid,
+                                      frames to an ERASE bank 1 to 4 beats past
+                                      their last, each followed by a map frame
 ==================== ================ =============================================
 
 Unit tests
@@ -626,9 +631,9 @@ rate_2048_erase     small, layout, full  no rejection and release error 0,
 A first run found that a one-cycle reset inside a check pass of an ASCHED job
 stopped the BP router's scaling assertions, which did not allow the clear of
 the job at the end of the reset. That is fixed, and params2_reset keeps the
-case. make coverage was not run. Counted in the simulator instead, each of the
-14 new cover points of lbo_tb_cover.sv is hit by the 13 small-build tests of
-this section.
+case. Counted in the simulator, each of the 14 new cover points of
+lbo_tb_cover.sv is hit by the 13 small-build tests of this section, and make
+coverage counts them as hit too (see Coverage).
 
 Mixed disturbances
 ------------------
@@ -887,8 +892,8 @@ Runs with error injection found six more, all fixed before the run above:
 
 The layout build ran seeds 1 to 3 with the final testbench, all passing, and
 was not run on 200 seeds. Every small test of dv/tests/tests.txt, the eight
-mixed seeds among them, also passes in a Verilator build with the flags of
-coverage.sh, but make coverage itself was not run.
+mixed seeds among them, also passes in the Verilator build of make coverage
+(see Coverage).
 
 Design review findings
 ----------------------
@@ -1046,35 +1051,39 @@ Exclusions
 We exclude only code that cannot run in the measured build: case items of
 state enums that every value already names, constant functions that only set
 parameters, code that needs more than one schedule unit per slot or a longer
-evaluator padding chain, and one branch arm that Verilator does not count
-because the arm is a ``return``. The waiver file gives the reason for each.
+evaluator padding chain, one branch arm that Verilator does not count
+because the arm is a ``return``, and one arm that its enclosing reset
+condition rules out (the ``'0`` arm of the table port's write strobe). The
+waiver file gives the reason for each.
 
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the small build of the release RTL, inside
-one run of the CI entry, over the 87 small-build top-level tests and the
-5 small-build unit tests, all passing, with 52 points excluded. The run took
-654 s with 8 jobs.
+Measured by tools/coverage.sh, the script of ``make coverage``, with 3 jobs
+on the small build of the release 1.2 RTL, over the 106 small-build
+top-level tests and the 5 small-build unit tests, all passing in Verilator,
+with 55 points excluded. The run took 361 s on the shared machine.
 
 ========================== ================== ==================
 file                       lines              branches
 ========================== ================== ==================
-lbo_ingress.sv             124/124, 100 %     35/36, 97.2 %
-lbo_tbl_axi.sv             168/168, 100 %     49/50, 98.0 %
-26 other files under rtl/  1802/1802, 100 %   588/588, 100 %
-total                      2094/2094, 100 %   672/674, 99.7 %
+28 files under rtl/        2142/2142, 100 %   690/690, 100 %
 ========================== ================== ==================
 
-Not hit:
+Every one of the 61 cover points of lbo_tb_cover.sv is hit, the 14 points of
+the erasure map and the scaling schedule among them.
 
-* lbo_ingress.sv line 183, the saturation of the beat counter, which needs a
-  frame that runs far past its expected last beat.
-* lbo_tbl_axi.sv line 338, the arm that drops a unit completed in the first
-  cycle of reset, which needs the last beat of a unit in exactly that cycle.
+The first run on the 1.2 RTL did not build the top-level testbench, because
+Verilator takes ``.size()`` on dynamic arrays and queues only and two tests
+called it on fixed arrays. With ``$size`` instead, every small-build test
+passed and the run gave 2143/2143 lines and 690/692 branches (99.7 %), with
+52 points excluded. The two arms not hit were:
 
-Every cover point of lbo_tb_cover.sv is hit, c_step_while_pending (finding
-S3) and the new points of steps and flushes around a release among them.
+* lbo_ingress.sv line 224, the saturation of the beat counter, which needs a
+  frame far longer than the longest frame while no expected last beat
+  applies. long_frames reaches it.
+* lbo_tbl_axi.sv line 375, the ``'0`` arm of the write strobe, which cannot
+  be taken and is now excluded.
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.
