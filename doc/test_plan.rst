@@ -1059,10 +1059,10 @@ waiver file gives the reason for each.
 Results
 ~~~~~~~
 
-Measured by tools/coverage.sh, the script of ``make coverage``, with 3 jobs
+Measured by tools/coverage.sh, the script of ``make coverage``, with 2 jobs
 on the small build of the release 1.2 RTL, over the 106 small-build
 top-level tests and the 5 small-build unit tests, all passing in Verilator,
-with 55 points excluded. The run took 361 s on the shared machine.
+with 55 points excluded. The run took 290 s on a shared machine.
 
 ========================== ================== ==================
 file                       lines              branches
