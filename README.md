@@ -105,7 +105,7 @@ row. The build is named where a figure depends on it.
 | worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,555 cycles on qc256 (K = 257); the specification's formula gives 2,586 at K = 512 | `make test` (full_latency) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds | `make test` (rate_2048) |
 | logical failures, 20,000 code-capacity samples per code, p = 0.05 | within 10 % of double precision | missed on the full-build qc256 code: 3,982 fixed against 4,535 double (ratio 0.878, see known issues); the other runs give 0.948 to 1.046. Eight runs over seven codes, because qc32_flat repeats qc32 when every column gets the prior of p = 0.05 | `make lfr` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,094), 99.7 % of branches (672 of 674), every cover point hit, over 92 small-build tests | `make coverage` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,142), 100 % of branches (690), every cover point hit, over 111 small-build tests | `make coverage` |
 | mutants | 30 rows, at most two waived | 36 rows run: 32 killed by their tests, 4 proved equivalent by eqy (M10, M30, M33, M37), none waived | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | eight bounded proofs pass: on the job path release and ownership to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, and all seven covers; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof | `make formal` |
 | mixed disturbances with error injection, small build, 200 seeds | every seed passes | 200 of 200 passed, all 56 event and phase bins hit, 4,000 injections (795 headers with the memory flag), release error 0 | `make test-mixed SEEDS=200` |
