@@ -1051,10 +1051,8 @@ Exclusions
 We exclude only code that cannot run in the measured build: case items of
 state enums that every value already names, constant functions that only set
 parameters, code that needs more than one schedule unit per slot or a longer
-evaluator padding chain, one branch arm that Verilator does not count
-because the arm is a ``return``, and one arm that its enclosing reset
-condition rules out (the ``'0`` arm of the table port's write strobe). The
-waiver file gives the reason for each.
+evaluator padding chain, and one branch arm that Verilator does not count
+because the arm is a ``return``. The waiver file gives the reason for each.
 
 Results
 ~~~~~~~
@@ -1082,8 +1080,8 @@ passed and the run gave 2143/2143 lines and 690/692 branches (99.7 %), with
 * lbo_ingress.sv line 224, the saturation of the beat counter, which needs a
   frame far longer than the longest frame while no expected last beat
   applies. long_frames reaches it.
-* lbo_tbl_axi.sv line 375, the ``'0`` arm of the write strobe, which cannot
-  be taken and is now excluded.
+* The ``'0`` arm of the table port's write strobe, which its enclosing reset
+  condition ruled out. The dead arm has been removed from lbo_tbl_axi.sv.
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.

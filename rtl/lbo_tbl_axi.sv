@@ -370,9 +370,7 @@ module lbo_tbl_axi
       unit_strb_ok_r <= unit_strb_ok_nxt;
       unit_addr_r <= unit_addr_nxt;
       chunk_r <= chunk_nxt;
-      // A unit completed in the first cycle of reset would be written when
-      // the logic is already in reset, so it is dropped.
-      wr_r <= i_port_rst_n ? wr_nxt : '0;
+      wr_r <= wr_nxt;
     end
   end
 
