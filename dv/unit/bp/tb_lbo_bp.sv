@@ -85,6 +85,9 @@ module tb_lbo_bp;
   logic [N_MAX-1:0] job_hd[ITER_MAX+1];
   logic [N_MAX-1:0][POST_W-1:0] job_post;
   int job_conv;
+  logic [N_MAX-1:0] saved_hd[ITER_MAX+1];
+  logic [N_MAX-1:0][POST_W-1:0] saved_post;
+  int saved_conv;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -629,29 +632,45 @@ module tb_lbo_bp;
     for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
   endfunction
 
+  function automatic void save_run();
+    saved_hd   = job_hd;
+    saved_post = job_post;
+    saved_conv = job_conv;
+  endfunction
+
   // Results of the last job against those saved from an earlier one.
-  function automatic void compare_runs(input logic [N_MAX-1:0] hd_saved[ITER_MAX+1],
-                                       input logic [N_MAX-1:0][POST_W-1:0] post_saved,
-                                       input int conv_saved, input string what);
-    if (job_conv != conv_saved) begin
-      fail($sformatf("%s: converged at %0d, the plain run at %0d", what, job_conv, conv_saved));
+  function automatic void compare_runs(input string what);
+    if (job_conv != saved_conv) begin
+      fail($sformatf("%s: converged at %0d, the plain run at %0d", what, job_conv, saved_conv));
     end
     for (int k = 0; k <= ITER_MAX; k++) begin
-      if (job_hd[k] !== hd_saved[k])
+      if (job_hd[k] !== saved_hd[k])
         fail($sformatf("%s: o_hd differs after %0d iterations", what, k));
     end
-    if (job_post !== post_saved) fail($sformatf("%s: o_post differs at done", what));
+    if (job_post !== saved_post) fail($sformatf("%s: o_post differs at done", what));
     jobs_same++;
   endfunction
+
+  // Jobs on syndromes that converge in the last allowed check pass, until count are found
+  // within 200 tries.
+  task automatic run_last_pass(input int count);
+    logic [M_MAX-1:0] s;
+    int found;
+    int conv_k;
+    found = 0;
+    for (int tries = 0; tries < 200 && found < count; tries++) begin
+      s = random_syndrome($urandom_range(1, 1 + case_n / 8));
+      conv_k = model_conv(s, case_alpha, ITER_MAX);
+      if (conv_k >= 1) begin
+        run_job(s, case_alpha, conv_k, -1, 0, -1);
+        found++;
+      end
+    end
+  endtask
 
   // SCALING SCHEDULE
   task automatic run_schedule_cases();
     logic [M_MAX-1:0] s;
-    logic [N_MAX-1:0] hd_saved[ITER_MAX+1];
-    logic [N_MAX-1:0][POST_W-1:0] post_saved;
-    int conv_saved;
-    int conv_k;
-    int found;
     int pos;
     int constant;
     int other;
@@ -687,15 +706,7 @@ module tb_lbo_bp;
 
     // convergence in the last allowed check pass
     for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
-    found = 0;
-    for (int tries = 0; tries < 200 && found < 1; tries++) begin
-      s = random_syndrome($urandom_range(1, 1 + case_n / 8));
-      conv_k = model_conv(s, case_alpha, ITER_MAX);
-      if (conv_k >= 1) begin
-        run_job(s, case_alpha, conv_k, -1, 0, -1);
-        found++;
-      end
-    end
+    run_last_pass(1);
 
     // A constant table decodes as the same PARAM alpha without ASCHED, whatever
     // PARAM alpha the scheduled run carries.
@@ -705,13 +716,11 @@ module tb_lbo_bp;
       s = random_syndrome($urandom_range(1, 2 + case_n / 8));
       plain_decode();
       run_job(s, constant, case_iters, -1, 1, -1);
-      hd_saved = job_hd;
-      post_saved = job_post;
-      conv_saved = job_conv;
+      save_run();
       param2.asched = 1'b1;
       for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'(constant);
       run_job(s, other, case_iters, -1, 1, -1);
-      compare_runs(hd_saved, post_saved, conv_saved, "constant table");
+      compare_runs("constant table");
     end
     plain_decode();
   endtask
@@ -722,9 +731,6 @@ module tb_lbo_bp;
     logic [N_MAX-1:0] error;
     logic [N_MAX-1:0] positive;
     logic [N_MAX-1:0] negative;
-    logic [N_MAX-1:0] hd_saved[ITER_MAX+1];
-    logic [N_MAX-1:0][POST_W-1:0] post_saved;
-    int conv_saved;
     int c;
 
     for (int j = 0; j < N_MAX; j++) begin
@@ -786,24 +792,21 @@ module tb_lbo_bp;
     plain_decode();
     s = random_syndrome($urandom_range(1, 2 + case_n / 8));
     run_job(s, case_alpha, case_iters, -1, 1, -1);
-    hd_saved = job_hd;
-    post_saved = job_post;
-    conv_saved = job_conv;
+    save_run();
     param2.erase_llr = PRIOR_W'(-128);
     erase = random_map($urandom_range(1, case_n));
     run_job(s, case_alpha, case_iters, -1, 1, -1);
-    compare_runs(hd_saved, post_saved, conv_saved, "map without ERASE");
+    compare_runs("map without ERASE");
     param2.erase = 1'b1;
     erase = '0;
     run_job(s, case_alpha, case_iters, -1, 1, -1);
-    compare_runs(hd_saved, post_saved, conv_saved, "empty map");
+    compare_runs("empty map");
     plain_decode();
   endtask
 
   // ONE CASE
   task automatic run_case();
     int random_jobs;
-    int found;
     int conv_k;
     int alpha;
     int iters;
@@ -843,15 +846,7 @@ module tb_lbo_bp;
     end
 
     // convergence in the last allowed check pass
-    found = 0;
-    for (int tries = 0; tries < 200 && found < 2; tries++) begin
-      s = random_syndrome($urandom_range(1, 1 + case_n / 8));
-      conv_k = model_conv(s, case_alpha, ITER_MAX);
-      if (conv_k >= 1) begin
-        run_job(s, case_alpha, conv_k, -1, 0, -1);
-        found++;
-      end
-    end
+    run_last_pass(2);
 
     // aborts, each followed at once by a full job
     for (int a = 0; a < 3; a++) begin
