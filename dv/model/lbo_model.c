@@ -275,14 +275,38 @@ static llr_t candidate_cost(const llr_t *prior, const llr_t *delta, int a, int b
   return cost;
 }
 
+/* Lowest-cost candidate of a group or of the sweep so far, a of -1 for none. */
+typedef struct {
+  int a, b;
+  llr_t cost;
+} pick_t;
+
+static void pick_lower(pick_t *p, int a, int b, llr_t cost)
+{
+  if (p->a < 0 || cost < p->cost) {
+    p->a = a;
+    p->b = b;
+    p->cost = cost;
+  }
+}
+
+/* The group winner replaces the best only at a strictly lower cost, so that ties go to the
+   earlier candidate. */
+static void close_group(int g, const pick_t *group, pick_t *best, int scored)
+{
+  if (group->a >= 0 && group->cost < best->cost) *best = *group;
+  dec.group_a[g] = best->a;
+  dec.group_b[g] = best->b;
+  dec.group_cost[g] = best->cost;
+  dec.group_scored[g] = scored;
+}
+
 static void sweep(const lbo_code_t *code, const llr_t *prior)
 {
   static llr_t delta[LBO_M_LIMIT];
   int k_count = dec.k_nonpivot;
   int lam = code->lambda < k_count ? code->lambda : k_count;
-  int best_a = -1;
-  int best_b = -1;
-  llr_t best = 0;
+  pick_t best = {-1, -1, 0};
   int scored = 1;
   int g = 0;
 
@@ -296,39 +320,24 @@ static void sweep(const lbo_code_t *code, const llr_t *prior)
       delta[t] = p;
     }
   }
-  best = dec.cost0;
+  best.cost = dec.cost0;
 
   /* weight-1 groups */
   for (int x = 0; x < (k_count + 7) / 8; x++, g++) {
-    int ga = -1;
-    llr_t gc = 0;
+    pick_t group = {-1, -1, 0};
     for (int e = 0; e < 8; e++) {
       int a = 8 * x + e;
       if (a >= k_count) break;
-      llr_t cost = candidate_cost(prior, delta, a, -1);
-      if (ga < 0 || cost < gc) {
-        ga = a;
-        gc = cost;
-      }
+      pick_lower(&group, a, -1, candidate_cost(prior, delta, a, -1));
       scored++;
     }
-    if (ga >= 0 && gc < best) {
-      best = gc;
-      best_a = ga;
-      best_b = -1;
-    }
-    dec.group_a[g] = best_a;
-    dec.group_b[g] = best_b;
-    dec.group_cost[g] = best;
-    dec.group_scored[g] = scored;
+    close_group(g, &group, &best, scored);
   }
 
   /* weight-2 groups, always 15 */
   int pair = 0;
   for (int y = 0; y < 15; y++, g++) {
-    int ga = -1;
-    int gb = -1;
-    llr_t gc = 0;
+    pick_t group = {-1, -1, 0};
     for (int e = 0; e < 8; e++, pair++) {
       int a = 0;
       int rest = pair;
@@ -338,23 +347,10 @@ static void sweep(const lbo_code_t *code, const llr_t *prior)
       }
       int b = a + 1 + rest;
       if (b >= lam) continue;
-      llr_t cost = candidate_cost(prior, delta, a, b);
-      if (ga < 0 || cost < gc) {
-        ga = a;
-        gb = b;
-        gc = cost;
-      }
+      pick_lower(&group, a, b, candidate_cost(prior, delta, a, b));
       scored++;
     }
-    if (ga >= 0 && gc < best) {
-      best = gc;
-      best_a = ga;
-      best_b = gb;
-    }
-    dec.group_a[g] = best_a;
-    dec.group_b[g] = best_b;
-    dec.group_cost[g] = best;
-    dec.group_scored[g] = scored;
+    close_group(g, &group, &best, scored);
   }
   dec.groups = g;
 }
