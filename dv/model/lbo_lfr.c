@@ -35,15 +35,20 @@ static int reduce_other(uint64_t *v)
   return 1;
 }
 
+/* The path is kept for the messages of the caller. */
+static FILE *open_case_file(const char *dir, const char *name, char *path, size_t size)
+{
+  snprintf(path, size, "%s/%s", dir, name);
+  FILE *f = fopen(path, "r");
+  if (!f) fprintf(stderr, "lbo_lfr: cannot open %s\n", path);
+  return f;
+}
+
 static int load_other(const char *dir)
 {
   char path[4200], line[8192];
-  snprintf(path, sizeof(path), "%s/hother.txt", dir);
-  FILE *f = fopen(path, "r");
-  if (!f) {
-    fprintf(stderr, "lbo_lfr: cannot open %s\n", path);
-    return 1;
-  }
+  FILE *f = open_case_file(dir, "hother.txt", path, sizeof(path));
+  if (!f) return 1;
   while (fgets(line, sizeof(line), f)) {
     size_t len = strcspn(line, "\r\n");
     line[len] = 0;
@@ -166,12 +171,8 @@ static int read_erasure(const char *dir, double *p, double *p_erase, unsigned lo
                         long *samples)
 {
   char path[4200], line[512];
-  snprintf(path, sizeof(path), "%s/erasure.txt", dir);
-  FILE *f = fopen(path, "r");
-  if (!f) {
-    fprintf(stderr, "lbo_lfr: cannot open %s\n", path);
-    return 1;
-  }
+  FILE *f = open_case_file(dir, "erasure.txt", path, sizeof(path));
+  if (!f) return 1;
   int got = 0;
   while (!got && fgets(line, sizeof(line), f))
     if (line[0] != '#' && line[strspn(line, " \t")] != '\n')
