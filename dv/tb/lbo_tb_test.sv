@@ -499,6 +499,62 @@ class lbo_tb_test;
     expect_headers(f, 1, what);
   endtask
 
+  // Decodes a syndrome on which BP converges on check pass I of bank 1 with full D, then with
+  // the cutoff on that pass and one cycle after it. Where no syndrome converges on I, I is
+  // lowered to the latest pass found and the case is bound again before the tables load.
+  task converge_on_last_pass(lbo_tb_case c, string what);
+    bit [255:0] s;
+    bit [255:0] best_s;
+    int         best_k;
+    int         k;
+    int         found;
+    int         errors;
+
+    // Search through the model
+    found  = 0;
+    best_k = 0;
+    for (int tries = 0; tries < 600 && !found; tries++) begin
+      s = c.syndrome_of(c.random_error(1 + tries % 12));
+      k = conv_iter(1, c, s);
+      if (k == c.iters) found = 1;
+      else if (k > best_k) begin
+        best_k = k;
+        best_s = s;
+      end
+    end
+    if (!found) begin
+      if (best_k < 1) begin
+        sb.fail({"no syndrome converges after one or more iterations", what});
+        return;
+      end
+      s = best_s;
+      c.set_params(c.alpha, best_k, c.lambda);
+      sb.bind_case(1, c);
+    end
+    measure("iteration_limit", c.iters);
+    tbl.load(c, 1, errors);
+    if (errors > 0) sb.fail({"table load refused", what});
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+
+    // Full D, then the cutoff on the pass and one cycle later
+    send_d(c, s, delay_full(c));
+    drain();
+    send_cut(c, s, rel_check_pass(c, c.iters));
+    drain();
+    send_cut(c, s, rel_check_pass(c, c.iters) + 1);
+    drain();
+    if (sb.status_seen[0] != 2)
+      sb.fail($sformatf("expected two converged packets, model gave %0d", sb.status_seen[0]));
+  endtask
+
+  // Two frames on which BP does not converge, the second gap cycles after the first is sent.
+  task send_two_hard(lbo_tb_case c, int gap);
+    send(make_frame(c, hard_syndrome(1, c)));
+    cycles(gap);
+    send(make_frame(c, hard_syndrome(1, c)));
+  endtask
+
   task send_d(lbo_tb_case c, bit [255:0] s, int delay);
     lbo_tb_frame f;
     wr(REG_DELAY, delay, OKAY);
@@ -861,51 +917,10 @@ class lbo_tb_test;
   endtask
 
   task test_last_iteration();
-    lbo_tb_case         c;
-    bit         [255:0] s;
-    bit         [255:0] best_s;
-    int                 best_k;
-    int                 k;
-    int                 found;
-    int                 errors;
+    lbo_tb_case c;
     load_case(1, default_case(), c, -1, -1, 0);
     if (aborted) return;
-
-    // Search through the model for BP converging at check pass I
-    found  = 0;
-    best_k = 0;
-    for (int tries = 0; tries < 600 && !found; tries++) begin
-      s = c.syndrome_of(c.random_error(1 + tries % 12));
-      k = conv_iter(1, c, s);
-      if (k == c.iters) found = 1;
-      else if (k > best_k) begin
-        best_k = k;
-        best_s = s;
-      end
-    end
-    if (!found) begin
-      if (best_k < 1) begin
-        sb.fail("no syndrome converges after one or more iterations");
-        return;
-      end
-      s = best_s;
-      c.set_params(c.alpha, best_k, c.lambda);
-      sb.bind_case(1, c);
-    end
-    measure("iteration_limit", c.iters);
-    tbl.load(c, 1, errors);
-    if (errors > 0) sb.fail("table load refused");
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-
-    send_d(c, s, delay_full(c));
-    drain();
-    send_cut(c, s, rel_check_pass(c, c.iters));
-    drain();
-    send_cut(c, s, rel_check_pass(c, c.iters) + 1);
-    drain();
-    if (sb.status_seen[0] != 2)
-      sb.fail($sformatf("expected two converged packets, model gave %0d", sb.status_seen[0]));
+    converge_on_last_pass(c, "");
   endtask
 
   task test_lambda_above_k();
@@ -972,9 +987,7 @@ class lbo_tb_test;
     bring_up_full(c, full);
     if (aborted) return;
     foreach (spacing[k]) begin
-      send(make_frame(c, hard_syndrome(1, c)));
-      cycles(spacing[k]);
-      send(make_frame(c, hard_syndrome(1, c)));
+      send_two_hard(c, spacing[k]);
       drain();
     end
     measure("close_pair_status2", sb.status_seen[2]);
@@ -1033,9 +1046,7 @@ class lbo_tb_test;
     if (aborted) return;
 
     // Forward step with two jobs in flight
-    send(make_frame(c, hard_syndrome(1, c)));
-    cycles(30);
-    send(make_frame(c, hard_syndrome(1, c)));
+    send_two_hard(c, 30);
     cycles(100);
     t = now();
     step_time(t + 5, t + 100_000);
@@ -1075,9 +1086,7 @@ class lbo_tb_test;
     if (aborted) return;
 
     // Two jobs in flight
-    send(make_frame(c, hard_syndrome(1, c)));
-    cycles(50);
-    send(make_frame(c, hard_syndrome(1, c)));
+    send_two_hard(c, 50);
     cycles(200);
     wr(REG_CTRL, 32'h3, OKAY);
     drain();
@@ -1631,14 +1640,7 @@ class lbo_tb_test;
     logic     [ 1:0] resp;
     bring_up_two_banks(c1, c0, full);
     if (aborted) return;
-    wr(REG_SWITCH_LO, 32'h0, OKAY);
-    wr(REG_SWITCH_HI, 32'h0, OKAY);
-    offer = now() + 60;
-    wait_until(offer - 1);
-    ctl.write(REG_SWITCH_ARM, 1, resp, 1);
-    expect_count("BRESP of an arm with B of 0", resp, SLVERR);
-    cycles(1);
-    lag = int'(sb.last_write_time - offer);
+    measure_arm_lag(lag);
     measure("offer_to_apply_cycles", lag);
 
     for (int k = 0; k < 2; k++) begin
@@ -1867,36 +1869,48 @@ class lbo_tb_test;
       sb.fail($sformatf("worst-case latency %0d does not fit D = 3072", last_merge + 9));
   endtask
 
-  task test_rate_2048();
-    lbo_tb_case c;
-    bit         tables_done;
-    bit         reads_done;
-    int         jobs;
-    int         rejections;
-    bring_up(default_case(), c, 3072);
-    if (aborted) return;
+  // One frame every 2,048 cycles on bank 1, with table writes into bank 0 throughout, and
+  // no rejection. With with_map set each frame carries a random erasure map.
+  task frames_at_rate(lbo_tb_case c, bit with_map, output int jobs);
+    bit tables_done;
+    int rejections;
     background_stop  = 0;
     tbl.delay_max    = 2;
     tbl.beat_gap_max = 1;
-    reads_done       = 1;
     fork
       background_tables(c, 0, tables_done);
     join_none
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 6;
     for (int k = 0; k < jobs; k++) begin
-      lbo_tb_frame     f;
-      longint unsigned start;
+      lbo_tb_frame             f;
+      longint unsigned         start;
+      bit              [511:0] map;
       start = now();
-      f = make_frame(c, hard_syndrome(1, c));
+      if (with_map) begin
+        map = c.random_error($urandom_range(1, c.n / 4));
+        f   = map_frame(c, hard_syndrome_map(1, c, map), map);
+      end else begin
+        f = make_frame(c, hard_syndrome(1, c));
+      end
       send(f);
       wait_until(start + 2048);
     end
     background_stop = 1;
     wait (tables_done);
+
     rejections = 0;
     for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
-    expect_count("rejections at one frame per 2,048 cycles", rejections, 0);
+    expect_count(with_map ? "rejections at one map frame per 2,048 cycles" :
+                 "rejections at one frame per 2,048 cycles", rejections, 0);
     measure("interval_cycles", 2048);
+  endtask
+
+  task test_rate_2048();
+    lbo_tb_case c;
+    int         jobs;
+    bring_up(default_case(), c, 3072);
+    if (aborted) return;
+    frames_at_rate(c, 0, jobs);
   endtask
 
   task test_registers();

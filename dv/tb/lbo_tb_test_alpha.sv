@@ -84,55 +84,14 @@
   // BP converging on check pass I with a schedule
   task test_alpha_last_iteration();
     lbo_tb_case         c;
-    bit         [255:0] s;
-    bit         [255:0] best_s;
     bit         [255:0] alphas;
-    int                 best_k;
-    int                 k;
-    int                 found;
-    int                 errors;
     load_case(1, default_case(), c, -1, -1, 0);
     if (aborted) return;
     alphas = alpha_random();
     for (int j = 0; j < 32; j++) if (alphas[8*j+:8] < 6) alphas[8*j+:8] = 8'd6;
     write_alpha(1, alphas);
     write_params2(1, 0, 0, 1);
-
-    // Search through the model for BP converging at check pass I with the table
-    found  = 0;
-    best_k = 0;
-    for (int tries = 0; tries < 600 && !found; tries++) begin
-      s = c.syndrome_of(c.random_error(1 + tries % 12));
-      k = conv_iter(1, c, s);
-      if (k == c.iters) found = 1;
-      else if (k > best_k) begin
-        best_k = k;
-        best_s = s;
-      end
-    end
-    if (!found) begin
-      if (best_k < 1) begin
-        sb.fail("no syndrome converges after one or more iterations with the alphas");
-        return;
-      end
-      s = best_s;
-      c.set_params(c.alpha, best_k, c.lambda);
-      sb.bind_case(1, c);
-    end
-    measure("iteration_limit", c.iters);
-    tbl.load(c, 1, errors);
-    if (errors > 0) sb.fail("alphas load refused");
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-
-    send_d(c, s, delay_full(c));
-    drain();
-    send_cut(c, s, rel_check_pass(c, c.iters));
-    drain();
-    send_cut(c, s, rel_check_pass(c, c.iters) + 1);
-    drain();
-    if (sb.status_seen[0] != 2)
-      sb.fail($sformatf("expected two converged packets, model gave %0d", sb.status_seen[0]));
+    converge_on_last_pass(c, " with the alphas");
   endtask
 
   // REFUSED ALPHA AND PARAM2 WRITES

@@ -590,36 +590,12 @@
   // RATE AND LATENCY WITH A MAP ON EVERY FRAME
   task test_rate_2048_erase();
     lbo_tb_case c;
-    bit         tables_done;
     int         jobs;
-    int         rejections;
     bring_up_params2(default_case(), c, 1, 0, 0);
     if (aborted) return;
     wr(REG_DELAY, 3072, OKAY);
-    background_stop  = 0;
-    tbl.delay_max    = 2;
-    tbl.beat_gap_max = 1;
-    fork
-      background_tables(c, 0, tables_done);
-    join_none
-    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 6;
-    for (int k = 0; k < jobs; k++) begin
-      lbo_tb_frame         f;
-      longint unsigned     start;
-      bit          [511:0] map;
-      start = now();
-      map = c.random_error($urandom_range(1, c.n / 4));
-      f = map_frame(c, hard_syndrome_map(1, c, map), map);
-      send(f);
-      wait_until(start + 2048);
-    end
-    background_stop = 1;
-    wait (tables_done);
-    rejections = 0;
-    for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
-    expect_count("rejections at one map frame per 2,048 cycles", rejections, 0);
+    frames_at_rate(c, 1, jobs);
     expect_count("ERASE frames", sb.erase_frames, jobs);
-    measure("interval_cycles", 2048);
     measure("erasure_beats", c.correction_beats());
   endtask
 
