@@ -1085,3 +1085,48 @@ passed and the run gave 2143/2143 lines and 690/692 branches (99.7 %), with
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.
+
+Repeated code
+-------------
+
+Before a change to dv/ lands, we list the places in dv/ that share six or
+more lines with the ``duplicates`` command and fold every repeat of test or
+model logic into one task, function or helper. The pairs left share
+declarations or connection lists, not logic, and are kept for these reasons:
+
+* Interface signal lists. The syndrome and correction interfaces carry the
+  same AXI4-Stream signals, and the control, table and monitor interfaces use
+  the same AXI channel names. Each interface has its own clocking block, which
+  drives only what its bus-functional model owns.
+* Port connections of one checker in two harnesses. lbo_job_bind.sv connects
+  lbo_job_checker to the nets of lbo_top, and lbo_job_formal.sv connects it to
+  the units of the formal harness, which has no lbo_top.
+* Declarations and port lists. The unit testbenches, the formal harnesses and
+  the gate-level reset testbench declare the signals of the unit they drive
+  and connect them by name, and the locals of a test task are declared in
+  that task.
+* Named cover points. lbo_tb_cover.sv has one cover property for each status
+  code, rejection reason and event, so that each is reported by its name.
+* Test loops of the same shape. Tests that send two frames of one syndrome in a
+  loop (mem_both_slots and mem_flush_act, for example) differ in their timing
+  and their checks.
+
+Four pairs keep runs that are identical line for line:
+
+====================================== =========================================
+pair                                   reason
+====================================== =========================================
+lbo_tb_cor_if.sv and lbo_tb_syn_if.sv  interface signal list
+lbo_job_bind.sv and lbo_job_formal.sv  port connections of lbo_job_checker
+lbo_tb_test.sv with itself             openings of the step, flush and reset
+                                       tests (locals for the case, the frames,
+                                       D and the release time, then the
+                                       bring-up call)
+lbo_model.c with itself                table_events and sched_pass_events
+                                       clear both events and walk the planted
+                                       faults in the same way, and differ in
+                                       the order key and in which faults count
+====================================== =========================================
+
+With these, ``duplicates --repo dv`` lists 77 pairs, 73 of them by shape
+alone and 40 of those marked boilerplate.
