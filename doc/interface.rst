@@ -415,6 +415,10 @@ two injected RAM writes in one cycle      cannot meet, the table port and the
                                           RAM
 capture clear and an event in one cycle   the event is captured
 memory records of both slots in one cycle both enter, slot 0 first
-PARAM2 write while a frame bound to the   cannot meet, a bound bank is active
-bank is in the ingress                    or armed and so locked
+PARAM or PARAM2 write while a frame bound only to a frame bound to the old
+to the bank is in the ingress             bank of a retired switch, which is
+                                          unlocked. Such a frame is late, and
+                                          a write that changes its length can
+                                          make its reason framing (3) instead
+                                          of late (6)
 ========================================= =====================================

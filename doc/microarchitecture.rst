@@ -333,8 +333,11 @@ lbo_osd_engine    the effective prior on the loader's prior read
 columns) hold the only copy of the rule. Each consumer passes its prior, its
 map bit and its bank's ERASE and ERASE_LLR through them.
 
-* The ingress takes ERASE and N of the bound bank at the header beat, with M,
-  and counts SB + EB beats to the expected last beat. o_adm_erase comes with
+* The ingress keeps SB, EB and SB + EB of each bank in registers that follow
+  the bank parameters a cycle behind, which keeps the parameter ports off the
+  decision beat, and counts the bound bank's SB + EB beats to the expected
+  last beat. A bound bank is locked, so its lengths are settled long before
+  its frames arrive. o_adm_erase comes with
   o_adm_valid and has the bits of columns at or above N cleared, and all bits
   cleared when ERASE is clear. The ingress never stalls, and a rejected frame
   is consumed whole as before.
