@@ -45,6 +45,17 @@ Open items
        and the specification's rounding are kept. The other 21 erasure runs
        lie within the band, and on every code the map lowers the failure
        count (make lfr).
+   * - lbo_osd0 alone misses timing with an ideal clock
+     - make synth-unit UNIT=lbo_osd0 gives +209.1 ps by the layout estimate
+       but -69 ps with an ideal clock, on the path from the i_finish input,
+       which the unit-alone constraints start at 40 % of the period, to the
+       write data of the column store. The 1.1 RTL gives the same -69 ps. In
+       the block i_finish comes from a flop of the OSD engine, and make synth
+       meets on the full build (+11.7 ps by the layout estimate, +25 ps with
+       an ideal clock), as does lbo_osd_engine alone (+24.8 ps and +9 ps). The
+       write data is zeroed past the last live entry of a part word in the
+       cycle of i_finish, and moving that a cycle later would move the
+       column-store write cycles that the specification fixes.
    * - Formal proofs are bounded
      - Every formal task is a bounded check from reset, with the depths in
        dv/formal/README.rst. Slot reuse (a third admission into a slot freed
@@ -76,9 +87,21 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 8.5 ps (lbo_osd_engine) to 24 ps unit by unit
-       (make pnr-unit) and 8.4 ps on the whole block (make pnr). These
-       values must be agreed with the integrator of the decoder chip.
+       margins after layout are 8.5 ps (lbo_osd_engine) to 24.0 ps
+       (lbo_time_ref) unit by unit (make pnr-unit) and 6.8 ps on the whole
+       block (make pnr). These values must be agreed with the integrator of
+       the decoder chip.
+   * - Thin setup margins at full size
+     - The full build meets 384 MHz by +11.7 ps by the layout estimate and
+       +25 ps with an ideal clock (make synth), against +68.6 ps and +127 ps
+       at release 1.1. The worst paths are the column-store write data in
+       lbo_osd0 and the header compare of the egress, both unchanged since
+       1.1. The tightest unit alone is lbo_ingress (+4.7 ps by the layout
+       estimate, make synth-unit), on its path from i_time_step to the
+       rejection record, which 1.2 did not change. Runs on the 1.2 RTL while
+       it was being integrated gave +1.1 ps to +78.6 ps by the layout
+       estimate, and one of them, before the sweep's group minimum was
+       reworked, gave -23 ps with an ideal clock in lbo_osd_cs.
    * - Layout of the whole block
      - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
        routes and meets setup and hold at both corners after extraction. The

@@ -292,6 +292,18 @@ long_frames          small, layout    frames of 1 to SYN_BEATS_MAX +
                                       disabled and to a bank that is not valid,
                                       frames to an ERASE bank 1 to 4 beats past
                                       their last, each followed by a map frame
+mem_sched_upset      small, layout    single and double flips of a stored
+                                      schedule bit through the RAM model, acting
+                                      at check passes 1 and 2, at variable
+                                      passes 0 and 1, one cycle after a read, and
+                                      at C_0 of the next job
+pair_first_column    small            weight-2 pairs on the first non-pivot
+                                      column, with more than 16 non-pivot columns
+param_alpha_range    small            PARAM words with alpha 17, 24 and 31, each
+                                      refused, then a decode on the bank as loaded
+alpha_late_passes    small            32 iterations with the top ALPHA word
+                                      rewritten each round, cut off at check pass
+                                      I and decoded in full
 ==================== ================ =============================================
 
 Unit tests
@@ -1057,15 +1069,15 @@ because the arm is a ``return``. The waiver file gives the reason for each.
 Results
 ~~~~~~~
 
-Measured by tools/coverage.sh, the script of ``make coverage``, with 2 jobs
-on the small build of the release 1.2 RTL, over the 106 small-build
-top-level tests and the 5 small-build unit tests, all passing in Verilator,
-with 55 points excluded. The run took 290 s on a shared machine.
+Measured by tools/coverage.sh, the script of ``make coverage``, in the
+``make ci`` run of a clean clone of the release 1.2 tree on 8 cores, over the
+106 small-build top-level tests and the 5 small-build unit tests, all passing
+in Verilator, with 52 points excluded.
 
 ========================== ================== ==================
 file                       lines              branches
 ========================== ================== ==================
-28 files under rtl/        2142/2142, 100 %   690/690, 100 %
+28 files under rtl/        2149/2149, 100 %   692/692, 100 %
 ========================== ================== ==================
 
 Every one of the 61 cover points of lbo_tb_cover.sv is hit, the 14 points of

@@ -1,6 +1,6 @@
 # Lempa-BPOSD
 
-Release 1.1. The VERSION register reads 1.1.
+Release 1.2. The VERSION register reads 1.2.
 
 Lempa-BPOSD is a real-time syndrome decoder for one CSS sector of a quantum
 LDPC code, in SystemVerilog. It runs normalized min-sum belief propagation,
@@ -49,6 +49,14 @@ syndrome's capture time plus a programmed latency D.
   still leaves on its exact cycle with its best clean result and header bit 21
   set. Errors are counted once per job and RAM, captured and recorded, and a
   register injects one- or two-bit errors into the next stored write for test.
+- A per-job erasure map: on a bank with ERASE set, each frame carries one bit
+  per column after its syndrome, and an erased column takes the bank's
+  ERASE_LLR as its prior in BP, in the iteration-0 hard decision and in every
+  OSD cost. A map of all zeros decodes as a plain bank.
+- A per-iteration scaling schedule: on a bank with ASCHED set, variable pass k
+  scales its messages by entry k of a 32-entry ALPHA table, and the next check
+  pass subtracts exactly the message that was sent. With both features off a
+  bank decodes as in release 1.1.
 
 The specification is in `doc/specification.rst`, the ports, registers and
 table formats in `doc/interface.rst`, the unit contracts in
@@ -74,9 +82,10 @@ with a slot for each core (`JOBS`, which defaults to `nproc`), and every test,
 build, proof and mutant row takes a slot of its own, so a step that is ending
 leaves its cores to the others. The logical-failure runs take no slots and go
 one at a time on the slot of their target. A failing step still fails
-`make ci`, after every other step has finished and printed its verdict. At
-release 1.1, with the targets run one after the other, a clean clone passed
-`.ci/run` in 26 minutes 53 seconds on 8 cores.
+`make ci`, after every other step has finished and printed its verdict. A
+clean clone of the release 1.2 tree passed `.ci/run` in 8 minutes 8 seconds
+on 8 cores, package installs included (26 minutes 53 seconds at release 1.1,
+with the targets run one after the other).
 
 Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
@@ -100,20 +109,20 @@ row. The build is named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles over 1,600 packets in 126 top-level tests on the small, layout and full builds, with and without injected RAM errors | `make test` |
-| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds | `make test` (unit bp) |
-| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,555 cycles on qc256 (K = 257); the specification's formula gives 2,586 at K = 512 | `make test` (full_latency) |
-| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds | `make test` (rate_2048) |
-| logical failures, 20,000 code-capacity samples per code, p = 0.05 | within 10 % of double precision | missed on the full-build qc256 code: 3,982 fixed against 4,535 double (ratio 0.878, see known issues); the other runs give 0.948 to 1.046. Eight runs over seven codes, because qc32_flat repeats qc32 when every column gets the prior of p = 0.05 | `make lfr` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,142), 100 % of branches (690), every cover point hit, over 111 small-build tests | `make coverage` |
-| mutants | 30 rows, at most two waived | 36 rows run: 32 killed by their tests, 4 proved equivalent by eqy (M10, M30, M33, M37), none waived | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | eight bounded proofs pass: on the job path release and ownership to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, and all seven covers; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof | `make formal` |
-| mixed disturbances with error injection, small build, 200 seeds | every seed passes | 200 of 200 passed, all 56 event and phase bins hit, 4,000 injections (795 headers with the memory flag), release error 0 | `make test-mixed SEEDS=200` |
-| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,346,821 cells): +68.6 ps by the layout estimate, +127 ps with an ideal clock | `make synth` |
-| full-build timing of each unit alone, 40 % port budgets | no negative slack | all twelve units met; tightest lbo_job_seq +13.7 ps and lbo_osd_engine +30.8 ps by the layout estimate | `make synth-unit` |
-| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 295,988 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 127,329 um²; 307,467 nets routed with none open and no router DRC violation; worst setup slack +201.8 ps (WC) and +800.4 ps (BC), worst hold slack +36.7 ps (WC) and +8.4 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 119 s, layout 783 s and equivalence 198 s on 4 cores. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
-| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 143,014 cells) routed with no open net and no router DRC violation; worst setup slack +31.4 ps (WC, lbo_osd_engine), worst hold slack +8.5 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=4` |
-| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 172,543 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
+| release error over every decode | 0 cycles | 0 cycles over 2,002 packets in 158 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules and injected RAM errors | `make test` |
+| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules and erasure maps among the cases | `make test` (unit bp) |
+| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,555 cycles on qc256 (K = 257), and 2,555 cycles from the last erasure beat with a map on every frame (2,580 from capture); the specification's formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase) |
+| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds, without and with a map on every frame | `make test` (rate_2048, rate_2048_erase) |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | 28 of 32 runs within the band (ratios 0.904 to 1.046); missed on qc256 with flat p = 0.05 (0.878), qc256 with the erasure map (0.876), qc64 with the map (0.895) and qc64 with the map and the scaling schedule (0.878), see known issues. Four runs per case folder: code-capacity at p = 0.05, erasure samples (p = 0.03, p_e = 0.15) with the map, with the map and alpha_k = min(16, 8 + k), and with the map withheld; on every code the map lowers the failure count (qc256: 7,355 against 14,963) | `make lfr` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,149), 100 % of branches (692), all 61 cover points hit, over 111 small-build tests | `make coverage` |
+| mutants | 30 rows, at most two waived | 52 rows run: 47 killed by their tests, 4 proved equivalent by eqy (M10, M30, M33, M37), 1 waived (M47) | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof | `make formal` |
+| mixed disturbances with error injection, erasure maps and schedules, small build, 200 seeds | every seed passes | 200 of 200 passed, all 70 event and phase bins hit, 4,810 packets, 903 erasure frames, 1,362 switches between a plain bank and an erasure or schedule bank, 4,000 injections (917 headers with the memory flag), release error 0 | `make test-mixed SEEDS=200` |
+| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,362,674 cells): +11.7 ps by the layout estimate, +25 ps with an ideal clock | `make synth` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | fifteen units met by the layout estimate, tightest lbo_ingress +4.7 ps, lbo_job_seq +16.0 ps and lbo_osd_engine +24.8 ps; with an ideal clock lbo_osd0 alone misses by 69 ps on its input budget, as at release 1.1 (see known issues) | `make synth-unit` |
+| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 300,086 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 128,468 um²; 311,590 nets routed with none open and no router DRC violation; worst setup slack +201.6 ps (WC) and +811.2 ps (BC), worst hold slack +41.6 ps (WC) and +6.8 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 39 s, layout 361 s and equivalence 101 s on 4 threads. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
+| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 138,435 cells) routed with no open net and no router DRC violation; worst setup slack +38.3 ps (WC, lbo_code_store), worst hold slack +8.5 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=4` |
+| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 174,742 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
 ## Known issues
 
