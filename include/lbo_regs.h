@@ -139,6 +139,28 @@
 #define LBO_MEM_INJECT_BIT1_SHIFT  18
 #define LBO_MEM_INJECT_TWO         0x02000000u
 
+/* TABLE PORT, BYTE OFFSETS WITHIN A BANK (ADDRESS BIT 16 SELECTS THE BANK) */
+#define LBO_TBL_BANK(bank)         ((unsigned)(bank) << 16)
+#define LBO_TBL_PARAM              0x0000u
+#define LBO_TBL_PARAM2             0x0008u
+#define LBO_TBL_PRIOR              0x1000u
+#define LBO_TBL_ADJ                0x2000u
+#define LBO_TBL_SCHED              0x3000u
+#define LBO_TBL_DENSE              0x4000u
+#define LBO_TBL_ALPHA              0x8000u
+
+/* PARAM2, 64-BIT TABLE WORD */
+#define LBO_PARAM2_ERASE           0x0000000000000001ull
+#define LBO_PARAM2_ASCHED          0x0000000000000002ull
+#define LBO_PARAM2_ERASE_LLR_MASK  0x000000000000FF00ull
+#define LBO_PARAM2_ERASE_LLR_SHIFT 8
+
+/* ALPHA, FOUR 64-BIT TABLE WORDS, ONE BYTE PER ITERATION */
+#define LBO_ALPHA_WORDS            4u
+#define LBO_ALPHA_MAX              16u
+#define LBO_ALPHA_SHIFT(k)         (8u * ((k) % 8u))
+#define LBO_ALPHA_WORD(k)          ((k) / 8u)
+
 /* RAM CODES */
 #define LBO_RAM_SCHED              0u
 #define LBO_RAM_DENSE              1u
