@@ -18,7 +18,8 @@ i_time_base           in    64     time base, +1 per cycle
 i_syn_tvalid          in    1      syndrome stream
 o_syn_tready          out   1      high except around reset
 i_syn_tdata           in    64     header: capture time; then syndrome bits
-i_syn_tuser           in    16     header: job ID; ignored on syndrome beats
+i_syn_tuser           in    18     header: job ID and frame kind; ignored on
+                                   the other beats
 i_syn_tlast           in    1      last beat of a frame
 o_cor_tvalid          out   1      correction stream
 i_cor_tready          in    1      must be high whenever a beat is offered
@@ -38,23 +39,35 @@ has AW (AWID, AWADDR, AWLEN, AWSIZE, AWBURST), W (WDATA, WSTRB, WLAST) and B
 Syndrome frames
 ---------------
 
-A frame is one header beat and ``SB = ceil(M/64)`` syndrome beats of the
-bound bank. When the bound bank has ERASE set, ``EB = ceil(N/64)`` erasure
-beats follow the syndrome beats, and TLAST is on the last of them.
+A frame is one header beat and SB syndrome beats of the bound bank, with
+``SB = ceil(M/64)`` for a hard bank and ``SB = ceil(M/8)`` for a bank with
+SOFT set. When the bound bank has ERASE set, ``EB = ceil(N/64)`` erasure beats
+follow the syndrome beats, and TLAST is on the last of them.
 
 =============== ============================ ================================
 beat            TDATA                        TUSER
 =============== ============================ ================================
-0               capture time T_c             job ID
-1 .. SB         check 64(b-1)+i on bit i     ignored
+0               capture time T_c             [15:0] job ID, [16] SOFT_FRAME,
+                                             [17] MAP_FRAME
+1 .. SB, hard   check 64(b-1)+i on bit i     ignored
+1 .. SB, soft   check 8(b-1)+k in byte k     ignored
+                (bits 8k+7:8k), a signed
+                readout value v
 SB+1 .. SB+EB   column 64(b-SB-1)+i on bit   ignored
                 i, 1 when erased
 =============== ============================ ================================
 
-Bits of checks at or above M and of columns at or above N are ignored. The
-length of a frame follows the bank it is bound to, so a frame with a map sent
-to a bank with ERASE clear, or one without a map sent to a bank with ERASE
-set, has TLAST in the wrong place and is rejected as a framing error. The
+Checks at or above M and columns at or above N are ignored. A soft value v is
+an 8-bit two's complement LLR in the units of the priors. Its sign is the
+syndrome bit (1 when v < 0) and ``min(|v|, 63)`` its reliability, as the
+specification gives.
+
+The length of a frame follows the bank it is bound to. SOFT_FRAME and
+MAP_FRAME state the kind of the frame, and a frame whose SOFT_FRAME differs
+from the bound bank's SOFT, or whose MAP_FRAME differs from its ERASE, is
+rejected as a framing error even when its length is right. The length alone
+cannot tell the kinds apart: ``ceil(M/8) = ceil(M/64)`` for M up to 8, and a
+hard frame with a map can be as long as a soft frame without one. The
 admission rules and reason codes are in the specification.
 
 Correction packets
@@ -62,22 +75,31 @@ Correction packets
 
 A packet is a header beat in the cycle whose expected time (see the
 specification) is R, which is the cycle the time base equals R, then
-``NB = ceil(N/64)`` data beats on consecutive cycles. TUSER carries the beat
-index (0 for the header, 1 to NB for data) and TLAST is on beat NB. Data beat b
-carries column 64(b-1)+i on bit i, and bits of columns at or above N are 0.
+``NB = ceil(N/64)`` data beats on consecutive cycles. A job bound to a bank
+with SOFT set adds ``FB = ceil(M/64)`` flip beats after the data beats, so a
+packet has ``PB = NB + FB`` beats after its header (FB = 0 for a hard bank).
+TUSER carries the beat index (0 for the header, 1 to PB after it) and TLAST is
+on beat PB. Data beat b carries column 64(b-1)+i on bit i, and bits of columns
+at or above N are 0. Flip beat NB + b carries the flip of check 64(b-1)+i on
+bit i, 1 where the block judged the measurement wrong, and bits of checks at
+or above M are 0.
 
 ========= ====== ==========================================================
 bits      field  meaning
 ========= ====== ==========================================================
 15:0      job    job ID of the frame
-19:16     status status code of the specification
-20        bank   bank the job was bound to
-21        mem    an uncorrectable RAM error stopped part of the job's work
-27:22     iter   iterations
-37:28     rank   rank
-47:38     scored candidates scored
+18:16     status status code of the specification
+19        bank   bank the job was bound to
+20        mem    an uncorrectable RAM error stopped part of the job's work
+26:21     iter   iterations
+35:27     rank   rank
+47:36     scored candidates scored, 0 to 2,517
 63:48     time   bits 15:0 of the capture time
 ========= ====== ==========================================================
+
+This layout holds for every bank from release 1.3. Releases 1.0 to 1.2 had a
+4-bit status at 19:16, bank at 20, mem at 21, iter at 27:22, a 10-bit rank at
+37:28 and a 10-bit scored at 47:38.
 
 **Departure from AXI4-Stream.** Every beat is presented for exactly one cycle,
 whatever TREADY is, so that a correction is never late. A beat offered while
@@ -160,8 +182,8 @@ offset  name            type reset    fields
 0x0F0   MEM_INJECT      RW   0        [0] ARM, [1] DONE (RO), [3:2] RAM,
                                       [4] BANK, [10:5] CHUNK, [17:11] BIT0,
                                       [24:18] BIT1, [25] TWO
-0x0FC   VERSION         RO   00010002 [15:0] MINOR, [31:16] MAJOR, release
-                                      1.2
+0x0FC   VERSION         RO   00010003 [15:0] MINOR, [31:16] MAJOR, release
+                                      1.3
 ======= =============== ==== ======== =========================================
 
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.
@@ -231,7 +253,7 @@ whole units.
 ========= ============ =========================== ====================
 offset    table        words                       unit (words)
 ========= ============ =========================== ====================
-0x0000    PARAM        2 (PARAM, PARAM2)           1
+0x0000    PARAM        3 (PARAM, PARAM2, PARAM3)   1
 0x1000    PRIOR        N_MAX / 8                   1
 0x2000    ADJ          N_MAX                       8
 0x3000    SCHED        12 x SCHED_SLOT_WORDS       4
@@ -297,6 +319,26 @@ bits     field      meaning
 
 Reset clears PARAM2 in both banks, and software that never writes it gets the
 decoding of release 1.1.
+
+PARAM3
+~~~~~~
+
+Word 2 of the PARAM table (offset 0x0010) holds the fields of release 1.3.
+Bits outside the fields are ignored, so software written for release 1.2,
+which never writes this word, turns neither feature on.
+
+======== ========== ======================================================
+bits     field      meaning
+======== ========== ======================================================
+0        SOFT       frames carry one soft byte per check, and packets carry
+                    flip beats
+1        OSD_E      the exhaustive sweep of order ORDER replaces OSD-CS
+10:8     ORDER      order w of the exhaustive sweep, 0 to 4
+======== ========== ======================================================
+
+A PARAM3 word with ORDER above 4 is not written and gets SLVERR, like a PARAM
+word out of range, and the bank keeps its PARAM3. ORDER is ignored while OSD_E
+is clear. Reset clears PARAM3 in both banks.
 
 ALPHA
 ~~~~~
@@ -415,8 +457,8 @@ two injected RAM writes in one cycle      cannot meet, the table port and the
                                           RAM
 capture clear and an event in one cycle   the event is captured
 memory records of both slots in one cycle both enter, slot 0 first
-PARAM or PARAM2 write while a frame bound only to a frame bound to the old
-to the bank is in the ingress             bank of a retired switch, which is
+PARAM, PARAM2 or PARAM3 write while a     only to a frame bound to the old
+frame bound to the bank is in the ingress bank of a retired switch, which is
                                           unlocked. Such a frame is late, and
                                           a write that changes its length can
                                           make its reason framing (3) instead

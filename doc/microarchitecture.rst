@@ -363,6 +363,73 @@ map bit and its bank's ERASE and ERASE_LLR through them.
   ``i_prior[idx]``, so every soft weight downstream is the effective prior and
   the load takes N_MAX + 5 cycles as before.
 
+Soft syndromes and exhaustive sweep
+-----------------------------------
+
+Release 1.3 adds no RAM. mu, s and the flips are flops beside the syndrome,
+and the exhaustive sweep reads only the lambda buffer. PARAM3
+(``lbo_pkg::bank_param3_t``) reaches every unit that needs it from the code
+store, like PARAM2.
+
+================= ==========================================================
+unit              change
+================= ==========================================================
+lbo_tbl_axi       PARAM word 2 (PARAM3), refused with ORDER above 4
+lbo_code_store    o_bank_param3 per bank, cleared by reset, visible at all
+                  times
+lbo_ingress       the kind bits of the header, SB of a soft bank, the soft
+                  bytes turned into s and mu, the packet length PB of the
+                  bound bank for the collision rule
+lbo_job_seq,      s, mu, the flips and the soft bit per slot, the flips
+lbo_slot_rec      written with the hard decision, s xor flips to the OSD
+                  engine, four flipped columns in the record
+lbo_bp_engine,    mu at the state start, the flip at the end of each check
+lbo_cnp           pass, convergence with the flip
+lbo_osd_engine,   the exhaustive sweep beside OSD-CS, four flipped columns,
+lbo_osd_cs        a 12-bit scored count
+lbo_egress        flip beats, PB, the H.e check against s with the flips,
+                  the 1.3 header layout
+lbo_regs          VERSION 1.3
+================= ==========================================================
+
+Port contracts:
+
+* The header TUSER is ``SYN_USER_W`` (18) bits wide, with the kind bits at
+  ``SYN_KIND_SOFT`` and ``SYN_KIND_MAP``.
+* lbo_ingress gives o_adm_mu (``M_MAX`` x ``MU_W``) and o_adm_soft with
+  o_adm_valid. o_adm_syndrome is s for a soft frame. o_adm_mu is 63 on every
+  check of a hard frame and on checks at or above M, and o_adm_syndrome bits
+  at or above M are 0 as before. It takes i_bank_param3.
+* lbo_job_seq keeps mu and the flips per slot and drives o_bp_mu, the mu of
+  the slot that holds the BP engine, stable from the engine's i_start until
+  the engine is free, like o_bp_syndrome. It takes i_bp_flips with i_bp_hd_wr
+  and writes them into the record with the hard decision, under the same tag
+  and cutoff rule. The record's flips are cleared at admission.
+  o_osd_syndrome is the record's syndrome xor its flips, so the OSD engine
+  sees s' and needs no change for soft jobs. The record's soft bit is the
+  bound bank's SOFT, copied at admission.
+* lbo_bp_engine takes i_mu and i_param3 for the whole job and gives o_flips,
+  ``f_(k+1)``, with o_hd_wr at V_k. o_flips bits at or above M are 0. A hard
+  job (SOFT clear) gets mu = 63 from the ingress, so a lane can run the soft
+  rule for every job and never flips it, but the lanes gate the flip with SOFT
+  as well. Each lane keeps the flip of its last check pass for the next
+  convergence decision, and clears it at i_start.
+* lbo_osd_engine takes i_param3, sampled at i_start. o_best_flip_valid and
+  o_best_flip_col carry ``FLIPS_MAX`` (4) columns, and o_best_scored
+  ``SCORED_W`` (12) bits. For an empty exhaustive sweep o_best_wr,
+  o_best_complete and o_done come at E0 + 13 with OSD-0 and scored 1, and the
+  engine is free from E0 + 14.
+* lbo_egress takes the flips and the soft bit from the record, sends FB flip
+  beats after the data beats, and checks each row's parity xor its flip
+  against s. The gather sets every valid flipped column of the four.
+
+The exhaustive sweep follows the OSD-CS pipeline: group x is issued in the
+cycle OSD-CS would issue it and merged at ``E0 + 13 + x``. Its lanes take
+their index sets from a table of the colexicographic lists over 16, fixed at
+elaboration, and select up to four lambda-buffer columns, whose XOR is the
+mask of the masked sum. The extra XOR level uses the cycles that an OSD-CS
+weight-1 group spends on its column-store read.
+
 Memory protection
 -----------------
 

@@ -4,8 +4,10 @@ Lempa-BPOSD specification
 The block decodes one CSS sector of a quantum LDPC code. A syndrome frame
 arrives with a job ID and a 64-bit capture time, the block runs normalized
 min-sum belief propagation (BP) on it, and when BP does not converge it sorts
-the posteriors, eliminates over GF(2) and sweeps the order-2 combination
-candidates (OSD-CS). The correction leaves in the cycle in which the time base
+the posteriors, eliminates over GF(2) and sweeps a list of candidates, either
+the order-2 combination candidates (OSD-CS) or an exhaustive search of order
+w. A bank can also take soft syndromes, one readout byte per check, and then
+decodes measurement errors jointly with data errors. The correction leaves in the cycle in which the time base
 equals the capture time plus the programmed latency D. This document fixes the
 algorithm bit for bit and the cycle of every phase. Ports, registers and table
 formats are in the interface document.
@@ -24,8 +26,10 @@ A code loaded into a bank has N columns and M checks with 1 <= N <= N_MAX and
 1 <= M <= M_MAX. Row weight is at most 12 and column weight at most 6. Every
 formula below uses the bound bank's N, M, schedule length L (1 to 12),
 iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths),
-lambda (0 to 16), and the fields ERASE, ERASE_LLR and ASCHED of its second
-parameter word (see Erasure map and Scaling schedule).
+lambda (0 to 16), the fields ERASE, ERASE_LLR and ASCHED of its second
+parameter word (see Erasure map and Scaling schedule), and the fields SOFT,
+OSD_E and ORDER (0 to 4) of its third (see Soft syndromes and Exhaustive
+sweep).
 
 Numbers
 -------
@@ -89,9 +93,10 @@ For k = 0, 1, ..., I:
    other edges. ``min1`` and ``min2`` start at 63, so a check with one edge has
    min2 = 63 and a check with no edge has min1 = min2 = 63. In the same pass
    each check computes the parity of the hard decisions of ``P`` over V(i).
-2. Convergence. If every check's parity equals its syndrome bit, BP has
-   converged after k iterations, and the result is the hard decision of P
-   (for k = 0, the hard decision of ep).
+2. Convergence. If every check's parity, XOR its flip ``f_k[i]``, equals its
+   syndrome bit, BP has converged after k iterations, and the result is the
+   hard decision of P (for k = 0, the hard decision of ep) with the flips
+   ``f_k``. A hard job has ``f_k = 0`` for every k (see Soft syndromes).
 3. If k = I, BP ends unconverged with posteriors P.
 4. Variable pass k. Every check sends
    ``m[i][j] = (-1)^(sgn[i] xor (q[i][j] < 0)) x floor(alpha_k x mag / 16)``
@@ -112,6 +117,43 @@ message. The result does not depend on the order of edges within the schedule.
 
 The syndrome ``s`` is the frame's syndrome, rows 0 to M - 1.
 
+Soft syndromes
+--------------
+
+A bank with SOFT set takes one signed byte ``v[i]`` per check instead of a
+syndrome bit. Its syndrome bit is the sign, ``s[i] = 1`` when ``v[i] < 0``, and
+its reliability is ``mu[i] = min(|v[i]|, 63)`` with ``|-128|`` taken as 128. A
+job keeps only s and mu. Each check's measurement is treated as one more
+variable node of degree one, the syndrome node of check i, joined only to
+check i and with prior ``mu[i]``.
+
+* In every check pass of a soft job, check i starts its state with
+  ``min1 = mu[i]``, ``idx`` the syndrome node and ``min2 = 63``, instead of
+  ``min1 = min2 = 63``. The syndrome node adds no sign, because mu is never
+  negative, and it comes before every edge in the tie rule for idx. The
+  messages to the data columns then follow the rules above exactly. A check
+  with ``mu = 0`` sends only zero messages, and one with ``mu = 63`` behaves as
+  a hard check.
+* At the end of check pass k the message to the syndrome node is
+  ``m_s[i] = (-1)^sgn[i] x floor(alpha_k x mag / 16)``, with ``mag = min2``
+  when idx is the syndrome node and ``min1`` otherwise, and its posterior is
+  ``F[i] = mu[i] + m_s[i]``. The flip of check i for iteration k + 1 is
+  ``f_(k+1)[i] = 1`` when ``F[i] < 0``. Iteration 0 has ``f_0 = 0``.
+* Check pass k decides convergence with ``f_k``, so the flips pair with the
+  data hard decision of the same iteration. Variable pass k gives the data
+  result of iteration k + 1, and check pass k gives its flips. Check pass I
+  gives no flips.
+* ``alpha_k`` is the scaling of variable pass k, so with ASCHED set a flip of
+  iteration k + 1 uses entry k of the ALPHA table. Check pass I uses none.
+
+A hard job is a job on a bank with SOFT clear. It has ``mu[i] = 63`` and
+``f_k = 0`` for every check and iteration, and decodes bit-exactly as in
+release 1.2. The flips of checks at or above M are 0. mu, s and f are kept in
+flops like the syndrome and have no protection.
+
+The corrected syndrome of a job is ``s' = s xor f``, with f the flips that
+go with its result.
+
 Reliability sort
 ----------------
 
@@ -123,6 +165,11 @@ reliable columns come first because a negative posterior favours an error.
 
 Elimination and OSD-0
 ---------------------
+
+OSD takes the corrected syndrome ``s' = s xor f_I``, with ``f_I`` the flips of
+iteration I, whose posteriors it sorts. Everything in this section and the
+next takes s' where it says s, including the inconsistent case, and the flips
+of an OSD result are ``f_I``. For a hard job s' = s.
 
 Let ``h[c]`` be column c of H (rows 0 to M - 1). Going through ``k = 0 .. N-1``,
 sorted column ``perm[k]`` is a pivot column when ``h[perm[k]]`` is not in the
@@ -140,29 +187,38 @@ them in sorted order ``u[0] .. u[K-1]`` with ``K = N - r``.
 
 The choice of pivot row inside the hardware changes none of these results.
 
-Order-2 candidate sweep
------------------------
+Candidate sweep
+---------------
 
-Let ``lambda' = min(lambda, K)``. The candidates, in their fixed order, are:
+A bank sweeps with OSD-CS when OSD_E is clear and with the exhaustive sweep
+of order ``w = ORDER`` when OSD_E is set. Both start from OSD-0 and take
+``lambda' = min(lambda, K)``. A candidate with flip set F (a set of non-pivot
+columns) has the error vector ``e0 xor (sum over F of (e_u + sum of e_c over
+A(u)))``, where ``e_c`` is the unit vector of column c, which again satisfies
+``H e = s``. Its cost is the sum of ``ep[j]`` over its set bits, so a negative
+prior lowers the cost, and with ERASE_LLR = 0 an erased column costs nothing.
+The winner has the lowest cost, and among equal costs the earliest candidate.
+
+The sweep scores eight candidates per cycle in groups. OSD-0 is the best
+candidate before the first group. After each group the best candidate becomes
+the lowest-cost candidate of the group (earliest on a tie) if its cost is
+strictly below the current best. The number of candidates scored after group
+x is 1 plus the non-empty entries of groups 0 to x. After the last group the
+best candidate is the winner. The group order below matters to the result of
+a cut-off sweep. The inconsistent case has no sweep.
+
+OSD-CS
+~~~~~~
+
+The candidates, in their fixed order, are:
 
 1. Candidate 0, OSD-0 itself.
 2. For a = 0 .. K-1, candidate 1 + a flips ``u[a]``.
 3. For every pair a < b < lambda' in lexicographic order, the next candidate
    flips ``u[a]`` and ``u[b]``.
 
-The candidate count is ``C = 1 + K + lambda' (lambda' - 1) / 2``. A candidate
-with flip set F has the error vector ``e0 xor (sum over F of (e_u + sum of e_c
-over A(u)))``, where ``e_c`` is the unit vector of column c, which again
-satisfies ``H e = s``. Its cost is the sum of ``ep[j]`` over its set bits, so a
-negative prior lowers the cost, and with ERASE_LLR = 0 an erased column costs
-nothing. The winner has the lowest cost, and among equal
-costs the earliest candidate.
-
-Hardware order of the sweep
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The sweep scores eight candidates per cycle in groups, and the order matters to
-the result of a cut-off sweep:
+The candidate count is ``C = 1 + K + lambda' (lambda' - 1) / 2``. The
+groups are:
 
 * Weight-1 groups ``x = 0 .. ceil(K/8) - 1`` hold ``u[8x] .. u[8x+7]`` (slots
   past K are empty).
@@ -171,14 +227,29 @@ the result of a cut-off sweep:
   ``b >= lambda'`` is empty. Note that the weight-2 groups are always 15, for
   every lambda.
 
-``G = ceil(K/8) + 15`` groups in all. OSD-0 is the best candidate before the
-first group. After each group the best candidate becomes the lowest-cost
-candidate of the group (earliest on a tie) if its cost is strictly below the
-current best. The number of candidates scored after group x is 1 plus the
-non-empty entries of groups 0 to x. After the last group the best candidate is
-the winner defined above.
+``G = ceil(K/8) + 15`` groups in all.
 
-The inconsistent case has no sweep.
+Exhaustive sweep
+~~~~~~~~~~~~~~~~
+
+The candidates are OSD-0 and then every set of 1 to w columns among
+``u[0] .. u[lambda'-1]``, by weight and, within a weight, in colexicographic
+order. Let ``L_k`` be the list of the ``C(16, k)`` sets of k indices from 0 to
+15 in colexicographic order: set ``{a_1 < .. < a_k}`` comes before
+``{b_1 < .. < b_k}`` when, at the highest position where they differ,
+``a_j < b_j``. Entry t of ``L_k`` is the set whose rank in that order is t,
+so ``L_2`` starts {0,1}, {0,2}, {1,2}, {0,3}. The sets inside the first
+lambda' indices are exactly the first ``n_k = C(lambda', k)`` entries of
+``L_k``. The candidate count is ``1 + n_1 + .. + n_w``, at most 2,517 (lambda'
+16, w 4).
+
+* For k = 1 to w in turn, ``g_k = ceil(n_k / 8)`` groups of weight k. Group y
+  of weight k holds entries ``8y .. 8y+7`` of ``L_k``, and an entry at or above
+  ``n_k`` is empty. Entry ``{a_1, .., a_k}`` flips ``u[a_1] .. u[a_k]``.
+* ``G = g_1 + .. + g_w`` groups in all, at most 315 (2 + 15 + 70 + 228).
+
+An empty sweep has G = 0, which happens with ORDER 0 or lambda' = 0. It has no
+groups, and the best candidate OSD-0 is the winner (see OSD timing).
 
 Correction
 ----------
@@ -190,6 +261,12 @@ The correction vector has one bit per column in original column order:
 * BP hard decision and OSD inconsistent: the hard decision of the last
   completed iteration, or of ep if no variable pass completed.
 
+The flips sent with a soft job's correction are those of the same result:
+``f_k`` for BP converged at check pass k, ``f_I`` for the OSD statuses and
+OSD inconsistent, and for BP hard decision the flips of the last completed
+iteration (``f_(k+1)`` after variable pass k), or 0 if no variable pass
+completed.
+
 Status codes
 ------------
 
@@ -197,8 +274,9 @@ Status codes
 code name                released with
 ==== =================== ===================================================
 0    BP converged        the hard decision satisfied the syndrome
-1    OSD-CS complete     every group of the sweep was merged
-2    OSD-CS partial      at least one group, not all, was merged
+1    sweep complete      every group of the sweep was merged, or the sweep
+                         was empty
+2    sweep partial       at least one group, not all, was merged
 3    OSD-0               OSD-0 was ready, no group merged
 4    BP hard decision    OSD-0 not ready
 5    OSD inconsistent    s is not in the column space of H
@@ -211,8 +289,8 @@ job's work (see Memory protection):
 * iterations: k for BP converged, the number of completed variable passes for
   BP hard decision, and I for statuses 1, 2, 3 and 5.
 * rank: r for statuses 1, 2, 3 and 5, else 0.
-* scored: 1 for OSD-0, 1 plus the non-empty entries merged for statuses 1 and
-  2, else 0.
+* scored: 1 for OSD-0 and for an empty sweep, 1 plus the non-empty entries
+  merged for statuses 1 and 2, else 0. It is at most 2,517.
 
 Time and jobs
 -------------
@@ -237,11 +315,15 @@ the time base has that value.
 Admission
 ~~~~~~~~~
 
-A frame is a header beat followed by ``SB = ceil(M/64)`` syndrome beats and,
-when the bound bank has ERASE set, ``EB = ceil(N/64)`` erasure beats (EB = 0
-otherwise). The bank of the frame is bound from its capture time T_c at the
+A frame is a header beat followed by SB syndrome beats and, when the bound
+bank has ERASE set, ``EB = ceil(N/64)`` erasure beats (EB = 0 otherwise).
+``SB = ceil(M/64)`` for a hard bank and ``SB = ceil(M/8)`` for a bank with
+SOFT set. The bank of the frame is bound from its capture time T_c at the
 header beat (see Bank switch), so its length is known before the first
-syndrome beat. Its decision beat is the first beat that carries TLAST or, for
+syndrome beat. The header beat also carries the frame's kind, two bits that
+say whether it is soft and whether it carries a map. The kind of a frame
+matches its bank when the soft bit equals the bank's SOFT and the map bit
+equals its ERASE. Its decision beat is the first beat that carries TLAST or, for
 a frame bound to a valid bank while enabled, the expected last beat (beat
 ``SB + EB`` after the header), whichever comes first. Let T_L be the time of the decision beat. Beats
 after the decision beat up to and including the next TLAST belong to the same
@@ -256,14 +338,16 @@ code reason        fails when
 1    disabled      the block is disabled
 2    bank invalid  the bound bank is not valid
 3    framing       TLAST is on the header or on a beat before the expected
-                   last beat, or is missing from the expected last beat
+                   last beat, or is missing from the expected last beat, or
+                   the frame's kind does not match its bound bank
 4    future        T_c > T_L
 5    busy          both slots are busy in the admission cycle
 6    late          R < T_L + 16, or a completed bank switch has a boundary B
                    and T_c < B, or the cycle after the decision beat is a
                    discontinuity
-7    collision     R < R_prev + 1 + ceil(N_prev / 64), where R_prev and N_prev
-                   belong to the previous admitted job
+7    collision     R < R_prev + 1 + PB_prev, where R_prev and PB_prev, the
+                   data and flip beats of its packet, belong to the previous
+                   admitted job
 ==== ============= ===========================================================
 
 The admission cycle is the second cycle after the decision beat, ``A = T_L + 2``. A rejection writes an error record
@@ -303,9 +387,11 @@ load N_MAX + 5, elimination N + 4, OSD-0 16). At E0 the record takes status
 OSD-0 with the rank, or OSD inconsistent. In the inconsistent case the OSD
 engine is free from E0 + 1.
 
-Sweep group x is merged at ``E0 + 13 + x``. The first merge sets status OSD-CS
-partial, and the last (x = G - 1) sets OSD-CS complete. The OSD engine is free
-from ``E0 + 13 + G``.
+Sweep group x is merged at ``E0 + 13 + x``, in both modes. The first merge
+sets status sweep partial, and the last (x = G - 1) sets sweep complete. The
+OSD engine is free from ``E0 + 13 + G``. An empty sweep (G = 0) completes at
+``E0 + 13`` with status sweep complete and scored 1, and the OSD engine is
+free from ``E0 + 14``.
 
 The load and the sweep each include the cycle of the RAM read decode (see
 Memory protection).
@@ -320,7 +406,10 @@ held by the job is free from c + 1. The job is released with the record as it
 stands after cycle c - 1.
 
 The header beat is on the correction port in the cycle whose expected time is
-R, and the ``NB = ceil(N/64)`` data beats follow in the NB cycles after it.
+R, and the ``NB = ceil(N/64)`` data beats follow in the NB cycles after it. A
+job bound to a bank with SOFT set then sends ``FB = ceil(M/64)`` flip beats,
+and FB = 0 for a hard bank. The packet has ``PB = NB + FB`` beats after the
+header.
 Each beat is presented for exactly one cycle. Once the header is on the port
 the packet is committed: its data beats and its H.e check go ahead whatever
 the time base does.
@@ -328,9 +417,10 @@ the time base does.
 H.e check and slot release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After release the egress checks H e against s, in release order. With h the
+After release the egress checks H e xor f against s, in release order, with
+f the flips the packet carried (0 for a hard job). With h the
 cycle of the header (the cycle whose expected time is R), the check of a job
-starts at ``Q = max(h + NB + 1, E_prev + 1)``, where E_prev is the end of
+starts at ``Q = max(h + PB + 1, E_prev + 1)``, where E_prev is the end of
 the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 6``. The slot is
 free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
 mismatch under status 4 or 5 is counted as an expected fallback mismatch.
@@ -341,11 +431,14 @@ Budget
 With both engines free, the sweep completes at
 ``T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + 13 + G`` with
 ``BP = I (2L + 16) + L + 8``. At full size with I = 32, L = 12, N = 512 and
-K <= 512 this is T_L + 2,586, so with the cutoff lead of 8 every job completes
-when ``R >= T_L + 2,595``. D = 3,072 leaves 477 cycles for the time between
+K <= 512 this is T_L + 2,586 with OSD-CS (G = 79), so with the cutoff lead of 8
+every job completes when ``R >= T_L + 2,595``. The exhaustive sweep at lambda
+16 and w = 4 has G = 315 and completes at T_L + 2,822, so ``R >= T_L + 2,831``
+suffices. D = 3,072 leaves 477 cycles for the time between
 capture and the decision beat. The erasure beats come before the decision
 beat, so an erasure frame takes EB cycles more of that time (8 at full size)
-and changes no formula from T_L on.
+and changes no formula from T_L on. So do the soft beats of a soft frame (32
+at full size, against 4).
 
 Flush and time-base discontinuity
 ---------------------------------
@@ -566,7 +659,8 @@ of every job on the bank.
 
 The load reads the dense columns in sorted order (perm[0] first), the sweep
 reads column-store word x for group x, and the H.e check reads adjacency words
-in ascending order. Weight-2 groups read no RAM.
+in ascending order. Weight-2 groups read no RAM, and neither does the
+exhaustive sweep.
 
 A CE changes nothing in the decode, because the data is corrected. A UE acts
 as follows:
@@ -589,7 +683,7 @@ column store at  the merge of group x does not     the sweep ends, and the
 group x          happen. The record keeps the      OSD engine is free from
                  best candidate of groups 0 to     the merge cycle plus one
                  x - 1 and its status (OSD-0 when
-                 x = 0, else OSD-CS partial)
+                 x = 0, else sweep partial)
 column adjacency the packet has left. The check    unchanged
                  is void and counts no mismatch
 ================ ================================= ==========================
@@ -673,9 +767,9 @@ the bank valid bits, the pending switch, the memory-error captures and the
 error injection, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid.
 
-The PARAM2 words of both banks are cleared by reset, so ERASE and ASCHED are
-off until software writes them, and software that never writes PARAM2 sees
-the behaviour of release 1.1. The ALPHA tables are kept like the other
+The PARAM2 and PARAM3 words of both banks are cleared by reset, so ERASE,
+ASCHED, SOFT and OSD_E are off until software writes them, and software that
+writes neither sees the decoding of release 1.1. The ALPHA tables are kept like the other
 tables.
 
 Every output port is driven from a flop. The block registers i_rst_n once and

@@ -39,7 +39,7 @@
 
 /* RESET AND LIMIT VALUES */
 #define LBO_ID_VALUE         0x4C424F44u
-#define LBO_VERSION_VALUE    0x00010002u
+#define LBO_VERSION_VALUE    0x00010003u
 #define LBO_DELAY_RESET      3072u
 #define LBO_DELAY_MAX        8191u
 #define LBO_ERR_DEPTH        16u
@@ -143,6 +143,7 @@
 #define LBO_TBL_BANK(bank)         ((unsigned)(bank) << 16)
 #define LBO_TBL_PARAM              0x0000u
 #define LBO_TBL_PARAM2             0x0008u
+#define LBO_TBL_PARAM3             0x0010u
 #define LBO_TBL_PRIOR              0x1000u
 #define LBO_TBL_ADJ                0x2000u
 #define LBO_TBL_SCHED              0x3000u
@@ -154,6 +155,13 @@
 #define LBO_PARAM2_ASCHED          0x0000000000000002ull
 #define LBO_PARAM2_ERASE_LLR_MASK  0x000000000000FF00ull
 #define LBO_PARAM2_ERASE_LLR_SHIFT 8
+
+/* PARAM3, 64-BIT TABLE WORD */
+#define LBO_PARAM3_SOFT            0x0000000000000001ull
+#define LBO_PARAM3_OSD_E           0x0000000000000002ull
+#define LBO_PARAM3_ORDER_MASK      0x0000000000000700ull
+#define LBO_PARAM3_ORDER_SHIFT     8
+#define LBO_PARAM3_ORDER_MAX       4u
 
 /* ALPHA, FOUR 64-BIT TABLE WORDS, ONE BYTE PER ITERATION */
 #define LBO_ALPHA_WORDS            4u
@@ -182,10 +190,31 @@
 #define LBO_REASON_MEM_ADJ         12u
 #define LBO_REASON_MEM_CSTORE      13u
 
+/* SYNDROME HEADER BEAT, TUSER */
+#define LBO_SYN_USER_JOB_MASK      0x0FFFFu
+#define LBO_SYN_USER_SOFT_FRAME    0x10000u
+#define LBO_SYN_USER_MAP_FRAME     0x20000u
+
+/* CORRECTION HEADER BEAT, 64 BITS, LAYOUT OF RELEASE 1.3 */
+#define LBO_COR_JOB_MASK           0x000000000000FFFFull
+#define LBO_COR_JOB_SHIFT          0
+#define LBO_COR_STATUS_MASK        0x0000000000070000ull
+#define LBO_COR_STATUS_SHIFT       16
+#define LBO_COR_BANK               0x0000000000080000ull
+#define LBO_COR_MEM                0x0000000000100000ull
+#define LBO_COR_ITER_MASK          0x0000000007E00000ull
+#define LBO_COR_ITER_SHIFT         21
+#define LBO_COR_RANK_MASK          0x0000000FF8000000ull
+#define LBO_COR_RANK_SHIFT         27
+#define LBO_COR_SCORED_MASK        0x0000FFF000000000ull
+#define LBO_COR_SCORED_SHIFT       36
+#define LBO_COR_TIME_MASK          0xFFFF000000000000ull
+#define LBO_COR_TIME_SHIFT         48
+
 /* CORRECTION STATUS CODES */
 #define LBO_STATUS_BP_CONVERGED    0u
-#define LBO_STATUS_OSD_CS_COMPLETE 1u
-#define LBO_STATUS_OSD_CS_PARTIAL  2u
+#define LBO_STATUS_SWEEP_COMPLETE  1u
+#define LBO_STATUS_SWEEP_PARTIAL   2u
 #define LBO_STATUS_OSD0            3u
 #define LBO_STATUS_BP_HD           4u
 #define LBO_STATUS_OSD_INCONSISTENT 5u
