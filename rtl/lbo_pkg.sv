@@ -39,9 +39,18 @@ package lbo_pkg;
   localparam int SORT_SHIFT = 2;  // bin = clamp(post >>> 2, -32, 31) + 32
   localparam int COST_W = 18;  // signed candidate cost
   localparam int DELTA_W = PRIOR_W + 1;  // signed per-pivot-row cost delta
-  localparam int SCORED_W = 10;  // candidates scored, 0..633
+  localparam int SCORED_W = 12;  // candidates scored, 0..2517
   localparam int W2_PAIRS = LAMBDA_MAX * (LAMBDA_MAX - 1) / 2;  // 120
   localparam int W2_GROUPS = W2_PAIRS / EVALUATORS;  // 15
+  localparam int FLIPS_MAX = 4;  // flipped columns in a result record
+  localparam int ORDER_MAX = 4;  // exhaustive sweep order w
+  localparam int ORDER_W = 3;  // PARAM3 field, 5..7 refused
+  localparam int E_GROUPS_MAX = 315;  // exhaustive sweep groups, lambda 16, w 4
+
+  // SOFT SYNDROMES
+  localparam int SOFT_W = 8;  // signed readout byte per check
+  localparam int MU_W = MAG_W;  // check reliability, 0..63
+  localparam int MU_MAX = MSG_MAX;  // also the reliability of a hard check
 
   // TIME AND JOB LIMITS
   localparam int TIME_W = 64;
@@ -71,6 +80,12 @@ package lbo_pkg;
   localparam int SYN_BEATS_MAX = (M_MAX + AXIS_W - 1) / AXIS_W;
   localparam int COR_BEATS_MAX = (N_MAX + AXIS_W - 1) / AXIS_W;
   localparam int BEAT_IDX_W = 4;  // o_cor_tuser, 0 = header
+  localparam int SOFT_PER_BEAT = AXIS_W / SOFT_W;  // 8 checks per soft beat
+  localparam int SOFT_BEATS_MAX = (M_MAX + SOFT_PER_BEAT - 1) / SOFT_PER_BEAT;
+  localparam int FLIP_BEATS_MAX = SYN_BEATS_MAX;  // flip beats of a soft packet
+  localparam int SYN_USER_W = JOB_ID_W + 2;  // job ID, then the frame kind
+  localparam int SYN_KIND_SOFT = JOB_ID_W;  // header TUSER bit, soft frame
+  localparam int SYN_KIND_MAP = JOB_ID_W + 1;  // header TUSER bit, erasure map
   localparam int CTL_ADDR_W = 12;
   localparam int CTL_DATA_W = 32;
   localparam int TBL_ADDR_W = 20;
@@ -85,7 +100,7 @@ package lbo_pkg;
   localparam logic [15:0] TBL_SCHED_BASE = 16'h3000;
   localparam logic [15:0] TBL_DENSE_BASE = 16'h4000;
   localparam logic [15:0] TBL_ALPHA_BASE = 16'h8000;
-  localparam int PARAM_WORDS = 2;  // PARAM, then PARAM2
+  localparam int PARAM_WORDS = 3;  // PARAM, PARAM2, PARAM3
   localparam int PRIOR_WORDS = N_MAX / 8;
   localparam int ADJ_WORDS = N_MAX;  // one word per column
   localparam int ADJ_UNIT = 8;  // words per write unit
@@ -104,13 +119,13 @@ package lbo_pkg;
   localparam int ERASE_BEATS_MAX = (N_MAX + AXIS_W - 1) / AXIS_W;
 
   // STATUS CODES
-  typedef enum logic [3:0] {
-    ST_BP_CONVERGED = 4'd0,
-    ST_OSD_CS_COMPLETE = 4'd1,
-    ST_OSD_CS_PARTIAL = 4'd2,
-    ST_OSD0 = 4'd3,
-    ST_BP_HD = 4'd4,
-    ST_OSD_INCONSISTENT = 4'd5
+  typedef enum logic [2:0] {
+    ST_BP_CONVERGED = 3'd0,
+    ST_SWEEP_COMPLETE = 3'd1,
+    ST_SWEEP_PARTIAL = 3'd2,
+    ST_OSD0 = 3'd3,
+    ST_BP_HD = 3'd4,
+    ST_OSD_INCONSISTENT = 3'd5
   } status_e;
   localparam int STATUS_CODES = 6;
 
@@ -229,6 +244,13 @@ package lbo_pkg;
     logic               erase;      // frames carry an erasure map
   } bank_param2_t;
 
+  // THIRD BANK PARAMETER WORD
+  typedef struct packed {
+    logic [ORDER_W-1:0] order;  // exhaustive sweep order w, 0..4
+    logic               osd_e;  // exhaustive sweep in place of OSD-CS
+    logic               soft;   // frames carry one readout byte per check
+  } bank_param3_t;
+
   // SCALING SCHEDULE, ALPHA OF VARIABLE PASS K AT INDEX K
   typedef logic [ITER_MAX-1:0][ALPHA_W-1:0] alpha_sched_t;
 
@@ -264,6 +286,7 @@ package lbo_pkg;
     logic                  released;      // header sent
     logic [JOB_ID_W-1:0]   job_id;
     logic                  bank;
+    logic                  soft;          // bound bank had SOFT set at admission
     logic [TIME_W-1:0]     release_time;
     logic [TIME_W-1:0]     capture_time;
     status_e               status;
@@ -272,20 +295,23 @@ package lbo_pkg;
     logic [SCORED_W-1:0]   scored;
     logic [N_MAX-1:0]      hd;
     logic [M_MAX-1:0]      sol;
-    logic [1:0]            flip_valid;
-    logic [1:0][COL_W-1:0] flip_col;
-    logic [M_MAX-1:0]      syndrome;
+    logic [FLIPS_MAX-1:0]            flip_valid;
+    logic [FLIPS_MAX-1:0][COL_W-1:0] flip_col;
+    logic [M_MAX-1:0]      syndrome;      // s, the sign of a soft frame
+    logic [M_MAX-1:0]      flips;         // syndrome flips of the result, 0 when hard
     logic                  mem_error;     // a UE stopped part of the work
   } slot_rec_t;
 
   // CORRECTION HEADER FIELDS
   localparam int HDR_JOB_LSB = 0;
   localparam int HDR_STATUS_LSB = 16;
-  localparam int HDR_BANK_LSB = 20;
-  localparam int HDR_MEM_LSB = 21;
-  localparam int HDR_ITER_LSB = 22;
-  localparam int HDR_RANK_LSB = 28;
-  localparam int HDR_SCORED_LSB = 38;
+  localparam int HDR_STATUS_W = 3;
+  localparam int HDR_BANK_LSB = 19;
+  localparam int HDR_MEM_LSB = 20;
+  localparam int HDR_ITER_LSB = 21;
+  localparam int HDR_RANK_LSB = 27;
+  localparam int HDR_RANK_W = 9;  // 0..256
+  localparam int HDR_SCORED_LSB = 36;
   localparam int HDR_CAPTURE_LSB = 48;
 
   // EFFECTIVE PRIOR
