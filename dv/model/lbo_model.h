@@ -28,8 +28,8 @@ extern "C" {
 /* STATUS AND REASON CODES */
 enum {
   LBO_ST_BP_CONVERGED = 0,
-  LBO_ST_OSD_CS_COMPLETE = 1,
-  LBO_ST_OSD_CS_PARTIAL = 2,
+  LBO_ST_SWEEP_COMPLETE = 1,
+  LBO_ST_SWEEP_PARTIAL = 2,
   LBO_ST_OSD0 = 3,
   LBO_ST_BP_HD = 4,
   LBO_ST_OSD_INCONSISTENT = 5
@@ -146,11 +146,28 @@ void lbo_model_set_alpha(int bank, const svBitVecVal *alpha);
    the bank's PARAM2 and ALPHA table and with the map as it stands. */
 void lbo_model_set_erase(const svBitVecVal *erase);
 
+/* SOFT SYNDROMES AND THE EXHAUSTIVE SWEEP
+   PARAM3 of a bank as stored; lbo_model_init clears it in both banks, as reset does, and
+   lbo_model_load_bank keeps it. */
+void lbo_model_set_params3(int bank, int soft, int osd_e, int order);
+/* Kind bits that the header beat of the next frame carries (TUSER bits 16 and 17). The
+   model compares them with the bound bank; lbo_model_frame sets them back to 0, 0. */
+void lbo_model_set_kind(int soft, int map);
+/* Soft values of the next frame, byte i (bits 8i+7:8i) for check i, as sent. The model
+   uses them instead of the syndrome argument when the frame is bound to a bank with SOFT
+   set; lbo_model_frame keeps them until the next call. lbo_model_bp_trace takes the
+   values as they stand when its bank has SOFT set. */
+void lbo_model_set_soft(const svBitVecVal *values);
+/* Flips of the job that next_release gave last (bit i is check i), and its flip beat count
+   FB, 0 for a hard job. */
+int lbo_model_job_flips(svBitVecVal *flips);
+
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
 typedef struct {
   int n, m;
   int sched_len, alpha, iters, lambda;
   int erase, erase_llr, asched;           /* PARAM2, erase_llr sign-extended */
+  int soft, osd_e, order;                 /* PARAM3 */
   int alpha_sched[LBO_ITER_LIMIT];        /* ALPHA table, entry k scales variable pass k */
   int prior[LBO_N_LIMIT];
   int row_deg[LBO_M_LIMIT];
@@ -168,9 +185,11 @@ typedef struct {
   int k_nonpivot;  /* K */
   int candidates;  /* C */
   int scored;
+  int groups;      /* G of the sweep that ran */
   double cost;     /* cost of the correction */
   double cost_osd0;
   uint64_t cor[LBO_NW];
+  uint64_t flips[LBO_MW];  /* flips of the correction, 0 for a hard job */
 } lbo_result_t;
 
 /* Returns 0 when the case folder holds a code the tables can carry. */
@@ -186,6 +205,13 @@ void lbo_effective_prior(const lbo_code_t *code, const uint64_t *erase, int *ep)
    of variable pass k is alpha_sched[k] when asched is set, else alpha. */
 void lbo_fx_decode(const lbo_code_t *code, const int *prior, const uint64_t *syndrome,
                    lbo_result_t *result);
+/* Syndrome bits and reliabilities of M soft values (sign and min(|v|, 63)). */
+void lbo_soft_split(int m, const int8_t *values, uint64_t *syndrome, int *mu);
+/* Soft decode to completion: as lbo_fx_decode, with mu the check reliabilities when the
+   code has soft set (NULL or soft clear decodes as hard). The sweep follows osd_e and
+   order in both builds. */
+void lbo_fx_decode_soft(const lbo_code_t *code, const int *prior, const uint64_t *syndrome,
+                        const int *mu, lbo_result_t *result);
 /* OSD alone from given posteriors, ignoring BP. */
 void lbo_fx_osd(const lbo_code_t *code, const int *prior, const int *post,
                 const uint64_t *syndrome, lbo_result_t *result);
@@ -193,6 +219,8 @@ void lbo_fx_osd(const lbo_code_t *code, const int *prior, const int *post,
 /* Double-precision decode to completion, from the build with LBO_MODEL_DOUBLE. */
 void lbo_dbl_decode(const lbo_code_t *code, const double *prior, const uint64_t *syndrome,
                     lbo_result_t *result);
+void lbo_dbl_decode_soft(const lbo_code_t *code, const double *prior,
+                         const uint64_t *syndrome, const double *mu, lbo_result_t *result);
 void lbo_dbl_osd(const lbo_code_t *code, const double *prior, const double *post,
                  const uint64_t *syndrome, lbo_result_t *result);
 
