@@ -161,6 +161,15 @@ void lbo_model_set_soft(const svBitVecVal *values);
 /* Flips of the job that next_release gave last (bit i is check i), and its flip beat count
    FB, 0 for a hard job. */
 int lbo_model_job_flips(svBitVecVal *flips);
+/* Flips f_k of the last lbo_model_bp_trace call, with k as given to it. */
+void lbo_model_trace_flips(svBitVecVal *flips);
+/* Decodes a syndrome on a bank to completion outside the job state, with the bank's
+   PARAM, PARAM2, PARAM3, the erasure map and soft values as they stand, for tests that
+   search for a case. Returns the status and gives the winner's candidate index (0 for
+   OSD-0 or a BP result), its number of flipped columns, K, the candidate count, and tie 1
+   when a later candidate has the winner's cost. */
+int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
+                    int *winner_weight, int *k_nonpivot, int *candidates, int *tie);
 
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
 typedef struct {

@@ -61,5 +61,10 @@ import "DPI-C" function void lbo_model_set_params3(input int bank, input int sof
 import "DPI-C" function void lbo_model_set_kind(input int soft, input int map);
 import "DPI-C" function void lbo_model_set_soft(input bit [2047:0] values);
 import "DPI-C" function int lbo_model_job_flips(output bit [255:0] flips);
+import "DPI-C" function void lbo_model_trace_flips(output bit [255:0] flips);
+import "DPI-C" function int lbo_model_probe(input int bank, input bit [255:0] syndrome,
+                                           output int winner_index, output int winner_weight,
+                                           output int k_nonpivot, output int candidates,
+                                           output int tie);
 
 `endif
