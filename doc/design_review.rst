@@ -167,7 +167,7 @@ in the specification, and the RTL follows it.
      - severity
      - fix
      - covered by
-   * - T1
+   * - P1
      - An arm applied in the discontinuity cycle itself passed the check on
        the expected time and became pending in the flush cycle, after the
        resolution. Its boundary was on the old time base, so the switch
@@ -175,7 +175,7 @@ in the specification, and the RTL follows it.
      - serious
      - The arm is also refused in a discontinuity cycle.
      - arm_expected_time
-   * - T2
+   * - P2
      - A software flush accepted at R - 2 flushed the job in R - 1, while the
        release flop loaded in R - 1 still sent its header at R, so the job got
        a record and a packet. A step landing on R - 2, B - 2 or B + D - 2 did
@@ -184,13 +184,13 @@ in the specification, and the RTL follows it.
      - A job flushed, or a switch resolved, in a flush cycle has no timed
        event after it, and the event flops are qualified with the flush.
      - flush_eve, switch_resolve_eve
-   * - T3
+   * - P3
      - The flush-record time was the time base of f - 1 in the
        specification and of the flush cycle in the interface.
      - serious
      - The time base of f - 1 in both.
      - flush_eve, step_before_release, sw_flush
-   * - T4
+   * - P4
      - A ready driven from a flop was still high in the first cycle of
        reset, so a port took a transfer while the logic behind it was in
        reset.
@@ -201,7 +201,7 @@ in the specification, and the RTL follows it.
        in the last cycle of the logic reset, which a one-cycle reset needs.
      - reset_held, reset_mid_packet, reset_midtraffic, make formal
        (release, one-cycle reset)
-   * - T5
+   * - P5
      - A step in the header's own cycle sends the header in a cycle whose
        time base is not R.
      - minor
@@ -209,7 +209,7 @@ in the specification, and the RTL follows it.
        avoid for a step it has not seen. The H.e check counts from the
        header's cycle.
      - step_at_release
-   * - T6
+   * - P6
      - The text let a frame admitted in a discontinuity's flush cycle
        survive, said the ingress never stalls, and left an overflow in the
        first reset cycle open.
@@ -218,7 +218,7 @@ in the specification, and the RTL follows it.
        stalls only around reset, and a beat lost in the first reset cycle is
        not counted.
      - step_late_window, reset_held
-   * - T7
+   * - P7
      - An arm with B one cycle after the expected time and D = 0 needs B - 1
        and B + D - 1 in registers before the arm is applied.
      - minor
@@ -353,8 +353,7 @@ Review of the erasure-map and scaling-schedule plan
 Release 1.2 adds a per-job erasure map and a per-pass scaling schedule. A
 reviewer who had no part in the plan read it against the requirements, the
 architecture and the 1.1 specification and RTL, and worked cases through it.
-Each finding below is fixed in the specification. The ids S1 to S5 of this
-section are its own and are not the S1 to S5 of the findings above.
+Each finding below is fixed in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -365,7 +364,7 @@ section are its own and are not the S1 to S5 of the findings above.
      - severity
      - fix
      - covered by
-   * - S1
+   * - A1
      - ERASE_LLR = -128, every bank prior +40, column 5 erased and syndrome
        H e5. Check pass 0 converges on the effective priors, but the slot's
        hard decision was loaded at admission from the bank priors, so the
@@ -376,7 +375,7 @@ section are its own and are not the S1 to S5 of the findings above.
      - One effective-prior function in the package serves every consumer of
        a prior, the admission hard decision included.
      - erase_iter0 (small, layout)
-   * - S2
+   * - A2
      - The effective prior was formed once at BP start. The variable-node
        banks reload the prior at every variable pass, so from variable pass 0
        on an erased column went back to its bank prior, and every later
@@ -386,7 +385,7 @@ section are its own and are not the S1 to S5 of the findings above.
        the unit contracts say that the banks reload it at every variable
        pass.
      - erase_prior_reload, erase_map (small, layout, full), erase_llr
-   * - S3
+   * - A3
      - An all-zero map compared with the same frame on a plain bank. The
        erasure beats move BP's start, so below the worst-case D a cut-off job
        can differ honestly.
@@ -396,13 +395,13 @@ section are its own and are not the S1 to S5 of the findings above.
        release 1.1 in results and statuses, and a phase length changes only
        where the formulas say.
      - erase_zero_map
-   * - S4
+   * - A4
      - PARAM has no free 8-bit field, and 1.1 software may leave its unused
        bits set.
      - minor
      - ERASE, ASCHED and ERASE_LLR go in a second parameter word, PARAM2.
      - alpha_table_errors, params2_reset (small, layout)
-   * - S5
+   * - A5
      - The iteration index of alpha was ambiguous against the header's
        iteration count, and the mutants of the changed units were picked by
        hand.
@@ -411,3 +410,75 @@ section are its own and are not the S1 to S5 of the findings above.
        drawn by the mutant table's own seeded rule.
      - alpha_schedule (small, layout, full), alpha_last_iteration,
        alpha_constant (small, layout), make mutants
+
+Review of the soft-syndrome and exhaustive-sweep plan
+-----------------------------------------------------
+
+Release 1.3 adds soft syndrome input and an exhaustive order-w sweep. A
+reviewer who had no part in the plan read it against the requirements, the
+architecture, the 1.2 plan and the 1.2 specification and interface. It found
+the BP rule with the syndrome node, the pairing of flips with iterations, OSD
+on s xor f, the H.e check, the counts (2,517 candidates, 315 groups), the
+latency and the rate sound, and reported the cases below. Each is fixed in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - OSD_E, ORDER 3, lambda 16, winner {u0, u1, u2}. The slot record, the
+       best-candidate write and the egress gather held two flipped columns,
+       so the third was dropped, H.e xor f differed from s under status 1
+       and HE_ERROR was raised.
+     - serious
+     - The result record, the best-candidate write and the gather carry
+       four flipped columns.
+     - osde_wide_winner (small, layout, full), osde_orders
+   * - T2
+     - A soft baseline with mu = 63 never flips a check, so with 1 % of
+       measurement errors and M = 128 about 72 % of samples fail by rule and
+       any decoder beats it. With v drawn around the flipped bit, a quarter
+       of the flipped checks read mu = 63 and can never be flipped.
+     - serious
+     - v is drawn around the true bit, and a measurement error is a wrong
+       sign of v. The baseline sets every mu to the quantized LLR of the
+       marginal error rate, and the soft count must be lower by more than
+       three standard deviations of the paired difference. Each run reports
+       the share of mu = 63.
+     - make lfr (soft runs)
+   * - T3
+     - The 64-bit header is full, and a scored count of 2,517 needs 12 bits.
+     - minor
+     - Status takes 3 bits and rank 9, job and time stay, and the interface
+       gives the new layout for every bank.
+     - every top-level test (the scoreboard decodes the 1.3 header),
+       full_latency_osde
+   * - T4
+     - M = 8, a hard frame with syndrome 0x03 sent to a soft bank read as
+       v[0] = 3, converged at iteration 0 and left as zero with no record.
+       With N = 448 and M = 64 a hard frame with a map is as long as a soft
+       frame without one.
+     - minor
+     - The header beat's TUSER carries the kind bits (soft, map), and a kind
+       that does not match the bound bank is a framing error.
+     - frame_kind (small, layout)
+   * - T5
+     - A 1.2 driver may leave PARAM2's unused bits set and so turn SOFT on,
+       or write an ORDER of 5 to 7 and lose ERASE and ASCHED to SLVERR.
+     - minor
+     - SOFT, OSD_E and ORDER go in a third parameter word, PARAM3, cleared
+       by reset.
+     - param3_errors, registers
+   * - T6
+     - ORDER 0 or lambda' = 0 gives no groups, and status 1 and the engine's
+       done both came with a last merge, so the sweep had no end.
+     - minor
+     - An empty sweep completes at the cycle of the first merge with status
+       1 and scored 1, and the engine frees the cycle after.
+     - osde_short (small, layout, full), osde_orders

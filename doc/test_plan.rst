@@ -598,12 +598,12 @@ points as follows:
 ====== ======================================== ================================
 id     tests or runs                            cover points
 ====== ======================================== ================================
-S1     erase_iter0                              c_erase_converged_iter0,
+A1     erase_iter0                              c_erase_converged_iter0,
                                                 c_erase_fallback_iter0
-S2     erase_prior_reload, erase_map, erase_llr c_erase_osd
-S3     erase_zero_map                           c_erase_admitted
-S4     alpha_table_errors, params2_reset        c_params2_locked
-S5     alpha_schedule, alpha_last_iteration,    c_asched_job
+A2     erase_prior_reload, erase_map, erase_llr c_erase_osd
+A3     erase_zero_map                           c_erase_admitted
+A4     alpha_table_errors, params2_reset        c_params2_locked
+A5     alpha_schedule, alpha_last_iteration,    c_asched_job
        alpha_constant
 ====== ======================================== ================================
 

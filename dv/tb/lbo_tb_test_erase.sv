@@ -252,7 +252,7 @@
     expect_count("maps with bits at or above N", sb.map_above_n, 5);
   endtask
 
-  // ALL-ZERO MAP AGAINST A PLAIN BANK (finding S3)
+  // ALL-ZERO MAP AGAINST A PLAIN BANK (finding A3)
   // Bank 1 is plain and bank 0 holds the same code with ERASE set. At a D that completes
   // every job the results must agree, and below it only the model decides.
   task test_erase_zero_map();
@@ -336,7 +336,7 @@
     measure("erase_llr_prior_value", c.prior[column]);
   endtask
 
-  // ITERATION-0 HARD DECISION OF EP (finding S1)
+  // ITERATION-0 HARD DECISION OF EP (finding A1)
   // Every bank prior is positive and ERASE_LLR is negative, so the hard decision of ep is
   // the map itself. Convergence at check pass 0, a cutoff before check pass 0 ends and a
   // schedule UE at iteration 0 must each send it.
@@ -550,7 +550,7 @@
     return f;
   endfunction
 
-  // PRIOR RELOAD OF EVERY VARIABLE PASS (finding S2)
+  // PRIOR RELOAD OF EVERY VARIABLE PASS (finding A2)
   // ERASE_LLR is far from every bank prior, and each job runs past check pass 0 with erased
   // columns, so a prior taken from the bank after BP start changes its posteriors.
   task test_erase_prior_reload();
