@@ -246,9 +246,9 @@ package lbo_pkg;
 
   // THIRD BANK PARAMETER WORD
   typedef struct packed {
-    logic [ORDER_W-1:0] order;  // exhaustive sweep order w, 0..4
-    logic               osd_e;  // exhaustive sweep in place of OSD-CS
-    logic               soft;   // frames carry one readout byte per check
+    logic [ORDER_W-1:0] order;     // exhaustive sweep order w, 0..4
+    logic               osd_e;     // exhaustive sweep in place of OSD-CS
+    logic               soft_syn;  // frames carry one readout byte per check
   } bank_param3_t;
 
   // SCALING SCHEDULE, ALPHA OF VARIABLE PASS K AT INDEX K
@@ -286,7 +286,7 @@ package lbo_pkg;
     logic                  released;      // header sent
     logic [JOB_ID_W-1:0]   job_id;
     logic                  bank;
-    logic                  soft;          // bound bank had SOFT set at admission
+    logic                  soft_syn;      // bound bank had SOFT set at admission
     logic [TIME_W-1:0]     release_time;
     logic [TIME_W-1:0]     capture_time;
     status_e               status;
