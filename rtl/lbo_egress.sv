@@ -41,6 +41,9 @@ module lbo_egress
   // LOCAL SIZES
   localparam int BEAT_SEL_W = (COR_BEATS_MAX > 1) ? $clog2(COR_BEATS_MAX) : 1;
   localparam int BEAT_CNT_W = $clog2(COR_BEATS_MAX + 1);
+  localparam int PACKET_CNT_W = $clog2(COR_BEATS_MAX + FLIP_BEATS_MAX + 1);
+  localparam int FLIP_SEL_W = (FLIP_BEATS_MAX > 1) ? $clog2(FLIP_BEATS_MAX) : 1;
+  localparam int FLIP_BITS = (2 ** FLIP_SEL_W) * AXIS_W;
   localparam int BUF_BEATS = 2 ** BEAT_SEL_W;
   localparam int BUF_BITS = BUF_BEATS * AXIS_W;
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
@@ -71,6 +74,12 @@ module lbo_egress
     return BEAT_CNT_W'(padded >> BEAT_SHIFT);
   endfunction
 
+  function automatic logic [PACKET_CNT_W-1:0] flip_count(input logic [MCNT_W-1:0] m);
+    logic [MCNT_W:0] padded;
+    padded = {1'b0, m} + (MCNT_W + 1)'(AXIS_W - 1);
+    return PACKET_CNT_W'(padded >> BEAT_SHIFT);
+  endfunction
+
   function automatic logic [CHECK_WORD_W:0] word_count(input logic [NCNT_W-1:0] n);
     logic [NCNT_W:0] padded;
     padded = {1'b0, n} + (NCNT_W + 1)'(CHECK_COLS - 1);
@@ -78,7 +87,7 @@ module lbo_egress
   endfunction
 
   function automatic logic is_osd_status(input status_e status);
-    return (status == ST_OSD_CS_COMPLETE) || (status == ST_OSD_CS_PARTIAL) || (status == ST_OSD0);
+    return (status == ST_SWEEP_COMPLETE) || (status == ST_SWEEP_PARTIAL) || (status == ST_OSD0);
   endfunction
 
   // GATHER SAMPLE STAGE
@@ -115,7 +124,7 @@ module lbo_egress
       sample_hd[i]       = gather_rec.hd[col];
       sample_in_range[i] = ({1'b0, col} < gather_n);
       sample_flip[i]     = 1'b0;
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < FLIPS_MAX; k++) begin
         if (gather_rec.flip_valid[k] && (gather_rec.flip_col[k] == col)) sample_flip[i] = 1'b1;
       end
     end
@@ -213,7 +222,9 @@ module lbo_egress
   logic [     SLOTS-1:0][    AXIS_W-1:0] header_r;
   logic [     SLOTS-1:0][    TIME_W-1:0] release_time_r;
   logic [     SLOTS-1:0][    TIME_W-1:0] decide_time_r;
-  logic [     SLOTS-1:0][BEAT_CNT_W-1:0] beats_r;
+  logic [     SLOTS-1:0][BEAT_CNT_W-1:0] data_beats_r;
+  logic [     SLOTS-1:0][PACKET_CNT_W-1:0] beats_r;  // PB, data and flip beats
+  logic [  PACKET_CNT_W-1:0]               gather_fb;
   logic                                  header_load;
   logic [    AXIS_W-1:0]                 header_word;
   logic [     SLOTS-1:0]                 decide_borrow_r;
@@ -227,20 +238,23 @@ module lbo_egress
   always_comb begin
     header_word = '0;
     header_word[HDR_JOB_LSB+:JOB_ID_W] = gather_rec.job_id;
-    header_word[HDR_STATUS_LSB+:4] = gather_rec.status;
+    header_word[HDR_STATUS_LSB+:HDR_STATUS_W] = gather_rec.status;
     header_word[HDR_BANK_LSB] = gather_rec.bank;
     header_word[HDR_MEM_LSB] = gather_rec.mem_error;
     header_word[HDR_ITER_LSB+:ITER_W] = gather_rec.iters;
-    header_word[HDR_RANK_LSB+:MCNT_W] = gather_rec.rank;
+    header_word[HDR_RANK_LSB+:HDR_RANK_W] = HDR_RANK_W'(gather_rec.rank);
     header_word[HDR_SCORED_LSB+:SCORED_W] = gather_rec.scored;
     header_word[HDR_CAPTURE_LSB+:16] = gather_rec.capture_time[15:0];
   end
+
+  assign gather_fb = gather_rec.soft_syn ? flip_count(i_bank_param[gather_rec.bank].m) : '0;
 
   always_ff @(posedge i_clk) begin
     if (header_load) begin
       header_r[gather_slot_r]       <= header_word;
       release_time_r[gather_slot_r] <= gather_rec.release_time;
-      beats_r[gather_slot_r]        <= gather_nb;
+      data_beats_r[gather_slot_r]   <= gather_nb;
+      beats_r[gather_slot_r]        <= PACKET_CNT_W'(gather_nb) + gather_fb;
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (prep_valid_r && (prep_slot_r == SLOT_IDX_W'(s))) begin
@@ -309,8 +323,10 @@ module lbo_egress
     end
   end
 
-  // DATA BEAT SEQUENCE
-  // Beat b of a packet is loaded into the port flops in cycle R + b - 1.
+  // DATA AND FLIP BEAT SEQUENCE
+  // Beat b of a packet is loaded into the port flops in cycle R + b - 1. Flip
+  // beats are read from the record itself, which is frozen until the slot is
+  // freed after the check.
   logic                  send_active_r;
   logic                  send_active_nxt;
   logic [SLOT_IDX_W-1:0] send_slot_r;
@@ -321,6 +337,10 @@ module lbo_egress
   logic [BEAT_SEL_W-1:0] send_word_nxt;
   logic                  send_last_r;
   logic                  send_last_nxt;
+  logic                  send_flip_r;
+  logic                  send_flip_nxt;
+  logic [FLIP_SEL_W-1:0] send_flip_word_r;
+  logic [FLIP_SEL_W-1:0] send_flip_word_nxt;
 
   always_comb begin
     send_active_nxt = send_active_r;
@@ -328,11 +348,15 @@ module lbo_egress
     send_beat_nxt   = send_beat_r;
     send_word_nxt   = send_word_r;
     send_last_nxt   = send_last_r;
+    send_flip_nxt   = send_flip_r;
+    send_flip_word_nxt = send_flip_word_r;
 
     if (send_active_r) begin
       send_beat_nxt = send_beat_r + 1'b1;
       send_word_nxt = send_word_r + 1'b1;
       send_last_nxt = (send_beat_r == BEAT_IDX_W'(beats_r[send_slot_r]) - 1'b1);
+      send_flip_nxt = (send_beat_r >= BEAT_IDX_W'(data_beats_r[send_slot_r]));
+      send_flip_word_nxt = send_flip_r ? send_flip_word_r + 1'b1 : '0;
       if (send_last_r) send_active_nxt = 1'b0;
     end
 
@@ -341,7 +365,9 @@ module lbo_egress
       send_slot_nxt   = commit_slot;
       send_beat_nxt   = BEAT_IDX_W'(1);
       send_word_nxt   = '0;
-      send_last_nxt   = (beats_r[commit_slot] == BEAT_CNT_W'(1));
+      send_last_nxt   = (beats_r[commit_slot] == PACKET_CNT_W'(1));
+      send_flip_nxt   = 1'b0;
+      send_flip_word_nxt = '0;
     end
   end
 
@@ -352,12 +378,16 @@ module lbo_egress
       send_beat_r   <= '0;
       send_word_r   <= '0;
       send_last_r   <= 1'b0;
+      send_flip_r   <= 1'b0;
+      send_flip_word_r <= '0;
     end else begin
       send_active_r <= send_active_nxt;
       send_slot_r   <= send_slot_nxt;
       send_beat_r   <= send_beat_nxt;
       send_word_r   <= send_word_nxt;
       send_last_r   <= send_last_nxt;
+      send_flip_r   <= send_flip_nxt;
+      send_flip_word_r <= send_flip_word_nxt;
     end
   end
 
@@ -372,10 +402,15 @@ module lbo_egress
   logic [BEAT_IDX_W-1:0] cor_user_r;
   logic                  cor_last_r;
   logic [    AXIS_W-1:0] cor_data_nxt;
+  logic [ FLIP_BITS-1:0] send_flips;
+
+  assign send_flips = FLIP_BITS'(i_rec[send_slot_r].flips);
 
   always_comb begin
     if (commit) begin
       cor_data_nxt = header_r[commit_slot];
+    end else if (send_flip_r) begin
+      cor_data_nxt = send_flips[send_flip_word_r*AXIS_W+:AXIS_W];
     end else begin
       cor_data_nxt = buffer_r[send_slot_r][send_word_r*AXIS_W+:AXIS_W];
     end
@@ -409,7 +444,7 @@ module lbo_egress
   assign o_released_valid = cor_header_r;
   assign o_released_slot  = cor_slot_r;
   assign o_ev_released    = cor_header_r;
-  assign o_ev_status      = status_e'(cor_data_r[HDR_STATUS_LSB+:4]);
+  assign o_ev_status      = status_e'(cor_data_r[HDR_STATUS_LSB+:HDR_STATUS_W]);
 
   // OVERFLOW
   logic beat_lost;
@@ -603,7 +638,7 @@ module lbo_egress
     if (decode_valid_r) partial_rows_r <= decode_rows;
     if (check_start) begin
       accum_rows_r <= '0;
-      syndrome_r   <= check_rec.syndrome;
+      syndrome_r   <= check_rec.syndrome ^ check_rec.flips;
     end else if (accum_valid_r) begin
       accum_rows_r <= accum_rows_r ^ partial_rows_r;
     end
@@ -684,6 +719,20 @@ module lbo_egress
   a_use_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_adj_rd_use) |-> o_adj_rd_en)
   else $error("adjacency use mask without a read");
+  a_tlast_at_pb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+    (cor_valid_r && !cor_header_r) |->
+      (cor_last_r == (PACKET_CNT_W'(cor_user_r) == beats_r[cor_slot_r])))
+  else $error("TLAST not on beat PB");
+  a_beats_follow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+    (cor_valid_r && !cor_last_r) |=>
+      (cor_valid_r && !cor_header_r && (cor_user_r == $past(cor_user_r) + 1'b1)))
+  else $error("packet beat missing or out of order");
+  a_flip_beats_soft :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_active_r && send_flip_r) |-> i_rec[send_slot_r].soft_syn)
+  else $error("flip beat in the packet of a hard job");
   a_tvalid_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_cor_tvalid)
   else $error("correction beat after the first cycle of reset");

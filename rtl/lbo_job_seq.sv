@@ -15,6 +15,8 @@ module lbo_job_seq
     input  logic         [    TIME_W-1:0]                         i_adm_release,
     input  logic         [     M_MAX-1:0]                         i_adm_syndrome,
     input  logic         [     N_MAX-1:0]                         i_adm_erase,
+    input  logic         [     M_MAX-1:0][     MU_W-1:0]          i_adm_mu,
+    input  logic                                                  i_adm_soft,
     input  bank_param_t  [           1:0]                         i_bank_param,
     input  logic         [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
     input  bank_param2_t [           1:0]                         i_bank_param2,
@@ -30,11 +32,13 @@ module lbo_job_seq
     output logic                                                  o_bp_bank,
     output logic         [     M_MAX-1:0]                         o_bp_syndrome,
     output logic         [     N_MAX-1:0]                         o_bp_erase,
+    output logic         [     M_MAX-1:0][     MU_W-1:0]          o_bp_mu,
     output logic                                                  o_bp_abort,
     output logic                                                  o_bp_release,
     input  job_tag_t                                              i_bp_tag,
     input  logic                                                  i_bp_hd_wr,
     input  logic         [     N_MAX-1:0]                         i_bp_hd,
+    input  logic         [     M_MAX-1:0]                         i_bp_flips,
     input  logic         [    ITER_W-1:0]                         i_bp_iters,
     input  logic                                                  i_bp_conv,
     input  logic                                                  i_bp_done,
@@ -56,8 +60,8 @@ module lbo_job_seq
     input  logic         [     M_MAX-1:0]                         i_osd0_sol,
     input  logic                                                  i_best_wr,
     input  logic         [     M_MAX-1:0]                         i_best_sol,
-    input  logic         [           1:0]                         i_best_flip_valid,
-    input  logic         [           1:0][COL_W-1:0]              i_best_flip_col,
+    input  logic         [ FLIPS_MAX-1:0]                         i_best_flip_valid,
+    input  logic         [ FLIPS_MAX-1:0][    COL_W-1:0]          i_best_flip_col,
     input  logic         [  SCORED_W-1:0]                         i_best_scored,
     input  logic                                                  i_best_complete,
     input  logic                                                  i_osd_done,
@@ -97,6 +101,8 @@ module lbo_job_seq
   phase_e      [SLOTS-1:0]              phase_nxt;
   logic        [TAG_W-1:0]              adm_count_r;
   logic        [SLOTS-1:0][  N_MAX-1:0] slot_erase;
+  logic        [SLOTS-1:0][  M_MAX-1:0][MU_W-1:0] slot_mu;
+  logic        [SLOTS-1:0][  M_MAX-1:0] slot_osd_syndrome;
 
   // ADMISSION
   logic                                 adm_slot;
@@ -253,11 +259,12 @@ module lbo_job_seq
   assign o_bp_bank = rec[bp_sel].bank;
   assign o_bp_syndrome = rec[bp_sel].syndrome;
   assign o_bp_erase = slot_erase[bp_sel];
+  assign o_bp_mu = slot_mu[bp_sel];
 
   assign o_osd_tag.slot = osd_sel;
   assign o_osd_tag.tag = slot_tag[osd_sel];
   assign o_osd_bank = rec[osd_sel].bank;
-  assign o_osd_syndrome = rec[osd_sel].syndrome;
+  assign o_osd_syndrome = slot_osd_syndrome[osd_sel];
   assign o_osd_erase = slot_erase[osd_sel];
 
   // ABORTS
@@ -423,10 +430,13 @@ module lbo_job_seq
         .i_adm_release      (i_adm_release),
         .i_adm_syndrome     (i_adm_syndrome),
         .i_adm_erase        (i_adm_erase),
+        .i_adm_mu           (i_adm_mu),
+        .i_adm_soft         (i_adm_soft),
         .i_adm_hd           (prior_hd),
         .i_adm_tag          (adm_count_r),
         .i_hd_wr            (bp_hd_take && bp_here),
         .i_hd               (bp_hd_masked),
+        .i_flips            (i_bp_flips),
         .i_iters            (i_bp_iters),
         .i_conv             (bp_conv_take && bp_here),
         .i_map_wr           (i_osd_map_wr && osd_here),
@@ -451,6 +461,8 @@ module lbo_job_seq
         .o_rec              (rec[s]),
         .o_map              (o_rec_map[s]),
         .o_erase            (slot_erase[s]),
+        .o_mu               (slot_mu[s]),
+        .o_osd_syndrome     (slot_osd_syndrome[s]),
         .o_tag              (slot_tag[s]),
         .o_mark_ce          (mark_ce[s]),
         .o_mark_ue          (mark_ue[s]),
@@ -473,6 +485,16 @@ module lbo_job_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [1:0][M_MAX-1:0] row_mask;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < M_MAX; i++) begin
+        row_mask[b][i] = (MCNT_W'(i) < i_bank_param[b].m);
+      end
+    end
+  end
+
   a_one_cutoff :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cut_now))
   else $error("two cutoffs in one cycle");
@@ -540,6 +562,25 @@ module lbo_job_seq
   a_osd_erase_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_busy_r |-> $stable(o_osd_erase))
   else $error("OSD map changed while the engine is held");
+
+  a_bp_mu_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bp_busy_r |-> $stable(o_bp_mu))
+  else $error("BP mu changed while the engine is held");
+
+  a_osd_syndrome_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    osd_busy_r |-> $stable(o_osd_syndrome))
+  else $error("OSD syndrome changed while the engine is held");
+
+  a_hard_flips_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bp_hd_take && !rec[bp_event_slot].soft_syn) |-> (i_bp_flips == '0))
+  else $error("flips from BP for a hard job");
+
+  a_flips_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bp_hd_take |-> ((i_bp_flips & ~row_mask[rec[bp_event_slot].bank]) == '0))
+  else $error("flips from BP on a check at or above M");
 
   a_one_bp_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_queued))

@@ -12,11 +12,14 @@ module lbo_slot_rec
     input  logic       [  TIME_W-1:0]            i_adm_capture,
     input  logic       [  TIME_W-1:0]            i_adm_release,
     input  logic       [   M_MAX-1:0]            i_adm_syndrome,
+    input  logic       [   M_MAX-1:0][ MU_W-1:0] i_adm_mu,
+    input  logic                                 i_adm_soft,
     input  logic       [   N_MAX-1:0]            i_adm_erase,
     input  logic       [   N_MAX-1:0]            i_adm_hd,
     input  logic       [   TAG_W-1:0]            i_adm_tag,
     input  logic                                 i_hd_wr,
     input  logic       [   N_MAX-1:0]            i_hd,
+    input  logic       [   M_MAX-1:0]            i_flips,
     input  logic       [  ITER_W-1:0]            i_iters,
     input  logic                                 i_conv,
     input  logic                                 i_map_wr,
@@ -28,8 +31,8 @@ module lbo_slot_rec
     input  logic       [   M_MAX-1:0]            i_osd0_sol,
     input  logic                                 i_best_wr,
     input  logic       [   M_MAX-1:0]            i_best_sol,
-    input  logic       [         1:0]            i_best_flip_valid,
-    input  logic       [         1:0][COL_W-1:0] i_best_flip_col,
+    input  logic       [FLIPS_MAX-1:0]           i_best_flip_valid,
+    input  logic       [FLIPS_MAX-1:0][COL_W-1:0] i_best_flip_col,
     input  logic       [SCORED_W-1:0]            i_best_scored,
     input  logic                                 i_best_complete,
     input  logic                                 i_mem_error,
@@ -41,6 +44,8 @@ module lbo_slot_rec
     output slot_rec_t                            o_rec,
     output map_entry_t [   N_MAX-1:0]            o_map,
     output logic       [   N_MAX-1:0]            o_erase,
+    output logic       [   M_MAX-1:0][ MU_W-1:0] o_mu,
+    output logic       [   M_MAX-1:0]            o_osd_syndrome,
     output logic       [   TAG_W-1:0]            o_tag,
     output logic       [    RAMS-1:0]            o_mark_ce,
     output logic       [    RAMS-1:0]            o_mark_ue,
@@ -73,9 +78,13 @@ module lbo_slot_rec
   logic       [SCORED_W-1:0]            scored_r;
   logic       [   N_MAX-1:0]            hd_r;
   logic       [   M_MAX-1:0]            sol_r;
-  logic       [         1:0]            flip_valid_r;
-  logic       [         1:0][COL_W-1:0] flip_col_r;
+  logic       [FLIPS_MAX-1:0]           flip_valid_r;
+  logic       [FLIPS_MAX-1:0][COL_W-1:0] flip_col_r;
   logic       [   M_MAX-1:0]            syndrome_r;
+  logic                                 soft_r;
+  logic       [   M_MAX-1:0][ MU_W-1:0] mu_r;
+  logic       [   M_MAX-1:0]            flips_r;
+  logic       [   M_MAX-1:0]            osd_syndrome_r;  // syndrome xor flips
   logic       [   N_MAX-1:0]            erase_r;
   logic       [   TAG_W-1:0]            tag_r;
   map_entry_t [   N_MAX-1:0]            map_r;
@@ -164,6 +173,8 @@ module lbo_slot_rec
       release_r <= i_adm_release;
       capture_r <= i_adm_capture;
       syndrome_r <= i_adm_syndrome;
+      soft_r <= i_adm_soft;
+      mu_r <= i_adm_mu;
       erase_r <= i_adm_erase;
       tag_r <= i_adm_tag;
     end
@@ -175,6 +186,19 @@ module lbo_slot_rec
       hd_r <= i_adm_hd;
     end else if (i_hd_wr) begin
       hd_r <= i_hd;
+    end
+  end
+
+  // The OSD engine takes s xor f from its own register, so the handover path
+  // from the slot select has no XOR in it. A convergence keeps the flips of
+  // the hard decision it converged on, and OSD keeps those of the handover.
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      flips_r <= '0;
+      osd_syndrome_r <= i_adm_syndrome;
+    end else if (i_hd_wr) begin
+      flips_r <= i_flips;
+      osd_syndrome_r <= syndrome_r ^ i_flips;
     end
   end
 
@@ -208,7 +232,7 @@ module lbo_slot_rec
         flip_valid_r <= '0;
       end
     end else if (i_best_wr) begin
-      status_r <= i_best_complete ? ST_OSD_CS_COMPLETE : ST_OSD_CS_PARTIAL;
+      status_r <= i_best_complete ? ST_SWEEP_COMPLETE : ST_SWEEP_PARTIAL;
       scored_r <= i_best_scored;
       sol_r <= i_best_sol;
       flip_valid_r <= i_best_flip_valid;
@@ -268,11 +292,15 @@ module lbo_slot_rec
     o_rec.flip_valid = flip_valid_r;
     o_rec.flip_col = flip_col_r;
     o_rec.syndrome = syndrome_r;
+    o_rec.soft_syn = soft_r;
+    o_rec.flips = flips_r;
     o_rec.mem_error = mem_error_r;
   end
 
   assign o_map = map_r;
   assign o_erase = erase_r;
+  assign o_mu = mu_r;
+  assign o_osd_syndrome = osd_syndrome_r;
   assign o_tag = tag_r;
   assign o_mark_ce = mark_ce_r;
   assign o_mark_ue = mark_ue_r;
@@ -323,6 +351,20 @@ module lbo_slot_rec
   a_mem_error_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_r |-> !i_mem_error)
   else $error("memory error set after the cutoff");
+
+  a_hard_no_flips :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r && !soft_r) |-> (flips_r == '0))
+  else $error("flips recorded for a hard job");
+
+  a_osd_syndrome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r |-> (osd_syndrome_r == (syndrome_r ^ flips_r)))
+  else $error("OSD syndrome differs from s xor f");
+
+  a_soft_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_admit |=> ((mu_r === $past(mu_r)) && (soft_r === $past(soft_r))))
+  else $error("mu or soft bit changed outside admission");
 
   a_hit_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_hit |-> (busy_r && !cut_r))
