@@ -111,6 +111,13 @@ An engine is granted to the waiting slot whether or not that slot stops in the
 same cycle, and only the start pulse is held back for a stopping job. This
 keeps the cutoff and the flush off the engine's tag, bank and syndrome.
 
+lbo_slot_rec keeps s xor f in a register of its own beside s, loaded with s
+at admission and with s xor i_flips at every taken hard-decision write. The
+OSD engine's syndrome is then a slot select of flops, as in release 1.2, and
+the handover path has no XOR in it. A convergence writes no flips, so the
+record keeps f_k of the hard decision it converged on, and OSD results keep
+the flips of the handover.
+
 The flush cycle f is a cycle with i_time_step (reason 8) or the software
 flush pulse (reason 9), and reason 8 wins when both fall in one cycle. In f
 every busy slot is flushed unless its header was sent before f or is on the
@@ -194,7 +201,9 @@ Egress:
 
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
 * The egress samples the frozen record for the NB beats in c + 1 to c + NB
-  into a per-slot buffer. It stores the header word and R in c + 1, forms
+  into a per-slot buffer. Flip beats need no gather and are selected from the
+  record's flips, 64 checks a beat, when they are loaded into the port flops.
+  The record stays frozen until the slot is freed at E, after its packet. It stores the header word and R in c + 1, forms
   R - 1 in c + 2 (low half) and c + 3 (high half), and arms the slot from
   c + 4.
 * In R - 1 an armed slot whose R - 1 equals the time base, with no
@@ -208,10 +217,13 @@ Egress:
   column below N. Data and flags arrive two cycles after the issue, and the
   check then takes a cycle each to decode the rows, accumulate, compare in
   groups and merge the compare, so E = Q + ceil(N/8) + 6 (HE_FILL = 7).
+  The compare takes s xor f of the record, loaded at Q, and f is 0 for a
+  hard job.
 * The first CE and the first UE of the check leave at E on o_mem_ev with
   o_mem_slot and o_mem_flag. A UE voids the check, so o_ev_he_error and
   o_ev_he_fallback stay low.
-* The header word takes bit 21 from mem_error of the frozen record.
+* The header word takes bit 20 from mem_error of the frozen record. PB is
+  stored with the header, NB plus FB for a record with the soft bit set.
 * i_flush in f disarms every slot and stops a gather whose header is not
   committed. A committed packet keeps its beats and its check.
 * A beat on the port with i_cor_tready low is lost. o_ev_overflow pulses in
