@@ -201,11 +201,12 @@ Egress:
 
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
 * The egress samples the frozen record for the NB beats in c + 1 to c + NB
-  into a per-slot buffer. Flip beats need no gather and are selected from the
-  record's flips, 64 checks a beat, when they are loaded into the port flops.
-  The record stays frozen until the slot is freed at E, after its packet. It stores the header word and R in c + 1, forms
+  into a per-slot buffer. It stores the header word and R in c + 1, forms
   R - 1 in c + 2 (low half) and c + 3 (high half), and arms the slot from
   c + 4.
+* Flip beats need no gather. They are selected from the record's flips, 64
+  checks a beat, as they are loaded into the port flops, because the record
+  stays frozen until the slot is freed at E, after its packet.
 * In R - 1 an armed slot whose R - 1 equals the time base, with no
   discontinuity (i_step_now) and no flush in that cycle, commits its header:
   the header word is selected into the port flops. Data beat b is loaded in
