@@ -19,8 +19,8 @@ module lbo_osd_cs
     output logic                                           o_busy,
     output logic                                           o_best_wr,
     output logic          [        M_MAX-1:0]              o_best_sol,
-    output logic          [              1:0]              o_best_flip_valid,
-    output logic          [              1:0][  COL_W-1:0] o_best_flip_col,
+    output logic          [    FLIPS_MAX-1:0]              o_best_flip_valid,
+    output logic          [    FLIPS_MAX-1:0][  COL_W-1:0] o_best_flip_col,
     output logic          [     SCORED_W-1:0]              o_best_scored,
     output logic                                           o_best_complete,
     output logic                                           o_mem_ev,
@@ -429,10 +429,12 @@ module lbo_osd_cs
   assign o_best_wr         = merge && !win_flag_r.ue.valid;
   assign o_best_complete   = o_best_wr && win_last_r;
   assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
-  assign o_best_flip_valid = improve ? win_tag_r.flip_valid : best_flip_valid_r;
+  assign o_best_flip_valid[1:0] = improve ? win_tag_r.flip_valid : best_flip_valid_r;
+  assign o_best_flip_valid[FLIPS_MAX-1:2] = '0;
   logic unused_win_valid;
   assign unused_win_valid = win_tag_r.valid;
-  assign o_best_flip_col  = improve ? win_tag_r.flip_col : best_flip_col_r;
+  assign o_best_flip_col[1:0]  = improve ? win_tag_r.flip_col : best_flip_col_r;
+  assign o_best_flip_col[FLIPS_MAX-1:2] = '0;
   assign o_best_scored    = scored_r + SCORED_W'(win_count_r);
   assign o_mem_ev         = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
   assign o_mem_flag       = win_flag_r;

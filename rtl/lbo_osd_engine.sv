@@ -16,6 +16,9 @@ module lbo_osd_engine
     input  logic        [     N_MAX-1:0][PRIOR_W-1:0] i_prior,
     input  bank_param2_t                              i_param2,
     input  logic        [     N_MAX-1:0]              i_erase,
+    // verilator lint_off UNUSEDSIGNAL
+    input  bank_param3_t                              i_param3,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                      o_dense_rd_en,
     output logic        [     COL_W-1:0]              o_dense_rd_addr,
     output logic        [DENSE_UNIT-1:0]              o_dense_rd_use,
@@ -34,8 +37,8 @@ module lbo_osd_engine
     output logic        [     M_MAX-1:0]              o_sol0,
     output logic                                      o_best_wr,
     output logic        [     M_MAX-1:0]              o_best_sol,
-    output logic        [           1:0]              o_best_flip_valid,
-    output logic        [           1:0][  COL_W-1:0] o_best_flip_col,
+    output logic        [ FLIPS_MAX-1:0]              o_best_flip_valid,
+    output logic        [ FLIPS_MAX-1:0][  COL_W-1:0] o_best_flip_col,
     output logic        [  SCORED_W-1:0]              o_best_scored,
     output logic                                      o_best_complete,
     output logic                                      o_mem_ev,

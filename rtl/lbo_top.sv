@@ -388,6 +388,7 @@ module lbo_top
       .i_prior          (bank_prior[osd_bank]),
       .i_param2         (bank_param2[osd_bank]),
       .i_erase          (osd_erase),
+      .i_param3         (bank_param3[osd_bank]),
       .o_dense_rd_en    (dense_rd_en),
       .o_dense_rd_addr  (dense_rd_addr),
       .o_dense_rd_use   (dense_rd_use),

@@ -26,8 +26,8 @@ module tb_lbo_osd_cs;
   logic                                           busy;
   logic                                           best_wr;
   logic          [        M_MAX-1:0]              best_sol;
-  logic          [              1:0]              best_flip_valid;
-  logic          [              1:0][  COL_W-1:0] best_flip_col;
+  logic          [    FLIPS_MAX-1:0]              best_flip_valid;
+  logic          [    FLIPS_MAX-1:0][  COL_W-1:0] best_flip_col;
   logic          [     SCORED_W-1:0]              best_scored;
   logic                                           best_complete;
   logic                                           mem_ev;
@@ -313,7 +313,7 @@ module tb_lbo_osd_cs;
         exp_fc = gcol[glane];
       end
       if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
-          || best_flip_valid != exp_fv
+          || best_flip_valid != FLIPS_MAX'(exp_fv)
           || (exp_fv[0] && best_flip_col[0] != exp_fc[0])
           || (exp_fv[1] && best_flip_col[1] != exp_fc[1])
           || best_complete != (x == groups - 1) || done != (x == groups - 1)) begin
