@@ -10,7 +10,7 @@ module lbo_top
     input  logic                i_syn_tvalid,
     output logic                o_syn_tready,
     input  logic [  AXIS_W-1:0] i_syn_tdata,
-    input  logic [JOB_ID_W-1:0] i_syn_tuser,
+    input  logic [SYN_USER_W-1:0] i_syn_tuser,
     input  logic                i_syn_tlast,
 
     // CORRECTION STREAM
@@ -74,6 +74,7 @@ module lbo_top
   logic                                                       arm_ok;
   bank_param_t [           1:0]                               bank_param;
   bank_param2_t [          1:0]                               bank_param2;
+  bank_param3_t [          1:0]                               bank_param3;
   alpha_sched_t [          1:0]                               bank_alpha;
   logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] bank_prior;
   logic        [           1:0]                               bank_valid;
@@ -96,6 +97,8 @@ module lbo_top
   logic        [    TIME_W-1:0]                               adm_capture;
   logic        [    TIME_W-1:0]                               adm_release;
   logic        [     M_MAX-1:0]                               adm_syndrome;
+  logic        [     M_MAX-1:0][MU_W-1:0]                     adm_mu;
+  logic                                                       adm_soft;
   logic        [     N_MAX-1:0]                               adm_erase;
   logic                                                       rej_valid;
   err_rec_t                                                   rej_rec;
@@ -119,6 +122,8 @@ module lbo_top
   logic                                                       bp_bank;
   logic        [     M_MAX-1:0]                               bp_syndrome;
   logic        [     N_MAX-1:0]                               bp_erase;
+  logic        [     M_MAX-1:0][       MU_W-1:0]              bp_mu;
+  logic        [     M_MAX-1:0]                               bp_flips;
   logic                                                       bp_abort;
   logic                                                       bp_release;
   logic                                                       bp_busy;
@@ -155,8 +160,8 @@ module lbo_top
   logic        [     M_MAX-1:0]                               osd0_sol;
   logic                                                       best_wr;
   logic        [     M_MAX-1:0]                               best_sol;
-  logic        [           1:0]                               best_flip_valid;
-  logic        [           1:0][      COL_W-1:0]              best_flip_col;
+  logic        [ FLIPS_MAX-1:0]                               best_flip_valid;
+  logic        [ FLIPS_MAX-1:0][      COL_W-1:0]              best_flip_col;
   logic        [  SCORED_W-1:0]                               best_scored;
   logic                                                       best_complete;
   logic                                                       osd_done;
@@ -247,6 +252,7 @@ module lbo_top
       .i_bank_valid    (bank_valid),
       .i_bank_param    (bank_param),
       .i_bank_param2   (bank_param2),
+      .i_bank_param3   (bank_param3),
       .i_bind_split    (bind_split),
       .i_bind_old      (bind_old),
       .i_bind_new      (bind_new),
@@ -262,6 +268,8 @@ module lbo_top
       .o_adm_capture   (adm_capture),
       .o_adm_release   (adm_release),
       .o_adm_syndrome  (adm_syndrome),
+      .o_adm_mu        (adm_mu),
+      .o_adm_soft      (adm_soft),
       .o_adm_erase     (adm_erase),
       .o_rej_valid     (rej_valid),
       .o_rej_rec       (rej_rec)
@@ -282,6 +290,8 @@ module lbo_top
       .i_adm_release      (adm_release),
       .i_adm_syndrome     (adm_syndrome),
       .i_adm_erase        (adm_erase),
+      .i_adm_mu           (adm_mu),
+      .i_adm_soft         (adm_soft),
       .i_bank_param       (bank_param),
       .i_bank_prior       (bank_prior),
       .i_bank_param2      (bank_param2),
@@ -297,11 +307,13 @@ module lbo_top
       .o_bp_bank          (bp_bank),
       .o_bp_syndrome      (bp_syndrome),
       .o_bp_erase         (bp_erase),
+      .o_bp_mu            (bp_mu),
       .o_bp_abort         (bp_abort),
       .o_bp_release       (bp_release),
       .i_bp_tag           (bp_tag_out),
       .i_bp_hd_wr         (bp_hd_wr),
       .i_bp_hd            (bp_hd),
+      .i_bp_flips         (bp_flips),
       .i_bp_iters         (bp_iters),
       .i_bp_conv          (bp_conv),
       .i_bp_done          (bp_done),
@@ -358,6 +370,8 @@ module lbo_top
       .i_param2       (bank_param2[bp_bank]),
       .i_alpha_sched  (bank_alpha[bp_bank]),
       .i_erase        (bp_erase),
+      .i_mu           (bp_mu),
+      .i_param3       (bank_param3[bp_bank]),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -368,6 +382,7 @@ module lbo_top
       .o_hd_wr        (bp_hd_wr),
       .o_hd           (bp_hd),
       .o_iters        (bp_iters),
+      .o_flips        (bp_flips),
       .o_conv         (bp_conv),
       .o_done         (bp_done),
       .o_mem_ev       (bp_mem_ev),
@@ -482,6 +497,7 @@ module lbo_top
       .o_bank_param      (bank_param),
       .o_bank_prior      (bank_prior),
       .o_bank_param2     (bank_param2),
+      .o_bank_param3     (bank_param3),
       .o_bank_alpha      (bank_alpha),
       .o_bank_valid      (bank_valid),
       .o_bank_lock       (bank_lock),
