@@ -11,6 +11,7 @@ bind lbo_top lbo_job_checker u_job_checker (
     .i_adm_bank         (adm_bank),
     .i_adm_capture      (adm_capture),
     .i_adm_release      (adm_release),
+    .i_adm_soft         (adm_soft),
     .i_bp_busy          (bp_busy),
     .i_bp_start         (bp_start),
     .i_bp_start_tag     (bp_tag_in),

@@ -13,6 +13,7 @@ module lbo_job_checker
     input logic                                     i_adm_bank,
     input logic        [    TIME_W-1:0]             i_adm_capture,
     input logic        [    TIME_W-1:0]             i_adm_release,
+    input logic                                     i_adm_soft,
     input logic                                     i_bp_busy,
     input logic                                     i_bp_start,
     input job_tag_t                                 i_bp_start_tag,
@@ -50,8 +51,8 @@ module lbo_job_checker
                                        input logic merged, input logic complete);
     if (conv) return ST_BP_CONVERGED;
     if (osd0 && inconsistent) return ST_OSD_INCONSISTENT;
-    if (complete) return ST_OSD_CS_COMPLETE;
-    if (merged) return ST_OSD_CS_PARTIAL;
+    if (complete) return ST_SWEEP_COMPLETE;
+    if (merged) return ST_SWEEP_PARTIAL;
     if (osd0) return ST_OSD0;
     return ST_BP_HD;
   endfunction
@@ -109,6 +110,7 @@ module lbo_job_checker
   logic      [  SLOTS-1:0]              cut_r;
   logic      [  SLOTS-1:0][JOB_ID_W-1:0] job_id_r;
   logic      [  SLOTS-1:0]              bank_r;
+  logic      [  SLOTS-1:0]              soft_r;  // packet carries flip beats
   logic      [  SLOTS-1:0][  TIME_W-1:0] release_r;
   logic      [  SLOTS-1:0][  TIME_W-1:0] cutoff_r;
   logic      [  SLOTS-1:0][        15:0] capture_r;
@@ -169,6 +171,7 @@ module lbo_job_checker
   logic      [  COUNT_W-1:0]            queue_offset;
   logic      [  COUNT_W-1:0]            end_offset;
   logic      [NCNT_W-1:0]               header_n;
+  logic      [MCNT_W-1:0]               header_m;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -195,7 +198,7 @@ module lbo_job_checker
   always_comb begin
     header_word = '0;
     header_word[HDR_JOB_LSB+:JOB_ID_W] = job_id_r[header_slot];
-    header_word[HDR_STATUS_LSB+:4] = fallback(
+    header_word[HDR_STATUS_LSB+:HDR_STATUS_W] = fallback(
         conv_r[header_slot],
         osd0_r[header_slot],
         inconsistent_r[header_slot],
@@ -205,16 +208,18 @@ module lbo_job_checker
     header_word[HDR_BANK_LSB] = bank_r[header_slot];
     header_word[HDR_MEM_LSB] = mem_r[header_slot];
     header_word[HDR_ITER_LSB+:ITER_W] = iters_r[header_slot];
-    header_word[HDR_RANK_LSB+:MCNT_W] = rank_r[header_slot];
+    header_word[HDR_RANK_LSB+:HDR_RANK_W] = HDR_RANK_W'(rank_r[header_slot]);
     header_word[HDR_SCORED_LSB+:SCORED_W] = scored_r[header_slot];
     header_word[HDR_CAPTURE_LSB+:16] = capture_r[header_slot];
   end
 
-  // END OF THE H.E CHECK, Q = max(R + NB + 1, E_prev + 1), E = Q + ceil(N/8) + 6
+  // END OF THE H.E CHECK, Q = max(R + PB + 1, E_prev + 1), E = Q + ceil(N/8) + 6
   always_comb begin
     logic [COUNT_W-1:0] beats;
     header_n = i_bank_param[bank_r[header_slot]].n;
+    header_m = i_bank_param[bank_r[header_slot]].m;
     beats = COUNT_W'((32'(header_n) + AXIS_W - 1) / AXIS_W);
+    if (soft_r[header_slot]) beats = beats + COUNT_W'((32'(header_m) + AXIS_W - 1) / AXIS_W);
     queue_offset = beats + 1'b1;
     if (check_valid_r && (check_left_r + 1'b1 > queue_offset)) begin
       queue_offset = check_left_r + 1'b1;
@@ -348,6 +353,7 @@ module lbo_job_checker
         cut_r[adm_slot] <= 1'b0;
         job_id_r[adm_slot] <= i_adm_job_id;
         bank_r[adm_slot] <= i_adm_bank;
+        soft_r[adm_slot] <= i_adm_soft;
         release_r[adm_slot] <= i_adm_release;
         cutoff_r[adm_slot] <= i_adm_release - TIME_W'(CUTOFF_LEAD);
         capture_r[adm_slot] <= i_adm_capture[15:0];
@@ -477,7 +483,7 @@ module lbo_job_checker
   assign p_mem_no_handover = !i_osd_start || !bp_ue_r[i_osd_start_tag.slot];
   assign p_mem_bp_held = &bp_ue_kept;
   assign p_mem_bp_status = !(header_beat && header_due && bp_ue_r[header_slot])
-      || (i_cor_tdata[HDR_STATUS_LSB+:4] == ST_BP_HD);
+      || (i_cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W] == ST_BP_HD);
   assign p_mem_bp_free = !bp_ue_take_r || (!i_bp_busy && (i_bp_start == (|bp_wait_now)));
   assign p_mem_osd_free = !osd_ue_take_r || (!i_osd_busy && (i_osd_start == (|osd_wait_now)));
   assign p_mem_header = !(header_beat && header_due)
@@ -600,7 +606,7 @@ module lbo_job_checker
   a_mem_bp_status :
   assert property (@(posedge i_clk) disable iff (!checked)
     (header_beat && header_due && bp_ue_r[header_slot])
-    |-> (i_cor_tdata[HDR_STATUS_LSB+:4] == ST_BP_HD))
+    |-> (i_cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W] == ST_BP_HD))
   else $error("header of job %0h after a UE in BP without status BP hard decision",
               job_id_r[header_slot]);
 

@@ -16,11 +16,11 @@ module lbo_job_formal
     input logic i_deep,  // with SPLIT, the run takes the deep restrictions
 
     // SYNDROME STREAM
-    input logic                i_syn_tvalid,
-    input logic [  AXIS_W-1:0] i_syn_tdata,
-    input logic [JOB_ID_W-1:0] i_syn_tuser,
-    input logic                i_syn_tlast,
-    input logic                i_cor_tready,
+    input logic                  i_syn_tvalid,
+    input logic [    AXIS_W-1:0] i_syn_tdata,
+    input logic [SYN_USER_W-1:0] i_syn_tuser,
+    input logic                  i_syn_tlast,
+    input logic                  i_cor_tready,
 
     // REGISTERS AND CODE STORE
     input bank_param_t [           1:0]             i_bank_param,
@@ -61,8 +61,8 @@ module lbo_job_formal
     input logic       [   M_MAX-1:0]          i_osd0_sol,
     input logic                               i_best_wr,
     input logic       [   M_MAX-1:0]          i_best_sol,
-    input logic       [         1:0]          i_best_flip_valid,
-    input logic       [         1:0][COL_W-1:0] i_best_flip_col,
+    input logic       [FLIPS_MAX-1:0]          i_best_flip_valid,
+    input logic       [FLIPS_MAX-1:0][COL_W-1:0] i_best_flip_col,
     input logic       [SCORED_W-1:0]          i_best_scored,
     input logic                               i_best_complete,
     input logic                               i_osd_done,
@@ -151,6 +151,7 @@ module lbo_job_formal
       if (started_r) assume (i_delay == delay_prev_r);
       assume (i_syn_tlast == body_beat_r);
       if (!body_beat_r) assume (i_syn_tdata == i_time_base);
+      if (!body_beat_r) assume (i_syn_tuser[SYN_KIND_MAP:SYN_KIND_SOFT] == '0);
     end
     // A split run chooses once between the full environment, cut short at
     // SPLIT steps, and the deep restrictions with frames back to back.
@@ -178,6 +179,8 @@ module lbo_job_formal
   logic       [  TIME_W-1:0]   adm_capture;
   logic       [  TIME_W-1:0]   adm_release;
   logic       [   M_MAX-1:0]   adm_syndrome;
+  logic       [   M_MAX-1:0][MU_W-1:0] adm_mu;
+  logic                        adm_soft;
   logic                        rej_valid;
   err_rec_t                    rej_rec;
   logic       [   SLOTS-1:0]   slot_busy;
@@ -382,6 +385,7 @@ module lbo_job_formal
       .i_bank_valid    (i_bank_valid),
       .i_bank_param    (bank_param),
       .i_bank_param2   ('0),
+      .i_bank_param3   ('0),
       .i_bind_split    (i_bind_split),
       .i_bind_old      (i_bind_old),
       .i_bind_new      (i_bind_new),
@@ -397,6 +401,8 @@ module lbo_job_formal
       .o_adm_capture   (adm_capture),
       .o_adm_release   (adm_release),
       .o_adm_syndrome  (adm_syndrome),
+      .o_adm_mu        (adm_mu),
+      .o_adm_soft      (adm_soft),
       .o_adm_erase     (),
       .o_rej_valid     (rej_valid),
       .o_rej_rec       (rej_rec)
@@ -416,6 +422,8 @@ module lbo_job_formal
       .i_adm_release      (adm_release),
       .i_adm_syndrome     (adm_syndrome),
       .i_adm_erase        ('0),
+      .i_adm_mu           (adm_mu),
+      .i_adm_soft         (adm_soft),
       .i_bank_param       (bank_param),
       .i_bank_prior       (i_bank_prior),
       .i_bank_param2      ('0),
@@ -431,11 +439,13 @@ module lbo_job_formal
       .o_bp_bank          (bp_bank),
       .o_bp_syndrome      (bp_syndrome),
       .o_bp_erase         (),
+      .o_bp_mu            (),
       .o_bp_abort         (bp_abort),
       .o_bp_release       (bp_release),
       .i_bp_tag           (i_bp_tag),
       .i_bp_hd_wr         (i_bp_hd_wr),
       .i_bp_hd            (i_bp_hd),
+      .i_bp_flips         ('0),
       .i_bp_iters         (i_bp_iters),
       .i_bp_conv          (i_bp_conv),
       .i_bp_done          (i_bp_done),
@@ -528,6 +538,7 @@ module lbo_job_formal
       .i_adm_bank         (adm_bank),
       .i_adm_capture      (adm_capture),
       .i_adm_release      (adm_release),
+      .i_adm_soft         (adm_soft),
       .i_bp_busy          (bp_busy_r),
       .i_bp_start         (bp_start),
       .i_bp_start_tag     (bp_tag_in),
@@ -569,7 +580,7 @@ module lbo_job_formal
   logic       flushed_r;
   logic       both_held;
   logic       bp_ue_r;  // UE act of the running BP job in the cycle before
-  logic [3:0] header_status;
+  logic [HDR_STATUS_W-1:0] header_status;
 
   assign live = i_rst_n && rst_n_r;
 
@@ -588,7 +599,7 @@ module lbo_job_formal
     bp_ue_r <= live && bp_ue;
   end
 
-  assign header_status = cor_tdata[HDR_STATUS_LSB+:4];
+  assign header_status = cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W];
 
   assign both_held = rec[0].busy && rec[1].busy;
 
@@ -597,7 +608,7 @@ module lbo_job_formal
   c_two_headers : cover property (@(posedge i_clk) live && (headers_r == 2'd2));
   c_both_slots : cover property (@(posedge i_clk) live && both_held);
   c_osd_partial : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
-      && (cor_tdata[HDR_STATUS_LSB+:4] == ST_OSD_CS_PARTIAL));
+      && (cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W] == ST_SWEEP_PARTIAL));
   c_flush_pending : cover property (@(posedge i_clk) live && (|flush_valid));
   // third job in a slot freed by the end of its check, with no flush
   c_reuse : cover property (@(posedge i_clk) live && adm_valid && (admitted_r == 2'd2)
@@ -607,7 +618,7 @@ module lbo_job_formal
   c_mem_bp_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
       && cor_tdata[HDR_MEM_LSB] && (header_status == ST_BP_HD));
   c_mem_osd_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
-      && cor_tdata[HDR_MEM_LSB] && (header_status == ST_OSD_CS_PARTIAL));
+      && cor_tdata[HDR_MEM_LSB] && (header_status == ST_SWEEP_PARTIAL));
   c_mem_bp_regrant : cover property (@(posedge i_clk) live && bp_ue_r && bp_start);
   c_mem_egress_ue : cover property (@(posedge i_clk) live && egr_mem_ev && egr_mem_flag.ue.valid);
 `endif
