@@ -2,76 +2,77 @@
 module lbo_code_store
   import lbo_pkg::*;
 (
-    input  logic                                                       i_clk,
-    input  logic                                                       i_rst_n,
-    input  logic                                                       i_port_rst_n,
-    input  logic        [    TIME_W-1:0]                               i_time_base,
-    input  logic        [    TIME_W-1:0]                               i_time_prev,
-    input  logic                                                       i_step_now,
-    input  logic                                                       i_tbl_awvalid,
-    output logic                                                       o_tbl_awready,
-    input  logic        [  TBL_ID_W-1:0]                               i_tbl_awid,
-    input  logic        [TBL_ADDR_W-1:0]                               i_tbl_awaddr,
-    input  logic        [           7:0]                               i_tbl_awlen,
-    input  logic        [           2:0]                               i_tbl_awsize,
-    input  logic        [           1:0]                               i_tbl_awburst,
-    input  logic                                                       i_tbl_wvalid,
-    output logic                                                       o_tbl_wready,
-    input  logic        [TBL_DATA_W-1:0]                               i_tbl_wdata,
-    input  logic        [           7:0]                               i_tbl_wstrb,
-    input  logic                                                       i_tbl_wlast,
-    output logic                                                       o_tbl_bvalid,
-    input  logic                                                       i_tbl_bready,
-    output logic        [  TBL_ID_W-1:0]                               o_tbl_bid,
-    output logic        [           1:0]                               o_tbl_bresp,
-    output bank_param_t [           1:0]                               o_bank_param,
-    output logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] o_bank_prior,
-    output bank_param2_t [          1:0]                               o_bank_param2,
-    output alpha_sched_t [          1:0]                               o_bank_alpha,
-    output logic        [           1:0]                               o_bank_valid,
-    output logic        [           1:0]                               o_bank_lock,
-    input  logic        [           1:0]                               i_bank_valid_set,
-    input  logic        [           1:0]                               i_bank_valid_clr,
-    input  logic                                                       i_select_wr,
-    input  logic                                                       i_select_bank,
-    input  logic        [   DELAY_W-1:0]                               i_delay,
-    input  logic                                                       i_arm_req,
-    input  logic        [    TIME_W-1:0]                               i_arm_boundary,
-    output logic                                                       o_arm_ack,
-    output logic                                                       o_arm_ok,
-    input  logic                                                       i_time_step,
-    input  logic        [     SLOTS-1:0]                               i_slot_busy,
-    input  logic        [     SLOTS-1:0]                               i_slot_bank,
-    output logic                                                       o_active_bank,
-    output logic                                                       o_switch_pending,
-    output logic                                                       o_bind_split,
-    output logic                                                       o_bind_old,
-    output logic                                                       o_bind_new,
-    output logic        [    TIME_W-1:0]                               o_bind_boundary,
-    output logic                                                       o_floor_valid,
-    output logic        [    TIME_W-1:0]                               o_floor_boundary,
-    output logic                                                       o_ev_switch_done,
-    output logic                                                       o_ev_switch_cancel,
-    input  logic                                                       i_sched_rd_en,
-    input  logic                                                       i_sched_rd_bank,
-    input  logic        [    SLOT_W-1:0]                               i_sched_rd_addr,
-    input  logic                                                       i_sched_rd_use,
-    output logic        [SCHED_BITS-1:0]                               o_sched_rd_data,
-    output mem_flag_t                                                  o_sched_rd_flag,
-    input  logic                                                       i_dense_rd_en,
-    input  logic                                                       i_dense_rd_bank,
-    input  logic        [     COL_W-1:0]                               i_dense_rd_addr,
-    input  logic        [DENSE_UNIT-1:0]                               i_dense_rd_use,
-    output logic        [     M_MAX-1:0]                               o_dense_rd_data,
-    output mem_flag_t                                                  o_dense_rd_flag,
-    input  logic                                                       i_adj_rd_en,
-    input  logic                                                       i_adj_rd_bank,
-    input  logic        [     COL_W-4:0]                               i_adj_rd_addr,
-    input  logic        [  ADJ_UNIT-1:0]                               i_adj_rd_use,
-    output logic        [           7:0][ADJ_ENTRY_W-1:0]              o_adj_rd_data,
-    output mem_flag_t                                                  o_adj_rd_flag,
-    input  mem_inject_t                                                i_inject,
-    output logic                                                       o_inject_used
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
+    input  logic                                                        i_port_rst_n,
+    input  logic         [    TIME_W-1:0]                               i_time_base,
+    input  logic         [    TIME_W-1:0]                               i_time_prev,
+    input  logic                                                        i_step_now,
+    input  logic                                                        i_tbl_awvalid,
+    output logic                                                        o_tbl_awready,
+    input  logic         [  TBL_ID_W-1:0]                               i_tbl_awid,
+    input  logic         [TBL_ADDR_W-1:0]                               i_tbl_awaddr,
+    input  logic         [           7:0]                               i_tbl_awlen,
+    input  logic         [           2:0]                               i_tbl_awsize,
+    input  logic         [           1:0]                               i_tbl_awburst,
+    input  logic                                                        i_tbl_wvalid,
+    output logic                                                        o_tbl_wready,
+    input  logic         [TBL_DATA_W-1:0]                               i_tbl_wdata,
+    input  logic         [           7:0]                               i_tbl_wstrb,
+    input  logic                                                        i_tbl_wlast,
+    output logic                                                        o_tbl_bvalid,
+    input  logic                                                        i_tbl_bready,
+    output logic         [  TBL_ID_W-1:0]                               o_tbl_bid,
+    output logic         [           1:0]                               o_tbl_bresp,
+    output bank_param_t  [           1:0]                               o_bank_param,
+    output logic         [           1:0][      N_MAX-1:0][PRIOR_W-1:0] o_bank_prior,
+    output bank_param2_t [           1:0]                               o_bank_param2,
+    output bank_param3_t [           1:0]                               o_bank_param3,
+    output alpha_sched_t [           1:0]                               o_bank_alpha,
+    output logic         [           1:0]                               o_bank_valid,
+    output logic         [           1:0]                               o_bank_lock,
+    input  logic         [           1:0]                               i_bank_valid_set,
+    input  logic         [           1:0]                               i_bank_valid_clr,
+    input  logic                                                        i_select_wr,
+    input  logic                                                        i_select_bank,
+    input  logic         [   DELAY_W-1:0]                               i_delay,
+    input  logic                                                        i_arm_req,
+    input  logic         [    TIME_W-1:0]                               i_arm_boundary,
+    output logic                                                        o_arm_ack,
+    output logic                                                        o_arm_ok,
+    input  logic                                                        i_time_step,
+    input  logic         [     SLOTS-1:0]                               i_slot_busy,
+    input  logic         [     SLOTS-1:0]                               i_slot_bank,
+    output logic                                                        o_active_bank,
+    output logic                                                        o_switch_pending,
+    output logic                                                        o_bind_split,
+    output logic                                                        o_bind_old,
+    output logic                                                        o_bind_new,
+    output logic         [    TIME_W-1:0]                               o_bind_boundary,
+    output logic                                                        o_floor_valid,
+    output logic         [    TIME_W-1:0]                               o_floor_boundary,
+    output logic                                                        o_ev_switch_done,
+    output logic                                                        o_ev_switch_cancel,
+    input  logic                                                        i_sched_rd_en,
+    input  logic                                                        i_sched_rd_bank,
+    input  logic         [    SLOT_W-1:0]                               i_sched_rd_addr,
+    input  logic                                                        i_sched_rd_use,
+    output logic         [SCHED_BITS-1:0]                               o_sched_rd_data,
+    output mem_flag_t                                                   o_sched_rd_flag,
+    input  logic                                                        i_dense_rd_en,
+    input  logic                                                        i_dense_rd_bank,
+    input  logic         [     COL_W-1:0]                               i_dense_rd_addr,
+    input  logic         [DENSE_UNIT-1:0]                               i_dense_rd_use,
+    output logic         [     M_MAX-1:0]                               o_dense_rd_data,
+    output mem_flag_t                                                   o_dense_rd_flag,
+    input  logic                                                        i_adj_rd_en,
+    input  logic                                                        i_adj_rd_bank,
+    input  logic         [     COL_W-4:0]                               i_adj_rd_addr,
+    input  logic         [  ADJ_UNIT-1:0]                               i_adj_rd_use,
+    output logic         [           7:0][ADJ_ENTRY_W-1:0]              o_adj_rd_data,
+    output mem_flag_t                                                   o_adj_rd_flag,
+    input  mem_inject_t                                                 i_inject,
+    output logic                                                        o_inject_used
 );
 
   localparam int SCHED_CHUNKS = SCHED_SLOT_WORDS / SCHED_UNIT;
@@ -102,6 +103,7 @@ module lbo_code_store
   logic         [         1:0]                               bank_lock;
   bank_param_t                                               wr_param_word;
   bank_param2_t                                              wr_param2_word;
+  bank_param3_t                                              wr_param3_word;
 
   // READ PORTS
   logic         [         1:0]                               sched_rd;
@@ -132,6 +134,7 @@ module lbo_code_store
   // BANK STORAGE
   bank_param_t  [         1:0]                               param_r;
   bank_param2_t [         1:0]                               param2_r;
+  bank_param3_t [         1:0]                               param3_r;
   alpha_sched_t [         1:0]                               alpha_r;
   logic         [         1:0][      N_MAX-1:0][PRIOR_W-1:0] prior_r;
 
@@ -206,10 +209,10 @@ module lbo_code_store
 
   assign o_bank_lock = bank_lock;
 
-  // PARAM, PARAM2, ALPHA AND PRIOR FLOPS
+  // PARAM, PARAM2, PARAM3, ALPHA AND PRIOR FLOPS
   // Table contents survive reset, as the bank valid bits guard their use.
-  // PARAM2 is the exception and is cleared, so that software which never
-  // writes it decodes as in release 1.1.
+  // PARAM2 and PARAM3 are the exception and are cleared, so that software
+  // which never writes them decodes as in the release before each.
   assign wr_param_word.n = NCNT_W'(wr_data[0][9:0]);
   assign wr_param_word.m = MCNT_W'(wr_data[0][25:16]);
   assign wr_param_word.sched_len = wr_data[0][35:32];
@@ -219,14 +222,21 @@ module lbo_code_store
   assign wr_param2_word.erase = wr_data[0][0];
   assign wr_param2_word.asched = wr_data[0][1];
   assign wr_param2_word.erase_llr = wr_data[0][15:8];
+  assign wr_param3_word.soft_syn = wr_data[0][0];
+  assign wr_param3_word.osd_e = wr_data[0][1];
+  assign wr_param3_word.order = wr_data[0][10:8];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       param2_r <= '0;
+      param3_r <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (wr_param && (wr_bank == b[0]) && wr_addr[0]) begin
+        if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(1))) begin
           param2_r[b] <= wr_param2_word;
+        end
+        if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(2))) begin
+          param3_r[b] <= wr_param3_word;
         end
       end
     end
@@ -234,7 +244,7 @@ module lbo_code_store
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
-      if (wr_param && (wr_bank == b[0]) && !wr_addr[0]) begin
+      if (wr_param && (wr_bank == b[0]) && (wr_addr == '0)) begin
         param_r[b] <= wr_param_word;
       end
       for (int w = 0; w < ALPHA_WORDS; w++) begin
@@ -254,9 +264,10 @@ module lbo_code_store
     end
   end
 
-  assign o_bank_param = param_r;
-  assign o_bank_prior = prior_r;
+  assign o_bank_param  = param_r;
+  assign o_bank_prior  = prior_r;
   assign o_bank_param2 = param2_r;
+  assign o_bank_param3 = param3_r;
   assign o_bank_alpha  = alpha_r;
 
   // RAM ACCESS
@@ -509,6 +520,13 @@ module lbo_code_store
   a_param2_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> (param2_r == '0))
   else $error("PARAM2 not cleared by reset");
+  a_param3_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (param3_r == '0))
+  else $error("PARAM3 not cleared by reset");
+  a_param3_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (param3_r[0].order <= ORDER_W'(ORDER_MAX)) && (param3_r[1].order <= ORDER_W'(ORDER_MAX)))
+  else $error("bank holds a PARAM3 ORDER above its limit");
   a_inject_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {sched_inject, dense_inject, adj_inject}

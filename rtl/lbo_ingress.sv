@@ -2,49 +2,56 @@
 module lbo_ingress
   import lbo_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_port_rst_n,
-    input  logic         [  TIME_W-1:0] i_time_prev,
-    input  logic                        i_syn_tvalid,
-    output logic                        o_syn_tready,
-    input  logic         [  AXIS_W-1:0] i_syn_tdata,
-    input  logic         [JOB_ID_W-1:0] i_syn_tuser,
-    input  logic                        i_syn_tlast,
-    input  logic                        i_enable,
-    input  logic         [ DELAY_W-1:0] i_delay,
-    input  logic         [         1:0] i_bank_valid,
-    input  bank_param_t  [         1:0] i_bank_param,
-    input  bank_param2_t [         1:0] i_bank_param2,
-    input  logic                        i_bind_split,
-    input  logic                        i_bind_old,
-    input  logic                        i_bind_new,
-    input  logic         [  TIME_W-1:0] i_bind_boundary,
-    input  logic                        i_floor_valid,
-    input  logic         [  TIME_W-1:0] i_floor_boundary,
-    input  logic         [   SLOTS-1:0] i_slot_busy,
-    input  logic                        i_flush,
-    input  logic                        i_time_step,
-    output logic                        o_adm_valid,
-    output logic         [JOB_ID_W-1:0] o_adm_job_id,
-    output logic                        o_adm_bank,
-    output logic         [  TIME_W-1:0] o_adm_capture,
-    output logic         [  TIME_W-1:0] o_adm_release,
-    output logic         [   M_MAX-1:0] o_adm_syndrome,
-    output logic         [   N_MAX-1:0] o_adm_erase,
-    output logic                        o_rej_valid,
-    output err_rec_t                    o_rej_rec
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_port_rst_n,
+    input  logic         [    TIME_W-1:0]           i_time_prev,
+    input  logic                                    i_syn_tvalid,
+    output logic                                    o_syn_tready,
+    input  logic         [    AXIS_W-1:0]           i_syn_tdata,
+    input  logic         [SYN_USER_W-1:0]           i_syn_tuser,
+    input  logic                                    i_syn_tlast,
+    input  logic                                    i_enable,
+    input  logic         [   DELAY_W-1:0]           i_delay,
+    input  logic         [           1:0]           i_bank_valid,
+    input  bank_param_t  [           1:0]           i_bank_param,
+    input  bank_param2_t [           1:0]           i_bank_param2,
+    input  bank_param3_t [           1:0]           i_bank_param3,
+    input  logic                                    i_bind_split,
+    input  logic                                    i_bind_old,
+    input  logic                                    i_bind_new,
+    input  logic         [    TIME_W-1:0]           i_bind_boundary,
+    input  logic                                    i_floor_valid,
+    input  logic         [    TIME_W-1:0]           i_floor_boundary,
+    input  logic         [     SLOTS-1:0]           i_slot_busy,
+    input  logic                                    i_flush,
+    input  logic                                    i_time_step,
+    output logic                                    o_adm_valid,
+    output logic         [  JOB_ID_W-1:0]           o_adm_job_id,
+    output logic                                    o_adm_bank,
+    output logic         [    TIME_W-1:0]           o_adm_capture,
+    output logic         [    TIME_W-1:0]           o_adm_release,
+    output logic         [     M_MAX-1:0]           o_adm_syndrome,
+    output logic         [     M_MAX-1:0][MU_W-1:0] o_adm_mu,
+    output logic                                    o_adm_soft,
+    output logic         [     N_MAX-1:0]           o_adm_erase,
+    output logic                                    o_rej_valid,
+    output err_rec_t                                o_rej_rec
 );
 
   localparam int HALF_W = TIME_W / 2;
-  localparam int FRAME_BEATS_MAX = SYN_BEATS_MAX + ERASE_BEATS_MAX;
+  localparam int FRAME_BEATS_MAX = SOFT_BEATS_MAX + ERASE_BEATS_MAX;
   localparam int BEAT_CNT_W = $clog2(FRAME_BEATS_MAX + 2);
   localparam int LOW_W = DELAY_W;  // low part of a time that D reaches
   localparam int UP_W = TIME_W - LOW_W;
   localparam int BOUND_W = LOW_W + 2;
-  localparam int PKT_W = $clog2(COR_BEATS_MAX + 2);
+  localparam int PKT_W = $clog2(COR_BEATS_MAX + FLIP_BEATS_MAX + 2);
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int unsigned BEAT_ROUND = AXIS_W - 1;
+  localparam int SOFT_SHIFT = $clog2(SOFT_PER_BEAT);
+  localparam int unsigned SOFT_ROUND = SOFT_PER_BEAT - 1;
+  localparam int BEAT_IDX_BITS = $clog2(SOFT_BEATS_MAX);
+  localparam logic [SOFT_W-1:0] SOFT_MU_LIMIT = SOFT_W'(MU_MAX);
   localparam logic [BEAT_CNT_W-1:0] BEAT_SAT = BEAT_CNT_W'(FRAME_BEATS_MAX + 1);
   localparam logic [BOUND_W-1:0] LATE_BOUND = BOUND_W'(LATE_MIN);
 
@@ -55,112 +62,131 @@ module lbo_ingress
   } frame_state_e;
 
   // FRAME STATE
-  frame_state_e                       frame_state_r;
-  frame_state_e                       frame_state_nxt;
-  logic         [     BEAT_CNT_W-1:0] beat_r;
-  logic         [     BEAT_CNT_W-1:0] beat_nxt;
-  logic         [         TIME_W-1:0] capture_r;
-  logic         [       JOB_ID_W-1:0] job_id_r;
-  logic         [          M_MAX-1:0] syndrome_r;
-  logic         [          N_MAX-1:0] erase_r;
+  frame_state_e                                 frame_state_r;
+  frame_state_e                                 frame_state_nxt;
+  logic         [     BEAT_CNT_W-1:0]           beat_r;
+  logic         [     BEAT_CNT_W-1:0]           beat_nxt;
+  logic         [         TIME_W-1:0]           capture_r;
+  logic         [       JOB_ID_W-1:0]           job_id_r;
+  logic                                         kind_soft_r;
+  logic                                         kind_map_r;
+  logic         [          M_MAX-1:0]           syndrome_r;
+  logic         [          M_MAX-1:0][MU_W-1:0] mu_r;
+  logic         [          N_MAX-1:0]           erase_r;
 
   // BANK BINDING, COMPARED IN HALVES AT THE HEADER BEAT
-  logic                               bind_split_r;
-  logic                               bind_old_r;
-  logic                               bind_new_r;
-  logic                               bind_hi_gt_r;
-  logic                               bind_hi_eq_r;
-  logic                               bind_lo_ge_r;
-  logic                               frame_bank;
-  logic         [         MCNT_W-1:0] frame_m;
-  logic         [         NCNT_W-1:0] frame_n;
-  logic         [     BEAT_CNT_W-1:0] frame_syn_beats;
-  logic         [     BEAT_CNT_W-1:0] frame_map_beats;
-  logic         [     BEAT_CNT_W-1:0] frame_beats;
-  logic                               frame_live;
+  logic                                         bind_split_r;
+  logic                                         bind_old_r;
+  logic                                         bind_new_r;
+  logic                                         bind_hi_gt_r;
+  logic                                         bind_hi_eq_r;
+  logic                                         bind_lo_ge_r;
+  logic                                         frame_bank;
+  logic         [         MCNT_W-1:0]           frame_m;
+  logic         [     BEAT_SHIFT-1:0]           frame_n_tail;
+  logic         [     BEAT_CNT_W-1:0]           frame_syn_beats;
+  logic         [     BEAT_CNT_W-1:0]           frame_map_beats;
+  logic         [     BEAT_CNT_W-1:0]           frame_beats;
+  logic                                         frame_live;
+  logic                                         frame_soft;
+  logic                                         kind_err;
 
   // FRAME LENGTH PER BANK
-  logic         [     BEAT_CNT_W-1:0] bank_syn_beats_r   [2];
-  logic         [     BEAT_CNT_W-1:0] bank_map_beats_r   [2];
-  logic         [     BEAT_CNT_W-1:0] bank_beats_r       [2];
+  logic         [     BEAT_CNT_W-1:0]           bank_syn_beats_r   [2];
+  logic         [     BEAT_CNT_W-1:0]           bank_map_beats_r   [2];
+  logic         [     BEAT_CNT_W-1:0]           bank_beats_r       [2];
+  logic         [          PKT_W-1:0]           bank_packet_r      [2];
+  logic                                         bank_soft_r        [2];
+  logic                                         bank_map_r         [2];
+
+  // SYNDROME BEAT STAGE
+  logic                                         beat_wr_r;
+  logic                                         beat_soft_r;
+  logic         [  BEAT_IDX_BITS-1:0]           beat_idx_r;
+  logic         [         AXIS_W-1:0]           beat_data_r;
+  logic         [  SOFT_PER_BEAT-1:0]           soft_sign;
+  logic         [  SOFT_PER_BEAT-1:0][MU_W-1:0] soft_mu;
 
   // BEAT DECODE
-  logic                               beat_fire;
-  logic                               header_beat;
-  logic                               body_beat;
-  logic                               last_beat;
-  logic                               last_expected;
-  logic                               decide;
-  logic                               framing_err;
+  logic                                         beat_fire;
+  logic                                         header_beat;
+  logic                                         body_beat;
+  logic                                         last_beat;
+  logic                                         last_expected;
+  logic                                         decide;
+  logic                                         framing_err;
 
   // ERASURE MAP
-  logic         [         AXIS_W-1:0] tail_mask;
-  logic         [         AXIS_W-1:0] map_data;
-  logic         [ERASE_BEATS_MAX-1:0] map_words;
+  logic         [         AXIS_W-1:0]           tail_mask;
+  logic         [         AXIS_W-1:0]           map_data;
+  logic         [ERASE_BEATS_MAX-1:0]           map_words;
 
   // STAGE 1, CYCLE AFTER THE DECISION BEAT
-  logic                               s1_valid_r;
-  logic                               s1_enable_r;
-  logic         [                1:0] s1_bank_valid_r;
-  logic                               s1_framing_r;
-  logic         [          LOW_W-1:0] s1_release_low_r;
-  logic                               s1_release_carry_r;
-  logic         [          LOW_W-1:0] s1_bound_low_r;
-  logic                               s1_bound_neg_r;
-  logic                               s1_bound_high_r;
-  logic         [           UP_W-1:0] s1_capture_inc_r;
-  logic         [          PKT_W-1:0] s1_packet_beats_r;
-  logic                               s1_floor_valid_r;
-  logic                               s1_floor_hi_lt_r;
-  logic                               s1_floor_hi_eq_r;
-  logic                               s1_floor_lo_lt_r;
+  logic                                         s1_valid_r;
+  logic                                         s1_enable_r;
+  logic         [                1:0]           s1_bank_valid_r;
+  logic                                         s1_framing_r;
+  logic                                         s1_kind_err_r;
+  logic                                         s1_soft_r;
+  logic         [          LOW_W-1:0]           s1_release_low_r;
+  logic                                         s1_release_carry_r;
+  logic         [          LOW_W-1:0]           s1_bound_low_r;
+  logic                                         s1_bound_neg_r;
+  logic                                         s1_bound_high_r;
+  logic         [           UP_W-1:0]           s1_capture_inc_r;
+  logic         [          PKT_W-1:0]           s1_packet_beats_r;
+  logic                                         s1_floor_valid_r;
+  logic                                         s1_floor_hi_lt_r;
+  logic                                         s1_floor_hi_eq_r;
+  logic                                         s1_floor_lo_lt_r;
 
-  logic         [            LOW_W:0] release_low_sum;
-  logic         [        BOUND_W-1:0] bound_sum;
-  logic         [          PKT_W-1:0] packet_beats;
-  logic         [         TIME_W-1:0] release_time;
-  logic                               now_up_gt;
-  logic                               now_up_eq;
-  logic                               now_up_eq_inc;
-  logic                               now_low_lt;
-  logic                               now_low_gt_bound;
-  logic                               age_up_zero;
-  logic                               late_low;
-  logic                               future;
-  logic                               late_time;
-  logic                               late_floor;
-  logic         [           HALF_W:0] end_lo_sum;
-  logic         [          M_MAX-1:0] row_mask;
-  reason_e                            pre_reason;
+  logic         [            LOW_W:0]           release_low_sum;
+  logic         [        BOUND_W-1:0]           bound_sum;
+  logic         [         TIME_W-1:0]           release_time;
+  logic                                         now_up_gt;
+  logic                                         now_up_eq;
+  logic                                         now_up_eq_inc;
+  logic                                         now_low_lt;
+  logic                                         now_low_gt_bound;
+  logic                                         age_up_zero;
+  logic                                         late_low;
+  logic                                         future;
+  logic                                         late_time;
+  logic                                         late_floor;
+  logic         [           HALF_W:0]           end_lo_sum;
+  logic         [          M_MAX-1:0]           row_mask;
+  reason_e                                      pre_reason;
 
   // STAGE 2, ADMISSION CYCLE
-  logic                               s2_valid_r;
-  reason_e                            s2_pre_reason_r;
-  logic                               s2_late_r;
-  logic                               s2_coll_hi_lt_r;
-  logic                               s2_coll_hi_eq_r;
-  logic                               s2_coll_lo_lt_r;
-  logic         [         TIME_W-1:0] s2_release_r;
-  logic         [         HALF_W-1:0] s2_end_lo_r;
-  logic                               s2_end_carry_r;
-  logic         [         TIME_W-1:0] s2_capture_r;
-  logic         [         TIME_W-1:0] s2_decision_time_r;
-  logic         [       JOB_ID_W-1:0] s2_job_id_r;
-  logic                               s2_bank_r;
-  logic         [          M_MAX-1:0] s2_row_mask_r;
-  logic         [ERASE_BEATS_MAX-1:0] s2_map_words_r;
-  logic                               collision;
-  reason_e                            reason;
+  logic                                         s2_valid_r;
+  reason_e                                      s2_pre_reason_r;
+  logic                                         s2_late_r;
+  logic                                         s2_coll_hi_lt_r;
+  logic                                         s2_coll_hi_eq_r;
+  logic                                         s2_coll_lo_lt_r;
+  logic         [         TIME_W-1:0]           s2_release_r;
+  logic         [         HALF_W-1:0]           s2_end_lo_r;
+  logic                                         s2_end_carry_r;
+  logic         [         TIME_W-1:0]           s2_capture_r;
+  logic         [         TIME_W-1:0]           s2_decision_time_r;
+  logic         [       JOB_ID_W-1:0]           s2_job_id_r;
+  logic                                         s2_bank_r;
+  logic         [          M_MAX-1:0]           s2_row_mask_r;
+  logic         [          M_MAX-1:0]           s2_mu_keep_r;
+  logic                                         s2_soft_r;
+  logic         [ERASE_BEATS_MAX-1:0]           s2_map_words_r;
+  logic                                         collision;
+  reason_e                                      reason;
 
   // COLLISION REFERENCE, END OF THE PREVIOUS ADMITTED PACKET
-  logic                               ref_valid_r;
-  logic                               ref_valid_nxt;
-  logic         [         TIME_W-1:0] ref_end_r;
+  logic                                         ref_valid_r;
+  logic                                         ref_valid_nxt;
+  logic         [         TIME_W-1:0]           ref_end_r;
 
   // READY
   // The ready flop takes the port reset, a cycle ahead of the logic reset, so
   // it is low from the second cycle of reset through the first cycle after it.
-  logic                               ready_r;
+  logic                                         ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_port_rst_n) begin
@@ -172,21 +198,32 @@ module lbo_ingress
 
   assign o_syn_tready = ready_r;
 
-  // FRAME LENGTH PER BANK
-  // The lengths trail the bank parameters by a cycle, which keeps the
-  // parameter ports off the decision beat. Frames bind only to a locked bank,
-  // so its parameters have been stable for many cycles by the first syndrome
-  // beat.
+  // FRAME AND PACKET LENGTHS PER BANK
+  // The lengths and kind trail the bank parameters by a cycle, which keeps
+  // the parameter ports off the decision beat. Frames bind only to a locked
+  // bank, so its parameters have been stable for many cycles by the first
+  // syndrome beat. The packet length is kept plus one, as the collision
+  // reference needs it.
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
+      logic [BEAT_CNT_W-1:0] hard_beats;
       logic [BEAT_CNT_W-1:0] syn_beats;
       logic [BEAT_CNT_W-1:0] map_beats;
-      syn_beats = BEAT_CNT_W'((32'(i_bank_param[b].m) + BEAT_ROUND) >> BEAT_SHIFT);
+      logic [PKT_W-1:0] data_beats;
+      logic [PKT_W-1:0] flip_beats;
+      hard_beats = BEAT_CNT_W'((32'(i_bank_param[b].m) + BEAT_ROUND) >> BEAT_SHIFT);
+      syn_beats = i_bank_param3[b].soft_syn
+          ? BEAT_CNT_W'((32'(i_bank_param[b].m) + SOFT_ROUND) >> SOFT_SHIFT) : hard_beats;
       map_beats = i_bank_param2[b].erase
           ? BEAT_CNT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT) : '0;
+      data_beats = PKT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT);
+      flip_beats = i_bank_param3[b].soft_syn ? PKT_W'(hard_beats) : '0;
       bank_syn_beats_r[b] <= syn_beats;
       bank_map_beats_r[b] <= map_beats;
       bank_beats_r[b] <= syn_beats + map_beats;
+      bank_packet_r[b] <= data_beats + flip_beats + 1'b1;
+      bank_soft_r[b] <= i_bank_param3[b].soft_syn;
+      bank_map_r[b] <= i_bank_param2[b].erase;
     end
   end
 
@@ -198,11 +235,13 @@ module lbo_ingress
   assign frame_bank =
       (bind_split_r && (bind_hi_gt_r || (bind_hi_eq_r && bind_lo_ge_r))) ? bind_new_r : bind_old_r;
   assign frame_m = i_bank_param[frame_bank].m;
-  assign frame_n = i_bank_param[frame_bank].n;
+  assign frame_n_tail = i_bank_param[frame_bank].n[BEAT_SHIFT-1:0];
   assign frame_syn_beats = bank_syn_beats_r[frame_bank];
   assign frame_map_beats = bank_map_beats_r[frame_bank];
   assign frame_beats = bank_beats_r[frame_bank];
   assign frame_live = i_enable && i_bank_valid[frame_bank];
+  assign frame_soft = bank_soft_r[frame_bank];
+  assign kind_err = (kind_soft_r != frame_soft) || (kind_map_r != bank_map_r[frame_bank]);
 
   assign last_beat = (beat_r + 1'b1) == frame_beats;
   assign last_expected = body_beat && frame_live && last_beat;
@@ -243,7 +282,9 @@ module lbo_ingress
   always_ff @(posedge i_clk) begin
     if (header_beat) begin
       capture_r <= i_syn_tdata;
-      job_id_r <= i_syn_tuser;
+      job_id_r <= i_syn_tuser[JOB_ID_W-1:0];
+      kind_soft_r <= i_syn_tuser[SYN_KIND_SOFT];
+      kind_map_r <= i_syn_tuser[SYN_KIND_MAP];
       bind_split_r <= i_bind_split;
       bind_old_r <= i_bind_old;
       bind_new_r <= i_bind_new;
@@ -253,15 +294,59 @@ module lbo_ingress
     end
   end
 
-  // SYNDROME WORDS
-  // The accumulator is not copied down the pipeline. The next frame's first
-  // syndrome beat lands at the earliest one cycle after admission.
-  for (genvar w = 0; w < SYN_BEATS_MAX; w++) begin : g_word
-    localparam int LSB = w * AXIS_W;
-    localparam int WORD_W = (M_MAX - LSB < AXIS_W) ? (M_MAX - LSB) : AXIS_W;
+  // SYNDROME BEAT STAGE
+  // Each syndrome beat is registered first and converted in the next cycle,
+  // so the soft conversion and the word decode stay off the stream input.
+  // Beats past the frame's syndrome beats are stored as well, into checks at
+  // or above M, which admission masks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_wr_r <= 1'b0;
+    end else begin
+      beat_wr_r <= body_beat && (beat_r < BEAT_CNT_W'(SOFT_BEATS_MAX));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (body_beat) begin
+      beat_soft_r <= frame_soft;
+      beat_idx_r  <= BEAT_IDX_BITS'(beat_r);
+      beat_data_r <= i_syn_tdata;
+    end
+  end
+
+  // SOFT CONVERSION
+  // |v| is formed on nine bits, so -128 gives 128 and saturates like any
+  // value above 63.
+  always_comb begin
+    for (int k = 0; k < SOFT_PER_BEAT; k++) begin
+      logic [SOFT_W-1:0] value;
+      logic [  SOFT_W:0] magnitude;
+      value = beat_data_r[SOFT_W*k+:SOFT_W];
+      magnitude = value[SOFT_W-1] ? ((SOFT_W + 1)'(0) - {1'b1, value}) : {1'b0, value};
+      soft_sign[k] = value[SOFT_W-1];
+      soft_mu[k] = (magnitude > (SOFT_W + 1)'(SOFT_MU_LIMIT)) ? MU_W'(MU_MAX) : MU_W'(magnitude);
+    end
+  end
+
+  // SYNDROME AND MU WORDS
+  // The accumulators are not copied down the pipeline. The next frame's first
+  // syndrome beat is written at the end of the cycle after admission at the
+  // earliest.
+  for (genvar i = 0; i < M_MAX; i++) begin : g_check
+    localparam int HARD_BEAT = i / AXIS_W;
+    localparam int SOFT_BEAT = i / SOFT_PER_BEAT;
+    localparam int BYTE = i % SOFT_PER_BEAT;
     always_ff @(posedge i_clk) begin
-      if (body_beat && (int'(beat_r) == w)) begin
-        syndrome_r[LSB+:WORD_W] <= i_syn_tdata[WORD_W-1:0];
+      if (beat_wr_r) begin
+        if (beat_soft_r) begin
+          if (int'(beat_idx_r) == SOFT_BEAT) begin
+            syndrome_r[i] <= soft_sign[BYTE];
+            mu_r[i] <= soft_mu[BYTE];
+          end
+        end else if (int'(beat_idx_r) == HARD_BEAT) begin
+          syndrome_r[i] <= beat_data_r[i%AXIS_W];
+        end
       end
     end
   end
@@ -273,7 +358,7 @@ module lbo_ingress
   // the next frame's map beats come after its syndrome beats.
   always_comb begin
     for (int i = 0; i < AXIS_W; i++) begin
-      tail_mask[i] = (frame_n[BEAT_SHIFT-1:0] == '0) || (BEAT_SHIFT'(i) < frame_n[BEAT_SHIFT-1:0]);
+      tail_mask[i] = (frame_n_tail == '0) || (BEAT_SHIFT'(i) < frame_n_tail);
     end
   end
 
@@ -301,7 +386,6 @@ module lbo_ingress
   // low part with two flags, which is all the compare in stage 2 needs.
   assign release_low_sum = {1'b0, capture_r[LOW_W-1:0]} + {1'b0, i_delay};
   assign bound_sum = BOUND_W'(capture_r[LOW_W-1:0]) + BOUND_W'(i_delay) - LATE_BOUND;
-  assign packet_beats = PKT_W'(((32'(frame_n) + BEAT_ROUND) >> BEAT_SHIFT) + 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,13 +400,15 @@ module lbo_ingress
       s1_enable_r <= i_enable;
       s1_bank_valid_r <= i_bank_valid;
       s1_framing_r <= framing_err;
+      s1_kind_err_r <= kind_err;
+      s1_soft_r <= frame_soft;
       s1_release_low_r <= release_low_sum[LOW_W-1:0];
       s1_release_carry_r <= release_low_sum[LOW_W];
       s1_bound_low_r <= bound_sum[LOW_W-1:0];
       s1_bound_neg_r <= bound_sum[BOUND_W-1];
       s1_bound_high_r <= !bound_sum[BOUND_W-1] && bound_sum[LOW_W];
       s1_capture_inc_r <= capture_r[TIME_W-1:LOW_W] + 1'b1;
-      s1_packet_beats_r <= packet_beats;
+      s1_packet_beats_r <= bank_packet_r[frame_bank];
       s1_floor_valid_r <= i_floor_valid;
       s1_floor_hi_lt_r <= capture_r[TIME_W-1:HALF_W] < i_floor_boundary[TIME_W-1:HALF_W];
       s1_floor_hi_eq_r <= capture_r[TIME_W-1:HALF_W] == i_floor_boundary[TIME_W-1:HALF_W];
@@ -368,7 +454,7 @@ module lbo_ingress
       pre_reason = RSN_DISABLED;
     end else if (!s1_bank_valid_r[frame_bank]) begin
       pre_reason = RSN_BANK_INVALID;
-    end else if (s1_framing_r) begin
+    end else if (s1_framing_r || s1_kind_err_r) begin
       pre_reason = RSN_FRAMING;
     end else if (future) begin
       pre_reason = RSN_FUTURE;
@@ -403,6 +489,8 @@ module lbo_ingress
       s2_job_id_r <= job_id_r;
       s2_bank_r <= frame_bank;
       s2_row_mask_r <= row_mask;
+      s2_mu_keep_r <= row_mask & {M_MAX{s1_soft_r}};
+      s2_soft_r <= s1_soft_r;
       s2_map_words_r <= map_words;
     end
   end
@@ -432,6 +520,12 @@ module lbo_ingress
   assign o_adm_capture = s2_capture_r;
   assign o_adm_release = s2_release_r;
   assign o_adm_syndrome = syndrome_r & s2_row_mask_r;
+  assign o_adm_soft = s2_soft_r;
+
+  // A hard frame and the checks at or above M read as fully reliable.
+  for (genvar i = 0; i < M_MAX; i++) begin : g_mu_out
+    assign o_adm_mu[i] = mu_r[i] | {MU_W{!s2_mu_keep_r[i]}};
+  end
 
   for (genvar w = 0; w < ERASE_BEATS_MAX; w++) begin : g_map_out
     localparam int LSB = w * AXIS_W;
@@ -470,6 +564,16 @@ module lbo_ingress
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  function automatic logic mu_full_from(input logic [M_MAX-1:0][MU_W-1:0] mu,
+                                        input logic [MCNT_W-1:0] m);
+    mu_full_from = 1'b1;
+    for (int i = 0; i < M_MAX; i++) begin
+      if ((i >= int'(m)) && (mu[i] != MU_W'(MU_MAX))) begin
+        mu_full_from = 1'b0;
+      end
+    end
+  endfunction
+
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_adm_valid && o_rej_valid))
   else $error("admission and rejection in one cycle");
@@ -501,6 +605,38 @@ module lbo_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_adm_valid && !i_bank_param2[o_adm_bank].erase) |-> (o_adm_erase == '0))
   else $error("admitted map on a bank with ERASE clear");
+
+  a_syndrome_below_m :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_valid |-> ((o_adm_syndrome >> i_bank_param[o_adm_bank].m) == '0))
+  else $error("admitted syndrome sets a check at or above M");
+
+  a_soft_of_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_valid |-> (o_adm_soft == i_bank_param3[o_adm_bank].soft_syn))
+  else $error("admitted soft bit differs from the bound bank's SOFT");
+
+  a_hard_mu :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_adm_valid && !o_adm_soft) |-> (o_adm_mu == '1))
+  else $error("hard job admitted with a reliability below 63");
+
+  a_mu_above_m :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_valid |-> mu_full_from(
+      o_adm_mu, i_bank_param[o_adm_bank].m
+  ))
+  else $error("admitted reliability below 63 on a check at or above M");
+
+  a_kind_rejected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (decide && kind_err) |-> ##2 !o_adm_valid)
+  else $error("frame of the wrong kind admitted");
+
+  a_kind_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (decide && kind_err && i_enable && i_bank_valid[frame_bank]) |-> ##2 (o_rej_valid
+      && (o_rej_rec.reason == RSN_FRAMING)))
+  else $error("frame of the wrong kind on a live bank not rejected for framing");
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_syn_tready)

@@ -54,6 +54,7 @@ module lbo_tbl_axi
   localparam logic [5:0] ITER_LIMIT = 6'(ITER_MAX);
   localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
   localparam logic [7:0] SCALE_LIMIT = 8'(ALPHA_MAX);  // one ALPHA byte
+  localparam logic [ORDER_W-1:0] ORDER_LIMIT = ORDER_W'(ORDER_MAX);
   localparam logic [3:0] ALPHA_PAGE = TBL_ALPHA_BASE[15:12];
   localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
   localparam int DENSE_WORD_W = (M_MAX < TBL_DATA_W) ? M_MAX : TBL_DATA_W;  // rows in a dense word
@@ -131,6 +132,7 @@ module lbo_tbl_axi
   logic                                  unit_end;
   logic                                  unit_good;
   logic                                  param_ok;
+  logic                                  param3_ok;
   logic                                  alpha_ok;
   logic                                  word_ok;
   logic                                  wr_any;
@@ -252,13 +254,20 @@ module lbo_tbl_axi
     end
   endfunction
 
-  assign alpha_ok = alpha_word_ok(i_tbl_wdata);
+  assign alpha_ok  = alpha_word_ok(i_tbl_wdata);
+  assign param3_ok = (i_tbl_wdata[10:8] <= ORDER_LIMIT);
 
-  // Word 0 of PARAM and every ALPHA word are range-checked, PARAM2 takes any
+  // PARAM, PARAM3 and every ALPHA word are range-checked, PARAM2 takes any
   // value.
   always_comb begin
     case (table_r)
-      TB_PARAM: word_ok = unit_addr_r[0] || param_ok;
+      TB_PARAM: begin
+        case (unit_addr_r[1:0])
+          2'd0: word_ok = param_ok;
+          2'd2: word_ok = param3_ok;
+          default: word_ok = 1'b1;
+        endcase
+      end
       TB_ALPHA: word_ok = alpha_ok;
       default:  word_ok = 1'b1;
     endcase
@@ -501,6 +510,10 @@ module lbo_tbl_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_param || o_wr_alpha) |-> (o_wr_addr < COL_W'(o_wr_param ? PARAM_WORDS : ALPHA_WORDS)))
   else $error("PARAM or ALPHA write past its table");
+  a_param3_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wr_param && (o_wr_addr == COL_W'(2))) |-> (o_wr_data[0][10:8] <= ORDER_LIMIT))
+  else $error("PARAM3 with ORDER above its limit written");
   a_alpha_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_alpha |-> alpha_word_ok(
       o_wr_data[0]
