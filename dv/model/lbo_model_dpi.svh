@@ -56,8 +56,8 @@ import "DPI-C" function void lbo_model_set_params2(input int bank, input int era
                                                   input int erase_llr, input int asched);
 import "DPI-C" function void lbo_model_set_alpha(input int bank, input bit [255:0] alpha);
 import "DPI-C" function void lbo_model_set_erase(input bit [511:0] erase);
-import "DPI-C" function void lbo_model_set_params3(input int bank, input int soft_syn, input int osd_e,
-                                                  input int order);
+import "DPI-C" function void lbo_model_set_params3(input int bank, input int soft_syn,
+                                                  input int osd_e, input int order);
 import "DPI-C" function void lbo_model_set_kind(input int soft_syn, input int map);
 import "DPI-C" function void lbo_model_set_soft(input bit [2047:0] values);
 import "DPI-C" function int lbo_model_job_flips(output bit [255:0] flips);
