@@ -157,6 +157,10 @@ class lbo_tb_case;
     return (m + 63) / 64;
   endfunction
 
+  function int soft_beats();
+    return (m + 7) / 8;
+  endfunction
+
   function int correction_beats();
     return (n + 63) / 64;
   endfunction

@@ -16,6 +16,11 @@ class lbo_tb_frame;
   int              beats = 1;
   bit [511:0]      erase_map;  // column c on bit c
   int              map_beats;  // erasure beats after the syndrome beats
+  bit              soft_frame;  // syndrome beats carry one readout byte per check
+  bit [2047:0]     soft_values;  // check i in bits 8i+7:8i
+  bit              kind_forced;  // send kind_soft and kind_map instead of the real kind
+  bit              kind_soft;
+  bit              kind_map;
   fault_e          fault = FRAME_GOOD;
   int              gap;  // idle cycles before the header
   int              beat_gap_max;  // idle cycles between beats, drawn up to this
@@ -31,6 +36,16 @@ class lbo_tb_frame;
     this.job_id   = job_id;
     this.syndrome = syndrome;
     this.beats    = beats;
+  endfunction
+
+  // Kind bits of the header beat, the real kind unless forced
+  function bit [1:0] kind();
+    if (kind_forced) return {kind_map, kind_soft};
+    return {map_beats > 0, soft_frame};
+  endfunction
+
+  function bit [lbo_pkg::SYN_USER_W-1:0] header_user();
+    return {kind(), 16'(job_id)};
   endfunction
 
 endclass

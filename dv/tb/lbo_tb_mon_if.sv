@@ -11,7 +11,7 @@ interface lbo_tb_mon_if (
   logic        syn_tvalid;
   logic        syn_tready;
   logic [63:0] syn_tdata;
-  logic [15:0] syn_tuser;
+  logic [lbo_pkg::SYN_USER_W-1:0] syn_tuser;
   logic        syn_tlast;
 
   // CORRECTION STREAM

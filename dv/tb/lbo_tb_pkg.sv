@@ -2,6 +2,7 @@
 package lbo_tb_pkg;
 
   `include "lbo_model_dpi.svh"
+  `include "lbo_tb_header.sv"
   `include "lbo_tb_case.sv"
   `include "lbo_tb_mem_setup.sv"
   `include "lbo_tb_frame.sv"

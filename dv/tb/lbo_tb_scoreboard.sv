@@ -13,6 +13,8 @@ class lbo_tb_scoreboard;
     int              erase_llr;
     bit              erase_bank;
     bit              asched;
+    bit              soft_job;  // bound bank had SOFT set
+    bit [2047:0]     soft_values;  // as sent, check i in bits 8i+7:8i
   } job_t;
 
   virtual lbo_tb_mon_if vif;
@@ -50,6 +52,13 @@ class lbo_tb_scoreboard;
   int                   alpha_writes;
   int                   alpha_refused;
   int                   locked_refusals;  // PARAM2 or ALPHA bursts refused for the lock
+
+  // THIRD PARAMETER WORD AS STORED
+  bit                   soft_on[2];
+  bit                   osd_e_on[2];
+  int                   order[2];
+  int                   params3_writes;
+  int                   params3_refused;  // PARAM3 units refused for ORDER above 4
 
   // REGISTER SHADOW
   bit                   enable;
@@ -89,6 +98,14 @@ class lbo_tb_scoreboard;
   int                   map_missing;  // TLAST on the last syndrome beat of an ERASE bank
   int                   map_above_n;  // maps with bits of columns at or above N
   int                   fr_dropped;
+  bit                   fr_kind_soft;  // kind bits of the header beat
+  bit                   fr_kind_map;
+  bit [2047:0]          fr_soft;
+  int                   soft_frames;  // decided frames bound to a SOFT bank
+  int                   soft_rejected[10];
+  int                   kind_mismatch;  // decided frames whose kind differs from the bank
+  int                   kind_pairs[4][4];  // decided frames by bank kind and frame kind
+  int                   kind_pair_reason[4][4];  // reason of the last such frame
 
   // PACKET IN FLIGHT
   bit                   pkt_active;
@@ -107,6 +124,12 @@ class lbo_tb_scoreboard;
   int                   consumer_next;
   int                   pkt_mem;  // header bit 21 from the model
   int                   pkt_adj_void;  // the model voids this job's H.e check
+  int                   pkt_data_beats;  // NB, the flip beats follow
+  bit [255:0]           pkt_flips_expect;
+  bit [255:0]           pkt_flips_seen;
+  int                   flip_beats_seen;
+  int                   flip_packets;  // packets with at least one flip set
+  bit [255:0]           flips_of[int unsigned];  // flips of the last packet per job ID
 
   // TABLE PORT, FOR THE MODEL'S RAM CONTENTS
   logic        [19:0]   tb_addr;
@@ -184,12 +207,16 @@ class lbo_tb_scoreboard;
   function void params2_to_model(int bank);
     lbo_model_set_params2(bank, int'(erase_on[bank]), erase_llr[bank], int'(asched_on[bank]));
     lbo_model_set_alpha(bank, alpha_table[bank]);
+    lbo_model_set_params3(bank, int'(soft_on[bank]), int'(osd_e_on[bank]), order[bank]);
   endfunction
 
   function void clear_state();
     erase_on  = '{0, 0};
     asched_on = '{0, 0};
     erase_llr = '{0, 0};
+    soft_on   = '{0, 0};
+    osd_e_on  = '{0, 0};
+    order     = '{0, 0};
     hold_until = '{0, 0};
     lbo_model_init(lbo_pkg::N_MAX, lbo_pkg::M_MAX);
     for (int b = 0; b < 2; b++) if (code[b] == null) params2_to_model(b);
@@ -237,9 +264,28 @@ class lbo_tb_scoreboard;
     return active_bank;
   endfunction
 
+  function int syn_beats_of(int bank);
+    if (code[bank] == null) return 1;
+    return soft_on[bank] ? code[bank].soft_beats() : code[bank].syndrome_beats();
+  endfunction
+
   function int beats_of(int bank);
     if (code[bank] == null) return 1;
-    return code[bank].syndrome_beats() + (erase_on[bank] ? code[bank].correction_beats() : 0);
+    return syn_beats_of(bank) + (erase_on[bank] ? code[bank].correction_beats() : 0);
+  endfunction
+
+  // Packet beats after the header, PB = NB + FB
+  function int flip_beats_of(int bank, bit soft_job);
+    if (code[bank] == null || !soft_job) return 0;
+    return code[bank].syndrome_beats();
+  endfunction
+
+  // Syndrome bits of soft values, 1 where v is negative
+  function bit [255:0] soft_signs(bit [2047:0] values, int m);
+    bit [255:0] s;
+    s = '0;
+    for (int i = 0; i < m && i < 256; i++) s[i] = values[8*i+7];
+    return s;
   endfunction
 
   // Effective prior of a column for a job, and the cost of a correction with it
@@ -356,7 +402,11 @@ class lbo_tb_scoreboard;
   function void decide(longint unsigned t, bit framing_bad);
     int   reason;
     job_t job;
+    if (soft_on[fr_bank] && code[fr_bank] != null)
+      fr_syndrome = soft_signs(fr_soft, code[fr_bank].m);
     lbo_model_set_erase(fr_map);
+    lbo_model_set_kind(int'(fr_kind_soft), int'(fr_kind_map));
+    lbo_model_set_soft(fr_soft);
     reason =
         lbo_model_frame(int'(fr_job), fr_capture, fr_header, t, int'(framing_bad), fr_syndrome);
     if (verbose)
@@ -380,6 +430,21 @@ class lbo_tb_scoreboard;
     job.erase_llr    = erase_llr[fr_bank];
     job.erase_bank   = erase_on[fr_bank];
     job.asched       = asched_on[fr_bank];
+    job.soft_job     = soft_on[fr_bank];
+    job.soft_values  = fr_soft;
+    if (soft_on[fr_bank]) begin
+      soft_frames++;
+      if (reason >= 1 && reason <= 7) soft_rejected[reason]++;
+    end
+    begin
+      int bank_kind;
+      int frame_kind;
+      bank_kind  = {erase_on[fr_bank], soft_on[fr_bank]};
+      frame_kind = {fr_kind_map, fr_kind_soft};
+      kind_pairs[bank_kind][frame_kind]++;
+      kind_pair_reason[bank_kind][frame_kind] = reason;
+      if (bank_kind != frame_kind) kind_mismatch++;
+    end
     if (erase_on[fr_bank] && code[fr_bank] != null) begin
       for (int j = 0; j < code[fr_bank].n; j++) job.erase[j] = fr_map[j];
       for (int j = code[fr_bank].n; j < 512; j++) if (fr_map[j]) begin
@@ -414,21 +479,26 @@ class lbo_tb_scoreboard;
       return;
     end
     if (!in_frame) begin
-      fr_capture  = vif.cb.syn_tdata;
-      fr_job      = vif.cb.syn_tuser;
-      fr_header   = t;
-      fr_count    = 0;
-      fr_syndrome = '0;
-      fr_map      = '0;
-      fr_bank     = bound_bank(fr_capture);
-      fr_syn_beats = (code[fr_bank] != null) ? code[fr_bank].syndrome_beats() : 1;
+      fr_capture   = vif.cb.syn_tdata;
+      fr_job       = vif.cb.syn_tuser[lbo_pkg::JOB_ID_W-1:0];
+      fr_kind_soft = vif.cb.syn_tuser[lbo_pkg::SYN_KIND_SOFT];
+      fr_kind_map  = vif.cb.syn_tuser[lbo_pkg::SYN_KIND_MAP];
+      fr_header    = t;
+      fr_count     = 0;
+      fr_syndrome  = '0;
+      fr_soft      = '0;
+      fr_map       = '0;
+      fr_bank      = bound_bank(fr_capture);
+      fr_syn_beats = syn_beats_of(fr_bank);
       fr_expect   = (enable && bank_valid[fr_bank]) ? beats_of(fr_bank) : -1;
       if (vif.cb.syn_tlast) decide(t, 1);
       else in_frame = 1;
       return;
     end
     fr_count++;
-    if (fr_count <= fr_syn_beats && fr_count <= 4)
+    if (soft_on[fr_bank] && fr_count <= fr_syn_beats && fr_count <= 32)
+      fr_soft[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
+    else if (fr_count <= fr_syn_beats && fr_count <= 4)
       fr_syndrome[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
     else if (erase_on[fr_bank] && fr_count > fr_syn_beats && fr_count - fr_syn_beats <= 8)
       fr_map[64*(fr_count-fr_syn_beats-1)+:64] = vif.cb.syn_tdata;
@@ -505,6 +575,8 @@ class lbo_tb_scoreboard;
     longint unsigned        release_time;
     logic            [63:0] hdr;
     bit                     found;
+    int                     model_fb;
+    int                     flip_beats;
 
     hdr = vif.cb.cor_tdata;
     got = lbo_model_next_release(job_id, release_time, pkt_status, pkt_bank, pkt_iters, pkt_rank,
@@ -515,9 +587,10 @@ class lbo_tb_scoreboard;
     end
     pkt_job = job_id;
     pkt_mem = lbo_model_job_mem(pkt_adj_void);
-    if (hdr[21]) mem_flags_seen++;
+    model_fb = lbo_model_job_flips(pkt_flips_expect);
+    if (hdr_mem(hdr)) mem_flags_seen++;
     headers_of[hdr[15:0]] = headers_of.exists(hdr[15:0]) ? headers_of[hdr[15:0]] + 1 : 1;
-    bank_of[hdr[15:0]]    = int'(hdr[20]);
+    bank_of[hdr[15:0]]    = hdr_bank(hdr);
     header_of[hdr[15:0]]  = hdr;
     if (!t_valid) fail($sformatf("header of job %0d in a cycle with no expected time", job_id));
     if (verbose)
@@ -547,6 +620,7 @@ class lbo_tb_scoreboard;
       pkt_entry.bank = pkt_bank;
       pkt_entry.capture = 0;
       pkt_entry.release_time = t;
+      pkt_entry.soft_job = (model_fb > 0);
     end else begin
       if (hdr[15:0] != 16'(pkt_entry.job_id))
         fail($sformatf("job %0d released where job %0d was next", hdr[15:0], pkt_entry.job_id));
@@ -564,23 +638,23 @@ class lbo_tb_scoreboard;
       max_release_error = int'(pkt_entry.release_time - t);
 
     // Header fields against the model
-    if (hdr[15:0] != 16'(job_id) || hdr[19:16] != 4'(pkt_status) || hdr[20] != 1'(pkt_bank) ||
-        hdr[21] != 1'(pkt_mem) || hdr[27:22] != 6'(pkt_iters) || hdr[37:28] != 10'(pkt_rank) ||
-        hdr[47:38] != 10'(pkt_scored) || hdr[63:48] != pkt_entry.capture[15:0])
+    if (hdr_job(hdr) != job_id || hdr_status(hdr) != pkt_status || hdr_bank(hdr) != pkt_bank ||
+        hdr_mem(hdr) != pkt_mem || hdr_iters(hdr) != pkt_iters || hdr_rank(hdr) != pkt_rank ||
+        hdr_scored(hdr) != pkt_scored || hdr_time(hdr) != int'(pkt_entry.capture[15:0]))
       fail($sformatf(
            {
              "header job %0d: seen status %0d bank %0d mem %0d iter %0d rank %0d scored %0d",
              " time %h, expected status %0d bank %0d mem %0d iter %0d rank %0d scored %0d",
              " time %h"
            },
-           hdr[15:0],
-           hdr[19:16],
-           hdr[20],
-           hdr[21],
-           hdr[27:22],
-           hdr[37:28],
-           hdr[47:38],
-           hdr[63:48],
+           hdr_job(hdr),
+           hdr_status(hdr),
+           hdr_bank(hdr),
+           hdr_mem(hdr),
+           hdr_iters(hdr),
+           hdr_rank(hdr),
+           hdr_scored(hdr),
+           hdr_time(hdr),
            pkt_status,
            pkt_bank,
            pkt_mem,
@@ -589,7 +663,14 @@ class lbo_tb_scoreboard;
            pkt_scored,
            pkt_entry.capture[15:0]
            ));
-    pkt_beats = (code[pkt_bank] != null) ? code[pkt_bank].correction_beats() : 1;
+    // PB = NB + FB, with FB from the bank the job was bound to at admission
+    pkt_data_beats = (code[pkt_bank] != null) ? code[pkt_bank].correction_beats() : 1;
+    flip_beats     = flip_beats_of(pkt_bank, pkt_entry.soft_job);
+    if (model_fb != flip_beats)
+      fail($sformatf("job %0d: the model gives %0d flip beats, the testbench %0d", job_id,
+                     model_fb, flip_beats));
+    pkt_beats      = pkt_data_beats + flip_beats;
+    pkt_flips_seen = '0;
     hold_until[pkt_bank&1] = vif.cb.time_base +
         2 * (lbo_pkg::N_MAX / 64 + lbo_pkg::N_MAX / 8 + 8);
     if (vif.cb.cor_tlast) fail($sformatf("job %0d: TLAST on the header", job_id));
@@ -601,16 +682,22 @@ class lbo_tb_scoreboard;
 
   function void data_beat();
     logic [63:0] expect_word;
-    expect_word = pkt_expect[64*(pkt_next-1)+:64];
+    bit          flip_beat;
+    flip_beat = pkt_next > pkt_data_beats;
+    if (flip_beat) expect_word = pkt_flips_expect[64*(pkt_next-pkt_data_beats-1)+:64];
+    else expect_word = pkt_expect[64*(pkt_next-1)+:64];
     if (vif.cb.cor_tdata != expect_word)
-      fail(
-          $sformatf(
-          "job %0d beat %0d: data %h, expected %h", pkt_job, pkt_next, vif.cb.cor_tdata, expect_word
-          ));
+      fail($sformatf("job %0d %s beat %0d: data %h, expected %h", pkt_job,
+                     flip_beat ? "flip" : "data", pkt_next, vif.cb.cor_tdata, expect_word));
     if (vif.cb.cor_tlast != (pkt_next == pkt_beats))
       fail($sformatf("job %0d beat %0d: TLAST %0d", pkt_job, pkt_next, vif.cb.cor_tlast));
     if (!vif.cb.cor_tready) pkt_lost = 1;
-    pkt_seen[64*(pkt_next-1)+:64] = vif.cb.cor_tdata;
+    if (flip_beat) begin
+      pkt_flips_seen[64*(pkt_next-pkt_data_beats-1)+:64] = vif.cb.cor_tdata;
+      flip_beats_seen++;
+    end else begin
+      pkt_seen[64*(pkt_next-1)+:64] = vif.cb.cor_tdata;
+    end
     if (pkt_next == pkt_beats) end_packet();
     else pkt_next++;
   endfunction
@@ -622,6 +709,8 @@ class lbo_tb_scoreboard;
     pkt_active = 0;
     packets++;
     correction_of[pkt_job] = pkt_seen;
+    flips_of[pkt_job] = pkt_flips_seen;
+    if (pkt_flips_seen != '0) flip_packets++;
     if (pkt_status >= 0 && pkt_status < 6) begin
       released[pkt_status]++;
       status_seen[pkt_status]++;
@@ -636,13 +725,19 @@ class lbo_tb_scoreboard;
       break;
     end
 
-    // H e = s where the status claims it
+    for (int i = c.m; i < 256; i++)
+    if (pkt_flips_seen[i]) begin
+      fail($sformatf("job %0d: flip of check %0d at or above M", pkt_job, i));
+      break;
+    end
+
+    // H e xor f = s where the status claims it
     s_mask = '0;
     for (int i = 0; i < c.m; i++) s_mask[i] = pkt_entry.syndrome[i];
-    s_seen = c.syndrome_of(pkt_seen);
+    s_seen = c.syndrome_of(pkt_seen) ^ pkt_flips_seen;
     if (s_seen != s_mask) begin
       if (pkt_status <= 3)
-        fail($sformatf("job %0d status %0d: H e differs from s", pkt_job, pkt_status));
+        fail($sformatf("job %0d status %0d: H e xor f differs from s", pkt_job, pkt_status));
       else if (!pkt_adj_void) he_fallback++;
     end
 
@@ -658,11 +753,21 @@ class lbo_tb_scoreboard;
     int         cost_seen;
     int         cost0;
 
-    // A frame made for the other bank's code can carry bits at or above M, which are ignored
+    // A frame made for the other bank's code can carry bits at or above M, which are ignored.
+    // OSD of a soft job decodes s xor f_I, with the flips of the last iteration.
     s = '0;
     for (int i = 0; i < c.m; i++) s[i] = pkt_entry.syndrome[i];
     lbo_model_set_erase(pkt_entry.erase);
+    lbo_model_set_soft(pkt_entry.soft_values);
     if (!posteriors(pkt_entry.bank, s, c.iters, post)) return;
+    if (pkt_entry.soft_job) begin
+      bit [255:0] flips_last;
+      lbo_model_trace_flips(flips_last);
+      if (flips_last != pkt_flips_seen)
+        fail($sformatf("job %0d status %0d: flips differ from those of iteration %0d", pkt_job,
+                       pkt_status, c.iters));
+      s ^= flips_last;
+    end
     if (!c.osd0(post, s, e0, r)) begin
       fail($sformatf("job %0d status %0d: the testbench finds s inconsistent", pkt_job, pkt_status
            ));
@@ -775,6 +880,8 @@ class lbo_tb_scoreboard;
       return word[9:0] >= 1 && word[9:0] <= lbo_pkg::N_MAX && word[25:16] >= 1 &&
           word[25:16] <= lbo_pkg::M_MAX && word[35:32] >= 1 && word[35:32] <= 12 &&
           word[44:40] <= 16 && word[53:48] >= 1 && word[53:48] <= 32 && word[60:56] <= 16;
+    if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 16)
+      return word[10:8] <= lbo_pkg::ORDER_MAX;
     if (table_base == int'(lbo_pkg::TBL_ALPHA_BASE))
       for (int k = 0; k < 8; k++) if (word[8*k+:8] > 8'd16) return 0;
     return 1;
@@ -795,6 +902,14 @@ class lbo_tb_scoreboard;
       erase_llr[bank] = int'($signed(word[15:8]));
       lbo_model_set_params2(bank, int'(erase_on[bank]), erase_llr[bank], int'(asched_on[bank]));
       params2_writes++;
+      return;
+    end
+    if (tb_table == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 16) begin
+      soft_on[bank]  = word[0];
+      osd_e_on[bank] = word[1];
+      order[bank]    = int'(word[10:8]);
+      lbo_model_set_params3(bank, int'(soft_on[bank]), int'(osd_e_on[bank]), order[bank]);
+      params3_writes++;
       return;
     end
     lbo_model_table_store(t, bank, offset, tb_unit);
@@ -909,6 +1024,9 @@ class lbo_tb_scoreboard;
       end
       if (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE) && tb_shape_ok && !tb_locked)
         foreach (tb_store_good[k]) if (!tb_store_good[k]) alpha_refused++;
+      if (tb_table == 0 && tb_shape_ok && !tb_locked)
+        foreach (tb_store_good[k])
+          if (!tb_store_good[k] && tb_store_offset[k] == 16) params3_refused++;
       if (tb_shape_ok && tb_locked && (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE) ||
           (tb_table == 0 && tb_store_offset.size() > 0 && tb_store_offset[$] == 8)))
         locked_refusals++;

@@ -8,7 +8,7 @@ interface lbo_tb_syn_if (
   logic        tvalid;
   logic        tready;
   logic [63:0] tdata;
-  logic [15:0] tuser;
+  logic [lbo_pkg::SYN_USER_W-1:0] tuser;
   logic        tlast;
 
   clocking cb @(posedge clk);

@@ -33,7 +33,8 @@ class lbo_tb_syn_source;
   endtask
 
   // One beat; returns 0 when a reset ended it.
-  task automatic beat(logic [63:0] data, logic [15:0] user, logic last, output bit ok);
+  task automatic beat(logic [63:0] data, logic [lbo_pkg::SYN_USER_W-1:0] user, logic last,
+                      output bit ok);
     vif.cb.tvalid <= 1'b1;
     vif.cb.tdata  <= data;
     vif.cb.tuser  <= user;
@@ -73,7 +74,7 @@ class lbo_tb_syn_source;
 
     // Header
     if (!frame.capture_fixed) frame.capture = vif.cb.time_base + 1 - longint'(frame.lag);
-    beat(frame.capture, 16'(frame.job_id), last_at == 0, ok);
+    beat(frame.capture, frame.header_user(), last_at == 0, ok);
     frame.t_header = vif.cb.time_base;
     if (!ok) begin
       abort(frame);
@@ -92,8 +93,10 @@ class lbo_tb_syn_source;
       end
       if (b > frame.beats && b <= frame.beats + frame.map_beats)
         data = frame.erase_map[64*(b-frame.beats-1)+:64];
+      else if (frame.soft_frame)
+        data = (b <= 32) ? frame.soft_values[64*(b-1)+:64] : {$urandom(), $urandom()};
       else data = (b <= 4) ? frame.syndrome[64*(b-1)+:64] : $urandom();
-      beat(data, 16'($urandom()), b == last_at, ok);
+      beat(data, lbo_pkg::SYN_USER_W'($urandom()), b == last_at, ok);
       if (!ok) begin
         abort(frame);
         return;

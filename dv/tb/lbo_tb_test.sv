@@ -1735,7 +1735,7 @@ class lbo_tb_test;
 
     src.vif.cb.tvalid  <= 1'b1;
     src.vif.cb.tdata   <= f.capture;
-    src.vif.cb.tuser   <= 16'(f.job_id);
+    src.vif.cb.tuser   <= f.header_user();
     src.vif.cb.tlast   <= 1'b0;
     ctl.vif.cb.awvalid <= 1'b1;
     ctl.vif.cb.awaddr  <= REG_IRQ_ENABLE;

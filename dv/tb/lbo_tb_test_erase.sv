@@ -147,21 +147,21 @@
     end
     ha = sb.header_of[a.job_id];
     hb = sb.header_of[b.job_id];
-    if (ha[19:16] != hb[19:16] || ha[47:22] != hb[47:22] ||
+    if (hdr_result(ha) != hdr_result(hb) ||
         sb.correction_of[a.job_id] != sb.correction_of[b.job_id])
       sb.fail($sformatf(
               "%s: job %0d status %0d iter %0d rank %0d scored %0d, job %0d status %0d iter %0d rank %0d scored %0d, corrections %s",
               what,
               a.job_id,
-              ha[19:16],
-              ha[27:22],
-              ha[37:28],
-              ha[47:38],
+              hdr_status(ha),
+              hdr_iters(ha),
+              hdr_rank(ha),
+              hdr_scored(ha),
               b.job_id,
-              hb[19:16],
-              hb[27:22],
-              hb[37:28],
-              hb[47:38],
+              hdr_status(hb),
+              hdr_iters(hb),
+              hdr_rank(hb),
+              hdr_scored(hb),
               (sb.correction_of[a.job_id] == sb.correction_of[b.job_id]) ? "equal" : "differ"
               ));
   endtask
@@ -173,13 +173,14 @@
       return;
     end
     h = sb.header_of[f.job_id];
-    if (h[19:16] != 4'(status) || h[27:22] != 6'(iters) || sb.correction_of[f.job_id] != correction)
+    if (hdr_status(h) != status || hdr_iters(h) != iters ||
+        sb.correction_of[f.job_id] != correction)
       sb.fail($sformatf(
               "%s: job %0d status %0d iter %0d, the specification gives status %0d iter %0d%s",
               what,
               f.job_id,
-              h[19:16],
-              h[27:22],
+              hdr_status(h),
+              hdr_iters(h),
               status,
               iters,
               (sb.correction_of[f.job_id] == correction) ? "" : ", correction differs"
