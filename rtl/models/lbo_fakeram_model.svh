@@ -3,11 +3,14 @@
 `define LBO_FAKERAM_MODEL_SVH
 
 // The output is only defined in the cycle after a read. It goes unknown after
-// a write or an idle cycle, so a user that relies on held data fails. The array
-// is written from a plain always block, because the flip task writes it too.
-// A testbench calls flip to upset a stored bit. The flip lands with the
-// nonblocking updates of the current time step, so a read at this clock edge
-// still returns the old bit.
+// a write or an idle cycle, so a user that relies on held data fails.
+// A testbench calls flip to upset a stored bit. The upsets are kept in an array
+// of their own that only the task writes, and the stored words only the clock
+// process, so that neither array has two drivers. A read returns the word xor
+// its upsets, and a write stores the data xor the upsets of its address, so a
+// written word reads back as written. The flip lands with the nonblocking
+// updates of the current time step, so a read at this clock edge still returns
+// the old bit.
 `define LBO_FAKERAM_MODEL(NAME, DEPTH, WIDTH) \
 module NAME ( \
     output logic [WIDTH-1:0] rd_out, \
@@ -19,13 +22,20 @@ module NAME ( \
 ); \
  \
   logic [WIDTH-1:0] mem[DEPTH]; \
+  logic [WIDTH-1:0] upset[DEPTH]; \
  \
-  always @(posedge clk) begin \
+  initial begin \
+    for (int a = 0; a < DEPTH; a++) begin \
+      upset[a] = '0; \
+    end \
+  end \
+ \
+  always_ff @(posedge clk) begin \
     if (ce_in && we_in) begin \
-      mem[addr_in] <= wd_in; \
+      mem[addr_in] <= wd_in ^ upset[addr_in]; \
     end \
     if (ce_in && !we_in) begin \
-      rd_out <= mem[addr_in]; \
+      rd_out <= mem[addr_in] ^ upset[addr_in]; \
     end else begin \
       rd_out <= 'x; \
     end \
@@ -33,7 +43,7 @@ module NAME ( \
  \
   task automatic flip(input logic [$clog2(DEPTH)-1:0] address, \
                       input logic [$clog2(WIDTH)-1:0] index); \
-    mem[address][index] <= ~mem[address][index]; \
+    upset[address][index] <= ~upset[address][index]; \
   endtask \
  \
 endmodule
