@@ -19,7 +19,9 @@ typedef int llr_t;
 
 #define SW ((LBO_N_LIMIT + 1 + 63) / 64)  /* words of a sorted row with the syndrome column */
 #define MSG_MAX 63
-#define GROUPS_MAX (LBO_N_LIMIT / 8 + 15)
+#define FLIPS_MAX 4
+#define GROUPS_MAX 315   /* exhaustive sweep at lambda 16 and w 4, above OSD-CS's N / 8 + 15 */
+#define SYN_NODE (-2)    /* idx of a check whose min1 is its syndrome node */
 
 /* BIT VECTORS */
 static inline int bit_get(const uint64_t *v, int i) { return (int)((v[i >> 6] >> (i & 63)) & 1u); }
@@ -32,6 +34,7 @@ typedef struct {
   int passes;                                    /* variable passes run */
   llr_t post[LBO_N_LIMIT];                       /* posteriors after the last pass run */
   uint64_t hd[LBO_ITER_LIMIT + 1][LBO_NW];       /* hard decision after k passes */
+  uint64_t flips[LBO_ITER_LIMIT + 1][LBO_MW];    /* syndrome flips of iteration k */
   int perm[LBO_N_LIMIT];
   int rank, k_nonpivot, inconsistent;
   int pivot_col[LBO_M_LIMIT];
@@ -41,7 +44,8 @@ typedef struct {
   uint64_t sol0[LBO_MW];                         /* OSD-0 on pivot rows */
   llr_t cost0;
   int groups;
-  int group_a[GROUPS_MAX], group_b[GROUPS_MAX];  /* best after each merge, -1 if none */
+  int group_set[GROUPS_MAX][FLIPS_MAX];          /* best after each merge */
+  int group_weight[GROUPS_MAX];                  /* its flipped columns, 0 for OSD-0 */
   int group_scored[GROUPS_MAX];
   llr_t group_cost[GROUPS_MAX];
 } decoder_t;
@@ -74,9 +78,12 @@ static llr_t scale_mag(int alpha, llr_t mag)
 }
 
 /* Runs BP until convergence, the end of check pass I, or after pass_limit
-   variable passes, whichever is first. Returns the convergence pass or -1. */
-static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *syndrome,
-                  int pass_limit)
+   variable passes, whichever is first. Returns the convergence pass or -1. mu is NULL for
+   a hard job. The double build runs soft checks by the same rule in real arithmetic, as it
+   does priors: min1 starts at mu and min2 at MIN_START, m_s is scaled without the floor,
+   and neither m_s nor F is saturated. */
+static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
+                  const uint64_t *syndrome, int pass_limit)
 {
   static llr_t msg[LBO_M_LIMIT][LBO_ROW_WEIGHT];
   static llr_t q[LBO_M_LIMIT][LBO_ROW_WEIGHT];
@@ -90,6 +97,7 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *sy
   for (int i = 0; i < m; i++)
     for (int t = 0; t < code->row_deg[i]; t++) msg[i][t] = 0;
   memset(dec.hd, 0, sizeof(dec.hd));
+  memset(dec.flips, 0, sizeof(dec.flips));
   for (int j = 0; j < n; j++)
     if (prior[j] < 0) bit_set(dec.hd[0], j);
   dec.conv = -1;
@@ -105,6 +113,10 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *sy
       llr_t lo1 = MIN_START;
       llr_t lo2 = MIN_START;
       int lo_idx = -1;
+      if (mu) {
+        lo1 = mu[i];
+        lo_idx = SYN_NODE;
+      }
       for (int t = 0; t < code->row_deg[i]; t++) {
         int j = code->row_col[i][t];
         llr_t x = sat_msg(dec.post[j] - msg[i][t]);
@@ -124,7 +136,7 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *sy
       min1[i] = lo1;
       min2[i] = lo2;
       idx[i] = lo_idx;
-      if (parity != bit_get(syndrome, i)) ok = 0;
+      if ((parity ^ bit_get(dec.flips[k], i)) != bit_get(syndrome, i)) ok = 0;
     }
 
     if (ok) {
@@ -133,8 +145,16 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const uint64_t *sy
     }
     if (k == iters || dec.passes >= pass_limit) return -1;
 
-    /* variable pass */
+    /* syndrome flips of iteration k + 1 */
     int alpha = alpha_of(code, k);
+    if (mu)
+      for (int i = 0; i < m; i++) {
+        llr_t v = scale_mag(alpha, idx[i] == SYN_NODE ? min2[i] : min1[i]);
+        if (sgn[i]) v = -v;
+        if (mu[i] + v < 0) bit_set(dec.flips[k + 1], i);
+      }
+
+    /* variable pass */
     for (int j = 0; j < n; j++) dec.post[j] = prior[j];
     for (int i = 0; i < m; i++) {
       for (int t = 0; t < code->row_deg[i]; t++) {
@@ -254,15 +274,106 @@ static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
   }
 }
 
-/* ORDER-2 SWEEP */
-static llr_t candidate_cost(const llr_t *prior, const llr_t *delta, int a, int b)
+/* SWEEP LISTS */
+/* L_k for k = 1 to 4, the k-sets of indices 0 to 15. Masks of one weight taken in
+   ascending order are in colexicographic order. */
+static int colex_set[FLIPS_MAX + 1][1820][FLIPS_MAX];
+static int colex_ready;
+
+static void colex_build(void)
 {
-  uint64_t rows[LBO_MW];
-  llr_t cost = dec.cost0 + prior[dec.nonpivot[a]];
-  for (int x = 0; x < LBO_MW; x++) rows[x] = dec.reduced[a][x];
-  if (b >= 0) {
-    cost += prior[dec.nonpivot[b]];
-    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[b][x];
+  int count[FLIPS_MAX + 1] = {0};
+  if (colex_ready) return;
+  for (int mask = 1; mask < 1 << 16; mask++) {
+    int w = __builtin_popcount((unsigned)mask);
+    if (w > FLIPS_MAX) continue;
+    int t = 0;
+    for (int b = 0; b < 16; b++)
+      if (mask >> b & 1) colex_set[w][count[w]][t++] = b;
+    count[w]++;
+  }
+  colex_ready = 1;
+}
+
+static int binomial(int n, int k)
+{
+  long r = 1;
+  if (k < 0 || k > n) return 0;
+  for (int i = 0; i < k; i++) r = r * (n - i) / (i + 1);
+  return (int)r;
+}
+
+static int sweep_lambda(const lbo_code_t *code, int k_count)
+{
+  return code->lambda < k_count ? code->lambda : k_count;
+}
+
+static int sweep_order(const lbo_code_t *code)
+{
+  return code->order < 0 ? 0 : (code->order > FLIPS_MAX ? FLIPS_MAX : code->order);
+}
+
+static int sweep_groups(const lbo_code_t *code, int k_count)
+{
+  int lam = sweep_lambda(code, k_count);
+  int groups = 0;
+  if (!code->osd_e) return (k_count + 7) / 8 + 15;
+  for (int w = 1; w <= sweep_order(code); w++) groups += (binomial(lam, w) + 7) / 8;
+  return groups;
+}
+
+static int sweep_candidates(const lbo_code_t *code, int k_count)
+{
+  int lam = sweep_lambda(code, k_count);
+  int count = 1;
+  if (!code->osd_e) return 1 + k_count + lam * (lam - 1) / 2;
+  for (int w = 1; w <= sweep_order(code); w++) count += binomial(lam, w);
+  return count;
+}
+
+/* Entry e of sweep group g as indices a into u[a]. Returns its weight, 0 when empty. */
+static int group_entry(const lbo_code_t *code, int k_count, int g, int e, int *set)
+{
+  int lam = sweep_lambda(code, k_count);
+  if (!code->osd_e) {
+    int singles = (k_count + 7) / 8;
+    if (g < singles) {
+      set[0] = 8 * g + e;
+      return set[0] < k_count ? 1 : 0;
+    }
+    int a = 0;
+    int rest = 8 * (g - singles) + e;
+    while (rest >= 15 - a) {
+      rest -= 15 - a;
+      a++;
+    }
+    set[0] = a;
+    set[1] = a + 1 + rest;
+    return set[1] < lam ? 2 : 0;
+  }
+  colex_build();
+  for (int w = 1; w <= sweep_order(code); w++) {
+    int n_w = binomial(lam, w);
+    int groups = (n_w + 7) / 8;
+    if (g < groups) {
+      int t = 8 * g + e;
+      if (t >= n_w) return 0;
+      memcpy(set, colex_set[w][t], sizeof(int) * (size_t)w);
+      return w;
+    }
+    g -= groups;
+  }
+  return 0;
+}
+
+/* CANDIDATE SWEEP */
+static llr_t candidate_cost(const llr_t *prior, const llr_t *delta, const int *set, int weight)
+{
+  uint64_t rows[LBO_MW] = {0};
+  llr_t cost = dec.cost0;
+  for (int f = 0; f < weight; f++) {
+    cost += prior[dec.nonpivot[set[f]]];
+    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[set[f]][x];
   }
   for (int x = 0; x < LBO_MW; x++) {
     uint64_t v = rows[x];
@@ -275,17 +386,18 @@ static llr_t candidate_cost(const llr_t *prior, const llr_t *delta, int a, int b
   return cost;
 }
 
-/* Lowest-cost candidate of a group or of the sweep so far, a of -1 for none. */
+/* Lowest-cost candidate of a group or of the sweep so far, weight -1 for none. */
 typedef struct {
-  int a, b;
+  int weight;
+  int set[FLIPS_MAX];
   llr_t cost;
 } pick_t;
 
-static void pick_lower(pick_t *p, int a, int b, llr_t cost)
+static void pick_lower(pick_t *p, const int *set, int weight, llr_t cost)
 {
-  if (p->a < 0 || cost < p->cost) {
-    p->a = a;
-    p->b = b;
+  if (p->weight < 0 || cost < p->cost) {
+    p->weight = weight;
+    memcpy(p->set, set, sizeof(int) * (size_t)weight);
     p->cost = cost;
   }
 }
@@ -294,22 +406,16 @@ static void pick_lower(pick_t *p, int a, int b, llr_t cost)
    earlier candidate. */
 static void close_group(int g, const pick_t *group, pick_t *best, int scored)
 {
-  if (group->a >= 0 && group->cost < best->cost) *best = *group;
-  dec.group_a[g] = best->a;
-  dec.group_b[g] = best->b;
+  if (group->weight >= 0 && group->cost < best->cost) *best = *group;
+  for (int f = 0; f < FLIPS_MAX; f++) dec.group_set[g][f] = f < best->weight ? best->set[f] : -1;
+  dec.group_weight[g] = best->weight;
   dec.group_cost[g] = best->cost;
   dec.group_scored[g] = scored;
 }
 
-static void sweep(const lbo_code_t *code, const llr_t *prior)
+/* Cost of OSD-0 and the change of cost when a pivot row's bit flips. */
+static void cost_base(const llr_t *prior, llr_t *delta)
 {
-  static llr_t delta[LBO_M_LIMIT];
-  int k_count = dec.k_nonpivot;
-  int lam = code->lambda < k_count ? code->lambda : k_count;
-  pick_t best = {-1, -1, 0};
-  int scored = 1;
-  int g = 0;
-
   dec.cost0 = 0;
   for (int t = 0; t < dec.rank; t++) {
     llr_t p = prior[dec.pivot_col[t]];
@@ -320,54 +426,41 @@ static void sweep(const lbo_code_t *code, const llr_t *prior)
       delta[t] = p;
     }
   }
-  best.cost = dec.cost0;
-
-  /* weight-1 groups */
-  for (int x = 0; x < (k_count + 7) / 8; x++, g++) {
-    pick_t group = {-1, -1, 0};
-    for (int e = 0; e < 8; e++) {
-      int a = 8 * x + e;
-      if (a >= k_count) break;
-      pick_lower(&group, a, -1, candidate_cost(prior, delta, a, -1));
-      scored++;
-    }
-    close_group(g, &group, &best, scored);
-  }
-
-  /* weight-2 groups, always 15 */
-  int pair = 0;
-  for (int y = 0; y < 15; y++, g++) {
-    pick_t group = {-1, -1, 0};
-    for (int e = 0; e < 8; e++, pair++) {
-      int a = 0;
-      int rest = pair;
-      while (rest >= 15 - a) {
-        rest -= 15 - a;
-        a++;
-      }
-      int b = a + 1 + rest;
-      if (b >= lam) continue;
-      pick_lower(&group, a, b, candidate_cost(prior, delta, a, b));
-      scored++;
-    }
-    close_group(g, &group, &best, scored);
-  }
-  dec.groups = g;
 }
 
-/* Error vector of the candidate flipping u[a] and u[b] (-1 for none). */
-static void candidate_vector(int a, int b, uint64_t *out)
+static void sweep(const lbo_code_t *code, const llr_t *prior)
+{
+  static llr_t delta[LBO_M_LIMIT];
+  int k_count = dec.k_nonpivot;
+  int groups = sweep_groups(code, k_count);
+  pick_t best = {0, {0}, 0};
+  int scored = 1;
+
+  cost_base(prior, delta);
+  best.cost = dec.cost0;
+  for (int g = 0; g < groups; g++) {
+    pick_t group = {-1, {0}, 0};
+    for (int e = 0; e < 8; e++) {
+      int set[FLIPS_MAX];
+      int weight = group_entry(code, k_count, g, e, set);
+      if (!weight) continue;
+      pick_lower(&group, set, weight, candidate_cost(prior, delta, set, weight));
+      scored++;
+    }
+    close_group(g, &group, &best, scored);
+  }
+  dec.groups = groups;
+}
+
+/* Error vector of the candidate flipping u[set[0]] .. u[set[weight - 1]]. */
+static void candidate_vector(const int *set, int weight, uint64_t *out)
 {
   uint64_t rows[LBO_MW];
   memcpy(rows, dec.sol0, sizeof(rows));
   memset(out, 0, sizeof(uint64_t) * LBO_NW);
-  if (a >= 0) {
-    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[a][x];
-    bit_set(out, dec.nonpivot[a]);
-  }
-  if (b >= 0) {
-    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[b][x];
-    bit_set(out, dec.nonpivot[b]);
+  for (int f = 0; f < weight; f++) {
+    for (int x = 0; x < LBO_MW; x++) rows[x] ^= dec.reduced[set[f]][x];
+    bit_flip(out, dec.nonpivot[set[f]]);
   }
   for (int t = 0; t < dec.rank; t++)
     if (bit_get(rows, t)) bit_flip(out, dec.pivot_col[t]);
@@ -390,14 +483,22 @@ static void osd_run(const lbo_code_t *code, const llr_t *prior, const llr_t *pos
   if (!dec.inconsistent) sweep(code, prior);
 }
 
+/* Syndrome that OSD decodes, s xor the flips of the last iteration run. */
+static void osd_syndrome(int m, const uint64_t *syndrome, uint64_t *out)
+{
+  for (int x = 0; x < LBO_MW; x++) out[x] = syndrome[x] ^ dec.flips[dec.passes][x];
+  for (int i = m; i < LBO_M_LIMIT; i++) out[i >> 6] &= ~((uint64_t)1 << (i & 63));
+}
+
 static void fill_osd_result(const lbo_code_t *code, const llr_t *prior, lbo_result_t *result)
 {
   int k_count = dec.k_nonpivot;
-  int lam = code->lambda < k_count ? code->lambda : k_count;
   result->rank = dec.rank;
   result->k_nonpivot = k_count;
-  result->candidates = 1 + k_count + lam * (lam - 1) / 2;
+  result->candidates = sweep_candidates(code, k_count);
   result->iters = code->iters;
+  result->groups = dec.groups;
+  memcpy(result->flips, dec.flips[dec.passes], sizeof(result->flips));
   if (dec.inconsistent) {
     result->status = LBO_ST_OSD_INCONSISTENT;
     result->scored = 0;
@@ -406,11 +507,20 @@ static void fill_osd_result(const lbo_code_t *code, const llr_t *prior, lbo_resu
     result->cost_osd0 = result->cost;
     return;
   }
-  result->status = LBO_ST_OSD_CS_COMPLETE;
-  result->scored = dec.group_scored[dec.groups - 1];
-  candidate_vector(dec.group_a[dec.groups - 1], dec.group_b[dec.groups - 1], result->cor);
-  result->cost = (double)dec.group_cost[dec.groups - 1];
+
+  /* an empty sweep completes with OSD-0 */
+  result->status = LBO_ST_SWEEP_COMPLETE;
   result->cost_osd0 = (double)dec.cost0;
+  if (dec.groups == 0) {
+    result->scored = 1;
+    candidate_vector(NULL, 0, result->cor);
+    result->cost = (double)dec.cost0;
+    return;
+  }
+  int last = dec.groups - 1;
+  result->scored = dec.group_scored[last];
+  candidate_vector(dec.group_set[last], dec.group_weight[last], result->cor);
+  result->cost = (double)dec.group_cost[last];
 }
 
 void CORE(osd)(const lbo_code_t *code, const llr_t *prior, const llr_t *post,
@@ -418,6 +528,7 @@ void CORE(osd)(const lbo_code_t *code, const llr_t *prior, const llr_t *post,
 {
   memset(result, 0, sizeof(*result));
   memset(dec.hd, 0, sizeof(dec.hd));
+  memset(dec.flips, 0, sizeof(dec.flips));
   dec.passes = 0;
   for (int j = 0; j < code->n; j++)
     if (post[j] < 0) bit_set(dec.hd[0], j);
@@ -426,21 +537,30 @@ void CORE(osd)(const lbo_code_t *code, const llr_t *prior, const llr_t *post,
   fill_osd_result(code, prior, result);
 }
 
-void CORE(decode)(const lbo_code_t *code, const llr_t *prior, const uint64_t *syndrome,
-                  lbo_result_t *result)
+void CORE(decode_soft)(const lbo_code_t *code, const llr_t *prior, const uint64_t *syndrome,
+                       const llr_t *mu, lbo_result_t *result)
 {
+  uint64_t corrected[LBO_MW];
   memset(result, 0, sizeof(*result));
-  result->conv = bp_run(code, prior, syndrome, LBO_ITER_LIMIT);
+  result->conv = bp_run(code, prior, code->soft ? mu : NULL, syndrome, LBO_ITER_LIMIT);
   if (result->conv >= 0) {
     result->status = LBO_ST_BP_CONVERGED;
     result->iters = result->conv;
     memcpy(result->cor, dec.hd[result->conv], sizeof(result->cor));
+    memcpy(result->flips, dec.flips[result->conv], sizeof(result->flips));
     result->cost = vector_cost(code, prior, result->cor);
     result->cost_osd0 = result->cost;
     return;
   }
-  osd_run(code, prior, dec.post, syndrome);
+  osd_syndrome(code->m, syndrome, corrected);
+  osd_run(code, prior, dec.post, corrected);
   fill_osd_result(code, prior, result);
+}
+
+void CORE(decode)(const lbo_code_t *code, const llr_t *prior, const uint64_t *syndrome,
+                  lbo_result_t *result)
+{
+  CORE(decode_soft)(code, prior, syndrome, NULL, result);
 }
 
 #ifndef LBO_MODEL_DOUBLE
@@ -484,6 +604,7 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   int sched_len = code->sched_len, alpha = code->alpha, iters = code->iters,
       lambda = code->lambda;
   int erase = code->erase, erase_llr = code->erase_llr, asched = code->asched;
+  int soft = code->soft, osd_e = code->osd_e, order = code->order;
   int prior[LBO_N_LIMIT], alpha_sched[LBO_ITER_LIMIT];
   memcpy(prior, code->prior, sizeof(prior));
   memcpy(alpha_sched, code->alpha_sched, sizeof(alpha_sched));
@@ -498,6 +619,9 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   code->erase = erase;
   code->erase_llr = erase_llr;
   code->asched = asched;
+  code->soft = soft;
+  code->osd_e = osd_e;
+  code->order = order;
   memcpy(code->alpha_sched, alpha_sched, sizeof(alpha_sched));
   memcpy(code->prior, prior, sizeof(prior));
   for (int i = 0; i < m; i++) {
@@ -567,6 +691,17 @@ void lbo_effective_prior(const lbo_code_t *code, const uint64_t *erase, int *ep)
     ep[j] = code->erase && erase && bit_get(erase, j) ? code->erase_llr : code->prior[j];
 }
 
+void lbo_soft_split(int m, const int8_t *values, uint64_t *syndrome, int *mu)
+{
+  memset(syndrome, 0, sizeof(uint64_t) * LBO_MW);
+  for (int i = 0; i < m; i++) {
+    int v = values[i];
+    int mag = v < 0 ? -v : v;
+    if (v < 0) bit_set(syndrome, i);
+    mu[i] = mag > MSG_MAX ? MSG_MAX : mag;
+  }
+}
+
 /* DPI BIT VECTORS */
 static void from_sv(const svBitVecVal *sv, int bits, uint64_t *out)
 {
@@ -619,8 +754,11 @@ typedef struct {
 
 typedef struct {
   int id, slot, bank, n;
+  int soft, pb;                       /* bound bank's SOFT, data and flip beats */
   u64 capture, t_last, admit, release, cutoff;
   uint64_t syndrome[LBO_MW];
+  uint8_t mu[LBO_M_LIMIT];            /* 63 on every check of a hard job */
+  uint64_t flips[LBO_MW];             /* flips sent with the correction */
   uint64_t erase[LBO_NW];             /* map as applied, empty on a bank with ERASE clear */
   u64 bp_in, osd_in, bp_out, osd_out;  /* engine free times before and after */
   int flushed;
@@ -660,6 +798,7 @@ typedef struct {
   int floor_late;
   int step_late;                       /* a time step between decision and admission */
   uint64_t syndrome[LBO_MW];
+  uint8_t mu[LBO_M_LIMIT];
   uint64_t erase[LBO_NW];
 } frame_t;
 
@@ -670,7 +809,7 @@ typedef struct {
   u64 bp_free, osd_free;
   int coll_valid;
   u64 coll_release;
-  int coll_n;
+  int coll_pb;
   long long serial_next;
 } timing_t;
 
@@ -708,6 +847,11 @@ static struct {
   int pop_flag, pop_adj_void;          /* memory outcome of the job popped last */
   int unpredicted;                     /* injections the model could not place */
   uint64_t erase_pending[LBO_NW];      /* map for the next frame */
+  int kind_soft, kind_map;             /* kind bits of the next frame */
+  int8_t soft_pending[LBO_M_LIMIT];    /* soft values of the next frame */
+  int pop_fb;                          /* flip beats and flips of the job popped last */
+  uint64_t pop_flips[LBO_MW];
+  uint64_t trace_flips[LBO_MW];        /* flips of the last BP trace */
 } g;
 
 /* RAM contents outlive a reset, like the tables themselves. A backdoor flip is seen by
@@ -1082,7 +1226,7 @@ static void advance_releases(u64 t)
       continue;
     }
     if (j->release > t) break;
-    u64 start = max_u64(j->release + (u64)(j->n + 63) / 64 + 1, g.check_prev + 1);
+    u64 start = max_u64(j->release + (u64)j->pb + 1, g.check_prev + 1);
     j->check_end = start + (u64)(j->n + 7) / 8 + 6;
     j->released = 1;
     job_act(j, j->check_end, &j->adj_ce, &j->adj_ue);
@@ -1113,6 +1257,13 @@ static void switch_resolve(u64 t)
 }
 
 /* JOB TIMELINE */
+/* BP result of iteration k, the hard decision with its flips. */
+static void job_take_bp(job_t *j, int k)
+{
+  memcpy(j->cor, dec.hd[k], sizeof(j->cor));
+  memcpy(j->flips, dec.flips[k], sizeof(j->flips));
+}
+
 static void schedule_job(job_t *j)
 {
   const lbo_code_t *code = &g.bank[j->bank].code;
@@ -1123,12 +1274,18 @@ static void schedule_job(job_t *j)
   u64 start = max_u64(j->admit + 1, j->bp_in);
   static int sorted_pos[LBO_N_LIMIT];
   static int ep[LBO_N_LIMIT];
+  static int mu[LBO_M_LIMIT];
+  uint64_t corrected[LBO_MW];
   mem_event_t ce, ue;
 
   j->bp_start = j->bp_end = j->handover = j->osd0 = j->sweep_end = NEVER;
   lbo_effective_prior(code, j->erase, ep);
-  int conv = bp_run(code, ep, j->syndrome, LBO_ITER_LIMIT);
-  if (conv < 0) osd_run(code, ep, dec.post, j->syndrome);
+  for (int i = 0; i < LBO_M_LIMIT; i++) mu[i] = j->mu[i];
+  int conv = bp_run(code, ep, j->soft ? mu : NULL, j->syndrome, LBO_ITER_LIMIT);
+  if (conv < 0) {
+    osd_syndrome(code->m, j->syndrome, corrected);
+    osd_run(code, ep, dec.post, corrected);
+  }
 
   j->status = LBO_ST_BP_HD;
   j->iters = 0;
@@ -1143,7 +1300,7 @@ static void schedule_job(job_t *j)
   memset(j->mark, 0, sizeof(j->mark));
   inject_release(j->serial, 0);
   table_events(RAM_ADJ, j->bank, code, NULL, &j->adj_ce, &j->adj_ue);
-  memcpy(j->cor, dec.hd[0], sizeof(j->cor));
+  job_take_bp(j, 0);
   if (start >= cut) return;
 
   /* A schedule UE stops BP at the end of the pass that reads it, with the hard decision
@@ -1153,7 +1310,7 @@ static void schedule_job(job_t *j)
   int ue_pass = sched_acts(j, code, start, last);
   if (ue_pass >= 0) {
     j->iters = ue_pass / 2;
-    memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
+    job_take_bp(j, j->iters);
     j->mem_flag = 1;
     j->bp_end = sched_pass_end(start, cp, ue_pass);
     j->bp_out = j->bp_end + 1;
@@ -1163,7 +1320,7 @@ static void schedule_job(job_t *j)
   /* BP */
   for (int k = 0; k < last; k++)
     if (start + (u64)(k + 1) * it - 1 < cut) j->iters = k + 1;
-  memcpy(j->cor, dec.hd[j->iters], sizeof(j->cor));
+  job_take_bp(j, j->iters);
   u64 check_end = start + (u64)last * it + cp - 1;
   j->bp_end = check_end;
   if (check_end >= cut) {
@@ -1215,21 +1372,24 @@ static void schedule_job(job_t *j)
     j->osd_out = osd0 + 1;
     return;
   }
+  /* An empty sweep takes the time of one merge */
+  u64 merges = dec.groups ? (u64)dec.groups : 1;
   j->rank = dec.rank;
-  j->sweep_end = dec.inconsistent ? osd0 : osd0 + 12 + (u64)dec.groups;
+  j->sweep_end = dec.inconsistent ? osd0 : osd0 + 12 + merges;
   if (dec.inconsistent) {
     j->status = LBO_ST_OSD_INCONSISTENT;
     j->osd_out = osd0 + 1;
     return;
   }
 
-  /* Sweep: weight-1 group x reads column-store word x and acts at its merge */
+  /* Sweep: an OSD-CS weight-1 group x reads column-store word x and acts at its merge. The
+     exhaustive sweep reads no RAM. */
   int merged = 0;
   int ew = cstore_entry_w();
-  j->osd_out = min_u64(osd0 + 13 + (u64)dec.groups, cut + 1);
+  j->osd_out = min_u64(osd0 + 13 + merges, cut + 1);
   while (merged < dec.groups && osd0 + 13 + (u64)merged < cut) {
     u64 merge = osd0 + 13 + (u64)merged;
-    if (merged < words) {
+    if (merged < words && !code->osd_e) {
       int live = k_count - 8 * merged < 8 ? k_count - 8 * merged : 8;
       int bit = 0;
       int kind = 0;
@@ -1255,13 +1415,13 @@ static void schedule_job(job_t *j)
     merged++;
   }
   if (merged == 0) {
-    j->status = LBO_ST_OSD0;
+    j->status = dec.groups == 0 && osd0 + 13 < cut ? LBO_ST_SWEEP_COMPLETE : LBO_ST_OSD0;
     j->scored = 1;
-    candidate_vector(-1, -1, j->cor);
+    candidate_vector(NULL, 0, j->cor);
   } else {
-    j->status = merged == dec.groups ? LBO_ST_OSD_CS_COMPLETE : LBO_ST_OSD_CS_PARTIAL;
+    j->status = merged == dec.groups ? LBO_ST_SWEEP_COMPLETE : LBO_ST_SWEEP_PARTIAL;
     j->scored = dec.group_scored[merged - 1];
-    candidate_vector(dec.group_a[merged - 1], dec.group_b[merged - 1], j->cor);
+    candidate_vector(dec.group_set[merged - 1], dec.group_weight[merged - 1], j->cor);
   }
 }
 
@@ -1279,8 +1439,7 @@ static int decide(const frame_t *f)
     if (slot < 0) reason = LBO_RSN_BUSY;
   }
   if (!reason && (release < f->t_last + 16 || f->floor_late || f->step_late)) reason = LBO_RSN_LATE;
-  if (!reason && g.tm.coll_valid &&
-      release < g.tm.coll_release + 1 + (u64)(g.tm.coll_n + 63) / 64)
+  if (!reason && g.tm.coll_valid && release < g.tm.coll_release + 1 + (u64)g.tm.coll_pb)
     reason = LBO_RSN_COLLISION;
   g.last_reason = reason;
 
@@ -1302,6 +1461,9 @@ static int decide(const frame_t *f)
   j->slot = slot;
   j->bank = f->bank;
   j->n = g.bank[f->bank].code.n;
+  j->soft = g.bank[f->bank].code.soft;
+  j->pb = (j->n + 63) / 64 + (j->soft ? (g.bank[f->bank].code.m + 63) / 64 : 0);
+  memcpy(j->mu, f->mu, sizeof(j->mu));
   j->capture = f->capture;
   j->t_last = f->t_last;
   j->admit = admit;
@@ -1318,7 +1480,7 @@ static int decide(const frame_t *f)
   g.tm.slot_job[slot] = g.tm.job_count - 1;
   g.tm.coll_valid = 1;
   g.tm.coll_release = release;
-  g.tm.coll_n = j->n;
+  g.tm.coll_pb = j->pb;
   g.tm.serial_next++;
   return 0;
 }
@@ -1492,6 +1654,9 @@ void lbo_model_init(int n_max, int m_max)
     g.bank[b].code.erase = 0;
     g.bank[b].code.erase_llr = 0;
     g.bank[b].code.asched = 0;
+    g.bank[b].code.soft = 0;
+    g.bank[b].code.osd_e = 0;
+    g.bank[b].code.order = 0;
   }
   g.delay = 3072;
   g.tm.slot_job[0] = -1;
@@ -1508,6 +1673,9 @@ int lbo_model_load_bank(int bank, const char *case_dir)
   b->code.erase = kept.erase;
   b->code.erase_llr = kept.erase_llr;
   b->code.asched = kept.asched;
+  b->code.soft = kept.soft;
+  b->code.osd_e = kept.osd_e;
+  b->code.order = kept.order;
   memcpy(b->code.alpha_sched, kept.alpha_sched, sizeof(kept.alpha_sched));
   if (failed) {
     b->loaded = 0;
@@ -1546,6 +1714,35 @@ void lbo_model_set_alpha(int bank, const svBitVecVal *alpha)
 }
 
 void lbo_model_set_erase(const svBitVecVal *erase) { from_sv(erase, LBO_N_LIMIT, g.erase_pending); }
+
+/* An ORDER above 4 is refused by the block, so the bank keeps its PARAM3. */
+void lbo_model_set_params3(int bank, int soft, int osd_e, int order)
+{
+  if (bank < 0 || bank > 1 || order < 0 || order > FLIPS_MAX) return;
+  g.bank[bank].code.soft = soft != 0;
+  g.bank[bank].code.osd_e = osd_e != 0;
+  g.bank[bank].code.order = order;
+}
+
+void lbo_model_set_kind(int soft, int map)
+{
+  g.kind_soft = soft != 0;
+  g.kind_map = map != 0;
+}
+
+void lbo_model_set_soft(const svBitVecVal *values)
+{
+  for (int i = 0; i < LBO_M_LIMIT; i++)
+    g.soft_pending[i] = (int8_t)(uint8_t)(values[i / 4] >> (8 * (i % 4)) & 0xffu);
+}
+
+int lbo_model_job_flips(svBitVecVal *flips)
+{
+  to_sv(g.pop_flips, LBO_M_LIMIT, flips);
+  return g.pop_fb;
+}
+
+void lbo_model_trace_flips(svBitVecVal *flips) { to_sv(g.trace_flips, LBO_M_LIMIT, flips); }
 
 void lbo_model_set_enable(int enable) { g.enable = enable != 0; }
 
@@ -1614,14 +1811,21 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
     f->floor_late = g.floor_valid && capture < g.floor;
 
   const bank_t *b = &g.bank[f->bank];
+  int kind_bad = g.kind_soft != b->code.soft || g.kind_map != b->code.erase;
   if (!g.enable)
     f->pre_reason = LBO_RSN_DISABLED;
   else if (!b->valid || !b->loaded)
     f->pre_reason = LBO_RSN_BANK_INVALID;
-  else if (framing_bad)
+  else if (framing_bad || kind_bad)
     f->pre_reason = LBO_RSN_FRAMING;
   else if (capture > t_last)
     f->pre_reason = LBO_RSN_FUTURE;
+  memset(f->mu, MSG_MAX, sizeof(f->mu));
+  if (b->loaded && b->code.soft) {
+    static int mu[LBO_M_LIMIT];
+    lbo_soft_split(b->code.m, g.soft_pending, f->syndrome, mu);
+    for (int i = 0; i < b->code.m; i++) f->mu[i] = (uint8_t)mu[i];
+  }
   if (b->loaded)
     for (int i = b->code.m; i < LBO_M_LIMIT; i++)
       f->syndrome[i >> 6] &= ~((uint64_t)1 << (i & 63));
@@ -1629,6 +1833,8 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
     for (int c = 0; c < b->code.n; c++)
       if (bit_get(g.erase_pending, c)) bit_set(f->erase, c);
   memset(g.erase_pending, 0, sizeof(g.erase_pending));
+  g.kind_soft = 0;
+  g.kind_map = 0;
 
   g.last_saved = g.tm;
   g.last_valid = 1;
@@ -1663,6 +1869,8 @@ int lbo_model_next_release(int *job_id, unsigned long long *release, int *status
   to_sv(j->cor, LBO_N_LIMIT, correction);
   g.pop_flag = j->mem_flag;
   g.pop_adj_void = j->adj_ue.valid;
+  g.pop_fb = j->pb - (j->n + 63) / 64;
+  memcpy(g.pop_flips, j->flips, sizeof(g.pop_flips));
   return 1;
 }
 
@@ -1951,13 +2159,13 @@ int lbo_model_phases(unsigned long long t)
   for (int x = first; x < g.tm.job_count; x++) {
     const job_t *j = &g.jobs[x];
     if (j->flushed) continue;
-    u64 nb = (u64)(j->n + 63) / 64;
+    u64 pb = (u64)j->pb;
     u64 check_start, check_end;
     if (j->released) {
       check_end = j->check_end;
       check_start = check_end - (u64)(j->n + 7) / 8 - 6;
     } else {
-      check_start = max_u64(j->release + nb + 1, check_prev + 1);
+      check_start = max_u64(j->release + pb + 1, check_prev + 1);
       check_end = check_start + (u64)(j->n + 7) / 8 + 6;
       check_prev = check_end;
     }
@@ -1972,10 +2180,22 @@ int lbo_model_phases(unsigned long long t)
     }
     if (t >= j->cutoff && t < j->release) mask |= 1 << LBO_PH_CUTOFF;
     if (t == j->release) mask |= 1 << LBO_PH_RELEASE;
-    if (t > j->release && t <= j->release + nb) mask |= 1 << LBO_PH_PACKET;
+    if (t > j->release && t <= j->release + pb) mask |= 1 << LBO_PH_PACKET;
     if (t >= check_start && t <= check_end) mask |= 1 << LBO_PH_CHECK;
   }
   return mask;
+}
+
+/* Syndrome and reliabilities of an offline decode on a bank: the soft values as they stand
+   on a bank with SOFT set, else the syndrome given. Returns mu, or NULL for a hard bank. */
+static const int *offline_inputs(const lbo_code_t *code, const svBitVecVal *syndrome,
+                                 uint64_t *syn)
+{
+  static int mu[LBO_M_LIMIT];
+  from_sv(syndrome, LBO_M_LIMIT, syn);
+  if (code->soft) lbo_soft_split(code->m, g.soft_pending, syn, mu);
+  for (int i = code->m; i < LBO_M_LIMIT; i++) syn[i >> 6] &= ~((uint64_t)1 << (i & 63));
+  return code->soft ? mu : NULL;
 }
 
 int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal *hd,
@@ -1984,12 +2204,13 @@ int lbo_model_bp_trace(int bank, const svBitVecVal *syndrome, int k, svBitVecVal
   uint64_t syn[LBO_MW];
   const lbo_code_t *code = &g.bank[bank & 1].code;
   static int ep[LBO_N_LIMIT];
-  from_sv(syndrome, LBO_M_LIMIT, syn);
-  for (int i = code->m; i < LBO_M_LIMIT; i++) syn[i >> 6] &= ~((uint64_t)1 << (i & 63));
+  const int *mu = offline_inputs(code, syndrome, syn);
   lbo_effective_prior(code, g.erase_pending, ep);
 
-  int conv = bp_run(code, ep, syn, LBO_ITER_LIMIT);
-  bp_run(code, ep, syn, k < 0 ? 0 : k);
+  /* A run that converges before pass k stops there, with the flips of that iteration */
+  int conv = bp_run(code, ep, mu, syn, LBO_ITER_LIMIT);
+  bp_run(code, ep, mu, syn, k < 0 ? 0 : k);
+  memcpy(g.trace_flips, dec.flips[dec.passes], sizeof(g.trace_flips));
 
   uint64_t hd_bits[LBO_NW] = {0};
   for (int j = 0; j < code->n; j++)
@@ -2012,6 +2233,48 @@ int lbo_model_cost(int bank, const svBitVecVal *correction)
   from_sv(correction, LBO_N_LIMIT, v);
   lbo_effective_prior(code, g.erase_pending, ep);
   return (int)vector_cost(code, ep, v);
+}
+
+int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
+                    int *winner_weight, int *k_nonpivot, int *candidates, int *tie)
+{
+  uint64_t syn[LBO_MW];
+  static int ep[LBO_N_LIMIT];
+  static int delta[LBO_M_LIMIT];
+  const lbo_code_t *code = &g.bank[bank & 1].code;
+  const int *mu = offline_inputs(code, syndrome, syn);
+  lbo_result_t result;
+  lbo_effective_prior(code, g.erase_pending, ep);
+  lbo_fx_decode_soft(code, ep, syn, mu, &result);
+
+  *winner_index = 0;
+  *winner_weight = 0;
+  *k_nonpivot = result.k_nonpivot;
+  *candidates = result.status == LBO_ST_BP_CONVERGED ? 0 : result.candidates;
+  *tie = 0;
+  if (result.status != LBO_ST_SWEEP_COMPLETE) return result.status;
+
+  /* Every candidate in the fixed order, against the lowest cost */
+  int best = dec.cost0;
+  int index = 0;
+  cost_base(ep, delta);
+  for (int g_index = 0; g_index < dec.groups; g_index++)
+    for (int e = 0; e < 8; e++) {
+      int set[FLIPS_MAX];
+      int weight = group_entry(code, dec.k_nonpivot, g_index, e, set);
+      if (!weight) continue;
+      int cost = candidate_cost(ep, delta, set, weight);
+      index++;
+      if (cost < best) {
+        best = cost;
+        *winner_index = index;
+        *winner_weight = weight;
+        *tie = 0;
+      } else if (cost == best) {
+        *tie = 1;
+      }
+    }
+  return result.status;
 }
 
 #endif

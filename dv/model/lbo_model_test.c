@@ -227,8 +227,18 @@ static int pop(packet_t *p)
 static const char *const wide[] = {"111111111111"};
 static const int wide_prior[12] = {-10, -9, -8, -7, 20, 20, 20, 20, 20, 20, 20, 20};
 
+/* ERASE of bank 0 as set, for the map bit of each frame's kind */
+static int wide_erase;
+
+static void set_params2(int erase, int erase_llr, int asched)
+{
+  lbo_model_set_params2(0, erase, erase_llr, asched);
+  wide_erase = erase;
+}
+
 static void setup_wide(void)
 {
+  wide_erase = 0;
   lbo_model_init(64, 32);
   CHECK(lbo_model_load_bank(0, case_dir) == 0, "load bank 0");
   lbo_model_set_bank_valid(0, 1);
@@ -845,6 +855,7 @@ static void wide_frame(int id, unsigned long long t, int delay, packet_t *p)
   memset(syn_sv, 0, sizeof(syn_sv));
   syn_sv[0] = 1;
   lbo_model_set_delay(delay);
+  lbo_model_set_kind(0, wide_erase);
   CHECK(lbo_model_frame(id, t, t, t + 1, 0, syn_sv) == 0, "erasure job %d admitted", id);
   CHECK(pop(p) == 1, "erasure job %d: no packet", id);
 }
@@ -860,7 +871,7 @@ static void test_erasure(void)
   for (size_t c = 0; c < sizeof(delays) / sizeof(delays[0]); c++) {
     for (int variant = 0; variant < 3; variant++) {
       setup_wide();
-      if (variant > 0) lbo_model_set_params2(0, 1, -128, 0);
+      if (variant > 0) set_params2(1, -128, 0);
       set_map("");
       if (variant == 2)
         for (int w = 0; w < 16; w++) erase_sv[w] = w ? 0xffffffffu : 0xfffff000u;
@@ -880,13 +891,13 @@ static void test_erasure(void)
      where ep satisfies the syndrome. A job cannot be cut before S, because the late and
      collision rules keep every cutoff after the BP engine is free. */
   setup_wide();
-  lbo_model_set_params2(0, 1, 3, 0);
+  set_params2(1, 3, 0);
   set_map("001000100000");
   lbo_model_set_erase(erase_sv);
   wide_frame(50, 1000, 20, &p);
   CHECK(p.status == 4 && p.iters == 0 && sv_is(cor_sv, "110100000000"),
         "cut before C_0, ERASE_LLR 3: status %d", p.status);
-  lbo_model_set_params2(0, 1, 0x80, 0);
+  set_params2(1, 0x80, 0);
   set_map("000001000000");
   lbo_model_set_erase(erase_sv);
   wide_frame(51, 2000, 20, &p);
@@ -895,14 +906,14 @@ static void test_erasure(void)
   /* the map is applied once, and not at all on a bank with ERASE clear */
   wide_frame(52, 3000, 20, &p);
   CHECK(sv_is(cor_sv, "111100000000"), "map emptied by the frame");
-  lbo_model_set_params2(0, 0, -128, 0);
+  set_params2(0, -128, 0);
   lbo_model_set_erase(erase_sv);
   wide_frame(53, 4000, 20, &p);
   CHECK(sv_is(cor_sv, "111100000000"), "map ignored with ERASE clear");
 
   /* five negative effective priors satisfy s = 1 at check pass 0 */
   setup_wide();
-  lbo_model_set_params2(0, 1, -128, 0);
+  set_params2(1, -128, 0);
   set_map("000001000000");
   lbo_model_set_erase(erase_sv);
   wide_frame(54, 1000, 400, &p);
@@ -914,7 +925,7 @@ static void test_erasure(void)
   lbo_model_forget_faults();
   lbo_model_inject(10, inject_word(0, 0, 0, 3, 5));
   lbo_model_table_store(11, 0, 0x3000, 4);
-  lbo_model_set_params2(0, 1, -1, 0);
+  set_params2(1, -1, 0);
   set_map("000000100001");
   lbo_model_set_erase(erase_sv);
   wide_frame(55, 1000, 400, &p);
@@ -934,7 +945,7 @@ static void test_erasure(void)
 
   /* an erased column with ERASE_LLR 0 costs nothing */
   setup_wide();
-  lbo_model_set_params2(0, 1, 0, 0);
+  set_params2(1, 0, 0);
   set_map("000010000000");
   lbo_model_set_erase(erase_sv);
   memset(cor_sv, 0, sizeof(cor_sv));
@@ -976,7 +987,7 @@ static void test_schedule(void)
   CHECK(lbo_model_load_bank(0, dir) == 0, "load schedule case");
   for (int k = 0; k < LBO_ITER_LIMIT; k++) table[k] = k ? 16 : 0;
   set_table(table);
-  lbo_model_set_params2(0, 0, 0, 1);
+  set_params2(0, 0, 1);
   memset(syn_sv, 0, sizeof(syn_sv));
   syn_sv[0] = 1;
   int conv = lbo_model_bp_trace(0, syn_sv, 1, hd, post);
@@ -1005,7 +1016,7 @@ static void test_schedule(void)
   CHECK(hd[0] == 2, "table 16, 0, 16, 8, 16: hard decision 010");
 
   /* the PARAM alpha of 16 converges at check 2 on the same syndrome */
-  lbo_model_set_params2(0, 0, 0, 0);
+  set_params2(0, 0, 0);
   conv = lbo_model_bp_trace(0, syn_sv, 2, hd, post);
   CHECK(conv == 2 && hd[0] == 2 && post[0] == post3(5, -5, 5), "ASCHED clear: conv %d", conv);
 
