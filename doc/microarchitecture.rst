@@ -79,7 +79,8 @@ the decision beat, so the stage that sees the time base only compares.
 * T_L, the decision beat: the frame flags, the low 16 bits of R = T_c + D and
   their carry, the low 16 bits of the late bound T_c + D - 16 with flags for a
   negative bound and a carry out of the low part, T_c's upper 48 bits plus
-  one, the packet length of the bound bank, and the floor compares.
+  one, the packet length of the bound bank, the kind check and the floor
+  compares.
 * T_L + 1, where i_time_prev is T_L: the future test (T_c > T_L) and the late
   test by compares on the 48/16 split. The age T_L - T_c is below 2^16 when
   the upper parts are equal, or differ by one with a borrow from the low part,
@@ -89,6 +90,20 @@ the decision beat, so the stage that sees the time base only compares.
 * A: the busy check, a discontinuity flush in A (i_time_step, reason 6) and the
   collision. The outcome and o_adm_* come from the stage-two flops through
   this logic alone.
+
+The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT and ERASE
+bits are flops that follow the bank parameters a cycle behind, so no length
+is computed on the beat path. The kind bits are taken at the header beat and
+compared with the bound bank's SOFT and ERASE in the decision beat. A mismatch
+is held in stage one and gives reason 3 after the disabled and bank-invalid
+checks, and the decision beat stays the one of the bound bank's length.
+
+A syndrome beat is registered and written into the syndrome and mu flops in
+the next cycle, where a soft beat's eight bytes become their signs and
+``min(|v|, 63)``. The flops are not copied down the pipeline, because the next
+frame's first syndrome beat is written at the end of the cycle after
+admission at the earliest. Stage two keeps a mask of the checks below M of a
+soft frame, and o_adm_mu reads 63 outside it.
 
 o_syn_tready is the flop ready_r on the port reset (i_port_rst_n, the reset
 input itself). It is set at the end of the first cycle after reset, while the
@@ -254,22 +269,25 @@ valid flipped columns. Columns at or above N are 0.
 Code store
 ----------
 
-Both banks' PARAM and PRIOR are flops, and every bank output is visible at all
-times. SCHED, DENSE and ADJ are lbo_ram_ecc instances per bank, and SCHED is
-split into sub-RAMs of four table words (one table unit), so a schedule unit
-is written without a write mask. The read ports carry a bank select, and data
-and flags come back two cycles after the read. A locked bank is never written,
-so reads and writes never meet on one RAM.
+Both banks' PARAM, PARAM2, PARAM3 and PRIOR are flops, and every bank output
+is visible at all times. Reset clears PARAM2 and PARAM3 only. SCHED, DENSE and
+ADJ are lbo_ram_ecc instances per bank, and SCHED is split into sub-RAMs of
+four table words (one table unit), so a schedule unit is written without a
+write mask. The read ports carry a bank select, and data and flags come back
+two cycles after the read. A locked bank is never written, so reads and writes
+never meet on one RAM.
 
 lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
 writes it in the cycle after the unit's last beat, so every write has taken
-effect when BVALID rises two cycles after the last beat. AWREADY, WREADY and
-BVALID are flops loaded with a decode of the next state, and BRESP is the
-error flop itself. lbo_tbl_axi and lbo_regs take both resets: i_port_rst_n
-(the block's reset input) clears the port flops, and i_rst_n (rst_n_r) the
-logic. In the last cycle of the logic reset the port flops load the idle port
-(the readies high except the table port's WREADY, the valids and o_irq low),
-because the state they decode is only cleared at the end of that cycle.
+effect when BVALID rises two cycles after the last beat. PARAM, PARAM3 and
+ALPHA words are range-checked on their beat, and a word that fails is not
+written. AWREADY, WREADY and BVALID are flops loaded with a decode of the next
+state, and BRESP is the error flop itself. lbo_tbl_axi and lbo_regs take
+both resets: i_port_rst_n (the block's reset input) clears the port flops, and
+i_rst_n (rst_n_r) the logic. In the last cycle of the logic reset the port
+flops load the idle port (the readies high except the table port's WREADY, the
+valids and o_irq low), because the state they decode is only cleared at the
+end of that cycle.
 
 lbo_bank_switch handles an arm in three stages after the request, which comes
 in the cycle the SWITCH_ARM write takes effect:
