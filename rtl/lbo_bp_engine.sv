@@ -14,6 +14,8 @@ module lbo_bp_engine
     input  bank_param2_t                              i_param2,
     input  alpha_sched_t                              i_alpha_sched,
     input  logic        [     N_MAX-1:0]              i_erase,
+    input  logic        [     M_MAX-1:0][   MU_W-1:0] i_mu,
+    input  bank_param3_t                              i_param3,
     output logic                                      o_sched_rd_en,
     output logic        [    SLOT_W-1:0]              o_sched_rd_addr,
     output logic                                      o_sched_rd_use,
@@ -24,6 +26,7 @@ module lbo_bp_engine
     output logic                                      o_hd_wr,
     output logic        [     N_MAX-1:0]              o_hd,
     output logic        [    ITER_W-1:0]              o_iters,
+    output logic        [     M_MAX-1:0]              o_flips,
     output logic                                      o_conv,
     output logic                                      o_done,
     output logic                                      o_mem_ev,
@@ -49,6 +52,7 @@ module lbo_bp_engine
   logic begin_pass;
   logic first;
   logic finish;
+  logic flip_load;
   logic load;
   logic [ALPHA_W-1:0] alpha;
   logic [NCNT_W-1:0] n;
@@ -82,6 +86,7 @@ module lbo_bp_engine
       .o_begin        (begin_pass),
       .o_first        (first),
       .o_finish       (finish),
+      .o_flip_load    (flip_load),
       .o_load         (load),
       .o_alpha        (alpha),
       .o_n            (n),
@@ -149,6 +154,12 @@ module lbo_bp_engine
 
   // CHECK-NODE LANES
   logic [M_MAX-1:0] lane_ok;
+  // Only SOFT of the third parameter word reaches the lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_param3_t param3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign param3 = i_param3;
 
   for (genvar l = 0; l < M_MAX; l++) begin : g_lane
     lbo_cnp u_cnp (
@@ -156,6 +167,8 @@ module lbo_bp_engine
         .i_rst_n      (i_rst_n),
         .i_start      (i_start),
         .i_syndrome   (i_syndrome[l] && (l < int'(i_param.m))),
+        .i_soft       (param3.soft_syn && (l < int'(i_param.m))),
+        .i_mu         (i_mu[l]),
         .i_begin      (begin_pass),
         .i_first      (first),
         .i_old_slot   (old_slot),
@@ -166,8 +179,10 @@ module lbo_bp_engine
         .i_finish     (finish),
         .i_alpha      (alpha),
         .i_msg_slot   (msg_slot),
+        .i_flip_load  (flip_load),
         .o_msg        (lane_msg[l]),
-        .o_ok         (lane_ok[l])
+        .o_ok         (lane_ok[l]),
+        .o_flip       (o_flips[l])
     );
   end
 
@@ -239,6 +254,13 @@ module lbo_bp_engine
   a_hd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_hd))
   else $error("BP hard decision unknown");
+  a_flips_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_flips))
+  else $error("BP flips unknown");
+  a_soft_inputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !i_start && !i_abort |-> $stable(i_mu) && $stable(i_param3.soft_syn))
+  else $error("mu or SOFT changed during a job");
   a_done_post_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !$isunknown(o_post))
   else $error("BP posteriors unknown at done");

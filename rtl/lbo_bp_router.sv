@@ -29,6 +29,7 @@ module lbo_bp_router
     output logic                       o_begin,
     output logic                       o_first,
     output logic                       o_finish,
+    output logic                       o_flip_load,
     output logic                       o_load,
     output logic         [ALPHA_W-1:0] o_alpha,
     output logic         [ NCNT_W-1:0] o_n,
@@ -320,6 +321,7 @@ module lbo_bp_router
   assign o_begin = i_start || ((phase_r == PH_CHECK) && (cyc_r == '0));
   assign o_first = (iter_r == '0);
   assign o_finish = (phase_r == PH_CHECK) && (cyc_r == cp_decide);
+  assign o_flip_load = (phase_r == PH_CHECK) && (cyc_r == cp_last);
   assign o_load = i_start || ((phase_r == PH_VAR) && (cyc_r == '0));
   assign o_alpha = alpha_r;
   assign o_n = n_r;
@@ -414,6 +416,11 @@ module lbo_bp_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_finish && asched_r && (iter_r < iters_r) |-> (alpha_r == i_alpha_sched[iter_r[ITER_W-2:0]]))
   else $error("check pass k does not scale with alpha_k");
+  a_flip_after_finish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip_load |-> $past(
+      o_finish
+  ))
+  else $error("lane flips taken other than the cycle after finish");
   a_tag_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_busy && !i_start) |=> (!o_busy || $stable(

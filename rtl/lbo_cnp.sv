@@ -6,6 +6,8 @@ module lbo_cnp
     input  logic               i_rst_n,
     input  logic               i_start,
     input  logic               i_syndrome,
+    input  logic               i_soft,
+    input  logic [   MU_W-1:0] i_mu,
     input  logic               i_begin,
     input  logic               i_first,
     input  logic [ SLOT_W-1:0] i_old_slot,
@@ -16,12 +18,17 @@ module lbo_cnp
     input  logic               i_finish,
     input  logic [ALPHA_W-1:0] i_alpha,
     input  logic [ SLOT_W-1:0] i_msg_slot,
+    input  logic               i_flip_load,
     output logic [  MSG_W-1:0] o_msg,
-    output logic               o_ok
+    output logic               o_ok,
+    output logic               o_flip
 );
 
   localparam int DIFF_W = POST_W + 1;
   localparam int PROD_W = ALPHA_W + MAG_W;
+  // The syndrome node holds a slot index that no schedule slot uses, so that
+  // every data edge takes min1 while it holds min1.
+  localparam logic [SLOT_W-1:0] SYN_SLOT = SLOT_W'((1 << SLOT_W) - 1);
 
   function automatic logic [MSG_W-1:0] message(
       input logic [MAG_W-1:0] min1, input logic [MAG_W-1:0] min2, input logic [SLOT_W-1:0] idx,
@@ -46,6 +53,8 @@ module lbo_cnp
   logic [SCHED_SLOTS-1:0] sign_r;
   logic parity_r;
   logic syn_r;
+  logic soft_r;
+  logic flip_r;  // flip of the iteration that the next check pass decides
 
   // PREVIOUS PASS STATE
   logic [MAG_W-1:0] old_min1_r;
@@ -75,6 +84,9 @@ module lbo_cnp
   logic q_valid_now;
   logic q_hd_now;
   logic [MAG_W-1:0] q_mag;
+  logic soft_now;
+  logic [MAG_W-1:0] syn_mag;
+  logic flip_nxt;
 
   // EXTRINSIC INPUT
   always_comb begin
@@ -126,9 +138,9 @@ module lbo_cnp
     sign_nxt = sign_r;
     parity_nxt = parity_r;
     if (i_begin) begin
-      min1_nxt = MAG_W'(MSG_MAX);
+      min1_nxt = soft_now ? MAG_W'(i_mu) : MAG_W'(MSG_MAX);
       min2_nxt = MAG_W'(MSG_MAX);
-      idx_nxt = '0;
+      idx_nxt = soft_now ? SYN_SLOT : '0;
       sgn_nxt = 1'b0;
       sign_nxt = '0;
       parity_nxt = 1'b0;
@@ -158,7 +170,8 @@ module lbo_cnp
     sign_r <= sign_nxt;
     parity_r <= parity_nxt;
     if (i_start) begin
-      syn_r <= i_syndrome;
+      syn_r  <= i_syndrome;
+      soft_r <= i_soft;
     end
     if (i_begin) begin
       old_min1_r <= min1_r;
@@ -169,11 +182,30 @@ module lbo_cnp
     end
   end
 
-  assign o_msg = msg_r;
-  assign o_ok  = (parity_nxt == syn_r);
+  // SYNDROME NODE
+  // The flip is taken from the state that finish has scaled, a cycle after
+  // finish, to keep the compare off the scaling path.
+  assign soft_now = i_start ? i_soft : soft_r;
+  assign syn_mag  = (idx_r == SYN_SLOT) ? min2_r : min1_r;
+  assign flip_nxt = soft_r && sgn_r && (syn_mag > MAG_W'(i_mu));
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      flip_r <= 1'b0;
+    end else if (i_flip_load) begin
+      flip_r <= flip_nxt;
+    end
+  end
+
+  assign o_msg  = msg_r;
+  assign o_ok   = (parity_nxt ^ flip_r) == syn_r;
+  assign o_flip = flip_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  if (SCHED_SLOTS >= (1 << SLOT_W) || MU_W != MAG_W) begin : g_bad_slot
+    $error("lbo_cnp: no free slot index for the syndrome node, or mu is not a magnitude");
+  end
   a_update_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |-> !$isunknown(
       {q_valid_now, q_hd_now, q_now}
@@ -189,6 +221,31 @@ module lbo_cnp
   a_one_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_begin, i_update, i_finish}))
   else $error("lane begin, update and finish overlap");
+  a_flip_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flip_load |-> !(i_start || i_begin || i_update || i_finish))
+  else $error("lane flip taken while the state changes");
+  a_flip_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_load |-> !$isunknown(
+      {soft_r, flip_nxt}
+  ))
+  else $error("lane flip unknown");
+  a_flip_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !flip_r)
+  else $error("lane flip not cleared at start");
+  a_flip_hard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flip_load && !soft_r) |=> !flip_r)
+  else $error("flip on a hard lane");
+  a_soft_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_begin && soft_now) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
+      i_mu
+  ))) && (min2_r == MAG_W'(MSG_MAX)))
+  else $error("soft lane state does not start at the syndrome node");
+  a_syn_slot_soft :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_update || i_finish || i_flip_load) && (idx_r == SYN_SLOT) |-> soft_r)
+  else $error("syndrome node holds min1 in a hard lane");
 `endif
 
 endmodule

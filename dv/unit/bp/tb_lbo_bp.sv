@@ -24,6 +24,8 @@ module tb_lbo_bp;
   bank_param2_t param2;
   alpha_sched_t alpha_sched;
   logic [N_MAX-1:0] erase;
+  logic [M_MAX-1:0][MU_W-1:0] mu;
+  bank_param3_t param3;
   logic sched_rd_en;
   logic [SLOT_W-1:0] sched_rd_addr;
   logic sched_rd_use;
@@ -34,6 +36,7 @@ module tb_lbo_bp;
   logic hd_wr;
   logic [N_MAX-1:0] hd;
   logic [ITER_W-1:0] iters_out;
+  logic [M_MAX-1:0] flips;
   logic conv;
   logic done;
   logic mem_ev;
@@ -105,6 +108,8 @@ module tb_lbo_bp;
       .i_param2       (param2),
       .i_alpha_sched  (alpha_sched),
       .i_erase        (erase),
+      .i_mu           (mu),
+      .i_param3       (param3),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -115,6 +120,7 @@ module tb_lbo_bp;
       .o_hd_wr        (hd_wr),
       .o_hd           (hd),
       .o_iters        (iters_out),
+      .o_flips        (flips),
       .o_conv         (conv),
       .o_done         (done),
       .o_mem_ev       (mem_ev),
@@ -629,6 +635,8 @@ module tb_lbo_bp;
   function automatic void plain_decode();
     param2 = '0;
     erase  = '0;
+    param3 = '0;
+    for (int i = 0; i < M_MAX; i++) mu[i] = MU_W'(MU_MAX);
     for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
   endfunction
 
