@@ -432,6 +432,15 @@ class lbo_tb_test;
       "param_alpha_range": test_param_alpha_range();
       "alpha_late_passes": test_alpha_late_passes();
       "long_frames":      test_long_frames();
+      "osde_orders":      test_osde_orders();
+      "osde_short":       test_osde_short();
+      "osde_ties":        test_osde_ties();
+      "osde_wide_winner": test_osde_wide_winner();
+      "osde_cutoff":      test_osde_cutoff();
+      "param3_errors":    test_param3_errors();
+      "osde_switch":      test_osde_switch();
+      "full_latency_osde": test_full_latency_osde();
+      "rate_2048_osde":   test_rate_2048_osde();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -449,6 +458,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_param_alpha.sv"
   `include "lbo_tb_test_alpha_tail.sv"
   `include "lbo_tb_test_long_frames.sv"
+  `include "lbo_tb_test_osde.sv"
 
   // CASE OF THE BUILD
   function string default_case();
