@@ -182,6 +182,9 @@ module lbo_ingress
   logic                                         ref_valid_r;
   logic                                         ref_valid_nxt;
   logic         [         TIME_W-1:0]           ref_end_r;
+  logic         [         TIME_W-1:0]           ref_cand_r;
+  logic         [         TIME_W-1:0]           ref_now;
+  logic                                         ref_load_r;
 
   // READY
   // The ready flop takes the port reset, a cycle ahead of the logic reset, so
@@ -474,13 +477,15 @@ module lbo_ingress
   // The collision halves use the reference as it stands one cycle before
   // admission. No admission can fall in that cycle, because admissible
   // frames are at least two beats long.
+  assign ref_now = ref_load_r ? ref_cand_r : ref_end_r;
+
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_pre_reason_r <= pre_reason;
       s2_late_r <= late_time || late_floor;
-      s2_coll_hi_lt_r <= release_time[TIME_W-1:HALF_W] < ref_end_r[TIME_W-1:HALF_W];
-      s2_coll_hi_eq_r <= release_time[TIME_W-1:HALF_W] == ref_end_r[TIME_W-1:HALF_W];
-      s2_coll_lo_lt_r <= release_time[HALF_W-1:0] < ref_end_r[HALF_W-1:0];
+      s2_coll_hi_lt_r <= release_time[TIME_W-1:HALF_W] < ref_now[TIME_W-1:HALF_W];
+      s2_coll_hi_eq_r <= release_time[TIME_W-1:HALF_W] == ref_now[TIME_W-1:HALF_W];
+      s2_coll_lo_lt_r <= release_time[HALF_W-1:0] < ref_now[HALF_W-1:0];
       s2_release_r <= release_time;
       s2_end_lo_r <= end_lo_sum[HALF_W-1:0];
       s2_end_carry_r <= end_lo_sum[HALF_W];
@@ -551,14 +556,23 @@ module lbo_ingress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_valid_r <= 1'b0;
+      ref_load_r  <= 1'b0;
     end else begin
       ref_valid_r <= ref_valid_nxt;
+      ref_load_r  <= o_adm_valid;
     end
   end
 
+  // The end of every decided frame is kept as a candidate, and the reference
+  // takes it in the cycle after admission, so o_adm_valid, which settles late
+  // on the busy input, drives no wide load enable. ref_now gives the
+  // candidate in that cycle.
   always_ff @(posedge i_clk) begin
-    if (o_adm_valid) begin
-      ref_end_r <= {s2_release_r[TIME_W-1:HALF_W] + HALF_W'(s2_end_carry_r), s2_end_lo_r};
+    if (s2_valid_r) begin
+      ref_cand_r <= {s2_release_r[TIME_W-1:HALF_W] + HALF_W'(s2_end_carry_r), s2_end_lo_r};
+    end
+    if (ref_load_r) begin
+      ref_end_r <= ref_cand_r;
     end
   end
 
