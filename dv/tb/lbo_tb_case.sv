@@ -120,6 +120,68 @@ class lbo_tb_case;
     tbl_word[0][60:56] = 5'(lambda);
   endfunction
 
+  // CODE WITH EMPTY CHECKS AND COLUMNS
+  // Raises N and M without adding an edge, so only PARAM, the priors and zero ADJ and DENSE
+  // units change in the tables. New columns take the prior given.
+  function void pad(int new_n, int new_m, int new_prior);
+    bit [63:0]   words[int unsigned];
+    int unsigned adj_end;
+    for (int j = n; j < new_n; j++) prior[j] = new_prior;
+    n = new_n;
+    m = new_m;
+    foreach (tbl_offset[k]) words[tbl_offset[k]] = tbl_word[k];
+    begin
+      bit [63:0] param;
+      param        = words[0];
+      param[9:0]   = 10'(n);
+      param[25:16] = 10'(m);
+      words[0]     = param;
+    end
+    for (int w = 0; w < (n + 7) / 8; w++) begin
+      bit [63:0] word;
+      for (int k = 0; k < 8; k++) word[8*k+:8] = (8 * w + k < n) ? 8'(prior[8*w+k]) : 8'd0;
+      words[32'h1000+8*w] = word;
+    end
+    adj_end = 8 * ((n + 7) / 8);
+    for (int unsigned j = 0; j < adj_end; j++)
+      if (!words.exists(32'h2000 + 8 * j)) words[32'h2000+8*j] = '0;
+    for (int unsigned j = 0; j < n * lbo_pkg::DENSE_UNIT; j++)
+      if (!words.exists(32'h4000 + 8 * j)) words[32'h4000+8*j] = '0;
+    tbl_offset.delete();
+    tbl_word.delete();
+    foreach (words[offset]) begin
+      tbl_offset.push_back(offset);
+      tbl_word.push_back(words[offset]);
+    end
+    rank = rank_of_h();
+  endfunction
+
+  // Writes params.txt, h.txt and priors.txt for the reference model and takes the folder as
+  // the case folder. Returns an empty string or what failed.
+  function string write_files(string folder);
+    int fd;
+    if ($system({"mkdir -p ", folder}) != 0) return {"cannot make ", folder};
+    fd = $fopen({folder, "/params.txt"}, "w");
+    if (fd == 0) return {"cannot write ", folder, "/params.txt"};
+    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", n, m, sched_len, alpha, iters, lambda);
+    $fclose(fd);
+    fd = $fopen({folder, "/h.txt"}, "w");
+    if (fd == 0) return {"cannot write ", folder, "/h.txt"};
+    for (int i = 0; i < m; i++) begin
+      string row;
+      row = "";
+      for (int j = 0; j < n; j++) row = {row, h_row[i][j] ? "1" : "0"};
+      $fdisplay(fd, "%s", row);
+    end
+    $fclose(fd);
+    fd = $fopen({folder, "/priors.txt"}, "w");
+    if (fd == 0) return {"cannot write ", folder, "/priors.txt"};
+    for (int j = 0; j < n; j++) $fdisplay(fd, "%0d", prior[j]);
+    $fclose(fd);
+    dir = folder;
+    return "";
+  endfunction
+
   // SYNDROME AND COST
   function bit [255:0] syndrome_of(bit [511:0] e);
     bit [255:0] s;

@@ -432,6 +432,14 @@ class lbo_tb_test;
       "param_alpha_range": test_param_alpha_range();
       "alpha_late_passes": test_alpha_late_passes();
       "long_frames":      test_long_frames();
+      "soft_frames":      test_soft_frames();
+      "soft_flip_converge": test_soft_flip_converge();
+      "soft_cutoff":      test_soft_cutoff();
+      "frame_kind":       test_frame_kind();
+      "soft_switch":      test_soft_switch();
+      "rate_2048_soft":   test_rate_2048_soft();
+      "full_latency_soft": test_full_latency_soft();
+      "soft_erase_alpha": test_soft_erase_alpha();
       "osde_orders":      test_osde_orders();
       "osde_short":       test_osde_short();
       "osde_ties":        test_osde_ties();
@@ -458,6 +466,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_param_alpha.sv"
   `include "lbo_tb_test_alpha_tail.sv"
   `include "lbo_tb_test_long_frames.sv"
+  `include "lbo_tb_test_soft.sv"
   `include "lbo_tb_test_osde.sv"
 
   // CASE OF THE BUILD
@@ -1881,7 +1890,7 @@ class lbo_tb_test;
 
   // One frame every 2,048 cycles on bank 1, with table writes into bank 0 throughout, and
   // no rejection. With with_map set each frame carries a random erasure map.
-  task frames_at_rate(lbo_tb_case c, bit with_map, output int jobs);
+  task frames_at_rate(lbo_tb_case c, bit with_map, output int jobs, input bit with_soft = 0);
     bit tables_done;
     int rejections;
     background_stop  = 0;
@@ -1896,7 +1905,14 @@ class lbo_tb_test;
       longint unsigned         start;
       bit              [511:0] map;
       start = now();
-      if (with_map) begin
+      if (with_soft) begin
+        map = with_map ? c.random_error($urandom_range(1, c.n / 4)) : '0;
+        f   = soft_frame(c, hard_soft(1, c, map));
+        if (with_map) begin
+          f.erase_map = map;
+          f.map_beats = c.correction_beats();
+        end
+      end else if (with_map) begin
         map = c.random_error($urandom_range(1, c.n / 4));
         f   = map_frame(c, hard_syndrome_map(1, c, map), map);
       end else begin
