@@ -27,6 +27,9 @@ OSD_SYNDROMES = 4
 ERASURE_P = 0.03
 ERASURE_P_ERASE = 0.15
 ERASURE_SAMPLES = 20000
+SOFT_P = 0.03
+SOFT_SIGMA = 0.46
+SOFT_SAMPLES = 20000
 
 
 class CodeError(Exception):
@@ -44,13 +47,13 @@ CASES = {
                       erasure_seed=213),
     "small/tiny": dict(kind="surface", distance=4, prior_seed=113, erasure_seed=214),
     "layout/qc64": dict(kind="qc", circulant=64, weights=(4, 6), code_seed=21, prior_seed=121,
-                        erasure_seed=221),
+                        erasure_seed=221, soft_seed=241),
     "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122,
-                       erasure_seed=222),
+                       erasure_seed=222, soft_seed=242),
     "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131,
                        erasure_seed=231),
     "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132,
-                     erasure_seed=232),
+                     erasure_seed=232, soft_seed=252),
 }
 
 
@@ -216,6 +219,49 @@ def make_priors(spec, n):
     return [llr(float(p)) for p in rng.uniform(low, high, n)]
 
 
+# SOFT READOUT SAMPLES
+
+def soft_samples(hx, p, sigma, seed, samples):
+    # The analog value of a check is +1 for bit 0 and -1 for bit 1 plus noise, so its LLR is
+    # 2x / sigma^2. It is quantized like a prior, four units per nat.
+    rng = np.random.default_rng(seed)
+    m, n = hx.shape
+    errors = rng.random((samples, n)) < p
+    truth = (errors.astype(np.int64) @ hx.T.astype(np.int64)) % 2
+    analog = 1.0 - 2.0 * truth + sigma * rng.standard_normal((samples, m))
+    values = np.floor(4.0 * 2.0 * analog / sigma ** 2 + 0.5)
+    values = np.clip(values, lbo_tables.PRIOR_MIN, lbo_tables.PRIOR_MAX).astype(np.int64)
+    return errors, truth, values
+
+
+def write_soft(path, header, hx, p, sigma, seed, samples):
+    errors, truth, values = soft_samples(hx, p, sigma, seed, samples)
+    wrong = (values < 0) != (truth == 1)
+    mu = np.minimum(np.abs(values), 63)
+    stats = dict(measurement=float(wrong.mean()), weight=float(errors.sum(axis=1).mean()),
+                 saturated=float((mu == 63).mean()), mu_wrong=float(mu[wrong].mean()),
+                 clean=float((~wrong.any(axis=1)).mean()))
+    with open(path, "w") as handle:
+        handle.write(header)
+        handle.write("# soft readout samples: every column is in error with probability P, and the "
+                     "analog value of each\n# check is +1 for syndrome bit 0 and -1 for bit 1 plus "
+                     "Gaussian noise of deviation SIGMA\n# v = round(8 x / SIGMA^2) saturated to "
+                     "-128..127, a measurement error is a check whose sign of v is wrong\n")
+        handle.write(f"# measurement errors {stats['measurement']:.5f} of checks, mean data "
+                     f"weight {stats['weight']:.3f}, mu = 63 on {stats['saturated']:.4f}\n")
+        handle.write("# P SIGMA SEED SAMPLES\n")
+        handle.write(f"{p} {sigma} {seed} {samples}\n")
+        handle.write("# one sample a line: v of checks 0 to M-1 as two hex digits each in two's "
+                     "complement, then the columns in error\n")
+        for sample in range(samples):
+            line = (values[sample] & 0xff).astype(np.uint8).tobytes().hex()
+            columns = np.flatnonzero(errors[sample])
+            if len(columns):
+                line += " " + " ".join(str(int(j)) for j in columns)
+            handle.write(line + "\n")
+    return stats
+
+
 # OSD-0 CHECK
 
 def osd0_own(h, order, syndrome):
@@ -375,10 +421,16 @@ def write_case(folder, name, spec, build, command):
         handle.write(f"{ERASURE_P} {ERASURE_P_ERASE} {spec.get('erasure_seed', 1)} "
                      f"{ERASURE_SAMPLES}\n")
 
+    soft = None
+    if "soft_seed" in spec:
+        soft = write_soft(os.path.join(folder, "soft.txt"), header, hx,
+                          spec.get("soft_p", SOFT_P), spec.get("soft_sigma", SOFT_SIGMA),
+                          spec["soft_seed"], SOFT_SAMPLES)
+
     lbo_tables.write_tables(folder, lbo_tables.build_from_name(build), command)
     return dict(name=name, n=n, m=m, rank=rank_x, rank_z=rank_z, k=n - rank_x - rank_z,
                 sched_len=sched_len, row_weight=row_weight, col_weight=col_weight,
-                cycles=four_cycles(hx), priors=(min(priors), max(priors)))
+                cycles=four_cycles(hx), priors=(min(priors), max(priors)), soft=soft)
 
 
 def report(summary):
@@ -388,6 +440,13 @@ def report(summary):
         print(f"{s['name']:18} {s['n']:4} {s['m']:4} {s['rank']:4} {s['k']:3} {s['sched_len']:3} "
               f"{s['row_weight']:3} {s['col_weight']:3} {s['cycles']:5} "
               f"{s['priors'][0]}..{s['priors'][1]}")
+    for s in summary:
+        if s["soft"]:
+            soft = s["soft"]
+            print(f"{s['name']:18} soft samples: measurement errors {soft['measurement']:.5f} of "
+                  f"checks (mean mu {soft['mu_wrong']:.1f} on them), mu = 63 on "
+                  f"{soft['saturated']:.4f}, mean data weight {soft['weight']:.3f}, no "
+                  f"measurement error in {soft['clean']:.4f} of samples")
 
 
 # COMMAND LINE
@@ -410,6 +469,9 @@ def parse():
     parser.add_argument("--p", type=float, help="one error probability for every column")
     parser.add_argument("--p-range", type=float, nargs=2, metavar=("LOW", "HIGH"))
     parser.add_argument("--erasure-seed", type=int, help="seed of the erasure samples")
+    parser.add_argument("--soft-seed", type=int, help="write soft readout samples with this seed")
+    parser.add_argument("--soft-p", type=float, help="error probability of the soft samples")
+    parser.add_argument("--soft-sigma", type=float, help="readout noise of the soft samples")
     parser.add_argument("--alpha", type=int)
     parser.add_argument("--iters", type=int)
     parser.add_argument("--lambda", dest="lam", type=int)
@@ -438,6 +500,13 @@ def extra_spec(args):
         spec["code_seed"] = args.code_seed
     if args.erasure_seed is not None:
         spec["erasure_seed"] = args.erasure_seed
+    for key in ("soft_seed", "soft_p", "soft_sigma"):
+        if getattr(args, key) is not None:
+            spec[key] = getattr(args, key)
+    if ("soft_p" in spec or "soft_sigma" in spec) and "soft_seed" not in spec:
+        raise CodeError("soft samples need --soft-seed")
+    if not 0.0 < spec.get("soft_p", SOFT_P) < 1.0 or not spec.get("soft_sigma", SOFT_SIGMA) > 0:
+        raise CodeError("the soft samples need p strictly between 0 and 1 and a positive sigma")
     spec.setdefault("code_seed", 1)
     if args.p is not None:
         spec["p"] = args.p
@@ -468,7 +537,8 @@ def main():
     command = " ".join(["python3 dv/gen/lbo_codegen.py"] + words)
     single = any(getattr(args, key) is not None for key in (
         "case", "kind", "circulant", "weights", "classical", "distance", "build", "code_seed",
-        "prior_seed", "erasure_seed", "p", "p_range", "alpha", "iters", "lam"))
+        "prior_seed", "erasure_seed", "soft_seed", "soft_p", "soft_sigma", "p", "p_range",
+        "alpha", "iters", "lam"))
     try:
         if single:
             spec, build = extra_spec(args)
