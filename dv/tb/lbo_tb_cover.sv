@@ -83,6 +83,14 @@ module lbo_tb_cover
   logic       asched_job = '0;
   logic       alpha_slverr = '0;
   logic       params2_locked = '0;
+  logic [5:0] soft_status = '0;
+  logic       soft_flips_bp = '0;
+  logic       soft_flips_osd = '0;
+  logic [3:0][3:0] kind_refused = '0;  // bank kind by frame kind, {map, soft} each
+  logic [4:0] osde_order = '0;
+  logic       osde_empty = '0;
+  logic [4:1] osde_winner = '0;
+  logic [4:1] osde_cut = '0;
 
   // HISTORY
   longint unsigned cycle = 0;
@@ -102,6 +110,8 @@ module lbo_tb_cover
   int              prev_map_missing = 0;
   int              prev_alpha_refused = 0;
   int              prev_locked_refusals = 0;
+  int              prev_packets = 0;
+  int              prev_kind_pairs[4][4] = '{default: 0};
 
   // PHASE TIMES OF A JOB THAT FINDS BOTH ENGINES FREE, FROM ITS DECISION BEAT
   function automatic int check_pass_end(lbo_tb_case c, int k);
@@ -112,8 +122,61 @@ module lbo_tb_cover
     return check_pass_end(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 40;
   endfunction
 
-  function automatic int last_merge(lbo_tb_case c);
-    return osd0_ready(c) + 12 + (c.n - c.rank + 7) / 8 + 15;
+  function automatic int binomial(int n, int k);
+    int value;
+    if (k < 0 || k > n) return 0;
+    value = 1;
+    for (int i = 1; i <= k; i++) value = value * (n - k + i) / i;
+    return value;
+  endfunction
+
+  // lambda' of a job with the rank given
+  function automatic int sweep_lambda(lbo_tb_case c, int rank);
+    return (c.lambda < c.n - rank) ? c.lambda : c.n - rank;
+  endfunction
+
+  // Last merge of the bank's sweep, or the completion of an empty exhaustive sweep
+  function automatic int last_merge(lbo_tb_case c, int bank);
+    int groups;
+    if (!sb.osd_e_on[bank]) return osd0_ready(c) + 12 + (c.n - c.rank + 7) / 8 + 15;
+    groups = 0;
+    for (int k = 1; k <= sb.order[bank]; k++)
+      groups += (binomial(sweep_lambda(c, c.rank), k) + 7) / 8;
+    return osd0_ready(c) + 12 + ((groups > 0) ? groups : 1);
+  endfunction
+
+  // Weight of the last group merged, from the candidates scored
+  function automatic int cut_weight(lbo_tb_case c, int rank, int scored);
+    int total;
+    total = 1;
+    for (int k = 1; k <= lbo_pkg::ORDER_MAX; k++) begin
+      total += binomial(sweep_lambda(c, rank), k);
+      if (scored <= total) return k;
+    end
+    return 0;
+  endfunction
+
+  // Non-pivot columns flipped by the correction of a hard job that has just left, from the
+  // model's posteriors and the testbench's own elimination
+  function automatic int winner_weight();
+    lbo_tb_case c;
+    int         post [512];
+    bit [511:0] e0;
+    bit [511:0] e;
+    bit [255:0] s;
+    int         r;
+    int         count;
+    c = sb.code[sb.pkt_entry.bank];
+    if (c == null || !sb.correction_of.exists(sb.pkt_job)) return 0;
+    e = sb.correction_of[sb.pkt_job];
+    s = '0;
+    for (int i = 0; i < c.m; i++) s[i] = sb.pkt_entry.syndrome[i];
+    lbo_model_set_erase(sb.pkt_entry.erase);
+    if (!sb.posteriors(sb.pkt_entry.bank, s, c.iters, post)) return 0;
+    if (!c.osd0(post, s, e0, r)) return 0;
+    count = 0;
+    foreach (c.nonpivot[k]) if (e[c.nonpivot[k]]) count++;
+    return count;
   endfunction
 
   // JOBS IN FLIGHT
@@ -154,20 +217,21 @@ module lbo_tb_cover
     // Cutoff R - 8 against the decision beat, whose time the scoreboard keeps as prev_time
     rel_cut = int'(job.release_time - 8 - sb.prev_time);
     lbo_model_set_erase(job.erase);
+    lbo_model_set_soft(job.soft_values);
     conv = lbo_model_bp_trace(job.bank, job.syndrome, 0, hd, post);
     if (conv > c.iters) conv = -1;
     entry.alone = (unreleased(1) == 0);
     entry.race  = RACE_NONE;
     if (conv >= 0 && rel_cut == check_pass_end(c, conv)) entry.race = RACE_CONVERGENCE;
     if (conv < 0 && rel_cut == check_pass_end(c, c.iters) + 1) entry.race = RACE_HANDOVER;
-    if (conv < 0 && rel_cut == last_merge(c)) entry.race = RACE_ENGINE_FINISH;
+    if (conv < 0 && rel_cut == last_merge(c, job.bank)) entry.race = RACE_ENGINE_FINISH;
     if (rel_cut <= check_pass_end(c, c.iters)) entry.phase = PHASE_BP;
     else if (rel_cut <= osd0_ready(c)) entry.phase = PHASE_OSD;
-    else if (rel_cut <= last_merge(c)) entry.phase = PHASE_SWEEP;
+    else if (rel_cut <= last_merge(c, job.bank)) entry.phase = PHASE_SWEEP;
     else entry.phase = PHASE_COMPLETE;
     info[job.job_id] = entry;
 
-    d_below_worst = (rel_cut <= last_merge(c));
+    d_below_worst = (rel_cut <= last_merge(c, job.bank));
     both_slots    = !entry.alone;
     both_banks    = other_bank_unreleased(job.bank);
     erase_admitted        = job.erase_bank;
@@ -181,14 +245,26 @@ module lbo_tb_cover
     int                 status;
     int                 iter;
     int                 rank;
+    int                 scored;
+    int                 bank;
     int unsigned        job_id;
-    status = int'(hdr[19:16]);
-    iter   = int'(hdr[27:22]);
-    rank   = int'(hdr[37:28]);
-    job_id = hdr[15:0];
-    c      = sb.code[hdr[20]];
+    status = hdr_status(hdr);
+    iter   = hdr_iters(hdr);
+    rank   = hdr_rank(hdr);
+    scored = hdr_scored(hdr);
+    bank   = hdr_bank(hdr);
+    job_id = hdr_job(hdr);
+    c      = sb.code[bank];
     if (status < 6) released_status[status] = 1'b1;
+    if (status < 6 && sb.pkt_active && sb.pkt_entry.soft_job) soft_status[status] = 1'b1;
     if (c == null) return;
+
+    // Exhaustive sweep, with the bank's PARAM3, which cannot change while a job is bound to it
+    if (sb.osd_e_on[bank] && status inside {1, 2, 3} && sb.order[bank] <= lbo_pkg::ORDER_MAX)
+      osde_order[sb.order[bank]] = 1'b1;
+    osde_empty = sb.osd_e_on[bank] && (status == 1) && (scored == 1);
+    if (sb.osd_e_on[bank] && status == 2 && cut_weight(c, rank, scored) > 0)
+      osde_cut[cut_weight(c, rank, scored)] = 1'b1;
     mask = '0;
     for (int i = 0; i < c.m; i++) mask[i] = 1'b1;
     converged_last_iteration = (status == 0) && (iter == c.iters);
@@ -224,6 +300,7 @@ module lbo_tb_cover
     header_seen       = 1;
     last_header_cycle = cycle;
     hold_after_header = c.correction_beats() + (c.n + 7) / 8 + 7;
+    if (sb.pkt_active && sb.pkt_entry.soft_job) hold_after_header += c.syndrome_beats();
   endfunction
 
   // A released job still holds its slot through its packet and H.e check.
@@ -282,6 +359,14 @@ module lbo_tb_cover
     asched_job               = 0;
     alpha_slverr             = 0;
     params2_locked           = 0;
+    soft_status              = '0;
+    soft_flips_bp            = 0;
+    soft_flips_osd           = 0;
+    kind_refused             = '0;
+    osde_order               = '0;
+    osde_empty               = 0;
+    osde_winner              = '0;
+    osde_cut                 = '0;
   endfunction
 
   // EVERY CYCLE
@@ -303,10 +388,24 @@ module lbo_tb_cover
       if (mon.cb.rst_n && mon.cb.cor_tvalid && mon.cb.cor_tuser == 4'd0)
         release_header(mon.cb.cor_tdata);
       if (mon.cb.rst_n && mon.cb.cor_tvalid && mon.cb.cor_tuser == 4'd0) begin
-        mem_flag_bp  = mon.cb.cor_tdata[21] && mon.cb.cor_tdata[19:16] == 4'd4;
-        mem_flag_osd = mon.cb.cor_tdata[21] && mon.cb.cor_tdata[19:16] inside {4'd2, 4'd3};
+        mem_flag_bp  = hdr_mem(mon.cb.cor_tdata) && hdr_status(mon.cb.cor_tdata) == 4;
+        mem_flag_osd = hdr_mem(mon.cb.cor_tdata) && hdr_status(mon.cb.cor_tdata) inside {2, 3};
         mem_adj_void = sb.pkt_adj_void != 0;
       end
+
+      // Packet just ended: flips sent, and the weight of an exhaustive winner
+      if (sb.packets > prev_packets && sb.correction_of.exists(sb.pkt_job)) begin
+        bit flips;
+        flips = sb.flips_of.exists(sb.pkt_job) && sb.flips_of[sb.pkt_job] != '0;
+        soft_flips_bp  = flips && sb.pkt_status inside {0, 4};
+        soft_flips_osd = flips && sb.pkt_status inside {1, 2, 3, 5};
+        if (sb.osd_e_on[sb.pkt_entry.bank] && sb.pkt_status == 1 && !sb.pkt_entry.soft_job) begin
+          int weight;
+          weight = winner_weight();
+          if (weight >= 1 && weight <= lbo_pkg::ORDER_MAX) osde_winner[weight] = 1'b1;
+        end
+      end
+      prev_packets = sb.packets;
       if (mon.cb.rst_n && mon.cb.cor_tvalid && !mon.cb.cor_tready) begin
         lost_header     = (mon.cb.cor_tuser == 4'd0);
         lost_first_data = (mon.cb.cor_tuser == 4'd1);
@@ -360,6 +459,15 @@ module lbo_tb_cover
       prev_map_missing     = sb.map_missing;
       prev_alpha_refused   = sb.alpha_refused;
       prev_locked_refusals = sb.locked_refusals;
+
+      // Frame kinds against the bound bank
+      for (int b = 0; b < 4; b++)
+      for (int f = 0; f < 4; f++) begin
+        if (b != f && sb.kind_pairs[b][f] > prev_kind_pairs[b][f] &&
+            sb.kind_pair_reason[b][f] == 3)
+          kind_refused[b][f] = 1'b1;
+        prev_kind_pairs[b][f] = sb.kind_pairs[b][f];
+      end
     end
   end
 
@@ -432,6 +540,39 @@ module lbo_tb_cover
   c_asched_job : cover property (@(posedge clk) asched_job);
   c_alpha_slverr : cover property (@(posedge clk) alpha_slverr);
   c_params2_locked : cover property (@(posedge clk) params2_locked);
+
+  c_soft_status0_bp_converged : cover property (@(posedge clk) soft_status[0]);
+  c_soft_status1_sweep_complete : cover property (@(posedge clk) soft_status[1]);
+  c_soft_status2_sweep_partial : cover property (@(posedge clk) soft_status[2]);
+  c_soft_status3_osd0 : cover property (@(posedge clk) soft_status[3]);
+  c_soft_status4_bp_hard_decision : cover property (@(posedge clk) soft_status[4]);
+  c_soft_status5_osd_inconsistent : cover property (@(posedge clk) soft_status[5]);
+  c_soft_flips_bp : cover property (@(posedge clk) soft_flips_bp);
+  c_soft_flips_osd : cover property (@(posedge clk) soft_flips_osd);
+
+  // Bank kind b and frame kind f, each {map, soft}
+  for (genvar b = 0; b < 4; b++) begin : g_bank_kind
+    for (genvar f = 0; f < 4; f++) begin : g_frame_kind
+      if (b != f) begin : g_mismatch
+        c_kind_refused : cover property (@(posedge clk) kind_refused[b][f]);
+      end
+    end
+  end
+
+  c_osde_order0 : cover property (@(posedge clk) osde_order[0]);
+  c_osde_order1 : cover property (@(posedge clk) osde_order[1]);
+  c_osde_order2 : cover property (@(posedge clk) osde_order[2]);
+  c_osde_order3 : cover property (@(posedge clk) osde_order[3]);
+  c_osde_order4 : cover property (@(posedge clk) osde_order[4]);
+  c_osde_empty : cover property (@(posedge clk) osde_empty);
+  c_osde_winner1 : cover property (@(posedge clk) osde_winner[1]);
+  c_osde_winner2 : cover property (@(posedge clk) osde_winner[2]);
+  c_osde_winner3 : cover property (@(posedge clk) osde_winner[3]);
+  c_osde_winner4 : cover property (@(posedge clk) osde_winner[4]);
+  c_osde_cut_weight1 : cover property (@(posedge clk) osde_cut[1]);
+  c_osde_cut_weight2 : cover property (@(posedge clk) osde_cut[2]);
+  c_osde_cut_weight3 : cover property (@(posedge clk) osde_cut[3]);
+  c_osde_cut_weight4 : cover property (@(posedge clk) osde_cut[4]);
 
 endmodule
 

@@ -34,17 +34,23 @@ module lbo_tb_cover_mixed
     return (mon.cb.cor_tuser == 4'd0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
   endfunction
 
-  // ERASE and ASCHED jobs among those in flight, and a packet on the port
+  // Kinds of a job, OSD_E taken from its bank, which keeps its PARAM3 while the job is bound
+  function automatic int kinds_of(lbo_tb_scoreboard::job_t job);
+    int kinds;
+    kinds = 0;
+    if (job.erase_bank) kinds |= 1 << MIX_JOB_ERASE;
+    if (job.asched) kinds |= 1 << MIX_JOB_ASCHED;
+    if (job.soft_job) kinds |= 1 << MIX_JOB_SOFT;
+    if (sb.osd_e_on[job.bank&1]) kinds |= 1 << MIX_JOB_OSDE;
+    return kinds;
+  endfunction
+
+  // Kinds of the jobs in flight, and of a packet on the port
   function automatic int job_kinds();
     int kinds;
     kinds = 0;
-    foreach (sb.jobs[k])
-    if (!sb.jobs[k].flushed) begin
-      if (sb.jobs[k].erase_bank) kinds |= 1 << MIX_JOB_ERASE;
-      if (sb.jobs[k].asched) kinds |= 1 << MIX_JOB_ASCHED;
-    end
-    if (sb.pkt_active && sb.pkt_entry.erase_bank) kinds |= 1 << MIX_JOB_ERASE;
-    if (sb.pkt_active && sb.pkt_entry.asched) kinds |= 1 << MIX_JOB_ASCHED;
+    foreach (sb.jobs[k]) if (!sb.jobs[k].flushed) kinds |= kinds_of(sb.jobs[k]);
+    if (sb.pkt_active) kinds |= kinds_of(sb.pkt_entry);
     return kinds;
   endfunction
 

@@ -29,7 +29,9 @@ localparam int MIX_AIMED_PHASES = 8;  // every phase but done
 localparam int MIX_PHASES = 9;
 localparam int MIX_JOB_ERASE = 0;  // a job of an ERASE bank in flight
 localparam int MIX_JOB_ASCHED = 1;  // a job of an ASCHED bank in flight
-localparam int MIX_JOB_KINDS = 2;
+localparam int MIX_JOB_SOFT = 2;  // a job of a SOFT bank in flight
+localparam int MIX_JOB_OSDE = 3;  // a job of an OSD_E bank in flight
+localparam int MIX_JOB_KINDS = 4;
 
 class lbo_tb_mixed;
 
@@ -63,7 +65,9 @@ class lbo_tb_mixed;
   longint unsigned last_header_cycle[2];
   bit stop_watch;
   int params2_loads;  // background passes that rewrote PARAM2
-  int mixed_switches;  // switches armed between an ERASE or ASCHED bank and a plain one
+  int params3_loads;  // background passes that rewrote PARAM3
+  int mixed_switches;  // switches armed between banks of different kinds
+  int kind_faults;  // frames sent with the wrong kind bits
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -84,6 +88,15 @@ class lbo_tb_mixed;
       MIX_TREADY:       return "tready";
       MIX_RESET:        return "reset";
       default:          return "inject";
+    endcase
+  endfunction
+
+  static function string job_kind_name(int kind);
+    case (kind)
+      MIX_JOB_ERASE:  return "erase";
+      MIX_JOB_ASCHED: return "asched";
+      MIX_JOB_SOFT:   return "soft";
+      default:        return "osde";
     endcase
   endfunction
 
@@ -440,9 +453,9 @@ class lbo_tb_mixed;
     return cycle > last_header_cycle[bank] + longint'(margin);
   endfunction
 
-  // ERASE and ASCHED of a bank, 0 for a plain one
+  // OSD_E, SOFT, ASCHED and ERASE of a bank, 0 for a plain one
   function int bank_kind(int bank);
-    return {t.sb.asched_on[bank], t.sb.erase_on[bank]};
+    return {t.sb.osd_e_on[bank], t.sb.soft_on[bank], t.sb.asched_on[bank], t.sb.erase_on[bank]};
   endfunction
 
   // Half of the passes also give the bank a new PARAM2, mostly of the other kind than the
@@ -476,6 +489,28 @@ class lbo_tb_mixed;
     params2_loads++;
   endtask
 
+  // Half of the passes also give the bank a new PARAM3: SOFT, OSD_E and ORDER at random,
+  // with both features off one time in four.
+  task reload_params3(int bank, ref int errors);
+    bit   [63:0] words[$];
+    logic [ 1:0] resp;
+    bit          soft_syn;
+    bit          osd_e;
+    int          order;
+    if ($urandom_range(1) == 0) return;
+    soft_syn = $urandom_range(1);
+    osd_e    = $urandom_range(1);
+    order    = $urandom_range(lbo_pkg::ORDER_MAX);
+    if ($urandom_range(3) == 0) begin
+      soft_syn = 0;
+      osd_e    = 0;
+    end
+    words = '{t.sweep_word(soft_syn, osd_e, order)};
+    t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
+    if (resp != 2'd0) errors++;
+    params3_loads++;
+  endtask
+
   task tables(ref bit done);
     int bank;
     int errors;
@@ -488,6 +523,7 @@ class lbo_tb_mixed;
         resets_before = resets;
         t.tbl.load(code[bank], bank, errors);
         if (!t.tbl.reset_cut) reload_params2(bank, errors);
+        if (!t.tbl.reset_cut) reload_params3(bank, errors);
         if (errors > 0 && resets == resets_before && !t.tbl.reset_cut)
           t.sb.fail($sformatf("%0d table bursts refused writing inactive bank %0d", errors, bank));
         if (carry[bank]) hold[bank] = 1;
@@ -504,8 +540,8 @@ class lbo_tb_mixed;
       t.cycles(1);
       cycle++;
       if (t.sb.vif.cb.rst_n && t.sb.vif.cb.cor_tvalid && t.sb.vif.cb.cor_tuser == 4'd0) begin
-        last_header_cycle[t.sb.vif.cb.cor_tdata[20]] = cycle;
-        hold[t.sb.vif.cb.cor_tdata[20]] = 0;
+        last_header_cycle[hdr_bank(t.sb.vif.cb.cor_tdata)] = cycle;
+        hold[hdr_bank(t.sb.vif.cb.cor_tdata)] = 0;
       end
     end
   endtask
@@ -536,9 +572,45 @@ class lbo_tb_mixed;
       else if (pick > 1) f.erase_map = c.random_error($urandom_range(1, c.n / 4));
       if (pick > 6) f.syndrome = c.syndrome_of(t.error_in(c, f.erase_map, $urandom_range(1, 6)));
     end
+    if (t.sb.soft_on[bank]) begin
+      f.soft_frame  = 1;
+      f.beats       = c.soft_beats();
+      f.soft_values = soft_values(c, f.syndrome);
+    end
+
+    // A few frames carry kind bits that differ from the bank's
+    if ($urandom_range(49) == 0) begin
+      f.kind_forced = 1;
+      {f.kind_map, f.kind_soft} = f.kind() ^ 2'($urandom_range(1, 3));
+      kind_faults++;
+    end
     f.lag          = $urandom_range(2, 40);
     f.beat_gap_max = $urandom_range(1);
     return f;
+  endfunction
+
+  // Readout values with the signs of s, except for a few measurement errors of small
+  // reliability, and with 0, 63 and above, and -128 among the magnitudes
+  function bit [2047:0] soft_values(lbo_tb_case c, bit [255:0] s);
+    bit [2047:0] values;
+    values = '0;
+    for (int i = 0; i < c.m; i++) begin
+      int  magnitude;
+      bit  sign;
+      sign = s[i];
+      case ($urandom_range(9))
+        0:       magnitude = 0;
+        1:       magnitude = $urandom_range(63, 127);
+        2:       begin
+          magnitude = $urandom_range(1, 12);
+          sign      = !sign;
+        end
+        default: magnitude = $urandom_range(1, 62);
+      endcase
+      values[8*i+:8] = sign ? 8'(-magnitude) : 8'(magnitude);
+      if (sign && $urandom_range(19) == 0) values[8*i+:8] = 8'h80;
+    end
+    return values;
   endfunction
 
   // Memory registers too, now and then, with the captures and IRQ bits sometimes cleared.
@@ -596,13 +668,16 @@ class lbo_tb_mixed;
     end
     t.measure("inject_missed", missed);
     t.measure("params2_loads", params2_loads);
+    t.measure("params3_loads", params3_loads);
     t.measure("mixed_switches", mixed_switches);
     t.measure("erase_frames", t.sb.erase_frames);
+    t.measure("soft_frames", t.sb.soft_frames);
+    t.measure("kind_faults", kind_faults);
     hit = 0;
     for (int k = 0; k < MIX_KINDS; k++)
     for (int j = 0; j < MIX_JOB_KINDS; j++) begin
-      t.measure($sformatf("landed_%s_on_%s", kind_name(k), (j == MIX_JOB_ERASE) ? "erase" :
-                          "asched"), landed_on_kind[k][j]);
+      t.measure($sformatf("landed_%s_on_%s", kind_name(k), job_kind_name(j)),
+                landed_on_kind[k][j]);
       if (landed_on_kind[k][j] > 0) hit++;
     end
     t.measure("job_kind_bins_hit", hit);
@@ -632,6 +707,15 @@ class lbo_tb_mixed;
     if (t.aborted) return;
     t.write_alpha(0, t.alpha_random());
     t.write_params2(0, 1, $urandom_range(255) - 128, $urandom_range(1));
+
+    // Bank 0 also takes SOFT, OSD_E or both, and half of the runs start on it
+    begin
+      bit soft_syn;
+      soft_syn = $urandom_range(1);
+      t.write_sweep_mode(0, !soft_syn || $urandom_range(1), $urandom_range(lbo_pkg::ORDER_MAX),
+                         soft_syn);
+      if ($urandom_range(1)) t.use_bank(0);
+    end
     t.wr(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, lbo_tb_test::OKAY);
     read_knobs();
     plan(after_job);
