@@ -577,7 +577,8 @@
   // SWITCH BETWEEN THE SWEEP MODES
   // Bank 1 sweeps exhaustively at ORDER 4 and bank 0 with OSD-CS, on the same code. Each
   // round arms a switch, sends a frame captured before B and one at B, both in flight
-  // together, then one more on the new bank.
+  // together, then one more on the new bank. D covers a job that waits for the other's
+  // OSD, so every job completes its sweep.
   task test_osde_switch();
     lbo_tb_case      c;
     lbo_tb_case      c0;
@@ -595,6 +596,7 @@
     code = '{c0, c};
     full = delay_sweep(c, lbo_pkg::ORDER_MAX);
     if (delay_full(c0) > full) full = delay_full(c0);
+    full = 2 * full;
     wr(REG_DELAY, full, OKAY);
 
     from = 1;
