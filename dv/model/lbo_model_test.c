@@ -1095,9 +1095,808 @@ static void check_case(const char *dir)
         sched_differ);
 }
 
+/* SOFT SYNDROMES */
+static svBitVecVal soft_sv[64];
+static svBitVecVal flips_sv[8];
+
+static void set_soft(const int *values, int m)
+{
+  memset(soft_sv, 0, sizeof(soft_sv));
+  for (int i = 0; i < m; i++) soft_sv[i / 4] |= (svBitVecVal)(uint8_t)values[i] << (8 * (i % 4));
+  lbo_model_set_soft(soft_sv);
+}
+
+/* Parity of H e, bit i for check i. */
+static void parity_of(const lbo_code_t *c, const uint64_t *e, uint64_t *out)
+{
+  memset(out, 0, sizeof(uint64_t) * LBO_MW);
+  for (int j = 0; j < c->n; j++)
+    if (e[j >> 6] >> (j & 63) & 1)
+      for (int t = 0; t < c->col_deg[j]; t++)
+        out[c->col_row[j][t] >> 6] ^= (uint64_t)1 << (c->col_row[j][t] & 63);
+}
+
+static void test_soft_split(void)
+{
+  static const int8_t values[6] = {0, 1, -1, 63, 127, -128};
+  static const int want_mu[6] = {0, 1, 1, 63, 63, 63};
+  uint64_t syn[LBO_MW];
+  int mu[LBO_M_LIMIT];
+  lbo_soft_split(6, values, syn, mu);
+  CHECK(syn[0] == 0x24 && syn[1] == 0, "soft split: syndrome %llx", (unsigned long long)syn[0]);
+  for (int i = 0; i < 6; i++)
+    CHECK(mu[i] == want_mu[i], "soft split: v %d gives mu %d", values[i], mu[i]);
+}
+
+static void test_soft_bp(void)
+{
+  static const char *const rep[] = {"110", "011"};
+  uint64_t syn[LBO_MW] = {0};
+  lbo_result_t hard;
+
+  /* mu 0 on check 0: it sends zero messages and flips itself after one pass */
+  make_code(3, 2, rep, (const int[]){5, 10, 10}, 16, 4, 0);
+  code.soft = 1;
+  syn[0] = bits_from("10");
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){0, 63}, &res);
+  CHECK(res.status == 0 && res.conv == 1 && cor_is(res.cor, "000") && res.flips[0] == 1,
+        "mu 0: status %d conv %d flips %llx", res.status, res.conv,
+        (unsigned long long)res.flips[0]);
+  lbo_fx_decode(&code, code.prior, syn, &hard);
+  CHECK(hard.status == 0 && cor_is(hard.cor, "100") && hard.flips[0] == 0,
+        "mu 0: the hard job corrects column 0");
+
+  /* a small mu is the cheaper explanation, so the job converges only through its flip */
+  make_code(3, 2, rep, (const int[]){20, 20, 20}, 16, 4, 0);
+  code.soft = 1;
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){3, 40}, &res);
+  CHECK(res.status == 0 && res.conv == 1 && cor_is(res.cor, "000") && res.flips[0] == 1,
+        "flip only: status %d conv %d", res.status, res.conv);
+  uint64_t parity[LBO_MW];
+  parity_of(&code, res.cor, parity);
+  CHECK((parity[0] ^ res.flips[0]) == syn[0], "flip only: H e xor f = s");
+
+  /* soft clear, or mu NULL, decodes as hard */
+  code.soft = 0;
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){3, 40}, &res);
+  lbo_fx_decode(&code, code.prior, syn, &hard);
+  CHECK(!memcmp(&res, &hard, sizeof(res)), "soft clear decodes as hard");
+  code.soft = 1;
+  lbo_fx_decode_soft(&code, code.prior, syn, NULL, &res);
+  CHECK(!memcmp(&res, &hard, sizeof(res)), "mu NULL decodes as hard");
+
+  /* a check with no edges: s 1 is a measurement error, found at iteration 1 */
+  static const char *const gap[] = {"110", "000"};
+  make_code(3, 2, gap, (const int[]){5, 10, 10}, 16, 4, 0);
+  code.soft = 1;
+  syn[0] = bits_from("01");
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){40, 10}, &res);
+  CHECK(res.status == 0 && res.conv == 1 && res.flips[0] == 2 && cor_is(res.cor, "000"),
+        "no edges: status %d conv %d flips %llx", res.status, res.conv,
+        (unsigned long long)res.flips[0]);
+  code.soft = 0;
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.status == 5, "no edges, hard: status %d", res.status);
+
+  /* ASCHED: alpha_0 of 0 gives m_s 0, so the flip waits for iteration 2 */
+  code.soft = 1;
+  code.asched = 1;
+  for (int k = 0; k < LBO_ITER_LIMIT; k++) code.alpha_sched[k] = k == 0 ? 0 : 16;
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){40, 10}, &res);
+  CHECK(res.status == 0 && res.conv == 2 && res.flips[0] == 2, "ASCHED soft: conv %d", res.conv);
+  /* alpha_1 = 4: m_s = -floor(4 x 63 / 16) = -15 against mu 10 */
+  for (int k = 0; k < LBO_ITER_LIMIT; k++) code.alpha_sched[k] = k == 1 ? 4 : 0;
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){40, 10}, &res);
+  CHECK(res.status == 0 && res.conv == 2, "ASCHED soft, alpha_1 4: conv %d", res.conv);
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){40, 16}, &res);
+  CHECK(res.conv == -1 && res.flips[0] == 0 && res.status == 5,
+        "ASCHED soft, alpha_1 4, mu 16: conv %d status %d", res.conv, res.status);
+  code.asched = 0;
+
+  /* unconverged soft job: OSD takes s xor f_I, which is consistent where s is not */
+  static const char *const gap3[] = {"110", "011", "000"};
+  make_code(3, 3, gap3, (const int[]){5, 10, 10}, 8, 1, 4);
+  code.soft = 1;
+  syn[0] = bits_from("101");
+  lbo_fx_decode_soft(&code, code.prior, syn, (const int[]){63, 63, 10}, &res);
+  parity_of(&code, res.cor, parity);
+  CHECK(res.conv == -1 && res.status == 1 && res.flips[0] == 4 && parity[0] == 1 &&
+            cor_is(res.cor, "100"),
+        "OSD on s': status %d flips %llx", res.status, (unsigned long long)res.flips[0]);
+}
+
+/* The soft BP against plain BP on H with one more column per check, the syndrome node of
+   that check with prior mu. The trace of both banks must agree at every k. Returns 0 for a
+   code that has no room for the extra columns. */
+static int soft_vs_augmented(const char *dir)
+{
+  static lbo_code_t base;
+  static const char *rows[LBO_M_LIMIT];
+  static char row_text[LBO_M_LIMIT][LBO_N_LIMIT + 1];
+  static int aug_prior[LBO_N_LIMIT];
+  static int table[LBO_ITER_LIMIT];
+  static svBitVecVal hd_s[16], post_s[160], hd_a[16], post_a[160], alpha_sv[8];
+  char aug_dir[8600], params[200];
+  int values[LBO_M_LIMIT], mu[LBO_M_LIMIT];
+  int differ = 0, flips_seen = 0, converged = 0;
+
+  if (lbo_load_code(&base, dir)) {
+    CHECK(0, "%s: cannot load", dir);
+    return 0;
+  }
+  int n = base.n, m = base.m;
+  if (n + m > LBO_N_LIMIT) return 0;
+  for (int i = 0; i < m; i++) {
+    if (base.row_deg[i] >= LBO_ROW_WEIGHT) return 0;
+    for (int j = 0; j < n + m; j++) row_text[i][j] = '0';
+    for (int t = 0; t < base.row_deg[i]; t++) row_text[i][base.row_col[i][t]] = '1';
+    row_text[i][n + i] = '1';
+    row_text[i][n + m] = 0;
+    rows[i] = row_text[i];
+  }
+  snprintf(aug_dir, sizeof(aug_dir), "%s_augmented", case_dir);
+  snprintf(params, sizeof(params), "%d %d %d %d %d %d", n + m, m, base.sched_len, base.alpha,
+           base.iters, base.lambda);
+
+  lbo_model_init(512, 256);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "%s: load", dir);
+  lbo_model_set_params3(0, 1, 0, 0);
+  for (int sample = 0; sample < 60; sample++) {
+    uint64_t e[LBO_NW] = {0};
+    uint64_t s[LBO_MW];
+    int asched = sample % 3 == 2;
+
+    /* data errors, measurement errors and readout values */
+    for (int j = 0; j < n; j++)
+      if (rng_next() % 100 < 4) e[j >> 6] |= (uint64_t)1 << (j & 63);
+    parity_of(&base, e, s);
+    for (int i = 0; i < m; i++) {
+      int bit = (int)(s[i >> 6] >> (i & 63) & 1);
+      int wrong = rng_next() % 100 < 8;
+      int mag = (int)(rng_next() % 8 == 0 ? 128 : (wrong ? rng_next() % 12 : rng_next() % 80));
+      int v = (bit ^ wrong) ? -mag : (mag > 127 ? 127 : mag);
+      values[i] = v;
+      mu[i] = v < 0 ? (-v > 63 ? 63 : -v) : (v > 63 ? 63 : v);
+    }
+    for (int k = 0; k < LBO_ITER_LIMIT; k++) table[k] = (int)(rng_next() % 17);
+    memset(alpha_sv, 0, sizeof(alpha_sv));
+    for (int k = 0; k < LBO_ITER_LIMIT; k++) alpha_sv[k / 4] |= (svBitVecVal)table[k] << (8 * (k % 4));
+
+    for (int j = 0; j < n; j++) aug_prior[j] = base.prior[j];
+    for (int i = 0; i < m; i++) aug_prior[n + i] = mu[i];
+    if (write_case(aug_dir, params, rows, m, aug_prior, n + m) ||
+        lbo_model_load_bank(1, aug_dir)) {
+      CHECK(0, "%s: augmented case", dir);
+      return 0;
+    }
+    for (int b = 0; b < 2; b++) {
+      lbo_model_set_params2(b, 0, 0, asched);
+      lbo_model_set_alpha(b, alpha_sv);
+    }
+    set_soft(values, m);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    for (int i = 0; i < m; i++)
+      if (values[i] < 0) syn_sv[i >> 5] |= (svBitVecVal)1 << (i & 31);
+
+    for (int k = 0; k <= base.iters; k++) {
+      int conv_s = lbo_model_bp_trace(0, syn_sv, k, hd_s, post_s);
+      lbo_model_trace_flips(flips_sv);
+      int conv_a = lbo_model_bp_trace(1, syn_sv, k, hd_a, post_a);
+      int bad = conv_s != conv_a;
+      for (int j = 0; j < n && !bad; j++) {
+        int bs = hd_s[j >> 5] >> (j & 31) & 1, ba = hd_a[j >> 5] >> (j & 31) & 1;
+        unsigned ps = 0, pa = 0;
+        for (int b = 0; b < 10; b++) {
+          ps |= (post_s[(10 * j + b) >> 5] >> ((10 * j + b) & 31) & 1u) << b;
+          pa |= (post_a[(10 * j + b) >> 5] >> ((10 * j + b) & 31) & 1u) << b;
+        }
+        bad = bs != ba || ps != pa;
+      }
+      for (int i = 0; i < m && !bad; i++) {
+        int f = flips_sv[i >> 5] >> (i & 31) & 1;
+        int c = n + i;
+        bad = f != (int)(hd_a[c >> 5] >> (c & 31) & 1);
+        flips_seen += f;
+      }
+      if (bad) differ++;
+      if (k == 0 && conv_s >= 0) converged++;
+    }
+  }
+  CHECK(differ == 0, "%s: %d soft traces differ from the syndrome-node graph", dir, differ);
+  CHECK(flips_seen > 0 && converged > 0, "%s: soft traces with no flip (%d) or no convergence",
+        dir, flips_seen);
+  return 1;
+}
+
+/* Soft decodes to completion: H e xor f = s where BP converged, H e = s xor f_I where OSD
+   ran, and every check of mu 63 keeps f = 0. */
+static void soft_cross_check(const char *dir)
+{
+  static lbo_code_t c;
+  static int8_t values[LBO_M_LIMIT];
+  int mu[LBO_M_LIMIT];
+  int bad = 0, osd = 0, conv = 0, inconsistent = 0, hard_differ = 0;
+  if (lbo_load_code(&c, dir)) return;
+  c.soft = 1;
+  for (int sample = 0; sample < 150; sample++) {
+    uint64_t e[LBO_NW] = {0}, s[LBO_MW], parity[LBO_MW];
+    int all63 = sample % 5 == 4;
+    /* about 3 data errors and 2 measurement errors, a wrong reading has a small mu */
+    for (int j = 0; j < c.n; j++)
+      if (rng_next() % (uint64_t)c.n < 3) e[j >> 6] |= (uint64_t)1 << (j & 63);
+    parity_of(&c, e, s);
+    for (int i = 0; i < c.m; i++) {
+      int wrong = rng_next() % (uint64_t)c.m < 2;
+      int bit = (int)(s[i >> 6] >> (i & 63) & 1) ^ wrong;
+      int mag = (int)(wrong ? rng_next() % 24 : 16 + rng_next() % 48);
+      if (all63) mag = 63 + (int)(rng_next() % 66);
+      values[i] = (int8_t)(bit ? -mag : (mag > 127 ? 127 : mag));
+    }
+    lbo_soft_split(c.m, values, s, mu);
+    c.lambda = sample % 17;
+    c.osd_e = sample & 1;
+    c.order = sample % 5;
+    lbo_fx_decode_soft(&c, c.prior, s, mu, &res);
+    parity_of(&c, res.cor, parity);
+    for (int x = 0; x < LBO_MW; x++) parity[x] ^= res.flips[x];
+    if (res.status == 0 || res.status == 1) {
+      if (memcmp(parity, s, sizeof(parity))) bad++;
+    } else if (res.status == 5) {
+      inconsistent++;
+    } else {
+      bad++;
+    }
+    if (res.cost > res.cost_osd0) bad++;
+    osd += res.status == 1;
+    conv += res.status == 0;
+    if (all63) {
+      lbo_result_t hard;
+      lbo_fx_decode(&c, c.prior, s, &hard);
+      if (memcmp(&hard, &res, sizeof(res))) hard_differ++;
+    }
+  }
+  CHECK(bad == 0, "%s: %d soft decodes break H e xor f = s or the cost rule", dir, bad);
+  CHECK(hard_differ == 0, "%s: %d jobs with every mu 63 differ from hard", dir, hard_differ);
+  CHECK(osd > 0 && conv > 0, "%s: soft samples reach OSD %d times, converge %d times", dir, osd,
+        conv);
+  if (inconsistent) printf("%s: %d of 150 soft samples have s xor f_I outside the span\n", dir,
+                           inconsistent);
+}
+
+/* EXHAUSTIVE SWEEP, AGAINST A PLAIN ENUMERATION */
+/* The test's own lists: every k-set of 0 to 15, sorted by the highest position at which
+   two sets differ. */
+static int ref_sets[5][1820][4];
+static int ref_count[5];
+
+static int colex_less(const int *a, const int *b, int k)
+{
+  for (int p = k - 1; p >= 0; p--)
+    if (a[p] != b[p]) return a[p] < b[p];
+  return 0;
+}
+
+static void ref_lists(void)
+{
+  for (int k = 1; k <= 4; k++) {
+    int idx[4];
+    ref_count[k] = 0;
+    for (int p = 0; p < k; p++) idx[p] = p;
+    for (;;) {
+      memcpy(ref_sets[k][ref_count[k]++], idx, sizeof(idx));
+      int p = k - 1;
+      while (p >= 0 && idx[p] == 16 - k + p) p--;
+      if (p < 0) break;
+      idx[p]++;
+      for (int q = p + 1; q < k; q++) idx[q] = idx[q - 1] + 1;
+    }
+    /* insertion sort by the colexicographic rule */
+    for (int x = 1; x < ref_count[k]; x++)
+      for (int y = x; y > 0 && colex_less(ref_sets[k][y], ref_sets[k][y - 1], k); y--) {
+        int tmp[4];
+        memcpy(tmp, ref_sets[k][y], sizeof(tmp));
+        memcpy(ref_sets[k][y], ref_sets[k][y - 1], sizeof(tmp));
+        memcpy(ref_sets[k][y - 1], tmp, sizeof(tmp));
+      }
+  }
+}
+
+static int choose(int n, int k)
+{
+  if (k < 0 || k > n) return 0;
+  long r = 1;
+  for (int i = 0; i < k; i++) r = r * (n - i) / (i + 1);
+  return (int)r;
+}
+
+static void test_colex(void)
+{
+  static const int sizes[5] = {1, 16, 120, 560, 1820};
+  ref_lists();
+  for (int k = 1; k <= 4; k++) {
+    CHECK(ref_count[k] == sizes[k], "L_%d has %d sets", k, ref_count[k]);
+    int inside = 1;
+    for (int lam = 0; lam <= 16; lam++)
+      for (int t = 0; t < ref_count[k]; t++)
+        if ((ref_sets[k][t][k - 1] < lam) != (t < choose(lam, k))) inside = 0;
+    CHECK(inside, "L_%d: the sets inside lambda' are its first C(lambda', %d)", k, k);
+  }
+  CHECK(ref_sets[2][0][0] == 0 && ref_sets[2][0][1] == 1 && ref_sets[2][1][0] == 0 &&
+            ref_sets[2][1][1] == 2 && ref_sets[2][2][0] == 1 && ref_sets[2][2][1] == 2 &&
+            ref_sets[2][3][0] == 0 && ref_sets[2][3][1] == 3,
+        "L_2 starts {0,1}, {0,2}, {1,2}, {0,3}");
+}
+
+/* Plain OSD on a code of at most 64 columns and 64 checks: sort, pivots by the span test,
+   then every candidate in the fixed order, each solved for its pivot columns. Returns -1 for
+   an inconsistent syndrome, else the candidate count, with the winner, its weight and index,
+   and whether a later candidate of another weight has the winning cost. */
+typedef struct {
+  uint64_t cor;
+  int cost, cost0, weight, index, cross_tie, rank, k_count;
+} plain_t;
+
+static int plain_bin(int p)
+{
+  int q = p >= 0 ? p / 4 : -((-p + 3) / 4);
+  return (q < -32 ? -32 : (q > 31 ? 31 : q)) + 32;
+}
+
+static int plain_osd(const lbo_code_t *c, const int *post, uint64_t s, int osd_e, int order,
+                     plain_t *out)
+{
+  int perm[64], u[64], pivots[64];
+  uint64_t basis[64], comb[64], lead[64];
+  int rank = 0, k_count = 0, n = c->n;
+
+  int sorted = 0;
+  for (int bin = 0; bin < 64; bin++)
+    for (int j = 0; j < n; j++)
+      if (plain_bin(post[j]) == bin) perm[sorted++] = j;
+
+  for (int p = 0; p < n; p++) {
+    int col = perm[p];
+    uint64_t v = c->col_bits[col][0], mix = 0;
+    for (int r = 0; r < rank; r++)
+      if (v & lead[r]) {
+        v ^= basis[r];
+        mix ^= comb[r];
+      }
+    if (!v) {
+      u[k_count++] = col;
+      continue;
+    }
+    basis[rank] = v;
+    lead[rank] = v & -v;
+    comb[rank] = mix | (uint64_t)1 << rank;
+    pivots[rank++] = col;
+  }
+  out->rank = rank;
+  out->k_count = k_count;
+
+  int lam = c->lambda < k_count ? c->lambda : k_count;
+  int best = 0, index = 0, have = 0;
+  for (int w = 0; w <= 4; w++) {
+    int count;
+    if (!osd_e) count = w == 0 ? 1 : (w == 1 ? k_count : (w == 2 ? ref_count[2] : 0));
+    else count = w == 0 ? 1 : (w <= order ? ref_count[w] : 0);
+    for (int t = 0; t < count; t++) {
+      int set[4];
+      if (w == 1 && !osd_e) {
+        set[0] = t;
+      } else if (w == 2 && !osd_e) {
+        /* OSD-CS pairs in lexicographic order */
+        int a = 0, rest = t;
+        while (rest >= 15 - a) {
+          rest -= 15 - a;
+          a++;
+        }
+        set[0] = a;
+        set[1] = a + 1 + rest;
+        if (set[1] >= lam) continue;
+      } else if (w > 0) {
+        memcpy(set, ref_sets[w][t], sizeof(set));
+        if (set[w - 1] >= lam) continue;
+      }
+      uint64_t target = s, e = 0, mix = 0;
+      for (int f = 0; f < w; f++) {
+        target ^= c->col_bits[u[set[f]]][0];
+        e |= (uint64_t)1 << u[set[f]];
+      }
+      for (int r = 0; r < rank; r++)
+        if (target & lead[r]) {
+          target ^= basis[r];
+          mix ^= comb[r];
+        }
+      if (target) return -1;
+      for (int r = 0; r < rank; r++)
+        if (mix >> r & 1) e |= (uint64_t)1 << pivots[r];
+      int cost = 0;
+      for (int j = 0; j < n; j++)
+        if (e >> j & 1) cost += c->prior[j];
+      if (!have || cost < best) {
+        best = cost;
+        out->cor = e;
+        out->weight = w;
+        out->index = index;
+        out->cross_tie = 0;
+        have = 1;
+      } else if (cost == best && w != out->weight) {
+        out->cross_tie = 1;
+      }
+      if (index == 0) out->cost0 = cost;
+      index++;
+    }
+  }
+  out->cost = best;
+  return index;
+}
+
+static void test_sweep_enumeration(void)
+{
+  int bad = 0, samples = 0, inconsistent = 0, cross_ties = 0, empty = 0;
+  int by_weight[5] = {0};
+  plain_t want;
+
+  memset(&want, 0, sizeof(want));
+  for (int sample = 0; sample < 3000; sample++) {
+    int n = 5 + (int)(rng_next() % 20);
+    int m = 2 + (int)(rng_next() % 8);
+    static char text[LBO_M_LIMIT][LBO_N_LIMIT + 1];
+    static const char *rows[LBO_M_LIMIT];
+    int prior[LBO_N_LIMIT], post[LBO_N_LIMIT];
+    for (int i = 0; i < m; i++) {
+      memset(text[i], '0', (size_t)n);
+      text[i][n] = 0;
+      rows[i] = text[i];
+    }
+    int row_weight[LBO_M_LIMIT] = {0};
+    for (int j = 0; j < n; j++) {
+      int w = 1 + (int)(rng_next() % 3);
+      for (int x = 0; x < w; x++) {
+        int i = (int)(rng_next() % (uint64_t)m);
+        if (text[i][j] == '1' || row_weight[i] == LBO_ROW_WEIGHT) continue;
+        text[i][j] = '1';
+        row_weight[i]++;
+      }
+    }
+    int spread = sample % 3 == 0 ? 1 : 6;
+    for (int j = 0; j < n; j++) {
+      prior[j] = (int)(rng_next() % (uint64_t)(spread + 4)) - 2;
+      post[j] = (int)(rng_next() % 61) - 20;
+    }
+    int lambda = (int)(rng_next() % 17);
+    make_code(n, m, rows, prior, 16, 4, lambda);
+    code.osd_e = sample % 4 != 3;
+    code.order = (int)(rng_next() % 5);
+    uint64_t s = rng_next() & (((uint64_t)1 << m) - 1);
+    uint64_t syn[LBO_MW] = {s};
+    lbo_fx_osd(&code, code.prior, post, syn, &res);
+    int count = plain_osd(&code, post, s, code.osd_e, code.order, &want);
+    samples++;
+    if (count < 0) {
+      inconsistent++;
+      if (res.status != 5 || res.rank != want.rank) bad++;
+      continue;
+    }
+    int groups = 0;
+    int lam = lambda < want.k_count ? lambda : want.k_count;
+    if (code.osd_e)
+      for (int w = 1; w <= code.order; w++) groups += (choose(lam, w) + 7) / 8;
+    else
+      groups = (want.k_count + 7) / 8 + 15;
+    empty += groups == 0;
+    if (res.status != 1 || res.rank != want.rank || res.k_nonpivot != want.k_count ||
+        res.candidates != count || res.scored != count || res.groups != groups ||
+        res.cost != want.cost || res.cost_osd0 != want.cost0 || res.cor[0] != want.cor) {
+      bad++;
+      if (bad <= 3)
+        printf("sweep sample %d: status %d K %d/%d C %d/%d G %d/%d cost %g/%d cor %llx/%llx\n",
+               sample, res.status, res.k_nonpivot, want.k_count, res.candidates, count,
+               res.groups, groups, res.cost, want.cost, (unsigned long long)res.cor[0],
+               (unsigned long long)want.cor);
+    }
+    by_weight[want.weight]++;
+    cross_ties += want.cross_tie;
+  }
+  CHECK(bad == 0, "sweep: %d of %d samples differ from the plain enumeration", bad, samples);
+  CHECK(by_weight[3] > 0 && by_weight[4] > 0 && cross_ties > 0 && empty > 0 && inconsistent > 0,
+        "sweep samples: weight-3 winners %d, weight-4 %d, ties across weights %d, empty %d, "
+        "inconsistent %d",
+        by_weight[3], by_weight[4], cross_ties, empty, inconsistent);
+}
+
+static void test_sweep_counts(void)
+{
+  static const char *const row20[] = {"11111111110000000000", "00000000001111111111"};
+  static const int flat[20] = {5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5};
+  static const int full_groups[5] = {0, 2, 17, 87, 315};
+  static const int full_count[5] = {1, 17, 137, 697, 2517};
+  int post[20] = {0};
+  uint64_t syn[LBO_MW] = {1};
+
+  /* K = 18 at every lambda, so lambda' = lambda */
+  for (int w = 0; w <= 4; w++) {
+    make_code(20, 2, row20, flat, 16, 1, 16);
+    code.osd_e = 1;
+    code.order = w;
+    lbo_fx_osd(&code, code.prior, post, syn, &res);
+    CHECK(res.k_nonpivot == 18 && res.groups == full_groups[w] &&
+              res.candidates == full_count[w] && res.scored == full_count[w],
+          "lambda 16, w %d: G %d C %d scored %d", w, res.groups, res.candidates, res.scored);
+  }
+  int formula_bad = 0;
+  for (int lambda = 0; lambda <= 16; lambda++)
+    for (int w = 0; w <= 4; w++) {
+      make_code(20, 2, row20, flat, 16, 1, lambda);
+      code.osd_e = 1;
+      code.order = w;
+      lbo_fx_osd(&code, code.prior, post, syn, &res);
+      int count = 1, groups = 0;
+      for (int k = 1; k <= w; k++) {
+        count += choose(lambda, k);
+        groups += (choose(lambda, k) + 7) / 8;
+      }
+      if (res.candidates != count || res.groups != groups || res.scored != count ||
+          res.status != 1)
+        formula_bad++;
+    }
+  CHECK(formula_bad == 0, "candidate and group counts: %d of 85 differ", formula_bad);
+
+  /* lambda' = K below lambda: K = 2 */
+  static const char *const row3[] = {"111"};
+  make_code(3, 1, row3, flat, 16, 1, 16);
+  code.osd_e = 1;
+  code.order = 4;
+  lbo_fx_osd(&code, code.prior, post, syn, &res);
+  CHECK(res.k_nonpivot == 2 && res.candidates == 4 && res.groups == 2 && res.scored == 4,
+        "lambda' 2: C %d G %d", res.candidates, res.groups);
+
+  /* full rank: lambda' = 0 is an empty sweep with OSD-0 */
+  static const char *const eye[] = {"10", "01"};
+  make_code(2, 2, eye, flat, 16, 1, 16);
+  code.osd_e = 1;
+  code.order = 4;
+  syn[0] = 3;
+  lbo_fx_osd(&code, code.prior, post, syn, &res);
+  CHECK(res.status == 1 && res.k_nonpivot == 0 && res.groups == 0 && res.scored == 1 &&
+            res.candidates == 1 && cor_is(res.cor, "11"),
+        "lambda' 0: status %d G %d scored %d", res.status, res.groups, res.scored);
+
+  /* ties across weights: on one check of four columns with pivot column 0, {u2} gives
+     {3} and {u1, u2} gives {0, 2, 3}, both at cost -3, and the weight-1 candidate wins */
+  static const char *const row4[] = {"1111"};
+  int post4[4] = {0, 0, 0, 0};
+  make_code(4, 1, row4, (const int[]){2, 5, -2, -3}, 16, 1, 16);
+  code.osd_e = 1;
+  code.order = 3;
+  syn[0] = 1;
+  lbo_fx_osd(&code, code.prior, post4, syn, &res);
+  CHECK(res.cost == -3 && cor_is(res.cor, "0001"), "tie across weights: cost %g", res.cost);
+}
+
+/* TIMING OF SOFT JOBS AND OF THE EXHAUSTIVE SWEEP */
+static char soft_dir[4200];
+static const char *const wide2[] = {"111111111111", "000000000000"};
+
+static void setup_soft(int delay)
+{
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, soft_dir) == 0, "load soft case");
+  lbo_model_set_params3(0, 1, 0, 0);
+  lbo_model_set_bank_valid(0, 1);
+  lbo_model_set_enable(1);
+  lbo_model_set_delay(delay);
+  set_soft((const int[]){40, -10}, 2);
+  memset(syn_sv, 0, sizeof(syn_sv));
+}
+
+static int soft_frame(int id, unsigned long long capture, unsigned long long t_last)
+{
+  lbo_model_set_kind(1, 0);
+  return lbo_model_frame(id, capture, capture, t_last, 0, syn_sv);
+}
+
+static void test_soft_jobs(void)
+{
+  packet_t p;
+  snprintf(soft_dir, sizeof(soft_dir), "%s_soft", case_dir);
+  CHECK(write_case(soft_dir, "12 2 1 16 4 4", wide2, 2, wide_prior, 12) == 0,
+        "write soft case");
+
+  /* S 1004, V_0 1021, C_1 1030: converged with f_1 = 01, cut after V_0 with the same
+     flips, cut before V_0 with none */
+  static const struct {
+    int delay, status, iters, flips;
+  } cuts[] = {{29, 4, 0, 0}, {30, 4, 1, 2}, {38, 4, 1, 2}, {39, 0, 1, 2}, {400, 0, 1, 2}};
+  for (size_t c = 0; c < sizeof(cuts) / sizeof(cuts[0]); c++) {
+    setup_soft(cuts[c].delay);
+    CHECK(soft_frame(1, 1000, 1001) == 0, "soft D %d admitted", cuts[c].delay);
+    int fb = -1;
+    CHECK(pop(&p) == 1 && (fb = lbo_model_job_flips(flips_sv)) == 1 &&
+              p.status == cuts[c].status && p.iters == cuts[c].iters &&
+              flips_sv[0] == (svBitVecVal)cuts[c].flips && sv_is(cor_sv, "111100000000"),
+          "soft D %d: status %d iters %d FB %d flips %x", cuts[c].delay, p.status, p.iters, fb,
+          flips_sv[0]);
+  }
+
+  /* the same bank hard: FB 0 and the syndrome argument decides */
+  setup_soft(400);
+  lbo_model_set_params3(0, 0, 0, 0);
+  syn_sv[0] = 2;
+  lbo_model_set_kind(0, 0);
+  CHECK(lbo_model_frame(2, 1000, 1000, 1001, 0, syn_sv) == 0, "hard job on the soft case");
+  CHECK(pop(&p) == 1 && lbo_model_job_flips(flips_sv) == 0 && flips_sv[0] == 0 &&
+            p.status == 5,
+        "hard job: status %d", p.status);
+
+  /* kind bits against the bound bank, after disabled and bank invalid */
+  int kind_bad = 0;
+  for (int bank_kind = 0; bank_kind < 4; bank_kind++)
+    for (int frame_kind = 0; frame_kind < 4; frame_kind++) {
+      setup_soft(400);
+      lbo_model_set_params3(0, bank_kind & 1, 0, 0);
+      lbo_model_set_params2(0, bank_kind >> 1, 0, 0);
+      lbo_model_set_kind(frame_kind & 1, frame_kind >> 1);
+      int reason = lbo_model_frame(3, 1000, 1000, 1001, 0, syn_sv);
+      if (reason != (bank_kind == frame_kind ? 0 : 3)) kind_bad++;
+    }
+  CHECK(kind_bad == 0, "kind bits: %d of 16 pairings decided wrongly", kind_bad);
+  setup_soft(400);
+  lbo_model_set_enable(0);
+  lbo_model_set_kind(0, 1);
+  CHECK(lbo_model_frame(4, 1000, 1000, 1001, 0, syn_sv) == 1, "kind: disabled first");
+  lbo_model_set_enable(1);
+  lbo_model_set_bank_valid(0, 0);
+  lbo_model_set_kind(0, 1);
+  CHECK(lbo_model_frame(5, 1000, 1000, 1001, 0, syn_sv) == 2, "kind: bank invalid first");
+  lbo_model_set_bank_valid(0, 1);
+  CHECK(lbo_model_frame(6, 1000, 1000, 1001, 0, syn_sv) == 3, "kind bits reset by the frame");
+
+  /* collision with PB 2: R + 2 collides, R + 3 is apart */
+  setup_soft(3000);
+  CHECK(soft_frame(10, 1000, 1001) == 0, "soft collision: first job");
+  CHECK(soft_frame(11, 1002, 1003) == 7, "soft: R + 2 collides");
+  CHECK(soft_frame(12, 1003, 1005) == 0, "soft: R + 3 is apart");
+
+  /* H.e checks: A R 1200, Q 1203, E 1211. B R 1203, Q = E_A + 1 = 1212, E 1220 */
+  setup_soft(200);
+  CHECK(soft_frame(20, 1000, 1001) == 0 && soft_frame(21, 1003, 1011) == 0, "soft: A and B");
+  CHECK(lbo_model_phases(1202) >> LBO_PH_PACKET & 1, "soft: flip beat at R + 2");
+  CHECK(!(lbo_model_phases(1202) >> LBO_PH_CHECK & 1) && (lbo_model_phases(1203) >> LBO_PH_CHECK & 1),
+        "soft: check starts at R + PB + 1");
+  CHECK(soft_frame(22, 1100, 1209) == 5, "soft: slot 0 busy at 1211");
+  CHECK(soft_frame(23, 1101, 1210) == 0, "soft: slot 0 free at 1212");
+  CHECK(soft_frame(24, 1110, 1218) == 5, "soft: slot 1 busy at 1220");
+  CHECK(soft_frame(25, 1113, 1219) == 0, "soft: slot 1 free at 1221");
+
+  /* hard: the same check has PB 1 */
+  setup_wide();
+  lbo_model_set_delay(200);
+  syn_sv[0] = 1;
+  CHECK(lbo_model_frame(30, 1000, 1000, 1001, 0, syn_sv) == 0, "hard job for PB");
+  CHECK(!(lbo_model_phases(1202) >> LBO_PH_PACKET & 1) && (lbo_model_phases(1202) >> LBO_PH_CHECK & 1),
+        "hard: check starts at R + 2");
+}
+
+static void test_sweep_jobs(void)
+{
+  packet_t p;
+
+  /* wide code, K 11, lambda 4: w 4 has G 4, merges 1176 .. 1179, candidates 16 */
+  static const char *const osd0 = "100000000000";
+  static const char *const pair = "111000000000";
+  static const struct {
+    int order, lambda, delay, status, scored;
+    const char *cor;
+  } cuts[] = {
+      {4, 4, 184, 3, 1, osd0},     {4, 4, 185, 2, 5, osd0},     {4, 4, 186, 2, 11, pair},
+      {4, 4, 187, 2, 15, pair},    {4, 4, 188, 1, 16, pair},    {4, 4, 400, 1, 16, pair},
+      {0, 4, 184, 3, 1, osd0},     {0, 4, 185, 1, 1, osd0},     {4, 0, 184, 3, 1, osd0},
+      {4, 0, 185, 1, 1, osd0},     {4, 16, 255, 2, 560, pair},  {4, 16, 256, 1, 562, pair},
+      {3, 16, 400, 1, 232, pair},  {1, 4, 185, 1, 5, osd0},     {2, 4, 171, 4, 0, "111100000000"},
+  };
+  for (size_t c = 0; c < sizeof(cuts) / sizeof(cuts[0]); c++) {
+    setup_wide();
+    lbo_model_set_params(0, 0, 1, cuts[c].lambda);
+    lbo_model_set_params3(0, 0, 1, cuts[c].order);
+    lbo_model_set_delay(cuts[c].delay);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    syn_sv[0] = 1;
+    CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0, "E job admitted");
+    CHECK(pop(&p) == 1 && p.status == cuts[c].status && p.scored == cuts[c].scored &&
+              sv_is(cor_sv, cuts[c].cor),
+          "E w %d lambda %d D %d: status %d scored %d", cuts[c].order, cuts[c].lambda,
+          cuts[c].delay, p.status, p.scored);
+  }
+
+  /* ORDER 5 is refused, and the bank keeps its PARAM3 */
+  setup_wide();
+  lbo_model_set_params3(0, 0, 1, 0);
+  lbo_model_set_params3(0, 0, 1, 5);
+  lbo_model_set_delay(400);
+  syn_sv[0] = 1;
+  CHECK(lbo_model_frame(2, 1000, 1000, 1001, 0, syn_sv) == 0 && pop(&p) == 1 && p.scored == 1,
+        "ORDER 5 refused: scored %d", p.scored);
+
+  /* PARAM3 survives a table load and is cleared by init */
+  lbo_model_set_params3(0, 0, 1, 2);
+  CHECK(lbo_model_load_bank(0, case_dir) == 0, "reload");
+  syn_sv[0] = 1;
+  CHECK(lbo_model_frame(3, 3000, 3000, 3001, 0, syn_sv) == 0 && pop(&p) == 1 && p.scored == 11,
+        "PARAM3 kept by a load: scored %d", p.scored);
+  setup_wide();
+  lbo_model_set_delay(400);
+  CHECK(lbo_model_frame(4, 1000, 1000, 1001, 0, syn_sv) == 0 && pop(&p) == 1 && p.scored == 18,
+        "PARAM3 cleared by init: scored %d", p.scored);
+
+  /* the OSD engine after a sweep: A frees it at 1180 (w 4), 1177 (empty) or 1193 (OSD-CS).
+     B's BP ends at C_1 = 1058, so its handover waits for A. */
+  static const struct {
+    int osd_e, order;
+    unsigned long long free_from;
+  } engines[] = {{1, 4, 1180}, {1, 0, 1177}, {0, 0, 1193}};
+  for (size_t c = 0; c < 3; c++) {
+    setup_wide();
+    lbo_model_set_params3(0, 0, engines[c].osd_e, engines[c].order);
+    lbo_model_set_delay(400);
+    syn_sv[0] = 1;
+    CHECK(lbo_model_frame(1, 1000, 1000, 1001, 0, syn_sv) == 0 &&
+              lbo_model_frame(2, 1010, 1010, 1011, 0, syn_sv) == 0,
+          "engine case %zu admitted", c);
+    unsigned long long f = engines[c].free_from;
+    int before = lbo_model_phases(f - 1), at = lbo_model_phases(f);
+    CHECK((before >> LBO_PH_WAIT & 1) && !(before >> LBO_PH_ELIM & 1) && (at >> LBO_PH_ELIM & 1) &&
+              !(at >> LBO_PH_WAIT & 1),
+          "engine case %zu: B waits until %llu (phases %x, %x)", c, f, before, at);
+  }
+
+  /* the exhaustive sweep reads no column store, so an injected UE has no act */
+  setup_wide();
+  lbo_model_forget_faults();
+  lbo_model_set_params3(0, 0, 1, 2);
+  lbo_model_inject(10, inject_word(3, 0, 0, 0, 1));
+  lbo_model_set_delay(400);
+  syn_sv[0] = 1;
+  int adj_void = 0;
+  CHECK(lbo_model_frame(5, 1000, 1000, 1001, 0, syn_sv) == 0 && pop(&p) == 1 && p.status == 1 &&
+            lbo_model_job_mem(&adj_void) == 0 && lbo_model_mem_count(5000, 1) == 0 &&
+            lbo_model_inject_status(5000) == 2,
+        "E mode: column-store UE written, never read: status %d", p.status);
+  lbo_model_forget_faults();
+}
+
+/* lbo_model_probe against the plain enumeration on the wide code */
+static void test_probe(void)
+{
+  int index, weight, k_count, count, tie;
+  setup_wide();
+  lbo_model_set_params(0, 0, 1, 16);
+  lbo_model_set_params3(0, 0, 1, 4);
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  int status = lbo_model_probe(0, syn_sv, &index, &weight, &k_count, &count, &tie);
+  /* the winner {u0, u1} is the first weight-2 entry, candidate 1 + K */
+  CHECK(status == 1 && index == 12 && weight == 2 && k_count == 11 && count == 562 && tie == 0,
+        "probe: status %d index %d weight %d K %d C %d tie %d", status, index, weight, k_count,
+        count, tie);
+  lbo_model_set_params3(0, 0, 0, 0);
+  status = lbo_model_probe(0, syn_sv, &index, &weight, &k_count, &count, &tie);
+  CHECK(status == 1 && index == 12 && weight == 2 && count == 1 + 11 + 55,
+        "probe OSD-CS: index %d C %d", index, count);
+
+  /* soft bank: a converged job is candidate 0 */
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, soft_dir) == 0, "probe: soft case");
+  lbo_model_set_params3(0, 1, 0, 0);
+  set_soft((const int[]){40, -10}, 2);
+  status = lbo_model_probe(0, syn_sv, &index, &weight, &k_count, &count, &tie);
+  CHECK(status == 0 && index == 0 && weight == 0 && count == 0, "probe soft: status %d", status);
+}
+
 static int walk_cases(const char *root)
 {
-  int found = 0;
+  int found = 0, augmented = 0;
   DIR *builds = opendir(root);
   if (!builds) return 0;
   struct dirent *b;
@@ -1116,11 +1915,15 @@ static int walk_cases(const char *root)
       snprintf(params, sizeof(params), "%s/params.txt", dir);
       if (stat(params, &st) != 0) continue;
       check_case(dir);
+      soft_cross_check(dir);
+      augmented += soft_vs_augmented(dir);
       found++;
     }
     closedir(codes);
   }
   closedir(builds);
+  printf("%d generated cases traced against the syndrome-node graph\n", augmented);
+  CHECK(augmented > 0, "no generated case has room for the syndrome-node graph");
   return found;
 }
 
@@ -1148,6 +1951,14 @@ int main(int argc, char **argv)
   test_step();
   test_memory();
   test_sched_flip();
+  test_soft_split();
+  test_soft_bp();
+  test_colex();
+  test_sweep_enumeration();
+  test_sweep_counts();
+  test_soft_jobs();
+  test_sweep_jobs();
+  test_probe();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
