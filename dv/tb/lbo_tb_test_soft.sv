@@ -11,7 +11,8 @@
     return word;
   endfunction
 
-  task write_params3(int bank, bit with_soft, bit osd_e = 0, int order = 0, int expect_resp = OKAY);
+  task write_params3(int bank, bit with_soft, bit osd_e = 0, int order = 0,
+                     int expect_resp = OKAY);
     bit   [63:0] words[$];
     logic [ 1:0] resp;
     words = '{params3_word(with_soft, osd_e, order)};
@@ -131,7 +132,7 @@
   endtask
 
   // BP SEARCH THROUGH THE MODEL
-  // Check pass at which BP converges on the with_soft values, or -1, with the flips it pairs with.
+  // Check pass at which BP converges on the soft values, or -1, with the flips it pairs with.
   function int conv_iter_soft(int bank, lbo_tb_case c, bit [2047:0] values,
                               output bit [255:0] flips, input bit [511:0] map = '0);
     bit [ 511:0] hd;
@@ -148,7 +149,7 @@
     return -1;
   endfunction
 
-  // Flips f_k of the with_soft values
+  // Flips f_k of the soft values
   function bit [255:0] flips_at(int bank, lbo_tb_case c, bit [2047:0] values, int k,
                                 bit [511:0] map = '0);
     bit [ 511:0] hd;
@@ -188,7 +189,7 @@
       if (!found) fallback = values;
       found = 1;
     end
-    if (!found) sb.fail("no with_soft values found on which BP fails to converge");
+    if (!found) sb.fail("no soft values found on which BP fails to converge");
     return fallback;
   endfunction
 
@@ -221,7 +222,7 @@
   endtask
 
   // Sizes of the padded code of each build, so that a hard frame with a map is as long as a
-  // with_soft frame without one
+  // soft frame without one
   function void padded_size(output int n, output int m);
     case (lbo_pkg::N_MAX)
       64: begin
@@ -265,7 +266,7 @@
     values = '0;
     send_soft(c, values, full, f);
     drain();
-    expect_result(f, 0, 0, '0, "every with_soft value 0");
+    expect_result(f, 0, 0, '0, "every soft value 0");
 
     // mu = 0 on the satisfied checks of a data error, mu = 1 on the others
     s = c.syndrome_of(c.random_error(2));
@@ -397,7 +398,7 @@
     end
     measure("search_tries", tries);
     if (found_values.size() == 0) begin
-      sb.fail("no with_soft values converge only through a flip");
+      sb.fail("no soft values converge only through a flip");
       return;
     end
     foreach (found_values[x]) begin
@@ -465,7 +466,7 @@
       start = f.t_last + 3;
       sched_upset(sched_read(c, start, pass, slot) - 1, 1, slot, chunk, bit0, bit0 + 1);
       drain();
-      mem_compare($sformatf("with_soft job, schedule UE in pass %0d", pass));
+      mem_compare($sformatf("soft job, schedule UE in pass %0d", pass));
 
       // The next job sees the upset from check pass 0, then the unit is written clean
       send_soft(c, soft_random(c), full, f);
@@ -486,7 +487,7 @@
   // Bank 1 takes each of the four kinds in turn. Every kind of frame is sent at its own
   // length and, with the kind bits forced, at the bank's length, so a frame that differs in
   // kind alone must be rejected too. The code with M up to 8 has one syndrome beat either way,
-  // and the padded code has a hard frame with a map as long as a with_soft frame without one.
+  // and the padded code has a hard frame with a map as long as a soft frame without one.
   task test_frame_kind();
     lbo_tb_case c;
     lbo_tb_case p;
@@ -494,17 +495,18 @@
     int         m;
     load_case(1, "surface3", c);
     if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
     load_case(0, "surface3", p);
     if (aborted) return;
     if (c.soft_beats() != c.syndrome_beats())
-      sb.fail("surface3 has more than one with_soft beat");
+      sb.fail("surface3 has more than one soft beat");
     wr(REG_DELAY, delay_full_soft(c, 1), OKAY);
-    wr(REG_BANK_CTRL, 32'h33, OKAY);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
     wr(REG_CTRL, 32'h1, OKAY);
     kind_rounds(c, 1);
     expect_kind_pairs("M up to 8");
 
-    // A hard frame 0x03 to a with_soft bank reads as v[0] = 3 and would converge at once
+    // A hard frame 0x03 to a soft bank reads as v[0] = 3 and would converge at once
     t4_case(c);
 
     // Equal lengths
@@ -512,7 +514,7 @@
     padded_case("surface3", n, m, p);
     if (aborted) return;
     if (frame_beats(p, 1, 0) != frame_beats(p, 0, 1))
-      sb.fail($sformatf("padded code: with_soft frame %0d beats, hard frame with a map %0d",
+      sb.fail($sformatf("padded code: soft frame %0d beats, hard frame with a map %0d",
                         frame_beats(p, 1, 0), frame_beats(p, 0, 1)));
     wr(REG_CTRL, 32'h0, OKAY);
     wr(REG_BANK_CTRL, 32'h10, OKAY);
@@ -556,7 +558,7 @@
     rekind_bank(bank, 0, 0);
   endtask
 
-  // A frame of the kind given, with a data error and, for a with_soft frame, a measurement error
+  // A frame of the kind given, with a data error and, for a soft frame, a measurement error
   function lbo_tb_frame kind_frame(lbo_tb_case c, bit with_soft, bit map);
     lbo_tb_frame f;
     bit [255:0] s;
@@ -595,14 +597,14 @@
     f = make_frame(c, 256'h3);
     send(f);
     drain();
-    expect_headers(f, 0, "hard frame 0x03 to a with_soft bank");
+    expect_headers(f, 0, "hard frame 0x03 to a soft bank");
     expect_count("framing rejections of the hard frame 0x03", sb.rejected[3] - count_before, 1);
 
-    // The same beat as a with_soft frame decodes
+    // The same beat as a soft frame decodes
     f = soft_frame(c, 2048'h3);
     send(f);
     drain();
-    expect_headers(f, 1, "with_soft frame 0x03");
+    expect_headers(f, 1, "soft frame 0x03");
     check_records();
     rekind_bank(1, 0, 0);
   endtask
@@ -690,12 +692,12 @@
     if (aborted) return;
     wr(REG_DELAY, 3072, OKAY);
     frames_at_rate(c, 0, jobs, 1);
-    expect_count("with_soft frames", sb.soft_frames, jobs);
+    expect_count("soft frames", sb.soft_frames, jobs);
     measure("soft_beats", c.soft_beats());
   endtask
 
   // Complete with the cutoff one cycle after the last merge, partial on it, then D = 3,072,
-  // first with_soft alone and then with ERASE and ASCHED.
+  // first soft alone and then with ERASE and ASCHED.
   task test_full_latency_soft();
     lbo_tb_case          c;
     lbo_tb_frame         f;
