@@ -31,28 +31,33 @@ module lbo_cs_eval
   localparam int TREE_REGS = registers_up_to(LEVELS);
   localparam int PAD_REGS = LATENCY - TREE_REGS;
 
-  // Heap layout: node 1 is the root, nodes M_MAX .. 2 M_MAX - 1 the masked terms.
-  logic signed [SUM_W-1:0] node[2*M_MAX];
-
-  // MASKED TERMS
-  assign node[0] = '0;
-  for (genvar r = 0; r < M_MAX; r++) begin : g_term
-    assign node[M_MAX+r] = i_mask[r] ? SUM_W'(signed'(i_delta[r])) : '0;
-  end
-
   // ADDER TREE
-  for (genvar k = 1; k < M_MAX; k++) begin : g_node
-    localparam int LEVEL = LEVELS - ($clog2(k + 1) - 1);
-    logic signed [SUM_W-1:0] sum;
-    assign sum = node[2*k] + node[2*k+1];
-    if (level_registered(LEVEL)) begin : g_reg
-      logic signed [SUM_W-1:0] sum_r;
-      always_ff @(posedge i_clk) begin
-        sum_r <= sum;
+  // Level 0 holds the masked terms and level l the M_MAX >> l sums of pairs
+  // of level l - 1. Each level is its own array, because one array across the
+  // levels mixes registered and combinational nodes and reads to simulators
+  // as a combinational loop.
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    localparam int WIDTH = M_MAX >> l;
+    logic signed [SUM_W-1:0] node[WIDTH];
+
+    if (l == 0) begin : g_terms
+      for (genvar r = 0; r < M_MAX; r++) begin : g_term
+        assign node[r] = i_mask[r] ? SUM_W'(signed'(i_delta[r])) : '0;
       end
-      assign node[k] = sum_r;
-    end else begin : g_comb
-      assign node[k] = sum;
+    end else begin : g_sums
+      for (genvar k = 0; k < WIDTH; k++) begin : g_node
+        logic signed [SUM_W-1:0] sum;
+        assign sum = g_level[l-1].node[2*k] + g_level[l-1].node[2*k+1];
+        if (level_registered(l)) begin : g_reg
+          logic signed [SUM_W-1:0] sum_r;
+          always_ff @(posedge i_clk) begin
+            sum_r <= sum;
+          end
+          assign node[k] = sum_r;
+        end else begin : g_comb
+          assign node[k] = sum;
+        end
+      end
     end
   end
 
@@ -60,14 +65,14 @@ module lbo_cs_eval
   if (PAD_REGS > 0) begin : g_pad
     logic signed [SUM_W-1:0] pad_r[PAD_REGS];
     always_ff @(posedge i_clk) begin
-      pad_r[0] <= node[1];
+      pad_r[0] <= g_level[LEVELS].node[0];
       for (int p = 1; p < PAD_REGS; p++) begin
         pad_r[p] <= pad_r[p-1];
       end
     end
     assign o_sum = pad_r[PAD_REGS-1];
   end else begin : g_no_pad
-    assign o_sum = node[1];
+    assign o_sum = g_level[LEVELS].node[0];
   end
 
   // ASSERTIONS

@@ -1,4 +1,4 @@
-// Order-2 candidate sweep with eight masked-sum evaluators.
+// Candidate sweep, OSD-CS or exhaustive, with eight masked-sum evaluators.
 module lbo_osd_cs
   import lbo_pkg::*;
 (
@@ -8,6 +8,8 @@ module lbo_osd_cs
     input  logic                                           i_abort,
     input  logic          [       NCNT_W-1:0]              i_nonpivots,
     input  logic          [     LAMBDA_W-1:0]              i_lambda,
+    input  logic                                           i_osd_e,
+    input  logic          [      ORDER_W-1:0]              i_order,
     input  logic          [        M_MAX-1:0][DELTA_W-1:0] i_delta,
     input  logic          [        M_MAX-1:0]              i_sol0,
     output logic                                           o_cstore_rd_en,
@@ -30,8 +32,10 @@ module lbo_osd_cs
 
   localparam int EVAL_LAT = 4;
   localparam int SUM_W = DELTA_W + $clog2(M_MAX);
-  localparam int WEIGHT_W = PRIOR_W + 1;
-  localparam int GROUP_W = $clog2(N_MAX / EVALUATORS + W2_GROUPS);
+  localparam int WEIGHT_W = PRIOR_W + 2;  // sum of up to four priors
+  localparam int PART_W = PRIOR_W + 1;  // sum of two priors
+  localparam int CS_GROUPS = N_MAX / EVALUATORS + W2_GROUPS;
+  localparam int GROUP_W = $clog2(CS_GROUPS > E_GROUPS_MAX ? CS_GROUPS : E_GROUPS_MAX);
   localparam int LANE_W = $clog2(EVALUATORS);
   localparam int PAIR_IDX_W = $clog2(LAMBDA_MAX);
   localparam int COUNT_W = LANE_W + 1;
@@ -75,10 +79,17 @@ module lbo_osd_cs
   localparam chunk_entry_t CHUNK_ENTRY = chunk_entry_table();
 
   // CANDIDATE LANE
+  // A lane from the lambda buffer carries the buffer positions of its flipped
+  // columns, and a weight-1 lane of OSD-CS the column index from the store.
+  // Positions turn into column indices only for the four pair winners, so the
+  // pipeline carries 16 bits per lane rather than four indices.
+  localparam int REF_W = FLIPS_MAX * PAIR_IDX_W;
+
   typedef struct packed {
-    logic                  valid;
-    logic [1:0]            flip_valid;
-    logic [1:0][COL_W-1:0] flip_col;
+    logic                                 valid;
+    logic                                 buffered;
+    logic [FLIPS_MAX-1:0]                 flip_valid;
+    logic [FLIPS_MAX-1:0][PAIR_IDX_W-1:0] flip_ref;
   } lane_tag_t;
 
   // SWEEP STATE
@@ -88,10 +99,14 @@ module lbo_osd_cs
   logic        [    GROUP_W-1:0]            group_r;
   logic        [    GROUP_W-1:0]            w1_groups_r;
   logic        [    GROUP_W-1:0]            last_group_r;
+  logic        [    GROUP_W-1:0]            e_last_group;
+  logic        [    GROUP_W-1:0]            last_group;
+  logic                                     exhaustive_r;
   logic        [     NCNT_W-1:0]            nonpivots_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff_r;
   logic        [      M_MAX-1:0]            sol0_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff;
+  logic        [     NCNT_W-1:0]            w1_round;
   logic        [    GROUP_W-1:0]            w1_groups;
   logic                                     stop;  // merge with an uncorrectable read
   logic                                     flush;
@@ -99,13 +114,15 @@ module lbo_osd_cs
   // BEST RECORD
   logic signed [     COST_W-1:0]            best_cost_r;
   logic        [      M_MAX-1:0]            best_sol_r;
-  logic        [            1:0]            best_flip_valid_r;
-  logic        [            1:0][COL_W-1:0] best_flip_col_r;
+  logic        [  FLIPS_MAX-1:0]            best_flip_valid_r;
+  logic        [  FLIPS_MAX-1:0][COL_W-1:0] best_flip_col_r;
   logic        [   SCORED_W-1:0]            scored_r;
 
   assign lambda_eff = (NCNT_W'(i_lambda) < i_nonpivots) ? i_lambda : LAMBDA_W'(i_nonpivots);
-  assign w1_groups  = GROUP_W'((i_nonpivots + NCNT_W'(EVALUATORS - 1)) >> LANE_W);
+  assign w1_round   = i_nonpivots + NCNT_W'(EVALUATORS - 1);
+  assign w1_groups  = GROUP_W'(w1_round >> LANE_W);
   assign flush      = !i_rst_n || i_abort || stop;
+  assign last_group = exhaustive_r ? e_last_group : last_group_r;
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
@@ -125,7 +142,7 @@ module lbo_osd_cs
         group_r <= '0;
       end else if (issue_r) begin
         group_r <= group_r + 1'b1;
-        if (group_r == last_group_r) begin
+        if (group_r == last_group) begin
           issue_r <= 1'b0;
         end
       end
@@ -134,6 +151,7 @@ module lbo_osd_cs
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
+      exhaustive_r <= i_osd_e;
       nonpivots_r  <= i_nonpivots;
       lambda_eff_r <= lambda_eff;
       sol0_r       <= i_sol0;
@@ -158,7 +176,7 @@ module lbo_osd_cs
     end
   end
 
-  assign o_cstore_rd_en   = issue_r && (group_r < w1_groups_r);
+  assign o_cstore_rd_en   = issue_r && !exhaustive_r && (group_r < w1_groups_r);
   assign o_cstore_rd_addr = (COL_W - 3)'(group_r);
   assign o_cstore_rd_use  = o_cstore_rd_en ? chunk_use : '0;
 
@@ -177,45 +195,102 @@ module lbo_osd_cs
     look_group_r <= group_r;
   end
 
+  // EXHAUSTIVE CANDIDATES
+  // The generator reads its table in the issue cycle, so its index sets line
+  // up with the pair lookup of OSD-CS in the wait cycle. An OSD-CS sweep gives
+  // it order 0, which leaves every lane empty.
+  logic [EVALUATORS-1:0][FLIPS_MAX-1:0][PAIR_IDX_W-1:0] e_pos;
+  logic [ FLIPS_MAX-1:0]                                e_flip_valid;
+  logic [EVALUATORS-1:0]                                e_ok;
+
+  lbo_cs_gen #(
+      .GROUP_W(GROUP_W)
+  ) u_gen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_lambda_eff(lambda_eff),
+      .i_order     (i_osd_e ? i_order : '0),
+      .i_issue     (issue_r),
+      .o_last_group(e_last_group),
+      .o_pos       (e_pos),
+      .o_flip_valid(e_flip_valid),
+      .o_ok        (e_ok)
+  );
+
   // PAIR LOOKUP
   // The pair table and the candidate limits are read in the wait cycle and
-  // registered per lane, so the select stage only has the buffer read and the
-  // weight sum behind its flops.
-  logic [   GROUP_W-1:0]                 pair_group;
-  logic [EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_first_r;
-  logic [EVALUATORS-1:0][PAIR_IDX_W-1:0] sel_second_r;
-  logic [EVALUATORS-1:0]                 sel_pair_ok_r;  // b < lambda'
-  logic [EVALUATORS-1:0]                 sel_col_ok_r;  // u < K
+  // registered per lane with the one-hot set of buffer positions, so the
+  // select stage only has the buffer read and the first weight sum behind
+  // its flops.
+  logic [   GROUP_W-1:0]                                 pair_group;
+  logic                                                  look_buffered;
+  logic                                                  sel_buffered_r;
+  logic [EVALUATORS-1:0][ FLIPS_MAX-1:0][PAIR_IDX_W-1:0] sel_pos_r;
+  logic [EVALUATORS-1:0][ FLIPS_MAX-1:0]                 sel_flip_valid_r;
+  logic [EVALUATORS-1:0][LAMBDA_MAX-1:0]                 sel_set_r;
+  logic [EVALUATORS-1:0]                                 sel_ok_r;
 
-  assign pair_group = look_group_r - w1_groups_r;
+  assign pair_group    = look_group_r - w1_groups_r;
+  assign look_buffered = exhaustive_r || (look_group_r >= w1_groups_r);
 
   for (genvar i = 0; i < EVALUATORS; i++) begin : g_pair_lookup
-    logic [$clog2(W2_PAIRS)-1:0] pair_index;
-    logic [      PAIR_IDX_W-1:0] first;
-    logic [      PAIR_IDX_W-1:0] second;
-    logic [  GROUP_W+LANE_W-1:0] position;
+    logic [$clog2(W2_PAIRS)-1:0]                 pair_index;
+    logic [      PAIR_IDX_W-1:0]                 first;
+    logic [      PAIR_IDX_W-1:0]                 second;
+    logic [  GROUP_W+LANE_W-1:0]                 position;
+    logic [       FLIPS_MAX-1:0][PAIR_IDX_W-1:0] pos;
+    logic [       FLIPS_MAX-1:0]                 flip_valid;
+    logic                                        ok;
+    logic [      LAMBDA_MAX-1:0]                 set;
 
     assign pair_index = $clog2(W2_PAIRS)'({pair_group, LANE_W'(i)});
     assign first = PAIR_A[pair_index];
     assign second = PAIR_B[pair_index];
     assign position = {look_group_r, LANE_W'(i)};
 
+    always_comb begin
+      if (exhaustive_r) begin
+        pos        = e_pos[i];
+        flip_valid = e_flip_valid;
+        ok         = e_ok[i];
+      end else if (look_buffered) begin
+        pos        = '0;
+        pos[0]     = first;
+        pos[1]     = second;
+        flip_valid = FLIPS_MAX'(2'b11);
+        ok         = LAMBDA_W'(second) < lambda_eff_r;
+      end else begin
+        pos        = '0;
+        flip_valid = FLIPS_MAX'(1'b1);
+        ok         = (GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(nonpivots_r);
+      end
+      set = '0;
+      for (int j = 0; j < FLIPS_MAX; j++) begin
+        if (flip_valid[j]) set[pos[j]] = 1'b1;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
-      sel_first_r[i]   <= first;
-      sel_second_r[i]  <= second;
-      sel_pair_ok_r[i] <= LAMBDA_W'(second) < lambda_eff_r;
-      sel_col_ok_r[i]  <= (GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(nonpivots_r);
+      sel_pos_r[i]        <= pos;
+      sel_flip_valid_r[i] <= flip_valid;
+      sel_set_r[i]        <= set;
+      sel_ok_r[i]         <= ok;
     end
   end
 
   // SELECT STAGE
-  logic                                    sel_valid_r;
-  logic                                    sel_w2_r;
-  logic                                    sel_last_r;
-  logic        [EVALUATORS-1:0][M_MAX-1:0] lane_mask;
-  logic signed [  WEIGHT_W-1:0]            lane_weight [EVALUATORS];
-  lane_tag_t   [EVALUATORS-1:0]            lane_tag;
-  mem_flag_t                               sel_flag;
+  // A buffered lane's mask is the XOR of its set's buffer columns, taken per
+  // row as the parity of the set under the row's 16 buffer bits. This serves
+  // OSD-CS pairs and exhaustive sets alike, and costs about what the two
+  // 16-to-1 multiplexers of a pair did.
+  logic                                         sel_valid_r;
+  logic                                         sel_last_r;
+  logic        [     M_MAX-1:0][LAMBDA_MAX-1:0] lbuf_rows;
+  logic        [EVALUATORS-1:0][     M_MAX-1:0] lane_mask;
+  logic signed [    PART_W-1:0]                 lane_part   [EVALUATORS][2];
+  lane_tag_t   [EVALUATORS-1:0]                 lane_tag;
+  mem_flag_t                                    sel_flag;
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
@@ -223,42 +298,50 @@ module lbo_osd_cs
     end else begin
       sel_valid_r <= look_valid_r;
     end
-    sel_w2_r   <= (look_group_r >= w1_groups_r);
-    sel_last_r <= (look_group_r == last_group_r);
+    sel_buffered_r <= look_buffered;
+    sel_last_r     <= (look_group_r == last_group);
   end
 
-  assign sel_flag = (sel_valid_r && !sel_w2_r) ? i_cstore_rd_flag : '0;
+  assign sel_flag = (sel_valid_r && !sel_buffered_r) ? i_cstore_rd_flag : '0;
+
+  always_comb begin
+    for (int r = 0; r < M_MAX; r++) begin
+      for (int l = 0; l < LAMBDA_MAX; l++) begin
+        lbuf_rows[r][l] = i_lbuf[l].col[r];
+      end
+    end
+  end
 
   for (genvar i = 0; i < EVALUATORS; i++) begin : g_lane_select
-    logic [PAIR_IDX_W-1:0] first;
-    logic [PAIR_IDX_W-1:0] second;
-
-    assign first  = sel_first_r[i];
-    assign second = sel_second_r[i];
+    logic signed [PRIOR_W-1:0] term[FLIPS_MAX];
 
     always_comb begin
-      if (sel_w2_r) begin
-        lane_mask[i] = i_lbuf[first].col ^ i_lbuf[second].col;
-        lane_weight[i]          = WEIGHT_W'(signed'(i_lbuf[first].weight))
-                                + WEIGHT_W'(signed'(i_lbuf[second].weight));
-        lane_tag[i].valid = sel_valid_r && sel_pair_ok_r[i];
-        lane_tag[i].flip_valid = 2'b11;
-        lane_tag[i].flip_col[0] = i_lbuf[first].idx;
-        lane_tag[i].flip_col[1] = i_lbuf[second].idx;
+      for (int j = 0; j < FLIPS_MAX; j++) begin
+        term[j] = sel_flip_valid_r[i][j] ? signed'(i_lbuf[sel_pos_r[i][j]].weight) : '0;
+      end
+      lane_tag[i].valid      = sel_valid_r && sel_ok_r[i];
+      lane_tag[i].buffered   = sel_buffered_r;
+      lane_tag[i].flip_valid = sel_flip_valid_r[i];
+      if (sel_buffered_r) begin
+        for (int r = 0; r < M_MAX; r++) begin
+          lane_mask[i][r] = ^(sel_set_r[i] & lbuf_rows[r]);
+        end
+        lane_part[i][0]      = PART_W'(term[0]) + PART_W'(term[1]);
+        lane_part[i][1]      = PART_W'(term[2]) + PART_W'(term[3]);
+        lane_tag[i].flip_ref = sel_pos_r[i];
       end else begin
-        lane_mask[i] = i_cstore_rd_data[i].col;
-        lane_weight[i] = WEIGHT_W'(signed'(i_cstore_rd_data[i].weight));
-        lane_tag[i].valid = sel_valid_r && sel_col_ok_r[i];
-        lane_tag[i].flip_valid = 2'b01;
-        lane_tag[i].flip_col[0] = i_cstore_rd_data[i].idx;
-        lane_tag[i].flip_col[1] = '0;
+        lane_mask[i]         = i_cstore_rd_data[i].col;
+        lane_part[i][0]      = PART_W'(signed'(i_cstore_rd_data[i].weight));
+        lane_part[i][1]      = '0;
+        lane_tag[i].flip_ref = REF_W'(i_cstore_rd_data[i].idx);
       end
     end
   end
 
   // LANE PIPELINE
   // Stage 0 holds the selected candidates, the evaluators add EVAL_LAT
-  // stages, and one more stage forms the cost. Costs are kept relative to
+  // stages, and one more stage forms the cost. The weight is two partial sums
+  // in stage 0 and their sum from stage 1. Costs are kept relative to
   // OSD-0, which starts the sweep as the best at 0: the OSD-0 cost is common
   // to every candidate, so it changes no comparison and is never computed.
   localparam int COST_STAGE = EVAL_LAT + 1;
@@ -268,7 +351,8 @@ module lbo_osd_cs
   mem_flag_t   [COST_STAGE:0]                            pipe_flag_r;
   lane_tag_t   [COST_STAGE:0][EVALUATORS-1:0]            pipe_tag_r;
   logic        [COST_STAGE:0][EVALUATORS-1:0][M_MAX-1:0] pipe_mask_r;
-  logic signed [WEIGHT_W-1:0]                            pipe_weight_r[EVAL_LAT+1] [EVALUATORS];
+  logic signed [  PART_W-1:0]                            part_r       [EVALUATORS] [         2];
+  logic signed [WEIGHT_W-1:0]                            pipe_weight_r[1:EVAL_LAT] [EVALUATORS];
   logic signed [   SUM_W-1:0]                            eval_sum     [EVALUATORS];
   logic signed [  COST_W-1:0]                            cost_r       [EVALUATORS];
 
@@ -278,16 +362,19 @@ module lbo_osd_cs
     end else begin
       pipe_valid_r <= {pipe_valid_r[COST_STAGE-1:0], sel_valid_r};
     end
-    pipe_last_r      <= {pipe_last_r[COST_STAGE-1:0], sel_last_r};
-    pipe_flag_r      <= {pipe_flag_r[COST_STAGE-1:0], sel_flag};
-    pipe_tag_r[0]    <= lane_tag;
-    pipe_mask_r[0]   <= lane_mask;
-    pipe_weight_r[0] <= lane_weight;
+    pipe_last_r    <= {pipe_last_r[COST_STAGE-1:0], sel_last_r};
+    pipe_flag_r    <= {pipe_flag_r[COST_STAGE-1:0], sel_flag};
+    pipe_tag_r[0]  <= lane_tag;
+    pipe_mask_r[0] <= lane_mask;
+    part_r         <= lane_part;
     for (int s = 1; s <= COST_STAGE; s++) begin
       pipe_tag_r[s]  <= pipe_tag_r[s-1];
       pipe_mask_r[s] <= pipe_mask_r[s-1];
     end
-    for (int s = 1; s <= EVAL_LAT; s++) begin
+    for (int i = 0; i < EVALUATORS; i++) begin
+      pipe_weight_r[1][i] <= WEIGHT_W'(part_r[i][0]) + WEIGHT_W'(part_r[i][1]);
+    end
+    for (int s = 2; s <= EVAL_LAT; s++) begin
       pipe_weight_r[s] <= pipe_weight_r[s-1];
     end
   end
@@ -312,22 +399,23 @@ module lbo_osd_cs
   // wins a tie.
   localparam int HALF = EVALUATORS / 2;
 
-  logic                                 min_valid_r;
-  logic                                 min_last_r;
-  mem_flag_t                            min_flag_r;
-  logic        [   HALF-1:0]            pair_ok_r;
-  logic signed [ COST_W-1:0]            pair_cost_r  [HALF];
-  lane_tag_t   [   HALF-1:0]            pair_tag_r;
-  logic        [   HALF-1:0][M_MAX-1:0] pair_mask_r;
-  logic        [COUNT_W-1:0]            pair_count_r;
-  logic                                 win_valid_r;
-  logic                                 win_last_r;
-  mem_flag_t                            win_flag_r;
-  logic                                 win_ok_r;
-  logic signed [ COST_W-1:0]            win_cost_r;
-  lane_tag_t                            win_tag_r;
-  logic        [  M_MAX-1:0]            win_mask_r;
-  logic        [COUNT_W-1:0]            win_count_r;
+  logic                                   min_valid_r;
+  logic                                   min_last_r;
+  mem_flag_t                              min_flag_r;
+  logic        [     HALF-1:0]            pair_ok_r;
+  logic signed [   COST_W-1:0]            pair_cost_r      [HALF];
+  lane_tag_t   [     HALF-1:0]            pair_tag_r;
+  logic        [     HALF-1:0][M_MAX-1:0] pair_mask_r;
+  logic        [  COUNT_W-1:0]            pair_count_r;
+  logic                                   win_valid_r;
+  logic                                   win_last_r;
+  mem_flag_t                              win_flag_r;
+  logic                                   win_ok_r;
+  logic signed [   COST_W-1:0]            win_cost_r;
+  logic        [FLIPS_MAX-1:0]            win_flip_valid_r;
+  logic        [FLIPS_MAX-1:0][COL_W-1:0] win_flip_col_r;
+  logic        [    M_MAX-1:0]            win_mask_r;
+  logic        [  COUNT_W-1:0]            win_count_r;
 
   function automatic logic pick_second(
       input logic first_ok, input logic signed [COST_W-1:0] first_cost, input logic second_ok,
@@ -406,14 +494,34 @@ module lbo_osd_cs
     end
   end
 
+  // FLIPPED COLUMNS OF THE PAIR WINNERS
+  // Buffer positions become original column indices here, beside the
+  // compares and off their path.
+  logic [HALF-1:0][FLIPS_MAX-1:0][COL_W-1:0] pair_cols;
+
+  always_comb begin
+    for (int h = 0; h < HALF; h++) begin
+      for (int j = 0; j < FLIPS_MAX; j++) begin
+        if (!pair_tag_r[h].flip_valid[j]) begin
+          pair_cols[h][j] = '0;
+        end else if (pair_tag_r[h].buffered) begin
+          pair_cols[h][j] = i_lbuf[pair_tag_r[h].flip_ref[j]].idx;
+        end else begin
+          pair_cols[h][j] = COL_W'(pair_tag_r[h].flip_ref);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    win_cost_r  <= pair_cost_r[winner];
-    win_tag_r   <= pair_tag_r[winner];
-    win_mask_r  <= pair_mask_r[winner];
-    win_ok_r    <= |pair_ok_r;
-    win_count_r <= pair_count_r;
-    win_last_r  <= min_last_r;
-    win_flag_r  <= min_flag_r;
+    win_cost_r       <= pair_cost_r[winner];
+    win_flip_valid_r <= pair_tag_r[winner].flip_valid;
+    win_flip_col_r   <= pair_cols[winner];
+    win_mask_r       <= pair_mask_r[winner];
+    win_ok_r         <= |pair_ok_r;
+    win_count_r      <= pair_count_r;
+    win_last_r       <= min_last_r;
+    win_flag_r       <= min_flag_r;
   end
 
   // MERGE
@@ -429,17 +537,13 @@ module lbo_osd_cs
   assign o_best_wr         = merge && !win_flag_r.ue.valid;
   assign o_best_complete   = o_best_wr && win_last_r;
   assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
-  assign o_best_flip_valid[1:0] = improve ? win_tag_r.flip_valid : best_flip_valid_r;
-  assign o_best_flip_valid[FLIPS_MAX-1:2] = '0;
-  logic unused_win_valid;
-  assign unused_win_valid = win_tag_r.valid;
-  assign o_best_flip_col[1:0]  = improve ? win_tag_r.flip_col : best_flip_col_r;
-  assign o_best_flip_col[FLIPS_MAX-1:2] = '0;
-  assign o_best_scored    = scored_r + SCORED_W'(win_count_r);
-  assign o_mem_ev         = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
-  assign o_mem_flag       = win_flag_r;
-  assign o_done           = o_best_complete || stop;
-  assign o_busy           = run_r;
+  assign o_best_flip_valid = improve ? win_flip_valid_r : best_flip_valid_r;
+  assign o_best_flip_col   = improve ? win_flip_col_r : best_flip_col_r;
+  assign o_best_scored     = scored_r + SCORED_W'(win_count_r);
+  assign o_mem_ev          = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
+  assign o_mem_flag        = win_flag_r;
+  assign o_done            = o_best_complete || stop;
+  assign o_busy            = run_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -453,8 +557,8 @@ module lbo_osd_cs
       if (improve) begin
         best_cost_r       <= win_cost_r;
         best_sol_r        <= o_best_sol;
-        best_flip_valid_r <= win_tag_r.flip_valid;
-        best_flip_col_r   <= win_tag_r.flip_col;
+        best_flip_valid_r <= win_flip_valid_r;
+        best_flip_col_r   <= win_flip_col_r;
       end
     end
   end
@@ -479,9 +583,10 @@ module lbo_osd_cs
   a_use_only_on_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cstore_rd_en |-> o_cstore_rd_use == '0)
   else $error("use mask without a column store read");
-  a_no_flag_on_w2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r && sel_w2_r |-> !i_cstore_rd_flag.ce.valid && !i_cstore_rd_flag.ue.valid)
-  else $error("flag on a weight-2 group, which reads no RAM");
+  a_no_flag_on_buffered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sel_valid_r && sel_buffered_r |-> !i_cstore_rd_flag.ce.valid && !i_cstore_rd_flag.ue.valid)
+  else $error("flag on a lambda-buffer group, which reads no RAM");
   a_ue_drops_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !o_best_wr && o_done && o_mem_ev)
   else $error("uncorrectable group merged or the sweep went on");
@@ -493,6 +598,34 @@ module lbo_osd_cs
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
   else $error("sweep ended twice");
+
+  // Exhaustive sweep
+  localparam int SCORED_MAX = 2517;  // 1 + C(16,1) + .. + C(16,4)
+
+  a_exhaustive_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exhaustive_r |-> !o_cstore_rd_en)
+  else $error("exhaustive sweep read the column store");
+  a_exhaustive_no_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exhaustive_r && run_r |-> !o_mem_ev)
+  else $error("memory event in an exhaustive sweep");
+  a_empty_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    i_start && i_osd_e && (i_order == '0 || lambda_eff == '0) |->
+        ##CS_LAT o_best_wr && o_best_complete && o_done && o_best_scored == SCORED_W'(1)
+        && o_best_flip_valid == '0 ##1 !o_busy)
+  else $error("empty sweep did not end with OSD-0 at the first merge");
+  a_flips_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_best_wr |-> ((o_best_flip_valid + 1'b1) & o_best_flip_valid) == '0)
+  else $error("flipped columns not packed from slot 0");
+  a_scored_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_best_wr |-> o_best_scored <= SCORED_W'(SCORED_MAX))
+  else $error("more candidates scored than the sweep holds");
+  a_merge_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    i_start |-> ##CS_LAT o_best_wr || o_done)
+  else $error("first merge off its cycle");
 `endif
 
 endmodule

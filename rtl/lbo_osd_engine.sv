@@ -16,6 +16,7 @@ module lbo_osd_engine
     input  logic        [     N_MAX-1:0][PRIOR_W-1:0] i_prior,
     input  bank_param2_t                              i_param2,
     input  logic        [     N_MAX-1:0]              i_erase,
+    // SOFT is the BP engine's and the sequencer's.
     // verilator lint_off UNUSEDSIGNAL
     input  bank_param3_t                              i_param3,
     // verilator lint_on UNUSEDSIGNAL
@@ -69,6 +70,8 @@ module lbo_osd_engine
   job_tag_t                tag_r;
   logic     [  NCNT_W-1:0] n_r;
   logic     [LAMBDA_W-1:0] lambda_r;
+  logic                    osd_e_r;
+  logic     [ ORDER_W-1:0] order_r;
   logic     [   M_MAX-1:0] row_mask;
   logic                    phase_end;
   logic                    e0;
@@ -115,6 +118,8 @@ module lbo_osd_engine
       tag_r    <= i_tag;
       n_r      <= i_param.n;
       lambda_r <= i_param.lambda;
+      osd_e_r  <= i_param3.osd_e;
+      order_r  <= i_param3.order;
     end
   end
 
@@ -355,6 +360,8 @@ module lbo_osd_engine
       .i_abort          (i_abort),
       .i_nonpivots      (nonpivots),
       .i_lambda         (lambda_r),
+      .i_osd_e          (osd_e_r),
+      .i_order          (order_r),
       .i_delta          (delta),
       .i_sol0           (o_sol0),
       .o_cstore_rd_en   (cstore_rd_en),

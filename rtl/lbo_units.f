@@ -13,6 +13,7 @@ lbo_vnp.sv
 lbo_bp_router.sv
 lbo_bp_engine.sv
 lbo_cs_eval.sv
+lbo_cs_gen.sv
 lbo_osd_cs.sv
 lbo_sorter.sv
 lbo_gf2_elim.sv

@@ -5,6 +5,8 @@ module tb_lbo_osd_cs;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int TRIALS = 60;
+  localparam int E_TRIALS = 120;
+  localparam int SUBSETS_MAX = 1820;  // C(16, 4)
   localparam int CS_WORDS = N_MAX / EVALUATORS;
   localparam int READ_LAT = 2;
 
@@ -14,6 +16,8 @@ module tb_lbo_osd_cs;
   logic                                           abort;
   logic          [       NCNT_W-1:0]              nonpivots;
   logic          [     LAMBDA_W-1:0]              lambda;
+  logic                                           osd_e;
+  logic          [      ORDER_W-1:0]              order;
   logic signed   [       COST_W-1:0]              cost0;
   logic          [        M_MAX-1:0][DELTA_W-1:0] delta;
   logic          [        M_MAX-1:0]              sol0;
@@ -48,6 +52,8 @@ module tb_lbo_osd_cs;
       .i_abort          (abort),
       .i_nonpivots      (nonpivots),
       .i_lambda         (lambda),
+      .i_osd_e          (osd_e),
+      .i_order          (order),
       .i_delta          (delta),
       .i_sol0           (sol0),
       .o_cstore_rd_en   (rd_en),
@@ -157,6 +163,8 @@ module tb_lbo_osd_cs;
     nonpivots = NCNT_W'(k);
     trial_k = k;
     lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
+    osd_e = 1'b0;
+    order = ORDER_W'($urandom_range(0, ORDER_MAX));
     cost0 = COST_W'($signed($urandom_range(0, 4000)) - 2000);
     for (int r = 0; r < M_MAX; r++) begin
       delta[r] = DELTA_W'($signed($urandom_range(0, 256)) - 128);
@@ -353,17 +361,374 @@ module tb_lbo_osd_cs;
     end
   endtask
 
+  // COLEXICOGRAPHIC LISTS
+  // Built from the definition: every k-subset of 0..15, sorted so that at the
+  // highest position where two sets differ the smaller index comes first.
+  int list_size[ORDER_MAX+1];
+  int list_pos [ORDER_MAX+1] [SUBSETS_MAX][ORDER_MAX];
+
+  function automatic bit colex_before(input int k, input int x[ORDER_MAX], input int y[ORDER_MAX]);
+    for (int j = k - 1; j >= 0; j--) begin
+      if (x[j] != y[j]) return x[j] < y[j];
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic build_lists();
+    for (int k = 1; k <= ORDER_MAX; k++) begin
+      list_size[k] = 0;
+      for (int a = 0; a < LAMBDA_MAX; a++)
+      for (int b = a + 1; b < LAMBDA_MAX + 1; b++)
+      for (int c = b + 1; c < LAMBDA_MAX + 2; c++)
+      for (int d = c + 1; d < LAMBDA_MAX + 3; d++) begin
+        int set[ORDER_MAX];
+        int n;
+        bit padded;
+        set = '{a, b, c, d};
+        // Slot j at or above k holds 16 + j - k, so each set comes once
+        padded = set[k-1] < LAMBDA_MAX;
+        for (int j = k; j < ORDER_MAX; j++) if (set[j] != LAMBDA_MAX + j - k) padded = 1'b0;
+        if (!padded) continue;
+        n = list_size[k];
+        while (n > 0 && colex_before(
+            k, set, list_pos[k][n-1]
+        )) begin
+          list_pos[k][n] = list_pos[k][n-1];
+          n--;
+        end
+        list_pos[k][n] = set;
+        list_size[k]++;
+      end
+    end
+  endtask
+
+  // EXHAUSTIVE SWEEP TRIAL
+  // Profiles by trial: 0 random, 1 ties everywhere, 2 a weight-3 winner, 3 a
+  // weight-4 winner, 4 equal costs across weights, 5 an empty sweep, 6 lambda'
+  // below lambda, 7 random with a cut.
+  int e_winner_weight[ORDER_MAX+1];
+  int e_cuts = 0;
+  int e_empty = 0;
+  int e_ties = 0;
+
+  task automatic run_e_trial(input int trial);
+    int profile;
+    int k;
+    int lam_eff;
+    int w;
+    int cut;
+    int n_sets[ORDER_MAX+1];
+    int g_sets[ORDER_MAX+1];
+    int groups;
+    longint best;
+    int best_weight;
+    logic [M_MAX-1:0] exp_sol;
+    int exp_cols[$];
+    int exp_scored;
+    longint t0;
+    int weight_of[];
+    int first_of[];
+
+    profile = trial % 8;
+    w = (trial / 8) % (ORDER_MAX + 1);
+    lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
+    k = $urandom_range(0, N_MAX - 1);
+    cost0 = COST_W'($signed($urandom_range(0, 4000)) - 2000);
+    for (int r = 0; r < M_MAX; r++) begin
+      delta[r] = DELTA_W'($signed($urandom_range(0, 256)) - 128);
+      sol0[r]  = 1'($urandom);
+    end
+    for (int l = 0; l < LAMBDA_MAX; l++) begin
+      lbuf[l].col = '0;
+      for (int r = 0; r < M_MAX; r += 32) lbuf[l].col[r+:32] = $urandom;
+      lbuf[l].idx    = COL_W'($urandom);
+      lbuf[l].weight = PRIOR_W'($urandom);
+    end
+    cut = -1;
+
+    case (profile)
+      1: begin
+        for (int r = 0; r < M_MAX; r++) delta[r] = '0;
+        for (int l = 0; l < LAMBDA_MAX; l++)
+        lbuf[l].weight = PRIOR_W'($signed($urandom_range(0, 2)) - 1);
+      end
+      2, 3: begin
+        int picks;
+        picks = profile + 1;
+        w = $urandom_range(picks, ORDER_MAX);
+        lambda = LAMBDA_W'($urandom_range(picks, LAMBDA_MAX));
+        k = $urandom_range(int'(lambda), N_MAX - 1);
+        for (int r = 0; r < M_MAX; r++)
+        delta[r] = (r < 4) ? DELTA_W'($signed($urandom_range(0, 2)) - 1) : '0;
+        for (int l = 0; l < LAMBDA_MAX; l++) lbuf[l].weight = PRIOR_W'(20);
+        for (int p = 0; p < picks; p++) begin
+          int l;
+          do l = $urandom_range(0, int'(lambda) - 1); while (lbuf[l].weight != PRIOR_W'(20));
+          lbuf[l].weight = PRIOR_W'(-15);
+        end
+      end
+      4: begin
+        // Columns a, b, c, d, e and p over three rows with
+        // p = a ^ b = a ^ e = c ^ d ^ e = c ^ d ^ b, at equal weight sums.
+        int r1;
+        int r2;
+        int r3;
+        int pick[6];
+        w = $urandom_range(1, ORDER_MAX);
+        lambda = LAMBDA_W'($urandom_range(6, LAMBDA_MAX));
+        k = $urandom_range(int'(lambda), N_MAX - 1);
+        r1 = $urandom_range(0, M_MAX - 1);
+        do r2 = $urandom_range(0, M_MAX - 1); while (r2 == r1);
+        do r3 = $urandom_range(0, M_MAX - 1); while (r3 == r1 || r3 == r2);
+        for (int r = 0; r < M_MAX; r++) delta[r] = '0;
+        delta[r1] = DELTA_W'(-50);
+        delta[r2] = DELTA_W'(100);
+        delta[r3] = DELTA_W'(-50);
+        for (int l = 0; l < LAMBDA_MAX; l++) begin
+          lbuf[l].col    = '0;
+          lbuf[l].weight = PRIOR_W'(30);
+        end
+        for (int i = 0; i < 6; i++) begin
+          bit fresh;
+          do begin
+            pick[i] = $urandom_range(0, int'(lambda) - 1);
+            fresh   = 1'b1;
+            for (int j = 0; j < i; j++) if (pick[j] == pick[i]) fresh = 1'b0;
+          end while (!fresh);
+        end
+        lbuf[pick[0]].col[r1] = 1'b1;  // a
+        lbuf[pick[0]].col[r2] = 1'b1;
+        lbuf[pick[1]].col[r2] = 1'b1;  // b
+        lbuf[pick[1]].col[r3] = 1'b1;
+        lbuf[pick[2]].col[r1] = 1'b1;  // c
+        lbuf[pick[3]].col[r2] = 1'b1;  // d
+        lbuf[pick[4]].col[r2] = 1'b1;  // e
+        lbuf[pick[4]].col[r3] = 1'b1;
+        lbuf[pick[5]].col[r1] = 1'b1;  // p
+        lbuf[pick[5]].col[r3] = 1'b1;
+        lbuf[pick[0]].weight  = PRIOR_W'(1);
+        lbuf[pick[1]].weight  = PRIOR_W'(1);
+        lbuf[pick[2]].weight  = PRIOR_W'(0);
+        lbuf[pick[3]].weight  = PRIOR_W'(1);
+        lbuf[pick[4]].weight  = PRIOR_W'(1);
+        lbuf[pick[5]].weight  = (trial % 16 < 8) ? PRIOR_W'(2) : PRIOR_W'(40);
+        e_ties++;
+      end
+      5: begin
+        case ((trial / 8) % 3)
+          0: w = 0;
+          1: k = 0;
+          default: lambda = '0;
+        endcase
+      end
+      6: begin
+        lambda = LAMBDA_W'($urandom_range(2, LAMBDA_MAX));
+        k = $urandom_range(1, int'(lambda) - 1);
+      end
+      default: ;
+    endcase
+    if (trial % 5 == 4) k = $urandom_range(0, 20);
+    nonpivots = NCNT_W'(k);
+    trial_k = k;
+    order = ORDER_W'(w);
+    osd_e = 1'b1;
+    for (int x = 0; x < CS_WORDS; x++) plant_kind[x] = 0;
+
+    // Candidate sets inside lambda' are counted from the lists, not from a
+    // formula, and every one must sit in the list's leading run.
+    lam_eff = (int'(lambda) < k) ? int'(lambda) : k;
+    groups  = 0;
+    for (int kk = 1; kk <= ORDER_MAX; kk++) begin
+      n_sets[kk] = 0;
+      if (kk <= w) begin
+        for (int t = 0; t < list_size[kk]; t++) begin
+          if (list_pos[kk][t][kk-1] < lam_eff) begin
+            if (t != n_sets[kk]) begin
+              $display("ERROR reference list %0d not led by the sets inside %0d", kk, lam_eff);
+              errors++;
+            end
+            n_sets[kk]++;
+          end
+        end
+      end
+      g_sets[kk] = (n_sets[kk] + EVALUATORS - 1) / EVALUATORS;
+      groups += g_sets[kk];
+    end
+    weight_of = new[groups];
+    first_of  = new[groups];
+    begin
+      int x;
+      x = 0;
+      for (int kk = 1; kk <= ORDER_MAX; kk++) begin
+        for (int y = 0; y < g_sets[kk]; y++) begin
+          weight_of[x] = kk;
+          first_of[x]  = EVALUATORS * y;
+          x++;
+        end
+      end
+    end
+    if (profile == 7) cut = $urandom_range(3, CS_LAT + (groups > 0 ? groups : 1) + 2);
+    if (groups == 0) e_empty++;
+
+    best = cost0;
+    best_weight = 0;
+    exp_sol = sol0;
+    exp_cols = {};
+    exp_scored = 1;
+
+    @(negedge clk);
+    start = 1'b1;
+    t0 = cycle;
+    @(negedge clk);
+    start = 1'b0;
+
+    // An empty sweep has one merge, of no candidate, at the first group's cycle
+    for (int x = 0; x < ((groups > 0) ? groups : 1); x++) begin
+      longint gbest;
+      int glane;
+      int count;
+      logic [M_MAX-1:0] gmask[EVALUATORS];
+      int gset[EVALUATORS][ORDER_MAX];
+      int gweight;
+      gbest   = 0;
+      glane   = -1;
+      count   = 0;
+      gweight = (groups > 0) ? weight_of[x] : 0;
+      for (int i = 0; i < EVALUATORS; i++) begin
+        int t;
+        longint c;
+        int wsum;
+        if (groups == 0) break;
+        t = first_of[x] + i;
+        if (t >= n_sets[gweight]) continue;
+        gmask[i] = '0;
+        wsum = 0;
+        for (int j = 0; j < gweight; j++) begin
+          gset[i][j] = list_pos[gweight][t][j];
+          gmask[i] ^= lbuf[gset[i][j]].col;
+          wsum += signed'(lbuf[gset[i][j]].weight);
+        end
+        c = cost_of(gmask[i], wsum);
+        count++;
+        if (glane < 0 || c < gbest) begin
+          gbest = c;
+          glane = i;
+        end
+      end
+
+      forever begin
+        abort = (cut >= 0) && (cycle == t0 + cut);
+        #0.1;
+        if (rd_en || mem_ev) begin
+          $display("ERROR E trial %0d: column store read %0b or memory event %0b", trial, rd_en,
+                   mem_ev);
+          errors++;
+        end
+        if (cycle == t0 + CS_LAT + x) break;
+        if (best_wr || done) begin
+          $display("ERROR E trial %0d: merge at %0d, expected group %0d at %0d", trial, cycle - t0,
+                   x, CS_LAT + x);
+          errors++;
+        end
+        @(negedge clk);
+      end
+      if (cut >= 0 && cut <= CS_LAT + x) begin
+        if (best_wr || done) begin
+          $display("ERROR E trial %0d: merge in or after the abort cycle", trial);
+          errors++;
+        end
+        e_cuts++;
+        @(negedge clk);
+        abort = 1'b0;
+        break;
+      end
+
+      exp_scored += count;
+      if (glane >= 0 && gbest < best) begin
+        best = gbest;
+        best_weight = gweight;
+        exp_sol = sol0 ^ gmask[glane];
+        exp_cols = {};
+        for (int j = 0; j < gweight; j++) exp_cols.push_back(int'(lbuf[gset[glane][j]].idx));
+      end
+      begin
+        int got_cols  [$];
+        int got_count;
+        bit last;
+        last = x == ((groups > 0) ? groups : 1) - 1;
+        got_cols = {};
+        got_count = 0;
+        for (int j = 0; j < FLIPS_MAX; j++) begin
+          if (best_flip_valid[j]) begin
+            got_cols.push_back(int'(best_flip_col[j]));
+            got_count = j + 1;
+          end
+        end
+        got_cols.sort();
+        exp_cols.sort();
+        if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
+            || got_count != got_cols.size() || got_cols != exp_cols
+            || best_complete != last || done != last) begin
+          $display("ERROR E trial %0d (profile %0d, w %0d, lambda' %0d) group %0d of %0d: wr %0b",
+                   trial, profile, w, lam_eff, x, groups, best_wr,
+                   " scored %0d/%0d flips %b cols %p/%p sol %0s complete %0b done %0b",
+                   best_scored, exp_scored, best_flip_valid, got_cols, exp_cols,
+                   (best_sol == exp_sol) ? "ok" : "differs", best_complete, done);
+          errors++;
+        end
+        if (last) begin
+          e_winner_weight[best_weight]++;
+          @(negedge clk);
+          if (busy) begin
+            $display("ERROR E trial %0d: busy in the cycle after the last merge", trial);
+            errors++;
+          end
+          break;
+        end
+      end
+      @(negedge clk);
+      abort = 1'b0;
+    end
+
+    repeat (CS_LAT + 3) begin
+      if (best_wr || mem_ev || done || rd_en) begin
+        $display("ERROR E trial %0d: activity after the sweep ended", trial);
+        errors++;
+      end
+      @(negedge clk);
+    end
+    if (busy) begin
+      $display("ERROR E trial %0d: still busy", trial);
+      errors++;
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     start = 1'b0;
     abort = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    for (int t = 0; t < TRIALS; t++) run_trial(t);
+    build_lists();
+    for (int k = 0; k <= ORDER_MAX; k++) e_winner_weight[k] = 0;
+
+    // The modes alternate in blocks, so each mode starts after the other
+    for (int t = 0; t < TRIALS; t++) begin
+      run_trial(t);
+      run_e_trial(2 * t);
+      run_e_trial(2 * t + 1);
+    end
     $display("%0d CE merges, %0d UE stops, %0d errors in uncounted chunks", ce_merges, ue_stops,
              unused_plants);
+    $display("exhaustive: winners by weight %p, %0d empty, %0d cut, %0d tie cases",
+             e_winner_weight, e_empty, e_cuts, e_ties);
     if (ce_merges == 0 || ue_stops == 0 || unused_plants == 0) begin
       $display("ERROR a memory error case was never reached");
+      errors++;
+    end
+    if (e_empty == 0 || e_cuts == 0 || e_ties == 0 || e_winner_weight[3] == 0
+        || e_winner_weight[4] == 0) begin
+      $display("ERROR an exhaustive sweep case was never reached");
       errors++;
     end
     if (errors == 0) $display("TEST osd_cs PASS");
