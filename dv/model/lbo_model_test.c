@@ -1894,6 +1894,64 @@ static void test_probe(void)
   CHECK(status == 0 && index == 0 && weight == 0 && count == 0, "probe soft: status %d", status);
 }
 
+/* Soft and exhaustive jobs through the transaction level, each decoded to completion, against
+   the core decode of the same values. */
+static void test_soft_transactions(const char *dir)
+{
+  static lbo_code_t c;
+  static int8_t values[LBO_M_LIMIT];
+  int mu[LBO_M_LIMIT];
+  int differ = 0, jobs = 0;
+  packet_t p;
+  if (lbo_load_code(&c, dir) || c.n > 64 || c.m > 32) return;
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "%s: load", dir);
+  lbo_model_set_bank_valid(0, 1);
+  lbo_model_set_enable(1);
+  lbo_model_set_delay(3072);
+  for (int job = 0; job < 40; job++) {
+    uint64_t e[LBO_NW] = {0}, s[LBO_MW];
+    c.soft = job % 4 != 3;
+    c.osd_e = job & 1;
+    c.order = job % 5;
+    lbo_model_set_params3(0, c.soft, c.osd_e, c.order);
+    for (int j = 0; j < c.n; j++)
+      if (rng_next() % (uint64_t)c.n < 2) e[j >> 6] |= (uint64_t)1 << (j & 63);
+    parity_of(&c, e, s);
+    memset(soft_sv, 0, sizeof(soft_sv));
+    for (int i = 0; i < c.m; i++) {
+      int wrong = rng_next() % (uint64_t)c.m < 1;
+      int bit = (int)(s[i >> 6] >> (i & 63) & 1) ^ wrong;
+      int mag = (int)(wrong ? rng_next() % 24 : 16 + rng_next() % 112);
+      values[i] = (int8_t)(bit ? -mag : (mag > 127 ? 127 : mag));
+      soft_sv[i / 4] |= (svBitVecVal)(uint8_t)values[i] << (8 * (i % 4));
+    }
+    lbo_model_set_soft(soft_sv);
+    lbo_soft_split(c.m, values, s, mu);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    for (int i = 0; i < c.m; i++)
+      if (s[i >> 6] >> (i & 63) & 1) syn_sv[i >> 5] |= (svBitVecVal)1 << (i & 31);
+    lbo_fx_decode_soft(&c, c.prior, s, mu, &res);
+
+    unsigned long long t = 10000 + 4000 * (unsigned long long)job;
+    lbo_model_set_kind(c.soft, 0);
+    if (lbo_model_frame(job, t, t, t + 10, 0, syn_sv) != 0 || pop(&p) != 1) {
+      differ++;
+      continue;
+    }
+    int fb = lbo_model_job_flips(flips_sv);
+    uint64_t flips = (uint64_t)flips_sv[0] | (uint64_t)flips_sv[1] << 32;
+    uint64_t cor = (uint64_t)cor_sv[0] | (uint64_t)cor_sv[1] << 32;
+    if (p.status != res.status || p.iters != res.iters || p.scored != res.scored ||
+        cor != res.cor[0] || flips != res.flips[0] || fb != (c.soft ? (c.m + 63) / 64 : 0) ||
+        p.rank != (res.status == 0 ? 0 : res.rank))
+      differ++;
+    jobs++;
+  }
+  CHECK(differ == 0 && jobs == 40, "%s: %d of 40 soft and exhaustive jobs differ from the core",
+        dir, differ);
+}
+
 static int walk_cases(const char *root)
 {
   int found = 0, augmented = 0;
@@ -1917,6 +1975,7 @@ static int walk_cases(const char *root)
       check_case(dir);
       soft_cross_check(dir);
       augmented += soft_vs_augmented(dir);
+      test_soft_transactions(dir);
       found++;
     }
     closedir(codes);
