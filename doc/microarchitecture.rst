@@ -18,7 +18,8 @@ lbo_job_seq       two slots and their records (lbo_slot_rec: record, map and
 lbo_bp_engine     BP engine top: lbo_bp_router, lbo_benes (two), M_MAX
                   lbo_cnp lanes, N_MAX/2 lbo_vnp banks
 lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
-                  lbo_osd0, lbo_osd_cs
+                  lbo_osd0, lbo_osd_cs (with lbo_cs_gen and eight
+                  lbo_cs_eval)
 lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
@@ -190,9 +191,13 @@ OSD engine:
   RAM_DENSE and the kept flags. With a UE there is no o_osd0_wr, o_done is at
   E0 and the engine is free from E0 + 1.
 * o_best_wr at every merge, E0 + 13 + x, with the current best pivot-row
-  solution, flipped columns (original indices) and the count scored.
-  o_best_complete with the last merge. o_done with the last merge, or at E0
-  when inconsistent or after a dense UE.
+  solution, flipped columns (original indices, valid from slot 0 up) and the
+  count scored. o_best_complete with the last merge. o_done with the last
+  merge, or at E0 when inconsistent or after a dense UE.
+* i_param3 is sampled at i_start. An exhaustive sweep reads no column-store
+  word and so has no RAM_CSTORE act. An empty one (ORDER 0 or lambda' = 0)
+  issues a single group with no live lane, so its only merge writes OSD-0 with
+  scored 1, o_best_complete and o_done at E0 + 13.
 * Weight-1 group x reads its column-store word at E0 + 3 + x, with a use mask
   that counts the chunks holding a live entry, and the word's flags travel
   with the group. A merge with a flag pulses o_mem_ev with RAM_CSTORE. With a
@@ -455,11 +460,19 @@ Port contracts:
   against s. The gather sets every valid flipped column of the four.
 
 The exhaustive sweep follows the OSD-CS pipeline: group x is issued in the
-cycle OSD-CS would issue it and merged at ``E0 + 13 + x``. Its lanes take
-their index sets from a table of the colexicographic lists over 16, fixed at
-elaboration, and select up to four lambda-buffer columns, whose XOR is the
-mask of the masked sum. The extra XOR level uses the cycles that an OSD-CS
-weight-1 group spends on its column-store read.
+cycle OSD-CS would issue it and merged at ``E0 + 13 + x``. lbo_cs_gen holds
+the colexicographic lists over 16 as a table of 315 rows of eight index sets,
+fixed at elaboration, and reads row ``base_k + y`` in the issue cycle, where
+OSD-CS reads the column store. The wait cycle turns each lane's set into a
+16-bit one-hot mask of buffer positions. In the select stage each row's mask
+bit is the parity of that set under the row's 16 lambda-buffer bits. OSD-CS
+pairs go through the same network, which replaces the two 16-to-1 column
+multiplexers of release 1.2 at about the same size. The weight of up to four
+columns is summed over the select stage and the first evaluator stage.
+
+A lane carries its buffer positions down the pipeline, and only the four pair
+winners of the group minimum turn them into original column indices, beside
+the compares and off their path.
 
 Memory protection
 -----------------
