@@ -140,11 +140,12 @@ module lbo_job_seq
   // ENGINE EVENTS
   logic                                 bp_event_slot;
   logic                                 bp_event_ok;
+  logic        [SLOTS-1:0]              bp_ok;
   logic                                 osd_event_slot;
   logic                                 osd_event_ok;
+  logic        [SLOTS-1:0]              osd_ok;
   logic                                 bp_hd_take;
   logic                                 bp_conv_take;
-  logic                                 bp_done_take;
   logic                                 osd_done_take;
   logic        [N_MAX-1:0]              bp_hd_masked;
   logic                                 bp_ue_take;
@@ -273,22 +274,28 @@ module lbo_job_seq
 
   // ENGINE EVENTS
   // An event is taken only from the engine that holds the slot, with the
-  // slot's own tag, and never in or after the slot's cutoff cycle.
+  // slot's own tag, and never in or after the slot's cutoff cycle. Each slot
+  // compares the tag with its own, so no slot select lies ahead of the
+  // compare on the engines' event paths.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      bp_ok[s] = bp_busy_r && (bp_owner_r == SLOT_IDX_W'(s)) && (i_bp_tag.slot == SLOT_IDX_W'(s))
+          && (phase_r[s] == PH_BP) && busy[s] && (slot_tag[s] == i_bp_tag.tag) && !cut_done[s]
+          && !stop[s];
+      osd_ok[s] = osd_busy_r && (osd_owner_r == SLOT_IDX_W'(s))
+          && (i_osd_tag.slot == SLOT_IDX_W'(s)) && (phase_r[s] == PH_OSD) && busy[s]
+          && (slot_tag[s] == i_osd_tag.tag) && !cut_done[s] && !stop[s];
+    end
+  end
+
   assign bp_event_slot = i_bp_tag.slot;
-  assign bp_event_ok = bp_busy_r && (bp_owner_r == bp_event_slot)
-      && (phase_r[bp_event_slot] == PH_BP) && busy[bp_event_slot]
-      && (slot_tag[bp_event_slot] == i_bp_tag.tag) && !cut_done[bp_event_slot]
-      && !stop[bp_event_slot];
+  assign bp_event_ok = |bp_ok;
   assign bp_hd_take = i_bp_hd_wr && bp_event_ok;
   assign bp_conv_take = i_bp_conv && bp_event_ok;
-  assign bp_done_take = i_bp_done && bp_event_ok;
   assign bp_hd_masked = i_bp_hd & col_mask[rec[bp_event_slot].bank];
 
   assign osd_event_slot = i_osd_tag.slot;
-  assign osd_event_ok = osd_busy_r && (osd_owner_r == osd_event_slot)
-      && (phase_r[osd_event_slot] == PH_OSD) && busy[osd_event_slot]
-      && (slot_tag[osd_event_slot] == i_osd_tag.tag) && !cut_done[osd_event_slot]
-      && !stop[osd_event_slot];
+  assign osd_event_ok = |osd_ok;
   assign osd_done_take = i_osd_done && osd_event_ok;
 
   // A UE act stops the engine's work on the job. The BP engine frees itself
@@ -303,8 +310,8 @@ module lbo_job_seq
       logic bp_act;
       logic osd_act;
       logic egr_act;
-      bp_act = i_bp_mem_ev && bp_event_ok && (bp_event_slot == SLOT_IDX_W'(s));
-      osd_act = i_osd_mem_ev && osd_event_ok && (osd_event_slot == SLOT_IDX_W'(s));
+      bp_act = i_bp_mem_ev && bp_ok[s];
+      osd_act = i_osd_mem_ev && osd_ok[s];
       egr_act = i_egr_mem_ev && (i_egr_mem_slot == SLOT_IDX_W'(s));
       act[s] = bp_act || osd_act || egr_act;
       act_engine_ue[s] = (bp_act && i_bp_mem_flag.ue.valid) || (osd_act && i_osd_mem_flag.ue.valid);
@@ -390,11 +397,11 @@ module lbo_job_seq
         phase_nxt[s] = PH_BP;
       end else if (o_osd_start && (osd_grant_slot == SLOT_IDX_W'(s))) begin
         phase_nxt[s] = PH_OSD;
-      end else if ((bp_conv_take || bp_ue_take) && (bp_event_slot == SLOT_IDX_W'(s))) begin
+      end else if ((i_bp_conv || (i_bp_mem_ev && i_bp_mem_flag.ue.valid)) && bp_ok[s]) begin
         phase_nxt[s] = PH_DONE;
-      end else if (bp_done_take && (bp_event_slot == SLOT_IDX_W'(s))) begin
+      end else if (i_bp_done && bp_ok[s]) begin
         phase_nxt[s] = PH_WAIT_OSD;
-      end else if (osd_done_take && (osd_event_slot == SLOT_IDX_W'(s))) begin
+      end else if (i_osd_done && osd_ok[s]) begin
         phase_nxt[s] = PH_DONE;
       end
     end
@@ -415,8 +422,8 @@ module lbo_job_seq
     logic bp_here;
     logic osd_here;
 
-    assign bp_here  = (bp_event_slot == SLOT_IDX_W'(s));
-    assign osd_here = osd_event_ok && (osd_event_slot == SLOT_IDX_W'(s));
+    assign bp_here  = bp_ok[s];
+    assign osd_here = osd_ok[s];
 
     lbo_slot_rec u_rec (
         .i_clk              (i_clk),
@@ -434,11 +441,11 @@ module lbo_job_seq
         .i_adm_soft         (i_adm_soft),
         .i_adm_hd           (prior_hd),
         .i_adm_tag          (adm_count_r),
-        .i_hd_wr            (bp_hd_take && bp_here),
+        .i_hd_wr            (i_bp_hd_wr && bp_here),
         .i_hd               (bp_hd_masked),
         .i_flips            (i_bp_flips),
         .i_iters            (i_bp_iters),
-        .i_conv             (bp_conv_take && bp_here),
+        .i_conv             (i_bp_conv && bp_here),
         .i_map_wr           (i_osd_map_wr && osd_here),
         .i_map_col          (i_osd_map_col),
         .i_map_entry        (i_osd_map_entry),
