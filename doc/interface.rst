@@ -106,7 +106,7 @@ whatever TREADY is, so that a correction is never late. A beat offered while
 i_cor_tready is low is lost. The correction is counted once as an overflow, in the
 cycle after its first lost beat, and raises the overflow interrupt, and its remaining beats keep their schedule. A
 consumer recognises a damaged packet by a missing beat index, and must discard
-any packet whose indices are not 0, 1, .., NB in consecutive cycles. Index 0
+any packet whose indices are not 0, 1, .., PB in consecutive cycles. Index 0
 always starts a new packet.
 
 Error records
