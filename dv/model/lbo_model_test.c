@@ -1901,7 +1901,7 @@ static void test_soft_transactions(const char *dir)
   static lbo_code_t c;
   static int8_t values[LBO_M_LIMIT];
   int mu[LBO_M_LIMIT];
-  int differ = 0, jobs = 0;
+  int differ = 0, jobs = 0, inconsistent = 0;
   packet_t p;
   if (lbo_load_code(&c, dir) || c.n > 64 || c.m > 32) return;
   lbo_model_init(64, 32);
@@ -1946,10 +1946,19 @@ static void test_soft_transactions(const char *dir)
         cor != res.cor[0] || flips != res.flips[0] || fb != (c.soft ? (c.m + 63) / 64 : 0) ||
         p.rank != (res.status == 0 ? 0 : res.rank))
       differ++;
+
+    /* OSD inconsistent only where s xor f_I is outside the span */
+    static const int level[64];
+    plain_t plain;
+    if (res.status != 0 &&
+        (plain_osd(&c, level, s[0] ^ res.flips[0], 0, 0, &plain) < 0) != (res.status == 5))
+      differ++;
+    inconsistent += res.status == 5;
     jobs++;
   }
   CHECK(differ == 0 && jobs == 40, "%s: %d of 40 soft and exhaustive jobs differ from the core",
         dir, differ);
+  if (inconsistent) printf("%s: %d of 40 jobs end OSD inconsistent\n", dir, inconsistent);
 }
 
 /* The exhaustive sweep of order 4 on a generated case, decided at T_L = 5000: the last merge
