@@ -257,10 +257,24 @@ module lbo_bp_engine
   a_flips_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_flips))
   else $error("BP flips unknown");
+  // mu and SOFT are read live at every pass start and at every flip that a
+  // hard decision write will carry.
+  logic [M_MAX-1:0][MU_W-1:0] start_mu;
+  logic start_soft;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      start_mu   <= i_mu;
+      start_soft <= param3.soft_syn;
+    end
+  end
+
   a_soft_inputs_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy && !i_start && !i_abort |-> $stable(i_mu) && $stable(i_param3.soft_syn))
-  else $error("mu or SOFT changed during a job");
+    (begin_pass && !i_start) ||
+        (flip_load && !o_conv && !o_done && !o_mem_flag.ue.valid && !i_abort) |->
+        (i_mu == start_mu) && (param3.soft_syn == start_soft))
+  else $error("mu or SOFT of a job changed while the lanes use them");
   a_done_post_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !$isunknown(o_post))
   else $error("BP posteriors unknown at done");

@@ -54,7 +54,7 @@ module lbo_cnp
   logic parity_r;
   logic syn_r;
   logic soft_r;
-  logic flip_r;  // flip of the iteration that the next check pass decides
+  logic target_r;  // s xor the flip of the iteration that the next check pass decides
 
   // PREVIOUS PASS STATE
   logic [MAG_W-1:0] old_min1_r;
@@ -87,6 +87,7 @@ module lbo_cnp
   logic soft_now;
   logic [MAG_W-1:0] syn_mag;
   logic flip_nxt;
+  logic parity_toggle;
 
   // EXTRINSIC INPUT
   always_comb begin
@@ -184,22 +185,30 @@ module lbo_cnp
 
   // SYNDROME NODE
   // The flip is taken from the state that finish has scaled, a cycle after
-  // finish, to keep the compare off the scaling path.
+  // finish, to keep the compare off the scaling path. It is kept xor s, so the
+  // convergence output has the depth of a hard lane.
   assign soft_now = i_start ? i_soft : soft_r;
   assign syn_mag  = (idx_r == SYN_SLOT) ? min2_r : min1_r;
   assign flip_nxt = soft_r && sgn_r && (syn_mag > MAG_W'(i_mu));
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      flip_r <= 1'b0;
+      target_r <= i_syndrome;
     end else if (i_flip_load) begin
-      flip_r <= flip_nxt;
+      target_r <= syn_r ^ flip_nxt;
     end
   end
 
+  // CONVERGENCE
+  // The check is formed from the parity toggle beside the state update rather
+  // than from parity_nxt, because it reaches the engine's convergence register
+  // through an AND tree in the same cycle.
+  assign parity_toggle = i_update && (i_direct ? (i_post[POST_W] && i_post[POST_W-1]) :
+      (q_valid_r && q_hd_r));
+
   assign o_msg  = msg_r;
-  assign o_ok   = (parity_nxt ^ flip_r) == syn_r;
-  assign o_flip = flip_r;
+  assign o_ok   = i_begin ? !target_r : (parity_r ^ parity_toggle) == target_r;
+  assign o_flip = target_r ^ syn_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -221,6 +230,10 @@ module lbo_cnp
   a_one_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_begin, i_update, i_finish}))
   else $error("lane begin, update and finish overlap");
+  a_ok_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({parity_nxt, target_r}) |-> o_ok == (parity_nxt == target_r))
+  else $error("lane convergence differs from the parity of the pass");
   a_flip_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flip_load |-> !(i_start || i_begin || i_update || i_finish))
@@ -231,10 +244,10 @@ module lbo_cnp
   ))
   else $error("lane flip unknown");
   a_flip_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !flip_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !o_flip)
   else $error("lane flip not cleared at start");
   a_flip_hard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flip_load && !soft_r) |=> !flip_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flip_load && !soft_r) |=> !o_flip)
   else $error("flip on a hard lane");
   a_soft_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,7 @@ module tb_lbo_bp;
   localparam int SYN_BITS = 256;
   localparam int COL_BITS = 512;
   localparam int POST_BITS = 5120;
+  localparam int SOFT_BITS = 2048;
   localparam int MAX_ERRORS_SHOWN = 20;
 
   // DUT SIGNALS
@@ -54,6 +55,7 @@ module tb_lbo_bp;
   int case_lambda;
   int job_len;
   string case_name;
+  string case_dir;
   string names[$] = '{"tiny", "qc32", "hgp", "qc32_flat", "qc64", "qc256"};
 
   // RESULTS
@@ -70,6 +72,11 @@ module tb_lbo_bp;
   int jobs_sched = 0;
   int jobs_erase = 0;
   int jobs_same = 0;
+  int jobs_soft = 0;
+  int jobs_soft_sched = 0;
+  int jobs_flipped = 0;
+  int jobs_flip_conv = 0;
+  int jobs_empty_row = 0;
   int cases_run = 0;
   int case_iter_time;
   int iter_time_l12 = -1;
@@ -88,6 +95,10 @@ module tb_lbo_bp;
   logic [N_MAX-1:0] job_hd[ITER_MAX+1];
   logic [N_MAX-1:0][POST_W-1:0] job_post;
   int job_conv;
+  logic [M_MAX-1:0] job_flips[ITER_MAX+1];
+  logic [M_MAX-1:0] saved_flips[ITER_MAX+1];
+  logic [M_MAX-1:0][7:0] soft_value;  // readout byte of each check, for the model
+  bit empty_row = 1'b0;
   logic [N_MAX-1:0] saved_hd[ITER_MAX+1];
   logic [N_MAX-1:0][POST_W-1:0] saved_post;
   int saved_conv;
@@ -303,6 +314,8 @@ module tb_lbo_bp;
                           int'(param2.asched));
     lbo_model_set_alpha(0, table_words);
     lbo_model_set_erase(map);
+    lbo_model_set_params3(0, int'(param3.soft_syn), int'(param3.osd_e), int'(param3.order));
+    lbo_model_set_soft(SOFT_BITS'(soft_value));
   endfunction
 
   function automatic int model_conv(input logic [M_MAX-1:0] s, input int alpha, input int iters);
@@ -400,6 +413,7 @@ module tb_lbo_bp;
                          input int abort_at, input int hold, input int reset_at);
     bit [SYN_BITS-1:0] s_wide;
     bit [COL_BITS-1:0] hd_model[ITER_MAX+1];
+    bit [SYN_BITS-1:0] flips_model[ITER_MAX+1];
     bit [COL_BITS-1:0] hd_scratch;
     bit [POST_BITS-1:0] post_model;
     bit [POST_BITS-1:0] post_scratch;
@@ -424,14 +438,18 @@ module tb_lbo_bp;
     int k_hd;
     int first_hd;
     bit is_abort;
+    bit flipped;
 
     s_wide = SYN_BITS'(s);
     model_setup(alpha, iters);
     conv_k = lbo_model_bp_trace(0, s_wide, 0, hd_model[0], post_scratch);
+    lbo_model_trace_flips(flips_model[0]);
+    if (flips_model[0] != '0) fail("model flips at iteration 0");
     if (conv_k > iters) fail($sformatf("model converged at %0d past I = %0d", conv_k, iters));
     last_k = (conv_k >= 0) ? conv_k : iters;
     for (int k = 1; k <= last_k; k++) begin
       void'(lbo_model_bp_trace(0, s_wide, k, hd_model[k], post_scratch));
+      lbo_model_trace_flips(flips_model[k]);
     end
     void'(lbo_model_bp_trace(0, s_wide, iters, hd_scratch, post_model));
 
@@ -450,7 +468,10 @@ module tb_lbo_bp;
     end
     stopped = (ue_pass >= 0) && (ue_pass <= last_pass);
     if (stopped) last_pass = ue_pass;
-    for (int k = 0; k <= ITER_MAX; k++) job_hd[k] = '0;
+    for (int k = 0; k <= ITER_MAX; k++) begin
+      job_hd[k] = '0;
+      job_flips[k] = '0;
+    end
     job_post = '0;
     job_conv = -1;
 
@@ -477,6 +498,7 @@ module tb_lbo_bp;
     is_abort = (abort_at >= 0) && (s_cycle + abort_at <= end_cycle);
     if (is_abort) end_cycle = s_cycle + abort_at;
     first_hd = -1;
+    flipped  = 1'b0;
 
     for (t = s_cycle; t <= end_cycle; t++) begin
       if (t > s_cycle) begin
@@ -572,6 +594,17 @@ module tb_lbo_bp;
           fail($sformatf("o_hd differs from the model after %0d iterations", k_hd + 1));
         end
         job_hd[k_hd+1] = hd;
+        if (flips !== flips_model[k_hd+1][M_MAX-1:0]) begin
+          fail($sformatf(
+               "o_flips %h, model %h after %0d iterations",
+               flips,
+               flips_model[k_hd+1][M_MAX-1:0],
+               k_hd + 1
+               ));
+        end
+        if (!param3.soft_syn && flips !== '0) fail("o_flips set in a hard job");
+        job_flips[k_hd+1] = flips;
+        if (flips != '0) flipped = 1'b1;
         if (k_hd == 0) first_hd = int'(t - s_cycle);
         if (k_hd == 1) begin
           if (int'(t - s_cycle) - first_hd != t_it)
@@ -624,6 +657,13 @@ module tb_lbo_bp;
     jobs++;
     if (param2.asched) jobs_sched++;
     if (param2.erase && erase != '0) jobs_erase++;
+    if (param3.soft_syn) begin
+      jobs_soft++;
+      if (param2.asched) jobs_soft_sched++;
+      if (flipped) jobs_flipped++;
+      if (empty_row && !is_abort) jobs_empty_row++;
+      if (conv_k >= 1 && flips_model[conv_k] != '0 && !is_abort && !stopped) jobs_flip_conv++;
+    end
     if (conv_k >= 0 && conv_k == iters && !is_abort && !stopped) jobs_last_iter++;
     if (stopped && !is_abort) jobs_ue++;
     else if (inject_count > 0 && !is_abort) jobs_ce++;
@@ -636,6 +676,7 @@ module tb_lbo_bp;
     param2 = '0;
     erase  = '0;
     param3 = '0;
+    soft_value = '0;
     for (int i = 0; i < M_MAX; i++) mu[i] = MU_W'(MU_MAX);
     for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
   endfunction
@@ -644,6 +685,7 @@ module tb_lbo_bp;
     saved_hd   = job_hd;
     saved_post = job_post;
     saved_conv = job_conv;
+    saved_flips = job_flips;
   endfunction
 
   // Results of the last job against those saved from an earlier one.
@@ -654,6 +696,8 @@ module tb_lbo_bp;
     for (int k = 0; k <= ITER_MAX; k++) begin
       if (job_hd[k] !== saved_hd[k])
         fail($sformatf("%s: o_hd differs after %0d iterations", what, k));
+      if (job_flips[k] !== saved_flips[k])
+        fail($sformatf("%s: o_flips differs after %0d iterations", what, k));
     end
     if (job_post !== saved_post) fail($sformatf("%s: o_post differs at done", what));
     jobs_same++;
@@ -812,6 +856,243 @@ module tb_lbo_bp;
     plain_decode();
   endtask
 
+  // SOFT SYNDROMES
+  // A readout byte of bit b with magnitude mag, as the control system would
+  // send it: -mag for b = 1, where -128 is the largest.
+  function automatic logic [7:0] readout(input bit b, input int mag);
+    if (b) return 8'(-((mag < 1) ? 1 : (mag > 128) ? 128 : mag));
+    return 8'((mag > 127) ? 127 : mag);
+  endfunction
+
+  // Takes the bytes of checks below M, drives s and mu of a soft job from them
+  // and returns s. Bytes and mu of the checks at or above M are random, since
+  // the engine must ignore them.
+  function automatic logic [M_MAX-1:0] soft_apply(input logic [M_MAX-1:0][7:0] value);
+    logic [M_MAX-1:0] s;
+    int magnitude;
+    s = '0;
+    param3.soft_syn = 1'b1;
+    for (int i = 0; i < M_MAX; i++) begin
+      if (i < case_m) begin
+        soft_value[i] = value[i];
+        s[i] = value[i][7];
+        magnitude = value[i][7] ? 256 - int'(value[i]) : int'(value[i]);
+        mu[i] = MU_W'((magnitude > MU_MAX) ? MU_MAX : magnitude);
+      end else begin
+        soft_value[i] = 8'($urandom);
+        mu[i] = MU_W'($urandom);
+      end
+    end
+    return s;
+  endfunction
+
+  // Bytes for a data error with measurement errors on the checks in flip_set.
+  // A wrong check reads a magnitude from 0 to wrong_max, every other one from
+  // right_min to right_max.
+  function automatic logic [M_MAX-1:0][7:0] soft_values(
+      input logic [N_MAX-1:0] error, input logic [M_MAX-1:0] flip_set, input int wrong_max,
+      input int right_min, input int right_max);
+    logic [M_MAX-1:0][7:0] value;
+    logic [M_MAX-1:0] s;
+    s = syndrome_of(error) ^ flip_set;
+    value = '0;
+    for (int i = 0; i < case_m; i++) begin
+      value[i] = flip_set[i] ? readout(s[i], $urandom_range(0, wrong_max)) :
+          readout(s[i], $urandom_range(right_min, right_max));
+    end
+    return value;
+  endfunction
+
+  function automatic logic [M_MAX-1:0] random_checks(input int count);
+    logic [M_MAX-1:0] set;
+    set = '0;
+    for (int c = 0; c < count; c++) set[$urandom_range(0, case_m-1)] = 1'b1;
+    return set;
+  endfunction
+
+  // Flips of the model at iteration k, with the inputs as they stand.
+  function automatic logic [M_MAX-1:0] model_flips(input logic [M_MAX-1:0] s, input int k);
+    bit [SYN_BITS-1:0] s_wide;
+    bit [COL_BITS-1:0] hd_model;
+    bit [POST_BITS-1:0] post_model;
+    bit [SYN_BITS-1:0] f;
+    s_wide = SYN_BITS'(s);
+    void'(lbo_model_bp_trace(0, s_wide, k, hd_model, post_model));
+    lbo_model_trace_flips(f);
+    return f[M_MAX-1:0];
+  endfunction
+
+  // The case with one more check that has no edge. The schedule stays as it
+  // is, since it routes nothing to the lane of the new check, and the model
+  // takes the case from a copy with an empty row in a scratch folder.
+  function automatic string empty_row_case();
+    string dir;
+    int fd;
+    dir = "";
+    for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
+      dir = $sformatf("/tmp/lbo_bp_empty_row_%0d_%0d", $urandom, $urandom);
+      if ($system({"mkdir ", dir}) != 0) dir = "";
+    end
+    if (dir.len() == 0) begin
+      fail("no scratch folder for the empty-row case");
+      return "";
+    end
+    fd = $fopen({dir, "/params.txt"}, "w");
+    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", case_n, case_m + 1, case_len, case_alpha, case_iters,
+              case_lambda);
+    $fclose(fd);
+    fd = $fopen({dir, "/priors.txt"}, "w");
+    for (int j = 0; j < case_n; j++) $fdisplay(fd, "%0d", $signed(prior[j]));
+    $fclose(fd);
+    fd = $fopen({dir, "/h.txt"}, "w");
+    for (int i = 0; i <= case_m; i++) begin
+      for (int j = 0; j < case_n; j++) $fwrite(fd, "%0d", (i < case_m) ? h_rows[i][j] : 1'b0);
+      $fwrite(fd, "\n");
+    end
+    $fclose(fd);
+    return dir;
+  endfunction
+
+  task automatic run_empty_row_cases();
+    string dir;
+    logic [M_MAX-1:0][7:0] value;
+    logic [N_MAX-1:0] error;
+    int last;
+
+    if (case_m >= M_MAX) return;
+    dir = empty_row_case();
+    if (dir.len() == 0) return;
+    if (lbo_model_load_bank(0, dir) != 0) begin
+      fail({"model refused the empty-row copy in ", dir});
+      void'($system({"rm -rf ", dir}));
+      return;
+    end
+    case_m++;
+    last = case_m - 1;
+    empty_row = 1'b1;
+
+    // a wrong check of low mu, which flips; one of mu 63 with s = 1, which
+    // never can; a right one; and the hard job with s = 1 there
+    for (int r = 0; r < 4; r++) begin
+      plain_decode();
+      if (r == 1) param2.asched = 1'b1;
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(8, ALPHA_MAX));
+      error = random_map($urandom_range(0, 1 + case_n / 12));
+      value = soft_values(error, '0, 0, 30, 127);
+      case (r)
+        0, 1: value[last] = readout(1'b1, $urandom_range(0, 6));
+        2: value[last] = 8'h80;
+        default: value[last] = readout(1'b0, $urandom_range(0, 63));
+      endcase
+      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+    end
+    plain_decode();
+    error = random_map($urandom_range(0, 1 + case_n / 12));
+    run_job(syndrome_of(error) | (M_MAX'(1) << last), case_alpha, 2, -1, 1, -1);
+
+    empty_row = 1'b0;
+    case_m--;
+    void'($system({"rm -rf ", dir}));
+    if (lbo_model_load_bank(0, case_dir) != 0) fail({"model refused ", case_dir});
+  endtask
+
+  task automatic run_soft_cases();
+    logic [M_MAX-1:0][7:0] value;
+    logic [M_MAX-1:0] s;
+    logic [N_MAX-1:0] error;
+    int conv_k;
+    int found;
+
+    // Every check at mu 63 decodes as the hard job on the same s, with no
+    // flips. v = -128 is among them.
+    for (int r = 0; r < 2; r++) begin
+      plain_decode();
+      error = random_map($urandom_range(1, 1 + case_n / 10));
+      value = soft_values(error, '0, 0, 63, 127);
+      if (r == 1) begin
+        for (int i = 0; i < case_m; i++) if (value[i][7]) value[i] = 8'h80;
+      end
+      run_job(syndrome_of(error), case_alpha, case_iters, -1, 1, -1);
+      save_run();
+      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+      compare_runs("soft job at mu 63");
+    end
+
+    // mu 0 on every check, then on some of them
+    plain_decode();
+    run_job(soft_apply('0), case_alpha, case_iters, -1, 1, -1);
+    for (int r = 0; r < 2; r++) begin
+      plain_decode();
+      error = random_map($urandom_range(1, 1 + case_n / 10));
+      value = soft_values(error, random_checks(2), 8, 10, 127);
+      for (int i = 0; i < case_m; i++) if ($urandom_range(0, 3) == 0) value[i] = '0;
+      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+    end
+
+    // v = -128 and 127 among low values
+    plain_decode();
+    error = random_map($urandom_range(1, 1 + case_n / 10));
+    value = soft_values(error, random_checks(2), 6, 4, 40);
+    for (int i = 0; i < case_m; i++) begin
+      if ($urandom_range(0, 2) == 0) value[i] = value[i][7] ? 8'h80 : 8'h7f;
+    end
+    run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+
+    // Jobs that converge only through a flip: measurement errors of low mu
+    // beside a small data error, until two are found within 200 tries.
+    found = 0;
+    for (int tries = 0; tries < 200 && found < 2; tries++) begin
+      plain_decode();
+      error = random_map($urandom_range(0, 1 + case_n / 16));
+      value = soft_values(error, random_checks($urandom_range(1, 2)), 6, 20, 127);
+      s = soft_apply(value);
+      conv_k = model_conv(s, case_alpha, case_iters);
+      if (conv_k >= 1 && model_flips(s, conv_k) != '0) begin
+        run_job(s, case_alpha, case_iters, -1, 0, -1);
+        found++;
+      end
+    end
+    if (found == 0) fail("no soft job that converges only through a flip");
+
+    // random soft jobs with ASCHED off and on, and the flips after an abort,
+    // a reset and before a hard job
+    for (int r = 0; r < 8; r++) begin
+      plain_decode();
+      if (r % 2 == 1) begin
+        param2.asched = 1'b1;
+        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+      end
+      error = random_map($urandom_range(0, 1 + case_n / 8));
+      value = soft_values(error, random_checks($urandom_range(0, 3)), $urandom_range(0, 30),
+                          $urandom_range(0, 30), $urandom_range(30, 127));
+      s = soft_apply(value);
+      case (r)
+        4: run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+        5: run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
+        default: run_job(s, case_alpha, (r == 6) ? ITER_MAX : case_iters, -1,
+                         $urandom_range(0, 2), -1);
+      endcase
+      if (r >= 4) begin
+        plain_decode();
+        run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1,
+                0, -1);
+      end
+    end
+
+    // soft values with an erasure map and a planted CE
+    plain_decode();
+    param2.erase = 1'b1;
+    param2.erase_llr = '0;
+    erase = random_map($urandom_range(1, 1 + case_n / 8));
+    error = erase & random_map($urandom_range(1, 1 + case_n / 8));
+    value = soft_values(error, random_checks(1), 10, 10, 127);
+    inject($urandom_range(0, 2 * job_len - 1), 1'b0);
+    run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+
+    run_empty_row_cases();
+    plain_decode();
+  endtask
+
   // ONE CASE
   task automatic run_case();
     int random_jobs;
@@ -921,6 +1202,7 @@ module tb_lbo_bp;
 
     run_schedule_cases();
     run_erasure_cases();
+    run_soft_cases();
     plain_decode();
 
     if (case_iter_time < 0) begin
@@ -951,6 +1233,7 @@ module tb_lbo_bp;
     foreach (names[c]) begin
       dir = {cases_dir, "/", names[c]};
       case_name = names[c];
+      case_dir = dir;
       if (cases_dir.len() == 0 || !load_case(dir)) continue;
       $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
                case_alpha, case_iters);
@@ -964,6 +1247,9 @@ module tb_lbo_bp;
     if (jobs_last_iter == 0) fail("no job converged in its last allowed check pass");
     if (jobs_abort == 0) fail("no job was aborted");
     if (jobs_ce == 0 || jobs_ue == 0 || jobs_ue_aborted == 0) fail("memory flag cases missing");
+    if (jobs_soft == 0 || jobs_soft_sched == 0 || jobs_flipped == 0 || jobs_flip_conv == 0)
+      fail("soft cases missing");
+    if (jobs_empty_row == 0) fail("no soft job with a check that has no edge");
     if (jobs_sched == 0 || jobs_erase == 0 || jobs_same == 0)
       fail("schedule or erasure cases missing");
     if (iter_time_l12 < 0) begin
@@ -977,6 +1263,9 @@ module tb_lbo_bp;
              cases_run, jobs, jobs_conv, jobs_last_iter, jobs_done, jobs_abort);
     $display("reset in mid-job %0d, with a CE %0d, stopped by a UE %0d, UE then abort %0d,",
              jobs_reset, jobs_ce, jobs_ue, jobs_ue_aborted);
+    $display("soft %0d (with a schedule %0d, with flips %0d, converged through a flip %0d,",
+             jobs_soft, jobs_soft_sched, jobs_flipped, jobs_flip_conv);
+    $display("with an empty check %0d),", jobs_empty_row);
     $display("with a schedule %0d, with a map %0d, matched to a plain run %0d,", jobs_sched,
              jobs_erase, jobs_same);
     $display("cycles %0d", cycle);
