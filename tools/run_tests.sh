@@ -7,11 +7,12 @@ kind=$1
 list=$2
 jobs=${3:-2}
 root=$(cd "$(dirname "$0")/.." && pwd)
-rtl=${RTL_DIR:-$root/rtl}
+rtl=$(cd "${RTL_DIR:-$root/rtl}" && pwd)
 out=${TEST_OUT:-$root/build/test}
 limit=${TEST_TIMEOUT:-1800}
 known=$root/dv/tests/known_failures.txt
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 # JOB SLOTS
 # Under make -j each test waits for a slot of make's job server, and the script
@@ -41,12 +42,17 @@ run_one() {
     args+=(-F "$root/dv/tb/lbo_tb.f" --top lbo_tb --two-state="random:$seed" --two-state-module lbo_top)
   fi
   local verdict=FAIL
-  if timeout "$limit" poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
+  # The simulator keeps its build files in the folder it runs in, so each
+  # test runs in a scratch folder of its own, removed afterwards.
+  local work=$out/work_${kind}_${build}_${name}_${seed}
+  rm -rf "$work" && mkdir -p "$work"
+  if (cd "$work" && timeout "$limit" poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
       "${args[@]}" "$root/dv/model/lbo_model.c" --seed "$seed" +TEST="$name" \
-      +CASES="$root/dv/tests/cases/$build" +ROOT="$root" >"$log" 2>&1 &&
+      +CASES="$root/dv/tests/cases/$build" +ROOT="$root") >"$log" 2>&1 &&
       grep -q "^TEST $name PASS" "$log"; then
     verdict=PASS
   fi
+  rm -rf "$work"
   if grep -qs "^$kind $build $name $seed " "$known"; then
     [ $verdict = PASS ] && verdict=XPASS || verdict=XFAIL
   fi
