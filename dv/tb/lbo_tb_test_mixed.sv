@@ -580,8 +580,8 @@ class lbo_tb_mixed;
 
     // A few frames carry kind bits that differ from the bank's
     if ($urandom_range(49) == 0) begin
-      f.kind_forced = 1;
       {f.kind_map, f.kind_soft} = f.kind() ^ 2'($urandom_range(1, 3));
+      f.kind_forced = 1;
       kind_faults++;
     end
     f.lag          = $urandom_range(2, 40);
