@@ -176,6 +176,19 @@ BP engine:
   as with a one-cycle read. The engine reads no slot at or above L, so
   o_sched_rd_use is high with every read.
 * Flags of an aborted job are dropped with it, and no read follows a UE act.
+* o_flips comes with o_hd_wr at V_k and carries ``f_(k+1)``. i_mu and SOFT of
+  i_param3 must hold for the whole job like i_prior, because the lanes read
+  them at every check pass start and at every flip. Each lane samples SOFT at
+  i_start, cleared for lanes at or above M, so those lanes never flip.
+* A soft lane starts its state with min1 = mu, min2 = 63 and idx set to slot
+  index 15, which no schedule slot uses, so every data edge takes min1 while
+  the syndrome node holds it. Ties keep the syndrome node, because an edge
+  replaces min1 only when it is strictly lower.
+* The lane takes its flip in the last cycle of the check pass, one cycle after
+  finish, from the min1, min2 and sign that finish has scaled. This keeps the
+  compare with mu off the scaling path. The lane keeps s xor its flip, which
+  is the parity that the next convergence decision needs, so the convergence
+  output has the depth of a hard lane. i_start loads s into it.
 
 OSD engine:
 
