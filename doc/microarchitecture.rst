@@ -176,9 +176,9 @@ BP engine:
   as with a one-cycle read. The engine reads no slot at or above L, so
   o_sched_rd_use is high with every read.
 * Flags of an aborted job are dropped with it, and no read follows a UE act.
-* o_flips comes with o_hd_wr at V_k and carries ``f_(k+1)``. i_mu and SOFT of
-  i_param3 must hold for the whole job like i_prior, because the lanes read
-  them at every check pass start and at every flip. Each lane samples SOFT at
+* o_flips comes with o_hd_wr at V_k and carries ``f_(k+1)``. i_mu must hold
+  for the whole job like i_prior, because the lanes read it at every check
+  pass start and at every flip. Each lane samples SOFT of i_param3 at
   i_start, cleared for lanes at or above M, so those lanes never flip.
 * A soft lane starts its state with min1 = mu, min2 = 63 and idx set to slot
   index 15, which no schedule slot uses, so every data edge takes min1 while
