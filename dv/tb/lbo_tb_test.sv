@@ -1949,7 +1949,7 @@ class lbo_tb_test;
     // Reset values
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
-    expect_reg(REG_VERSION, 32'h0001_0002);
+    expect_reg(REG_VERSION, 32'h0001_0003);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
         REG_CTRL,
@@ -2038,7 +2038,7 @@ class lbo_tb_test;
     expect_reg(REG_MEM_UE_ADDR, 32'h0);
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
-    expect_reg(REG_VERSION, 32'h0001_0002);
+    expect_reg(REG_VERSION, 32'h0001_0003);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);
     expect_reg(REG_ACCEPTED, 32'h0);
