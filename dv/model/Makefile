@@ -26,23 +26,35 @@ $(OUT)/lbo_lfr: lbo_lfr.c $(OUT)/lbo_model_fx.o $(OUT)/lbo_model_dbl.o
 test: $(OUT)/lbo_model_test
 	$(OUT)/lbo_model_test $(CASES)
 
-# LOGICAL FAILURES, FOUR RUNS PER CASE FOLDER
+# LOGICAL FAILURES
 # Each folder gets the flat run at LFR_P and three runs on its erasure samples:
 # the map (suffix _map), the map withheld (_withheld) and the map with the
-# scaling schedule (_schedule). Runs go LFR_JOBS at a time, and the full
-# build's folders sort first, so the longest runs start first. Every run ends
-# before the verdict, and a folder that does not load fails. A run listed as
+# scaling schedule (_schedule). The folders of LFR_SOFT_CASES add a run on
+# their soft readout samples (_soft), which also decodes them against the
+# baseline of one mu for every check, and those of LFR_ORDER_CASES add the
+# flat samples under the exhaustive sweep of order 3 and 4 at lambda 16
+# (_order3, _order4). Runs go LFR_JOBS at a time, and the full build's folders
+# sort first, so the longest runs start first. Every run ends before the
+# verdict, and a folder that does not load fails. A run listed as
 # "lfr BUILD NAME" in KNOWN is a known failure: it is reported as XFAIL and does
 # not fail the target, and a listed run that passes is reported as XPASS.
 KNOWN ?= ../tests/known_failures.txt
 LFR_MODES = flat map withheld schedule
+LFR_SOFT_CASES ?= full/hgp layout/hgp layout/qc64
+LFR_ORDER_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
 
 lfr: $(OUT)/lbo_lfr
 	@rm -rf $(OUT)/lfr && mkdir -p $(OUT)/lfr
-	@for dir in $(CASES)/*/*/; do for mode in $(LFR_MODES); do echo "$$dir $$mode"; done; done | \
-	  xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; \
+	@{ for dir in $(CASES)/*/*/; do for mode in $(LFR_MODES); do echo "$$dir $$mode"; done; done; \
+	  for case in $(LFR_SOFT_CASES); do echo "$(CASES)/$$case/ soft"; done; \
+	  for case in $(LFR_ORDER_CASES); do echo "$(CASES)/$$case/ order3"; echo "$(CASES)/$$case/ order4"; done; } | \
+	  sort | xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; \
 	  run=$$(basename $$(dirname $$dir))_$$(basename $$dir); \
-	  if [ $$mode = flat ]; then args="$(LFR_P) $(LFR_SAMPLES)"; else run=$${run}_$$mode; args=$$mode; fi; \
+	  case $$mode in \
+	    flat) args="$(LFR_P) $(LFR_SAMPLES)";; \
+	    order*) run=$${run}_$$mode; args="order $${mode#order} $(LFR_P) $(LFR_SAMPLES)";; \
+	    *) run=$${run}_$$mode; args=$$mode;; \
+	  esac; \
 	  log=$(OUT)/lfr/$$run.log; \
 	  $(OUT)/lbo_lfr $$dir $$args > $$log 2>&1; echo $$? > $$log.rc' || true
 	@cat $(OUT)/lfr/*.log

@@ -4,8 +4,10 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #define OTHER_ROWS_MAX 1024
+#define EXHAUSTIVE_LAMBDA 16
 
 static lbo_code_t code;
 static uint64_t other[OTHER_ROWS_MAX][LBO_NW];  /* echelon basis of the other sector */
@@ -130,11 +132,18 @@ static int verdict_band(long fail_fixed, long fail_double)
   return below || above;
 }
 
-static int run_flat(const char *dir, double p, long samples, unsigned long long seed)
+/* An order of 0 keeps the case's OSD-CS sweep, and 1 to 4 selects the exhaustive sweep of that
+   order over lambda 16. */
+static int run_flat(const char *dir, double p, long samples, unsigned long long seed, int order)
 {
   static int prior_fixed[LBO_N_LIMIT];
   static double prior_double[LBO_N_LIMIT];
   long quantized = prior_of(p, prior_fixed, prior_double);
+  if (order) {
+    code.osd_e = 1;
+    code.order = order;
+    code.lambda = EXHAUSTIVE_LAMBDA;
+  }
 
   long fail_fixed = 0, fail_double = 0, weight = 0;
   lbo_result_t res;
@@ -156,6 +165,7 @@ static int run_flat(const char *dir, double p, long samples, unsigned long long 
   print_case(dir);
   printf("p %g prior %ld samples %ld seed %llu mean weight %.3f\n", p, quantized, samples, seed,
          (double)weight / (double)samples);
+  if (order) printf("exhaustive sweep of order %d\n", order);
   return verdict_band(fail_fixed, fail_double);
 }
 
@@ -260,28 +270,227 @@ static int run_erasure(const char *dir, int mode)
   return 1;
 }
 
-int main(int argc, char **argv)
+/* SOFT SAMPLES */
+typedef struct {
+  int8_t values[LBO_M_LIMIT];
+  uint64_t err[LBO_NW];
+} soft_sample_t;
+
+static int hex_digit(int c)
+{
+  if (c >= '0' && c <= '9') return c - '0';
+  if (c >= 'a' && c <= 'f') return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F') return c - 'A' + 10;
+  return -1;
+}
+
+/* One sample a line: M bytes of v in hex, then the columns in error in ascending order. */
+static int parse_soft_line(char *line, soft_sample_t *sample)
+{
+  memset(sample, 0, sizeof(*sample));
+  for (int i = 0; i < code.m; i++) {
+    int high = hex_digit(line[2 * i]);
+    int low = high < 0 ? -1 : hex_digit(line[2 * i + 1]);
+    if (low < 0) return 1;
+    sample->values[i] = (int8_t)(uint8_t)(high << 4 | low);
+  }
+  char *rest = line + 2 * code.m;
+  int last = -1;
+  while (*rest) {
+    if (*rest != ' ') return 1;
+    char *end;
+    long column = strtol(rest + 1, &end, 10);
+    if (end == rest + 1 || column <= last || column >= code.n) return 1;
+    sample->err[column >> 6] |= (uint64_t)1 << (column & 63);
+    last = (int)column;
+    rest = end;
+  }
+  return 0;
+}
+
+static soft_sample_t *read_soft(const char *dir, double *p, double *sigma,
+                                unsigned long long *seed, long *samples)
+{
+  static char line[8192];
+  char path[4200];
+  FILE *f = open_case_file(dir, "soft.txt", path, sizeof(path));
+  if (!f) return NULL;
+  int got = 0;
+  while (!got && fgets(line, sizeof(line), f))
+    if (line[0] != '#' && line[strspn(line, " \t")] != '\n')
+      got = sscanf(line, "%lf %lf %llu %ld", p, sigma, seed, samples) == 4;
+  if (!got || !(*p > 0 && *p < 0.5) || !(*sigma > 0) || *samples < 1) {
+    fprintf(stderr, "lbo_lfr: bad parameter line in %s\n", path);
+    fclose(f);
+    return NULL;
+  }
+
+  soft_sample_t *set = malloc(sizeof(soft_sample_t) * (size_t)*samples);
+  long count = 0;
+  int bad = !set;
+  while (!bad && fgets(line, sizeof(line), f)) {
+    size_t len = strcspn(line, "\r\n");
+    if (line[0] == '#') continue;
+    line[len] = 0;
+    bad = count >= *samples || len < 2 * (size_t)code.m || parse_soft_line(line, &set[count]);
+    count++;
+  }
+  fclose(f);
+  if (bad || count != *samples) {
+    fprintf(stderr, "lbo_lfr: %s: sample %ld is bad or the file does not hold %ld samples\n",
+            path, count, *samples);
+    free(set);
+    return NULL;
+  }
+  return set;
+}
+
+/* A soft decode fails on flips that differ from the measurement errors (returns 2) and on a
+   residual that leaves a syndrome or is a nontrivial logical (returns 1). */
+static int soft_failure(const uint64_t *err, const uint64_t *wrong, const lbo_result_t *res)
+{
+  for (int w = 0; w < LBO_MW; w++)
+    if (res->flips[w] != wrong[w]) return 2;
+  return logical_failure(err, res->cor);
+}
+
+static int run_soft(const char *dir)
+{
+  static int prior_fixed[LBO_N_LIMIT], mu[LBO_M_LIMIT], mu_base[LBO_M_LIMIT];
+  static double prior_double[LBO_N_LIMIT], mu_double[LBO_M_LIMIT];
+  double p, sigma;
+  unsigned long long seed;
+  long samples;
+  soft_sample_t *set = read_soft(dir, &p, &sigma, &seed, &samples);
+  if (!set) return 2;
+  long quantized = prior_of(p, prior_fixed, prior_double);
+  code.soft = 1;
+
+  /* Baseline mu from the measurement-error rate of the whole set */
+  long wrong_count = 0, saturated = 0, weight = 0;
+  for (long s = 0; s < samples; s++) {
+    uint64_t truth[LBO_MW], syn[LBO_MW];
+    syndrome_of(set[s].err, truth);
+    lbo_soft_split(code.m, set[s].values, syn, mu);
+    for (int i = 0; i < code.m; i++) {
+      wrong_count += (int)((syn[i >> 6] ^ truth[i >> 6]) >> (i & 63) & 1);
+      saturated += mu[i] == 63;
+    }
+    for (int w = 0; w < LBO_NW; w++) weight += __builtin_popcountll(set[s].err[w]);
+  }
+  double checks = (double)samples * code.m;
+  double rate = (double)wrong_count / checks;
+  long base = rate > 0 ? lround(4 * log((1 - rate) / rate)) : 63;
+  if (base > 63) base = 63;
+  if (base < 0) base = 0;
+  for (int i = 0; i < code.m; i++) mu_base[i] = (int)base;
+
+  long fail_fixed = 0, fail_double = 0, fail_base = 0, flips_wrong = 0;
+  double diff_sum = 0, diff_square = 0;
+  lbo_result_t res;
+  for (long s = 0; s < samples; s++) {
+    uint64_t truth[LBO_MW], syn[LBO_MW], wrong[LBO_MW];
+    syndrome_of(set[s].err, truth);
+    lbo_soft_split(code.m, set[s].values, syn, mu);
+    for (int w = 0; w < LBO_MW; w++) wrong[w] = syn[w] ^ truth[w];
+    /* The double build takes the LLR that the readout byte stands for, without the limit of
+       63 that the fixed-point reliability has. */
+    for (int i = 0; i < code.m; i++) mu_double[i] = abs(set[s].values[i]) / 4.0;
+
+    lbo_fx_decode_soft(&code, prior_fixed, syn, mu, &res);
+    int kind = soft_failure(set[s].err, wrong, &res);
+    fail_fixed += kind != 0;
+    flips_wrong += kind == 2;
+    lbo_dbl_decode_soft(&code, prior_double, syn, mu_double, &res);
+    fail_double += soft_failure(set[s].err, wrong, &res) != 0;
+    lbo_fx_decode_soft(&code, prior_fixed, syn, mu_base, &res);
+    int failed_base = soft_failure(set[s].err, wrong, &res) != 0;
+    fail_base += failed_base;
+
+    double diff = failed_base - (kind != 0);
+    diff_sum += diff;
+    diff_square += diff * diff;
+  }
+  free(set);
+
+  print_case(dir);
+  printf("soft samples p %g sigma %g prior %ld samples %ld seed %llu mean weight %.3f\n", p, sigma,
+         quantized, samples, seed, (double)weight / (double)samples);
+  printf("measurement errors %.5f of checks (%.3f a sample), mu = 63 on %.4f of checks\n", rate,
+         (double)wrong_count / (double)samples, (double)saturated / checks);
+  printf("fixed failures with flips that differ from the measurement errors %ld of %ld\n",
+         flips_wrong, fail_fixed);
+  int failed = verdict_band(fail_fixed, fail_double);
+
+  /* Paired difference, baseline failure minus soft failure, summed over the samples */
+  double variance = 0;
+  if (samples > 1) variance = (diff_square - diff_sum * diff_sum / samples) / (samples - 1);
+  double deviation = sqrt(variance * samples);
+  printf("baseline mu %ld: failures soft %ld baseline %ld difference %ld standard deviation %.1f "
+         "(%.1f deviations)\n",
+         base, fail_fixed, fail_base, fail_base - fail_fixed, deviation,
+         deviation > 0 ? (fail_base - fail_fixed) / deviation : 0.0);
+  if (rate > 0 && fail_base - fail_fixed > 3 * deviation) {
+    printf("PASS soft below baseline by more than three deviations\n");
+  } else {
+    printf("FAIL soft not below baseline by more than three deviations\n");
+    failed = 1;
+  }
+  return failed;
+}
+
+static double elapsed(const struct timespec *start)
+{
+  struct timespec now;
+  clock_gettime(CLOCK_MONOTONIC, &now);
+  return (double)(now.tv_sec - start->tv_sec) + 1e-9 * (double)(now.tv_nsec - start->tv_nsec);
+}
+
+static int run(int argc, char **argv)
 {
   static const char *const modes[] = {"map", "withheld", "schedule"};
-  if (argc < 3) {
-    fprintf(stderr, "usage: lbo_lfr CASE_DIR P [SAMPLES [SEED]]\n"
-                    "       lbo_lfr CASE_DIR map|withheld|schedule\n");
-    return 2;
-  }
   const char *dir = argv[1];
   for (int mode = 0; mode < 3; mode++)
     if (!strcmp(argv[2], modes[mode])) {
       if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
       return run_erasure(dir, mode);
     }
+  if (!strcmp(argv[2], "soft")) {
+    if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
+    return run_soft(dir);
+  }
 
-  double p = atof(argv[2]);
-  long samples = argc > 3 ? atol(argv[3]) : 20000;
-  unsigned long long seed = argc > 4 ? strtoull(argv[4], NULL, 0) : 1;
+  int order = 0, first = 2;
+  if (!strcmp(argv[2], "order")) {
+    order = argc > 3 ? atoi(argv[3]) : 0;
+    first = 4;
+    if (order < 1 || order > 4 || argc <= first) {
+      fprintf(stderr, "lbo_lfr: the order runs need W from 1 to 4 and P\n");
+      return 2;
+    }
+  }
+  double p = atof(argv[first]);
+  long samples = argc > first + 1 ? atol(argv[first + 1]) : 20000;
+  unsigned long long seed = argc > first + 2 ? strtoull(argv[first + 2], NULL, 0) : 1;
   if (!(p > 0 && p < 0.5) || samples < 1) {
     fprintf(stderr, "lbo_lfr: P must lie in (0, 0.5) and SAMPLES be positive\n");
     return 2;
   }
   if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
-  return run_flat(dir, p, samples, seed);
+  return run_flat(dir, p, samples, seed, order);
+}
+
+int main(int argc, char **argv)
+{
+  if (argc < 3) {
+    fprintf(stderr, "usage: lbo_lfr CASE_DIR P [SAMPLES [SEED]]\n"
+                    "       lbo_lfr CASE_DIR order W P [SAMPLES [SEED]]\n"
+                    "       lbo_lfr CASE_DIR map|withheld|schedule|soft\n");
+    return 2;
+  }
+  struct timespec start;
+  clock_gettime(CLOCK_MONOTONIC, &start);
+  int failed = run(argc, argv);
+  printf("run time %.1f s\n", elapsed(&start));
+  return failed;
 }
