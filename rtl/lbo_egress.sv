@@ -469,11 +469,14 @@ module lbo_egress
 
   // CHECK QUEUE
   // One release at most waits while a check runs: a third job needs a free
-  // slot, and a slot frees only when its check ends.
+  // slot, and a slot frees only when its check ends. The queue keeps the
+  // job's bank and N, so the first read's use mask needs no record select.
   logic                  queue_valid_r;
   logic                  queue_valid_nxt;
   logic [SLOT_IDX_W-1:0] queue_slot_r;
   logic [SLOT_IDX_W-1:0] queue_slot_nxt;
+  logic                  queue_bank_r;
+  logic [    NCNT_W-1:0] queue_n_r;
   logic                  check_start;
   logic                  send_done;
 
@@ -498,11 +501,21 @@ module lbo_egress
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (send_done) begin
+      queue_bank_r <= i_rec[cor_slot_r].bank;
+      queue_n_r    <= i_bank_param[i_rec[cor_slot_r].bank].n;
+    end
+  end
+
   // CHECK SEQUENCE
   logic                         check_active_r;
   logic                         check_active_nxt;
   logic      [  SLOT_IDX_W-1:0] check_slot_r;
   logic      [  SLOT_IDX_W-1:0] check_slot;
+  logic                         check_bank_r;
+  logic                         check_bank;
+  logic      [      NCNT_W-1:0] check_n_r;
   logic      [ CHECK_CNT_W-1:0] check_cnt_r;
   logic      [ CHECK_CNT_W-1:0] check_cnt_nxt;
   logic      [ CHECK_CNT_W-1:0] check_words_r;
@@ -522,12 +535,13 @@ module lbo_egress
   assign check_start = !check_active_r && queue_valid_r;
   assign check_slot  = check_start ? queue_slot_r : check_slot_r;
   assign check_rec   = i_rec[check_slot];
+  assign check_bank  = check_start ? queue_bank_r : check_bank_r;
+  assign check_n     = check_start ? queue_n_r : check_n_r;
 
   always_comb begin
     logic [MCNT_W-1:0] m;
-    check_n     = i_bank_param[check_rec.bank].n;
     check_words = CHECK_CNT_W'(word_count(check_n));
-    m           = i_bank_param[check_rec.bank].m;
+    m           = i_bank_param[check_bank].m;
     for (int r = 0; r < M_MAX; r++) check_rows[r] = (MCNT_W'(r) < m);
   end
 
@@ -565,11 +579,15 @@ module lbo_egress
   end
 
   always_ff @(posedge i_clk) begin
-    if (check_start) check_rows_r <= check_rows;
+    if (check_start) begin
+      check_rows_r <= check_rows;
+      check_bank_r <= queue_bank_r;
+      check_n_r    <= queue_n_r;
+    end
   end
 
   assign o_adj_rd_en   = check_issue;
-  assign o_adj_rd_bank = check_rec.bank;
+  assign o_adj_rd_bank = check_bank;
   assign o_adj_rd_addr = check_word;
 
   always_comb begin
