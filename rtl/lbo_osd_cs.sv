@@ -610,7 +610,7 @@ module lbo_osd_cs
   else $error("memory event in an exhaustive sweep");
   a_empty_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    i_start && i_osd_e && (i_order == '0 || lambda_eff == '0) |->
+    i_start && !i_abort && i_osd_e && (i_order == '0 || lambda_eff == '0) |->
         ##CS_LAT o_best_wr && o_best_complete && o_done && o_best_scored == SCORED_W'(1)
         && o_best_flip_valid == '0 ##1 !o_busy)
   else $error("empty sweep did not end with OSD-0 at the first merge");
@@ -624,7 +624,7 @@ module lbo_osd_cs
   else $error("more candidates scored than the sweep holds");
   a_merge_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    i_start |-> ##CS_LAT o_best_wr || o_done)
+    i_start && !i_abort |-> ##CS_LAT o_best_wr || o_done)
   else $error("first merge off its cycle");
 `endif
 
