@@ -513,7 +513,25 @@ module lbo_osd_cs
     end
   end
 
+  // IMPROVEMENT FLAG
+  // Each pair winner is compared with the best cost and with the cost merging
+  // in this cycle, which becomes the best if it improves, so the merge takes
+  // its improvement from a flop. This keeps the cost compare off the wide
+  // fan-out to the best-candidate outputs.
+  logic [HALF-1:0] below_best;
+  logic [HALF-1:0] below_merging;
+  logic            best_moves;
+  logic            win_below_r;
+
+  always_comb begin
+    for (int h = 0; h < HALF; h++) begin
+      below_best[h]    = pair_cost_r[h] < best_cost_r;
+      below_merging[h] = pair_cost_r[h] < win_cost_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
+    win_below_r      <= best_moves ? below_merging[winner] : below_best[winner];
     win_cost_r       <= pair_cost_r[winner];
     win_flip_valid_r <= pair_tag_r[winner].flip_valid;
     win_flip_col_r   <= pair_cols[winner];
@@ -533,7 +551,8 @@ module lbo_osd_cs
 
   assign merge             = win_valid_r && run_r && !i_abort;
   assign stop              = merge && win_flag_r.ue.valid;
-  assign improve           = win_valid_r && win_ok_r && (win_cost_r < best_cost_r);
+  assign improve           = win_valid_r && win_ok_r && win_below_r;
+  assign best_moves        = o_best_wr && improve;
   assign o_best_wr         = merge && !win_flag_r.ue.valid;
   assign o_best_complete   = o_best_wr && win_last_r;
   assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
@@ -598,6 +617,11 @@ module lbo_osd_cs
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
   else $error("sweep ended twice");
+
+  a_improve_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    win_valid_r && win_ok_r |-> win_below_r == (win_cost_r < best_cost_r))
+  else $error("improvement flag differs from the cost compare");
 
   // Exhaustive sweep
   localparam int SCORED_MAX = 2517;  // 1 + C(16,1) + .. + C(16,4)
