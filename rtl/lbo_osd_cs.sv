@@ -150,8 +150,15 @@ module lbo_osd_cs
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n) begin
+      exhaustive_r <= 1'b0;
+    end else if (i_start) begin
       exhaustive_r <= i_osd_e;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
       nonpivots_r  <= i_nonpivots;
       lambda_eff_r <= lambda_eff;
       sol0_r       <= i_sol0;
@@ -584,6 +591,12 @@ module lbo_osd_cs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    a_ref_fits :
+    assert (COL_W <= REF_W)
+    else $error("a column index does not fit the %0d-bit lane reference", REF_W);
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
   else $error("sweep started while busy");
