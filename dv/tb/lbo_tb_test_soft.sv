@@ -194,7 +194,8 @@
   endfunction
 
   // CASE WITH EMPTY CHECKS AND COLUMNS, BUILT FOR THE TEST
-  // The folder for the reference model goes under +WORK, /tmp by default.
+  // The folder for the reference model goes under +WORK, by default the folder the
+  // simulator runs in.
   task padded_case(string case_name, int new_n, int new_m, output lbo_tb_case c);
     string err;
     string work;
@@ -202,7 +203,7 @@
     err = c.load({cases_dir, "/", case_name});
     if (err == "") begin
       c.pad(new_n, new_m, 20);
-      if (!$value$plusargs("WORK=%s", work)) work = "/tmp";
+      if (!$value$plusargs("WORK=%s", work)) work = ".";
       err = c.write_files($sformatf("%s/lbo_tb_%s_%0dx%0d_%08h", work, case_name, new_n, new_m,
                                     $urandom()));
     end
