@@ -90,7 +90,10 @@ the decision beat, so the stage that sees the time base only compares.
   the rejection time stamp are taken here.
 * A: the busy check, a discontinuity flush in A (i_time_step, reason 6) and the
   collision. The outcome and o_adm_* come from the stage-two flops through
-  this logic alone.
+  this logic alone. The end of every decided frame's packet is loaded into a
+  candidate in A, and the collision reference takes it in A + 1 when the frame
+  was admitted, so the outcome drives no wide load enable. Stage one compares
+  with the candidate in A + 1.
 
 The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT and ERASE
 bits are flops that follow the bank parameters a cycle behind, so no length
@@ -176,10 +179,11 @@ BP engine:
   as with a one-cycle read. The engine reads no slot at or above L, so
   o_sched_rd_use is high with every read.
 * Flags of an aborted job are dropped with it, and no read follows a UE act.
-* o_flips comes with o_hd_wr at V_k and carries ``f_(k+1)``. i_mu must hold
-  for the whole job like i_prior, because the lanes read it at every check
-  pass start and at every flip. Each lane samples SOFT of i_param3 at
-  i_start, cleared for lanes at or above M, so those lanes never flip.
+* o_flips comes with o_hd_wr at V_k and carries ``f_(k+1)``. i_mu and SOFT
+  of i_param3 must hold for the whole job like i_prior, because the lanes
+  read them at every check pass start and at every flip. A lane at or above M
+  has no edge and s = 0, so its sign stays positive and it never flips,
+  whatever its mu.
 * A soft lane starts its state with min1 = mu, min2 = 63 and idx set to slot
   index 15, which no schedule slot uses, so every data edge takes min1 while
   the syndrome node holds it. Ties keep the syndrome node, because an edge
@@ -188,7 +192,11 @@ BP engine:
   finish, from the min1, min2 and sign that finish has scaled. This keeps the
   compare with mu off the scaling path. The lane keeps s xor its flip, which
   is the parity that the next convergence decision needs, so the convergence
-  output has the depth of a hard lane. i_start loads s into it.
+  output has the depth of a hard lane.
+* The lanes begin the state of check pass 0 in S + 1 and of every later pass
+  in its first cycle. The begin of pass 0 also loads s as the parity to meet,
+  which clears the flip. i_start so drives only the lanes' syndrome
+  registers, and the wide begin net comes from the router's registers.
 
 OSD engine:
 
