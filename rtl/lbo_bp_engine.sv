@@ -167,7 +167,7 @@ module lbo_bp_engine
         .i_rst_n      (i_rst_n),
         .i_start      (i_start),
         .i_syndrome   (i_syndrome[l] && (l < int'(i_param.m))),
-        .i_soft       (param3.soft_syn && (l < int'(i_param.m))),
+        .i_soft       (param3.soft_syn),
         .i_mu         (i_mu[l]),
         .i_begin      (begin_pass),
         .i_first      (first),
@@ -261,11 +261,13 @@ module lbo_bp_engine
   // hard decision write will carry.
   logic [M_MAX-1:0][MU_W-1:0] start_mu;
   logic start_soft;
+  logic [MCNT_W-1:0] start_m;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       start_mu   <= i_mu;
       start_soft <= param3.soft_syn;
+      start_m    <= i_param.m;
     end
   end
 
@@ -275,6 +277,13 @@ module lbo_bp_engine
         (flip_load && !o_conv && !o_done && !o_mem_flag.ue.valid && !i_abort) |->
         (i_mu == start_mu) && (param3.soft_syn == start_soft))
   else $error("mu or SOFT of a job changed while the lanes use them");
+  // A lane at or above M has no edge and s = 0, so its sign never allows a flip.
+  a_flips_in_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> (o_flips >> start_m) == '0)
+  else $error("flip of a check at or above M");
+  a_flips_hard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr && !start_soft |-> o_flips == '0)
+  else $error("flip in a hard job");
   a_done_post_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !$isunknown(o_post))
   else $error("BP posteriors unknown at done");

@@ -318,7 +318,10 @@ module lbo_bp_router
   assign o_update = (o_direct || (issue_r[AT_UPDATE] && !issue_direct_r[AT_UPDATE])) &&
       (phase_r == PH_CHECK);
   assign o_update_slot = o_direct ? issue_slot_r[AT_DIRECT] : issue_slot_r[AT_UPDATE];
-  assign o_begin = i_start || ((phase_r == PH_CHECK) && (cyc_r == '0));
+  // Check pass 0 begins the lane state in S + 1, its first cycle after the
+  // start, which keeps i_start off the wide begin net. No row reaches the
+  // lanes before S + AT_DIRECT.
+  assign o_begin = (phase_r == PH_CHECK) && (cyc_r == ((iter_r == '0) ? CYC_W'(1) : '0));
   assign o_first = (iter_r == '0);
   assign o_finish = (phase_r == PH_CHECK) && (cyc_r == cp_decide);
   assign o_flip_load = (phase_r == PH_CHECK) && (cyc_r == cp_last);
@@ -338,6 +341,7 @@ module lbo_bp_router
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (AT_UPDATE + 1 > CP_FILL || AT_DIRECT + 2 > CP_FILL || AT_ADD + 1 > VP_FILL ||
+      AT_DIRECT < 2 ||
       READ_LAT + 2 > CP_FILL || READ_LAT < 2) begin : g_bad_fill
     $error("lbo_bp_router: the pass pipeline does not fit the pass length");
   end

@@ -53,7 +53,6 @@ module lbo_cnp
   logic [SCHED_SLOTS-1:0] sign_r;
   logic parity_r;
   logic syn_r;
-  logic soft_r;
   logic target_r;  // s xor the flip of the iteration that the next check pass decides
 
   // PREVIOUS PASS STATE
@@ -84,7 +83,6 @@ module lbo_cnp
   logic q_valid_now;
   logic q_hd_now;
   logic [MAG_W-1:0] q_mag;
-  logic soft_now;
   logic [MAG_W-1:0] syn_mag;
   logic flip_nxt;
   logic parity_toggle;
@@ -139,9 +137,9 @@ module lbo_cnp
     sign_nxt = sign_r;
     parity_nxt = parity_r;
     if (i_begin) begin
-      min1_nxt = soft_now ? MAG_W'(i_mu) : MAG_W'(MSG_MAX);
+      min1_nxt = i_soft ? MAG_W'(i_mu) : MAG_W'(MSG_MAX);
       min2_nxt = MAG_W'(MSG_MAX);
-      idx_nxt = soft_now ? SYN_SLOT : '0;
+      idx_nxt = i_soft ? SYN_SLOT : '0;
       sgn_nxt = 1'b0;
       sign_nxt = '0;
       parity_nxt = 1'b0;
@@ -171,8 +169,7 @@ module lbo_cnp
     sign_r <= sign_nxt;
     parity_r <= parity_nxt;
     if (i_start) begin
-      syn_r  <= i_syndrome;
-      soft_r <= i_soft;
+      syn_r <= i_syndrome;
     end
     if (i_begin) begin
       old_min1_r <= min1_r;
@@ -187,13 +184,12 @@ module lbo_cnp
   // The flip is taken from the state that finish has scaled, a cycle after
   // finish, to keep the compare off the scaling path. It is kept xor s, so the
   // convergence output has the depth of a hard lane.
-  assign soft_now = i_start ? i_soft : soft_r;
   assign syn_mag  = (idx_r == SYN_SLOT) ? min2_r : min1_r;
-  assign flip_nxt = soft_r && sgn_r && (syn_mag > MAG_W'(i_mu));
+  assign flip_nxt = i_soft && sgn_r && (syn_mag > MAG_W'(i_mu));
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      target_r <= i_syndrome;
+    if (i_begin && i_first) begin
+      target_r <= syn_r;
     end else if (i_flip_load) begin
       target_r <= syn_r ^ flip_nxt;
     end
@@ -240,24 +236,24 @@ module lbo_cnp
   else $error("lane flip taken while the state changes");
   a_flip_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_load |-> !$isunknown(
-      {soft_r, flip_nxt}
+      {i_soft, flip_nxt}
   ))
   else $error("lane flip unknown");
   a_flip_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !o_flip)
-  else $error("lane flip not cleared at start");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_begin && i_first) |=> !o_flip)
+  else $error("lane flip not cleared at the first check pass");
   a_flip_hard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flip_load && !soft_r) |=> !o_flip)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flip_load && !i_soft) |=> !o_flip)
   else $error("flip on a hard lane");
   a_soft_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_begin && soft_now) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
+    (i_begin && i_soft) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
       i_mu
   ))) && (min2_r == MAG_W'(MSG_MAX)))
   else $error("soft lane state does not start at the syndrome node");
   a_syn_slot_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_update || i_finish || i_flip_load) && (idx_r == SYN_SLOT) |-> soft_r)
+    (i_update || i_finish) && (idx_r == SYN_SLOT) |-> i_soft)
   else $error("syndrome node holds min1 in a hard lane");
 `endif
 

@@ -25,8 +25,10 @@ module tb_lbo_bp;
   bank_param2_t param2;
   alpha_sched_t alpha_sched;
   logic [N_MAX-1:0] erase;
-  logic [M_MAX-1:0][MU_W-1:0] mu;
+  logic [M_MAX-1:0][MU_W-1:0] mu;  // of the next job
   bank_param3_t param3;
+  logic [M_MAX-1:0][MU_W-1:0] mu_in;
+  bank_param3_t param3_in;
   logic sched_rd_en;
   logic [SLOT_W-1:0] sched_rd_addr;
   logic sched_rd_use;
@@ -119,8 +121,8 @@ module tb_lbo_bp;
       .i_param2       (param2),
       .i_alpha_sched  (alpha_sched),
       .i_erase        (erase),
-      .i_mu           (mu),
-      .i_param3       (param3),
+      .i_mu           (mu_in),
+      .i_param3       (param3_in),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -484,6 +486,8 @@ module tb_lbo_bp;
     if (busy !== 1'b0) fail("engine busy in the start cycle");
     start = 1'b1;
     tag = job_tag;
+    mu_in = mu;
+    param3_in = param3;
     syndrome = s;
     param.n = NCNT_W'(case_n);
     param.m = MCNT_W'(case_m);
@@ -1223,6 +1227,8 @@ module tb_lbo_bp;
     scramble_inputs();
     param.lambda = '0;
     plain_decode();
+    mu_in = mu;
+    param3_in = param3;
     lbo_model_init(N_MAX, M_MAX);
     if (!$value$plusargs("CASES=%s", cases_dir)) begin
       fail("no +CASES folder given");
