@@ -550,14 +550,19 @@ module lbo_tb_cover
   c_soft_flips_bp : cover property (@(posedge clk) soft_flips_bp);
   c_soft_flips_osd : cover property (@(posedge clk) soft_flips_osd);
 
-  // Bank kind b and frame kind f, each {map, soft}
-  for (genvar b = 0; b < 4; b++) begin : g_bank_kind
-    for (genvar f = 0; f < 4; f++) begin : g_frame_kind
-      if (b != f) begin : g_mismatch
-        c_kind_refused : cover property (@(posedge clk) kind_refused[b][f]);
-      end
-    end
-  end
+  // Bank kind against frame kind, with the kinds {map, soft}
+  c_kind_plain_bank_soft_frame : cover property (@(posedge clk) kind_refused[0][1]);
+  c_kind_plain_bank_map_frame : cover property (@(posedge clk) kind_refused[0][2]);
+  c_kind_plain_bank_soft_map_frame : cover property (@(posedge clk) kind_refused[0][3]);
+  c_kind_soft_bank_plain_frame : cover property (@(posedge clk) kind_refused[1][0]);
+  c_kind_soft_bank_map_frame : cover property (@(posedge clk) kind_refused[1][2]);
+  c_kind_soft_bank_soft_map_frame : cover property (@(posedge clk) kind_refused[1][3]);
+  c_kind_map_bank_plain_frame : cover property (@(posedge clk) kind_refused[2][0]);
+  c_kind_map_bank_soft_frame : cover property (@(posedge clk) kind_refused[2][1]);
+  c_kind_map_bank_soft_map_frame : cover property (@(posedge clk) kind_refused[2][3]);
+  c_kind_soft_map_bank_plain_frame : cover property (@(posedge clk) kind_refused[3][0]);
+  c_kind_soft_map_bank_soft_frame : cover property (@(posedge clk) kind_refused[3][1]);
+  c_kind_soft_map_bank_map_frame : cover property (@(posedge clk) kind_refused[3][2]);
 
   c_osde_order0 : cover property (@(posedge clk) osde_order[0]);
   c_osde_order1 : cover property (@(posedge clk) osde_order[1]);

@@ -123,16 +123,31 @@ module lbo_tb_cover_mixed
   end
 
   // COVER POINTS
-  for (genvar k = 0; k < MIX_KINDS; k++) begin : g_kind
-    for (genvar p = 0; p < MIX_PHASES; p++) begin : g_phase
-      c_landed :
-      cover property (@(posedge clk) landed[k][p]);
-    end
-    for (genvar j = 0; j < MIX_JOB_KINDS; j++) begin : g_job_kind
-      c_landed_on_kind :
-      cover property (@(posedge clk) landed_on_kind[k][j]);
-    end
-  end
+  // One named point per bin, because the coverage tool merges the points of a generate loop
+  // into one.
+`define LBO_LANDINGS(name, kind) \
+  c_``name``_wait : cover property (@(posedge clk) landed[kind][MIX_PH_WAIT]); \
+  c_``name``_bp : cover property (@(posedge clk) landed[kind][MIX_PH_BP]); \
+  c_``name``_elim : cover property (@(posedge clk) landed[kind][MIX_PH_ELIM]); \
+  c_``name``_sweep : cover property (@(posedge clk) landed[kind][MIX_PH_SWEEP]); \
+  c_``name``_cutoff : cover property (@(posedge clk) landed[kind][MIX_PH_CUTOFF]); \
+  c_``name``_release : cover property (@(posedge clk) landed[kind][MIX_PH_RELEASE]); \
+  c_``name``_packet : cover property (@(posedge clk) landed[kind][MIX_PH_PACKET]); \
+  c_``name``_check : cover property (@(posedge clk) landed[kind][MIX_PH_CHECK]); \
+  c_``name``_done : cover property (@(posedge clk) landed[kind][MIX_PH_DONE]); \
+  c_``name``_on_erase : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_ERASE]); \
+  c_``name``_on_asched : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_ASCHED]); \
+  c_``name``_on_soft : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_SOFT]); \
+  c_``name``_on_osde : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_OSDE]);
+
+  `LBO_LANDINGS(step_forward, MIX_STEP_FORWARD)
+  `LBO_LANDINGS(step_back, MIX_STEP_BACK)
+  `LBO_LANDINGS(flush, MIX_FLUSH)
+  `LBO_LANDINGS(switch, MIX_SWITCH)
+  `LBO_LANDINGS(tready, MIX_TREADY)
+  `LBO_LANDINGS(reset, MIX_RESET)
+  `LBO_LANDINGS(inject, MIX_INJECT)
+`undef LBO_LANDINGS
 
 endmodule
 
