@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point coverage of the RTL in Verilator.
-# usage: coverage.sh [JOBS], with BUILD (default small), COV_OUT and TEST_TIMEOUT as overrides.
+# usage: coverage.sh [JOBS], with BUILD (default small), COV_OUT, TEST_TIMEOUT and
+# MIXED_SEEDS (extra seeds of the mixed test, default 40) as overrides.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${1:-2}
 build=${BUILD:-small}
 out=${COV_OUT:-$root/build/coverage}
 limit=${TEST_TIMEOUT:-600}
+mixed_seeds=${MIXED_SEEDS:-40}
 waivers=$root/dv/tests/coverage_waivers.txt
 known=$root/dv/tests/known_failures.txt
 line_target=90
@@ -119,7 +121,9 @@ for name in top $units; do
 done
 
 # The runs of every built testbench go into one queue, in list order, and the
-# summary keeps that order.
+# summary keeps that order. Extra seeds of the mixed test, above the listed
+# ones, follow the lists, because one seed lands on a fraction of the mixed
+# test's bins.
 {
   case " ${built[*]} " in
     *" top "*) tests_of "$root/dv/tests/tests.txt" | awk '{ print "top", $1, $2, "lbo_tb", "top" }' ;;
@@ -129,6 +133,13 @@ done
       *" $test "*) echo "$test $test $seed tb_lbo_$test unit" ;;
     esac
   done
+  case " ${built[*]} " in
+    *" top "*)
+      first=$(tests_of "$root/dv/tests/tests.txt" | awk '$1 == "mixed" && $2 > m { m = $2 } END { print m + 1 }')
+      for ((seed = first; seed < first + mixed_seeds; seed++)); do
+        echo "top mixed $seed lbo_tb top"
+      done ;;
+  esac
 } | nl -ba -w1 -s' ' >"$out/runs.txt"
 run_numbered() {
   local number=$1
@@ -177,8 +188,10 @@ def line_set(text):
     return lines
 
 
-# Waivers: path | first[-last] or * | text on the first line | reason
+# Waivers: path | first[-last] or * | text on the first line | reason. A waiver
+# of a cover point names the cover file, the word point and the point's name.
 waivers = []
+point_waivers = {}
 for number, raw in enumerate(open(waiver_path), 1):
     text = raw.strip()
     if not text or text.startswith("#"):
@@ -188,6 +201,9 @@ for number, raw in enumerate(open(waiver_path), 1):
         failures.append(f"waiver line {number} is not path | lines | text | reason")
         continue
     path, span, anchor, reason = fields
+    if span == "point":
+        point_waivers[(os.path.basename(path), anchor)] = number
+        continue
     source = os.path.join(root, path)
     if not os.path.isfile(source):
         failures.append(f"waiver line {number}: no file {path}")
@@ -211,7 +227,8 @@ for number, raw in enumerate(open(waiver_path), 1):
 # an if, a ternary or a case item is one branch.
 hits = collections.defaultdict(lambda: collections.defaultdict(int))
 arms = collections.defaultdict(lambda: collections.defaultdict(int))
-cover = collections.defaultdict(int)
+cover_files = ("lbo_tb_cover.sv", "lbo_tb_cover_mixed.sv")
+cover = {name: collections.defaultdict(int) for name in cover_files}
 for raw in open(merged, errors="replace"):
     if not raw.startswith("C '"):
         continue
@@ -220,8 +237,8 @@ for raw in open(merged, errors="replace"):
     page = fields.get("page", "").split("/")[0]
     path = fields.get("f", "")
     if page in ("v_covergroup", "v_user"):
-        if path.endswith("lbo_tb_cover.sv"):
-            cover[fields.get("h", "?")] += int(count)
+        if os.path.basename(path) in cover:
+            cover[os.path.basename(path)][fields.get("h", "?")] += int(count)
         continue
     if not path.startswith(rtl) or page not in ("v_line", "v_branch"):
         continue
@@ -274,20 +291,33 @@ for path, _, lines, branches in rows:
     if lines or branches:
         print(f"  {path}: lines {','.join(map(str, lines)) or '-'}; "
               f"branches on lines {','.join(map(str, sorted(set(branches)))) or '-'}")
-print()
-print("Cover points")
-for name in sorted(cover):
-    print(f"  {'HIT  ' if cover[name] else 'UNHIT'} {name} {cover[name]}")
+unhit = []
+for file in cover_files:
+    print()
+    print(f"Cover points of {file}")
+    for name in sorted(cover[file]):
+        waiver = point_waivers.pop((file, name), None)
+        if cover[file][name]:
+            state = "HIT   "
+            if waiver:
+                failures.append(f"waiver line {waiver}: cover point {name} is hit")
+        elif waiver:
+            state = "WAIVED"
+        else:
+            state = "UNHIT "
+            unhit.append(name)
+        print(f"  {state} {name} {cover[file][name]}")
+    if not cover[file]:
+        failures.append(f"no cover points of {file} were found")
+for (file, name), number in point_waivers.items():
+    failures.append(f"waiver line {number}: no cover point {name} in {file}")
 
 if not rows or lf == 0 or bf == 0:
     failures.append("no RTL line or branch points were found")
-if not cover:
-    failures.append("no cover points of lbo_tb_cover.sv were found")
 if pct(lh, lf) < float(line_target):
     failures.append(f"line coverage {pct(lh, lf):.1f}% is below {line_target}%")
 if pct(bh, bf) < float(branch_target):
     failures.append(f"branch coverage {pct(bh, bf):.1f}% is below {branch_target}%")
-unhit = [n for n, c in cover.items() if not c]
 if unhit:
     failures.append(f"{len(unhit)} cover points unhit")
 print()
