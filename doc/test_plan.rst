@@ -304,6 +304,40 @@ param_alpha_range    small            PARAM words with alpha 17, 24 and 31, each
 alpha_late_passes    small            32 iterations with the top ALPHA word
                                       rewritten each round, cut off at check pass
                                       I and decoded in full
+osde_orders          small, layout,   ORDER 0 to 4 in turn, each written into
+                     full             the inactive bank: three complete sweeps,
+                                      a cutoff on the first merge and one a cycle
+                                      after it
+osde_short           small, layout,   ORDER 0, and lambda 0 at ORDER 4: cutoffs
+                     full             on E0 + 13 and E0 + 14, and a second job
+                                      whose handover is aimed at E0 + 13, 14 and
+                                      15, cut off on and after its own OSD-0.
+                                      On the small build also lambda 16 on tiny
+                                      (lambda' 13), complete and cut inside each
+                                      weight, each followed by a second job
+osde_ties            small, layout,   winners of weight 0 to 4 that a later
+                     full             candidate of equal cost follows, found
+                                      with the model's probe, and on the small
+                                      build the same on qc32_flat
+osde_wide_winner     small, layout,   a weight-3 winner at ORDER 3 and weight-3
+                     full             and weight-4 winners at ORDER 4: complete,
+                                      cut off on the merge of the winner's group
+                                      and one cycle after it
+osde_cutoff          small, layout,   cutoffs after the last merge of the
+                     full             weight before, after the first, middle,
+                                      next-to-last and last merge of weight 3
+                                      and of weight 4, and at ORDER 3 on and
+                                      after the last merge
+param3_errors        small, layout,   PARAM3 with ORDER 5, 6 and 7 (OSD_E set
+                     full             or clear, SOFT set), a PARAM burst whose
+                                      PARAM3 unit is refused, PARAM3 to the
+                                      active bank, then decodes on the bank
+osde_switch          small, layout,   four switches between an ORDER 4 bank and
+                     full             an OSD-CS bank, a job of each in flight
+full_latency_osde    full             full_latency at ORDER 4, hard and with
+                                      SOFT set
+rate_2048_osde       full             rate_2048 at ORDER 4, hard frames, then
+                                      soft frames on the other bank
 ==================== ================ =============================================
 
 Unit tests
@@ -624,6 +658,91 @@ Note the following about these tests:
   own, so it cannot show that a prior taken from the bank after BP start would
   change each result, only that the model and the block agree.
 
+Exhaustive sweep
+----------------
+
+The exhaustive-sweep tests (dv/tb/lbo_tb_test_osde.sv) write PARAM3 through
+the table port into a bank that is not locked, and the scoreboard follows it
+as it follows PARAM2. Besides the scoreboard's checks against the model, each
+test computes lambda', the group count G, the candidates scored after each
+group and the merge cycle ``E0 + 13 + x`` from the specification's formulas
+and checks the status and scored field of every job it places against them.
+
+Syndromes with a given winner are found with the model's probe
+(lbo_model_probe), which decodes a syndrome to completion outside the job
+state and gives the winner's candidate index and weight, and whether a later
+candidate has the same cost. The index gives the winner's group through the
+colexicographic lists. The testbench counts the non-pivot columns that a
+correction flips from its own sort and elimination of the model's posteriors,
+so a weight-3 or weight-4 winner that leaves with a column missing shows as a
+wrong count as well as an H·e mismatch.
+
+The plan's verification items map to tests as follows:
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+OSD_E at each w from 0 to 4                  osde_orders
+lambda' below lambda and lambda' = 0, each   osde_short
+followed by a second job
+ties across weights, the earlier candidate   osde_ties
+wins
+weight-3 and weight-4 winners, complete and  osde_wide_winner
+cut off just after their merge
+cutoffs inside the weight-3 and weight-4     osde_cutoff
+groups
+ORDER 5 to 7 refused, the bank unchanged     param3_errors
+bank switch between the two sweep modes      osde_switch, mixed
+with a job in flight
+full_latency and rate_2048 in E mode at      full_latency_osde, rate_2048_osde
+full size, hard and soft
+E mode and soft banks under random           mixed
+disturbances
+============================================ ==================================
+
+The findings of the review of the plan (doc/design_review.rst, section Review
+of the soft-syndrome and exhaustive-sweep plan) that concern the sweep map to
+tests and cover points as follows. T2 and T4 are covered by the logical-failure
+runs and the soft-syndrome tests.
+
+====== ======================================== ================================
+id     tests or runs                            cover points
+====== ======================================== ================================
+T1     osde_wide_winner, osde_cutoff            c_osde_winner3, c_osde_winner4,
+                                                c_osde_cut_weight3,
+                                                c_osde_cut_weight4
+T3     every exhaustive-sweep test (the         c_osde_order4
+       scoreboard checks every header field in
+       the 1.3 layout), full_latency_osde
+       (scored 2,517)
+T5     param3_errors (ORDER above 4)            none
+T6     osde_short, osde_orders                  c_osde_empty, c_osde_order0
+====== ======================================== ================================
+
+Note the following about these tests:
+
+* A merge in the cutoff cycle is dropped, so a cutoff on the merge of group x
+  releases the best of groups 0 to x - 1, and a cutoff one cycle later
+  includes group x. An empty sweep is cut off on E0 + 13 with status OSD-0 and
+  scored 1, and on E0 + 14 with status sweep complete and scored 1.
+* The second job of each osde_short pair must wait for the OSD engine and not
+  for BP, so the bank runs the most iterations whose BP fits in the OSD
+  engine's time (5 on the small build, 8 on the layout build, 29 on the full
+  build). The frame source's lead from send to decision beat is measured on
+  the first frame, and the test fails when the second decision beat misses its
+  aim. A handover aimed at E0 + 13 must slip to E0 + 14, and one aimed at
+  E0 + 14 or E0 + 15 must not, so an OSD engine freed one cycle late or early
+  changes the status of the second job cut off on its OSD-0.
+* lambda' below lambda needs fewer than 16 non-pivot columns, which only the
+  small build's tiny case has (K of 13). The codes of the layout and full
+  builds have 52 or more, so osde_short runs that part on the small build only
+  and prints ``short_lambda_run 0`` on the others.
+* param3_errors expects every PARAM3 word with ORDER above 4 to be refused,
+  also with OSD_E clear, because the interface refuses the word by its ORDER
+  field alone. ORDER is ignored in decoding while OSD_E is clear.
+* A cutoff test uses a syndrome with a weight-4 winner where the probe finds
+  one, so that the released correction changes across the cutoffs.
+
 Every test of dv/tests/tests.txt, the new ones included, passed in the
 simulator on the merged 1.2 RTL, 154 runs over the three builds.
 Results of the new tests that measure a target:
@@ -725,15 +844,30 @@ jobs of both in flight, and a reset leaves both banks plain until the next
 pass. The test prints ``params2_loads``, ``mixed_switches`` (switches armed
 between banks of different kinds) and ``erase_frames``.
 
+Bank 0 also gets a PARAM3 with SOFT, OSD_E or both (ORDER 0 to 4), and half
+of the runs select bank 0 before the traffic starts. Half of the background
+passes write a new PARAM3 to the inactive bank: SOFT, OSD_E and ORDER at
+random, with both features off one time in four. A switch then goes between a
+soft and a hard bank, or between the two sweep modes, with jobs of both in
+flight. Frames for a SOFT bank are soft frames whose readout values carry the
+signs of the syndrome, except one check in ten turned into a measurement
+error of reliability 1 to 12. Magnitudes of 0 and of 63 to 127 come one time
+in ten each, and a negative value is -128 one time in twenty. One frame in 50
+carries kind bits that differ from its bank's, and is rejected as a framing
+error. The test also prints ``params3_loads``, ``soft_frames`` and
+``kind_faults``. The frame tallies count since the last reset.
+
 Each event also lands on the kinds of the jobs in flight: a job of an ERASE
-bank and a job of an ASCHED bank, including a packet on the port. These are
-the cover points ``g_kind[k].g_job_kind[j].c_landed_on_kind``, seven kinds by
-two, printed as ``landed_KIND_on_erase`` and ``landed_KIND_on_asched`` with
-``job_kind_bins_hit`` of 14. A reset, a step or a flush lands on the kinds
+bank, of an ASCHED bank, of a SOFT bank and of an OSD_E bank, including a
+packet on the port. These are the cover points ``c_KIND_on_erase``,
+``c_KIND_on_asched``, ``c_KIND_on_soft`` and ``c_KIND_on_osde`` of
+lbo_tb_cover_mixed.sv, seven kinds by four, printed as
+``landed_KIND_on_erase``, ``_on_asched``, ``_on_soft`` and ``_on_osde`` with
+``job_kind_bins_hit`` of 28. A reset, a step or a flush lands on the kinds
 of the cycle before it, because the jobs it removes are gone when the cover
-module samples. The 11 CI seeds hit 0 to 10 of these bins each. Small seeds
-8 to 60, run on the 1.2 RTL before its merge, all passed and hit every one of
-them, each in 10 to 37 seeds.
+module samples. On the 1.2 RTL, before soft and OSD_E banks were added, the
+11 CI seeds hit 0 to 10 of the 14 bins each, and small seeds 8 to 60 hit every
+one of them, each in 10 to 37 seeds.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -828,15 +962,18 @@ inject     the cycle of the stored write that takes the injection (DONE
            set), as the model places it
 ========== =================================================================
 
-The cover points are ``g_kind[k].g_phase[p].c_landed`` in
-lbo_tb_cover_mixed.sv, seven kinds by nine phases. The test prints one line
+The cover points are ``c_KIND_PHASE`` in lbo_tb_cover_mixed.sv (for example
+``c_step_forward_sweep``), seven kinds by nine phases, each written out by a
+macro because the coverage tool merges the points of a generate loop into
+one. The test prints one line
 ``MEASURE mixed landed_KIND_PHASE COUNT`` per bin and ``bins_hit``, the number
 of the 56 aimed bins (every phase but done) that it hit. An injection applied
 while no job is in flight lands in no bin. The test also prints
 ``armed_RAM_single`` and ``armed_RAM_double`` for each RAM,
 ``injections_reset`` and ``inject_missed`` (injections that found no write to
-aim at). make coverage does not count these points, because coverage.sh reads
-the points of lbo_tb_cover.sv only, and a single seed does not hit every bin.
+aim at). make coverage counts these points with those of lbo_tb_cover.sv over
+the CI seeds and 80 more (see Coverage), because a single seed hits only part
+of the bins.
 
 Runs
 ~~~~
@@ -1026,6 +1163,20 @@ c_asched_job               a job of an ASCHED bank released after at least one
                            variable pass
 c_alpha_slverr             an ALPHA unit refused for its range or strobe
 c_params2_locked           a PARAM2 or ALPHA burst refused by the lock
+c_soft_status0_* ..        a correction header with that status code, of a job
+c_soft_status5_*           bound to a SOFT bank
+c_soft_flips_bp            a soft packet with a flip set, status 0 or 4
+c_soft_flips_osd           a soft packet with a flip set, status 1, 2, 3 or 5
+c_kind_B_bank_F_frame      a frame rejected as framing whose kind F (plain,
+                           soft, map or soft_map) differs from the kind B of
+                           its bound bank, one point for each of the 12
+                           pairings
+c_osde_order0 .. _order4   status 1, 2 or 3 from an OSD_E bank of that ORDER
+c_osde_empty               status 1 with scored 1 from an OSD_E bank
+c_osde_winner1 .. _winner4 status 1 from an OSD_E bank whose correction flips
+                           that many non-pivot columns (hard jobs only)
+c_osde_cut_weight1 ..      status 2 from an OSD_E bank whose last merged group
+c_osde_cut_weight4         has that weight, found from scored and rank
 ========================== ====================================================
 
 Phase times for the cutoff points use the specification's formulas for a job
@@ -1051,6 +1202,16 @@ verilator_coverage, and reports the files under rtl/ only:
 * The exclusions in dv/tests/coverage_waivers.txt each name a line range, the
   text on its first line and a reason. A waiver whose text has moved away or
   that matches no point fails the run.
+* The cover points are those of lbo_tb_cover.sv and lbo_tb_cover_mixed.sv,
+  each reported under its file. A point that cannot be hit is waived in the
+  same file by the cover file's path, the word ``point``, the point's name and
+  a reason. A waiver of a point that is hit or does not exist fails the run.
+
+One seed of the mixed test lands on a part of its 91 bins, and the rarest
+bins (an injection on a packet or on a waiting job) landed in 2 and 3 of the
+first 45 small seeds in the simulator. The script therefore runs the mixed
+test on 80 further seeds, from the one after the highest listed seed
+(MIXED_SEEDS changes the count). Their runs count like the listed ones.
 
 The run fails below 90 % of lines or of branches in total, when a cover point
 is unhit, when a test fails that is not a known failure, or when a build,
