@@ -421,9 +421,7 @@ module lbo_bp_router
     o_finish && asched_r && (iter_r < iters_r) |-> (alpha_r == i_alpha_sched[iter_r[ITER_W-2:0]]))
   else $error("check pass k does not scale with alpha_k");
   a_flip_after_finish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip_load |-> $past(
-      o_finish
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip_load |-> $past(o_finish))
   else $error("lane flips taken other than the cycle after finish");
   a_tag_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -202,8 +202,8 @@ module lbo_cnp
   assign parity_toggle = i_update && (i_direct ? (i_post[POST_W] && i_post[POST_W-1]) :
       (q_valid_r && q_hd_r));
 
-  assign o_msg  = msg_r;
-  assign o_ok   = i_begin ? !target_r : (parity_r ^ parity_toggle) == target_r;
+  assign o_msg = msg_r;
+  assign o_ok = i_begin ? !target_r : (parity_r ^ parity_toggle) == target_r;
   assign o_flip = target_r ^ syn_r;
 
   // ASSERTIONS
@@ -227,8 +227,9 @@ module lbo_cnp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_begin, i_update, i_finish}))
   else $error("lane begin, update and finish overlap");
   a_ok_parity :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({parity_nxt, target_r}) |-> o_ok == (parity_nxt == target_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {parity_nxt, target_r}
+  ) |-> o_ok == (parity_nxt == target_r))
   else $error("lane convergence differs from the parity of the pass");
   a_flip_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

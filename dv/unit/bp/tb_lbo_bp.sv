@@ -678,7 +678,7 @@ module tb_lbo_bp;
   // Without ASCHED the table is filled at random, since it must be ignored.
   function automatic void plain_decode();
     param2 = '0;
-    erase  = '0;
+    erase = '0;
     param3 = '0;
     soft_value = '0;
     for (int i = 0; i < M_MAX; i++) mu[i] = MU_W'(MU_MAX);
@@ -686,7 +686,7 @@ module tb_lbo_bp;
   endfunction
 
   function automatic void save_run();
-    saved_hd   = job_hd;
+    saved_hd = job_hd;
     saved_post = job_post;
     saved_conv = job_conv;
     saved_flips = job_flips;
@@ -916,10 +916,10 @@ module tb_lbo_bp;
 
   // Flips of the model at iteration k, with the inputs as they stand.
   function automatic logic [M_MAX-1:0] model_flips(input logic [M_MAX-1:0] s, input int k);
-    bit [SYN_BITS-1:0] s_wide;
-    bit [COL_BITS-1:0] hd_model;
+    bit [ SYN_BITS-1:0] s_wide;
+    bit [ COL_BITS-1:0] hd_model;
     bit [POST_BITS-1:0] post_model;
-    bit [SYN_BITS-1:0] f;
+    bit [ SYN_BITS-1:0] f;
     s_wide = SYN_BITS'(s);
     void'(lbo_model_bp_trace(0, s_wide, k, hd_model, post_model));
     lbo_model_trace_flips(f);
@@ -1002,6 +1002,9 @@ module tb_lbo_bp;
 
   task automatic run_soft_cases();
     logic [M_MAX-1:0][7:0] value;
+    logic [M_MAX-1:0] flip_set;
+    int wrong_max;
+    int right_min;
     logic [M_MAX-1:0] s;
     logic [N_MAX-1:0] error;
     int conv_k;
@@ -1067,19 +1070,21 @@ module tb_lbo_bp;
         for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
       end
       error = random_map($urandom_range(0, 1 + case_n / 8));
-      value = soft_values(error, random_checks($urandom_range(0, 3)), $urandom_range(0, 30),
-                          $urandom_range(0, 30), $urandom_range(30, 127));
+      flip_set = random_checks($urandom_range(0, 3));
+      wrong_max = $urandom_range(0, 30);
+      right_min = $urandom_range(0, 30);
+      value = soft_values(error, flip_set, wrong_max, right_min, $urandom_range(30, 127));
       s = soft_apply(value);
       case (r)
         4: run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
         5: run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
-        default: run_job(s, case_alpha, (r == 6) ? ITER_MAX : case_iters, -1,
-                         $urandom_range(0, 2), -1);
+        default:
+        run_job(s, case_alpha, (r == 6) ? ITER_MAX : case_iters, -1, $urandom_range(0, 2), -1);
       endcase
       if (r >= 4) begin
         plain_decode();
-        run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1,
-                0, -1);
+        run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 0,
+                -1);
       end
     end
 
