@@ -488,8 +488,8 @@ OSD-CS reads the column store. The wait cycle turns each lane's set into a
 16-bit one-hot mask of buffer positions. In the select stage each row's mask
 bit is the parity of that set under the row's 16 lambda-buffer bits. OSD-CS
 pairs go through the same network, which replaces the two 16-to-1 column
-multiplexers of release 1.2 at about the same size. The weight of up to four
-columns is summed over the select stage and the first evaluator stage.
+multiplexers of release 1.2. The weight of up to four columns is summed over
+the select stage and the first evaluator stage.
 
 A lane carries its buffer positions down the pipeline, and only the four pair
 winners of the group minimum turn them into original column indices, beside

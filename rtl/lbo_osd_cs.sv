@@ -289,8 +289,8 @@ module lbo_osd_cs
   // SELECT STAGE
   // A buffered lane's mask is the XOR of its set's buffer columns, taken per
   // row as the parity of the set under the row's 16 buffer bits. This serves
-  // OSD-CS pairs and exhaustive sets alike, and costs about what the two
-  // 16-to-1 multiplexers of a pair did.
+  // OSD-CS pairs and exhaustive sets alike, in place of one 16-to-1
+  // multiplexer per flipped column.
   logic                                         sel_valid_r;
   logic                                         sel_last_r;
   logic        [     M_MAX-1:0][LAMBDA_MAX-1:0] lbuf_rows;
@@ -595,6 +595,9 @@ module lbo_osd_cs
     a_ref_fits :
     assert (COL_W <= REF_W)
     else $error("a column index does not fit the %0d-bit lane reference", REF_W);
+    a_four_flips :
+    assert (FLIPS_MAX == 4)
+    else $error("the weight sum takes four flipped columns, not %0d", FLIPS_MAX);
   end
 
   a_start_idle :
