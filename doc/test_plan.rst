@@ -304,6 +304,41 @@ param_alpha_range    small            PARAM words with alpha 17, 24 and 31, each
 alpha_late_passes    small            32 iterations with the top ALPHA word
                                       rewritten each round, cut off at check pass
                                       I and decoded in full
+soft_frames          small, layout,   soft values all 0, reliabilities of 0 and 1
+                     full             beside a data error, reliability 63 from
+                                      values of 63, of 64 to 128 and of -128
+                                      against the same syndrome on a hard bank,
+                                      random values with -128 on a check, cutoffs
+                                      in BP, at OSD-0 and in the sweep, then the
+                                      padded code with measurement errors on
+                                      checks that have no edge
+soft_flip_converge   small, layout,   three soft frames that converge at a check
+                     full             pass k >= 1 only through a flip (the same
+                                      signs at reliability 63 do not converge),
+                                      complete, cut off on C_k and one cycle
+                                      after it
+soft_cutoff          small, layout,   cutoffs on the end of variable passes 0, 1
+                     full             and I / 2 and one cycle after each, one
+                                      inside check pass 1, then double schedule
+                                      upsets acting at the end of check pass 2
+                                      and of variable pass 1, each followed by a
+                                      job that sees the upset at C_0
+frame_kind           small, layout,   every kind of frame to every kind of bank,
+                     full             at its own length and, with forced kind
+                                      bits, at the bank's length, on surface3
+                                      (M = 6) and on the padded code, and the
+                                      hard frame 0x03 to a soft bank
+soft_switch          small, layout,   switches from a soft bank to a hard bank and
+                     full             back, with frames captured at B - 20 and B
+                                      in flight together
+rate_2048_soft       small, layout,   rate_2048 with soft frames
+                     full
+full_latency_soft    full             full_latency with soft frames, then with
+                                      ERASE, ASCHED and 24 erased columns
+soft_erase_alpha     small, layout,   14 soft frames with random maps on a bank
+                     full             with ERASE, a random ERASE_LLR and a random
+                                      schedule, then cutoffs after a new
+                                      ERASE_LLR and schedule
 osde_orders          small, layout,   ORDER 0 to 4 in turn, each written into
                      full             the inactive bank: three complete sweeps,
                                       a cutoff on the first merge and one a cycle
@@ -765,6 +800,111 @@ the job at the end of the reset. That is fixed, and params2_reset keeps the
 case. Counted in the simulator, each of the 14 new cover points of
 lbo_tb_cover.sv is hit by the 13 small-build tests of this section, and make
 coverage counts them as hit too (see Coverage).
+
+Soft syndromes and frame kinds
+------------------------------
+
+A soft frame leaves the frame source as ceil(M/8) beats of eight signed
+bytes, check 8(b-1)+k in byte k of beat b, with random bytes for the checks at
+or above M. The header beat's TUSER carries the job ID and the two kind bits,
+SOFT_FRAME at bit 16 and MAP_FRAME at bit 17. They follow the frame's real
+kind (soft values, a map) unless a test forces them, so a test can send a
+frame that differs from its bank in the kind bits alone.
+
+The scoreboard follows PARAM3 of each bank from the table port, as it follows
+PARAM2, and hands each stored word to the model (lbo_model_set_params3). It
+expects SLVERR for a PARAM3 word with ORDER above 4 and clears PARAM3 at
+reset. The expected length of a frame comes from its bound bank, SB of the
+bank's kind plus EB. At the decision beat the scoreboard gives the model the
+kind bits (lbo_model_set_kind), the soft values (lbo_model_set_soft) and the
+map before lbo_model_frame, so the kind check is the model's.
+
+On the correction port a job bound to a SOFT bank has PB = NB + FB beats after
+its header, FB = ceil(M/64). The scoreboard takes PB from the job's own bank
+at admission, so a bank switch cannot change it, and checks:
+
+* the beat indices and TLAST at PB, and that the model's FB is the same,
+* every flip beat against lbo_model_job_flips, and flips of checks at or above
+  M at 0,
+* H e xor f = s where the status says OSD ran or BP converged, with f the
+  flips that the packet carried and s the signs of the soft values,
+* for statuses 1 to 3, that the flips sent are f_I of the model's BP trace
+  (lbo_model_trace_flips), and the rank and the OSD-0 cost from the
+  testbench's own elimination of s xor f_I.
+
+Soft values are drawn around the syndrome of a data error. A check reads mu
+where it is satisfied and -mu where it is violated, and a few chosen checks
+read the other sign with a low reliability, as a measurement error does.
+Values with a wanted behaviour (no convergence and a complete sweep,
+convergence only through a flip) are found with the model's BP trace and its
+probe.
+
+The padded code is surface3 with checks and columns that have no edge added
+by the test: N 40 and M 16 on the small build, 100 and 24 on the layout build,
+448 and 64 on the full build. On these sizes a hard frame with a map is as
+long as a soft frame without one (2, 3 and 8 beats). Its tables differ from
+surface3's only in PARAM, the priors (20 on every added column) and zero ADJ
+and DENSE units, so no edge is moved. The test writes its params.txt, h.txt
+and priors.txt for the model into the folder the simulator runs in, or under
++WORK when that is given.
+
+The plan's verification items map to tests as follows:
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+soft frames with mu = 0, mu = 63, v = -128   soft_frames
+and a check with no edge
+a soft job that converges only through a     soft_flip_converge
+flip
+a soft job cut off in BP, so the flips of    soft_cutoff
+the last completed iteration leave
+a schedule UE in the middle of a soft job's  soft_cutoff
+BP
+frame-length errors both ways                frame_kind
+kind bits that disagree with the bound bank, frame_kind
+for every pairing and at M up to 8
+bank switch between hard and soft with a job soft_switch, mixed
+in flight
+rate_2048 and full_latency in soft mode      rate_2048_soft, full_latency_soft
+both features at once                        full_latency_soft (with ERASE and
+                                             ASCHED), full_latency_osde and
+                                             rate_2048_osde (soft at ORDER 4)
+soft frames with maps and a schedule         soft_erase_alpha
+soft banks under random disturbances         mixed
+============================================ ==================================
+
+The findings of the review of the plan (doc/design_review.rst, section Review
+of the soft-syndrome and exhaustive-sweep plan) that concern soft syndromes
+map to tests, runs and cover points as follows:
+
+====== ======================================== ================================
+id     tests or runs                            cover points
+====== ======================================== ================================
+T2     the soft logical-failure runs of make    none
+       lfr
+T4     frame_kind (the hard frame 0x03 to a     g_bank_kind[b].g_frame_kind[f].
+       soft bank at M = 6, every pairing at     g_mismatch.c_kind_refused
+       M = 6 and on the padded code)
+====== ======================================== ================================
+
+The soft jobs of these tests also hit c_soft_status0_* to c_soft_status5_*,
+c_soft_flips_bp and c_soft_flips_osd.
+
+Note the following about these tests:
+
+* The interface gives the example N = 448, M = 64 for a hard frame with a map
+  as long as a soft frame without one. N = 448 needs the full build, so the
+  layout build runs the same case at N 100, M 24.
+* With reliability 63 on every check a soft job must decode as a hard job.
+  soft_frames compares such jobs with the same syndrome on a hard bank that
+  holds the same code, at a D that completes both, and expects no flip.
+* A check with no edge has parity 0, so only its flip can satisfy it. With a
+  low reliability it flips in iteration 1. With a high one it never flips, and
+  s xor f_I lies outside the column space, so OSD ends as inconsistent.
+  check_no_edge, the last part of soft_frames, fails unless some flip lands on
+  such a check.
+* soft_flip_converge searches at most 400 draws and fails when it finds none.
 
 Mixed disturbances
 ------------------
