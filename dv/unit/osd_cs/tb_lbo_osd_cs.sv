@@ -216,7 +216,8 @@ module tb_lbo_osd_cs;
       end
     end
 
-    @(negedge clk);
+    if (!start_now) @(negedge clk);
+    start_now = 1'b0;
     start = 1'b1;
     t0 = cycle;
     @(negedge clk);
@@ -408,7 +409,9 @@ module tb_lbo_osd_cs;
   // below lambda, 7 random with a cut.
   int e_winner_weight[ORDER_MAX+1];
   int e_cuts = 0;
+  int e_resets = 0;
   int e_empty = 0;
+  bit start_now = 1'b0;  // start in the first cycle after a reset
   int e_ties = 0;
 
   task automatic run_e_trial(input int trial);
@@ -428,8 +431,10 @@ module tb_lbo_osd_cs;
     longint t0;
     int weight_of[];
     int first_of[];
+    bit reset_cut;
 
     profile = trial % 8;
+    reset_cut = (profile == 7) && ((trial / 8) % 2 == 1);
     w = (trial / 8) % (ORDER_MAX + 1);
     lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
     k = $urandom_range(0, N_MAX - 1);
@@ -576,7 +581,8 @@ module tb_lbo_osd_cs;
     exp_cols = {};
     exp_scored = 1;
 
-    @(negedge clk);
+    if (!start_now) @(negedge clk);
+    start_now = 1'b0;
     start = 1'b1;
     t0 = cycle;
     @(negedge clk);
@@ -617,7 +623,24 @@ module tb_lbo_osd_cs;
       end
 
       forever begin
-        abort = (cut >= 0) && (cycle == t0 + cut);
+        abort = !reset_cut && (cut >= 0) && (cycle == t0 + cut);
+
+        // A reset in mid-sweep: nothing is checked in its cycle, the sweep is
+        // idle in the next, and the next trial starts there
+        if (reset_cut && cut >= 0 && cycle == t0 + cut) begin
+          rst_n = 1'b0;
+          @(negedge clk);
+          rst_n = 1'b1;
+          #0.1;
+          if (busy || best_wr || done || rd_en || mem_ev) begin
+            $display("ERROR E trial %0d: busy %0b or output active after a reset", trial, busy);
+            errors++;
+          end
+          e_resets++;
+          start_now = 1'b1;
+          return;
+        end
+
         #0.1;
         if (rd_en || mem_ev) begin
           $display("ERROR E trial %0d: column store read %0b or memory event %0b", trial, rd_en,
@@ -720,13 +743,13 @@ module tb_lbo_osd_cs;
     end
     $display("%0d CE merges, %0d UE stops, %0d errors in uncounted chunks", ce_merges, ue_stops,
              unused_plants);
-    $display("exhaustive: winners by weight %p, %0d empty, %0d cut, %0d tie cases",
-             e_winner_weight, e_empty, e_cuts, e_ties);
+    $display("exhaustive: winners by weight %p, %0d empty, %0d cut, %0d reset, %0d tie cases",
+             e_winner_weight, e_empty, e_cuts, e_resets, e_ties);
     if (ce_merges == 0 || ue_stops == 0 || unused_plants == 0) begin
       $display("ERROR a memory error case was never reached");
       errors++;
     end
-    if (e_empty == 0 || e_cuts == 0 || e_ties == 0 || e_winner_weight[3] == 0
+    if (e_empty == 0 || e_cuts == 0 || e_resets == 0 || e_ties == 0 || e_winner_weight[3] == 0
         || e_winner_weight[4] == 0) begin
       $display("ERROR an exhaustive sweep case was never reached");
       errors++;
