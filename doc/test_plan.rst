@@ -778,6 +778,25 @@ Note the following about these tests:
 * A cutoff test uses a syndrome with a weight-4 winner where the probe finds
   one, so that the released correction changes across the cutoffs.
 
+Every exhaustive-sweep test passed in the simulator on the RTL of the shared
+tree as the sweep and the soft syndromes were integrated, 23 runs over the
+three builds (tools/run_tests.sh). The tests that measure a target gave:
+
+=================== ======= ==================================================
+test                build   result
+=================== ======= ==================================================
+full_latency_osde   full    315 groups and 2,517 candidates. 2,822 cycles from
+                            the last syndrome beat to the last merge for a
+                            hard and for a soft frame, which is 2,839 from
+                            capture for the hard frame (lag 4, 4 beats) and
+                            2,867 for the soft frame (32 beats), within
+                            D = 3,072. Complete with the cutoff one cycle
+                            after the last merge, partial on it
+rate_2048_osde      full    6 hard and 6 soft frames at one per 2,048 cycles
+                            with table writes into the other bank: no
+                            rejection, release error 0
+=================== ======= ==================================================
+
 Every test of dv/tests/tests.txt, the new ones included, passed in the
 simulator on the merged 1.2 RTL, 154 runs over the three builds.
 Results of the new tests that measure a target:
@@ -1147,6 +1166,15 @@ well under a minute to make test.
   (11 landings), inject on packet and inject on wait (15 each). Injections
   landed most often in elim (559), where every column-store write falls. A
   single seed hits 12 to 29 of the bins, 21 in the median.
+
+With soft and OSD_E banks added, ``make test-mixed SEEDS=100 MIXED_JOBS=1``
+on the small build passed on all 100 seeds and hit all 91 bins, the done
+phase included. The rarest were inject on packet (6 seeds), flush on wait
+(8) and inject on release (9), and among the job kinds step forward on an
+OSD_E job (14). A seed hits 0 to 21 of the 28 job-kind bins. The seeds sent
+447 soft frames and 86 frames with wrong kind bits, and armed 714 switches
+between banks of different kinds (tallies since the last reset of each
+seed).
 
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
