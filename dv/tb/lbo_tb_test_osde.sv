@@ -21,8 +21,9 @@
     // the model from the next cycle
     cycles(1);
     if (resp != 2'(expect_resp))
-      sb.fail($sformatf("PARAM3 write to bank %0d (SOFT %0d OSD_E %0d ORDER %0d): BRESP %0d, expected %0d",
-                        bank, soft_syn, osd_e, order, resp, expect_resp));
+      sb.fail($sformatf(
+              "PARAM3 write to bank %0d (SOFT %0d OSD_E %0d ORDER %0d): BRESP %0d, expected %0d",
+              bank, soft_syn, osd_e, order, resp, expect_resp));
   endtask
 
   // Bank 1 with the case, its PARAM3, valid, active and enabled, D for a complete sweep
@@ -145,8 +146,9 @@
     end
     h = sb.header_of[f.job_id];
     if (hdr_status(h) != status || hdr_scored(h) != scored)
-      sb.fail($sformatf("%s: job %0d status %0d scored %0d, the specification gives status %0d scored %0d",
-                        what, f.job_id, hdr_status(h), hdr_scored(h), status, scored));
+      sb.fail($sformatf(
+              "%s: job %0d status %0d scored %0d, the specification gives status %0d scored %0d",
+              what, f.job_id, hdr_status(h), hdr_scored(h), status, scored));
   endtask
 
   // Non-pivot columns set in a correction, which is the weight of the candidate it came from.
@@ -571,7 +573,8 @@
     wr(REG_DELAY, delay_sweep(c, lbo_pkg::ORDER_MAX), OKAY);
     send(make_frame(c, hard_syndrome(1, c)));
     drain();
-    expect_sweep(last_frame, 1, sweep_candidates(c, lbo_pkg::ORDER_MAX), "ORDER 4 after the errors");
+    expect_sweep(last_frame, 1, sweep_candidates(c, lbo_pkg::ORDER_MAX),
+                 "ORDER 4 after the errors");
   endtask
 
   // SWITCH BETWEEN THE SWEEP MODES
@@ -663,9 +666,13 @@
       end
       send(f);
       drain();
-      expect_sweep(f, (k == 1) ? 2 : 1, (k == 1) ? scored_after(c, lbo_pkg::ORDER_MAX,
-                   sweep_groups(c, lbo_pkg::ORDER_MAX) - 2) : sweep_candidates(c, lbo_pkg::ORDER_MAX),
-                   $sformatf("%s, round %0d", soft_syn ? "soft" : "hard", k));
+      if (k == 1)
+        expect_sweep(f, 2,
+                     scored_after(c, lbo_pkg::ORDER_MAX, sweep_groups(c, lbo_pkg::ORDER_MAX) - 2),
+                     $sformatf("%s, cut on the last merge", soft_syn ? "soft" : "hard"));
+      else
+        expect_sweep(f, 1, sweep_candidates(c, lbo_pkg::ORDER_MAX),
+                     $sformatf("%s, round %0d", soft_syn ? "soft" : "hard", k));
     end
     measure(soft_syn ? "soft_syndrome_beats" : "syndrome_beats", beats);
     measure(soft_syn ? "soft_last_beat_to_ready_cycles" : "last_beat_to_ready_cycles", last_merge);
