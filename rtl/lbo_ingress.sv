@@ -582,9 +582,7 @@ module lbo_ingress
                                         input logic [MCNT_W-1:0] m);
     mu_full_from = 1'b1;
     for (int i = 0; i < M_MAX; i++) begin
-      if ((i >= int'(m)) && (mu[i] != MU_W'(MU_MAX))) begin
-        mu_full_from = 1'b0;
-      end
+      mu_full_from = mu_full_from && ((i < int'(m)) || (mu[i] == MU_W'(MU_MAX)));
     end
   endfunction
 
