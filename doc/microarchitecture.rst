@@ -195,8 +195,9 @@ BP engine:
   output has the depth of a hard lane.
 * The lanes begin the state of check pass 0 in S + 1 and of every later pass
   in its first cycle. The begin of pass 0 also loads s as the parity to meet,
-  which clears the flip. i_start so drives only the lanes' syndrome
-  registers, and the wide begin net comes from the router's registers.
+  which clears the flip. The lanes sample the syndrome in every cycle in
+  which the engine is idle, the last of them being S. i_start so drives no
+  lane, and the wide begin and sample nets come from the router's registers.
 
 OSD engine:
 

@@ -165,7 +165,7 @@ module lbo_bp_engine
     lbo_cnp u_cnp (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_start      (i_start),
+        .i_idle       (!o_busy),
         .i_syndrome   (i_syndrome[l] && (l < int'(i_param.m))),
         .i_soft       (param3.soft_syn),
         .i_mu         (i_mu[l]),

@@ -4,7 +4,7 @@ module lbo_cnp
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic               i_start,
+    input  logic               i_idle,
     input  logic               i_syndrome,
     input  logic               i_soft,
     input  logic [   MU_W-1:0] i_mu,
@@ -168,7 +168,9 @@ module lbo_cnp
     sgn_r <= sgn_nxt;
     sign_r <= sign_nxt;
     parity_r <= parity_nxt;
-    if (i_start) begin
+    // The syndrome is sampled in every idle cycle, the last being the start
+    // cycle, so that i_start does not load every lane.
+    if (i_idle) begin
       syn_r <= i_syndrome;
     end
     if (i_begin) begin
@@ -233,7 +235,7 @@ module lbo_cnp
   else $error("lane convergence differs from the parity of the pass");
   a_flip_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flip_load |-> !(i_start || i_begin || i_update || i_finish))
+    i_flip_load |-> !(i_idle || i_begin || i_update || i_finish))
   else $error("lane flip taken while the state changes");
   a_flip_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_load |-> !$isunknown(
