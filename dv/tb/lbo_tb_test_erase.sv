@@ -446,7 +446,21 @@
     send(map_frame(c0, c0.syndrome_of(c0.random_error(2)), c0.random_error(3)));
     send(make_frame(c0, c0.syndrome_of(c0.random_error(2))));
     drain();
-    expect_count("framing rejections", sb.rejected[3], 4);
+
+    // Right lengths with the other MAP_FRAME bit, which the kind check alone rejects
+    f = make_frame(c0, c0.syndrome_of(c0.random_error(2)));
+    f.kind_forced = 1;
+    f.kind_map    = 1;
+    send(f);
+    use_bank(1);
+    f = map_frame(c, hard, map);
+    f.kind_forced = 1;
+    f.kind_map    = 0;
+    send(f);
+    drain();
+    use_bank(0);
+    expect_count("framing rejections", sb.rejected[3], 6);
+    expect_count("kind mismatches", sb.kind_mismatch, 4);
     expect_count("maps sent to a plain bank", sb.map_on_plain, 1);
     expect_count("ERASE frames with TLAST on the last syndrome beat", sb.map_missing,
                  (c.correction_beats() == 1) ? 2 : 1);
