@@ -505,7 +505,7 @@ class lbo_tb_mixed;
       soft_syn = 0;
       osd_e    = 0;
     end
-    words = '{t.sweep_word(soft_syn, osd_e, order)};
+    words = '{t.params3_word(soft_syn, osd_e, order)};
     t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
     if (resp != 2'd0) errors++;
     params3_loads++;
@@ -575,7 +575,8 @@ class lbo_tb_mixed;
     if (t.sb.soft_on[bank]) begin
       f.soft_frame  = 1;
       f.beats       = c.soft_beats();
-      f.soft_values = soft_values(c, f.syndrome);
+      f.soft_values = t.soft_values(c, f.syndrome, t.random_checks(c, $urandom_range(c.m / 8)), 0,
+                                    128, 1, 12);
     end
 
     // A few frames carry kind bits that differ from the bank's
@@ -587,30 +588,6 @@ class lbo_tb_mixed;
     f.lag          = $urandom_range(2, 40);
     f.beat_gap_max = $urandom_range(1);
     return f;
-  endfunction
-
-  // Readout values with the signs of s, except for a few measurement errors of small
-  // reliability, and with 0, 63 and above, and -128 among the magnitudes
-  function bit [2047:0] soft_values(lbo_tb_case c, bit [255:0] s);
-    bit [2047:0] values;
-    values = '0;
-    for (int i = 0; i < c.m; i++) begin
-      int  magnitude;
-      bit  sign;
-      sign = s[i];
-      case ($urandom_range(9))
-        0:       magnitude = 0;
-        1:       magnitude = $urandom_range(63, 127);
-        2:       begin
-          magnitude = $urandom_range(1, 12);
-          sign      = !sign;
-        end
-        default: magnitude = $urandom_range(1, 62);
-      endcase
-      values[8*i+:8] = sign ? 8'(-magnitude) : 8'(magnitude);
-      if (sign && $urandom_range(19) == 0) values[8*i+:8] = 8'h80;
-    end
-    return values;
   endfunction
 
   // Memory registers too, now and then, with the captures and IRQ bits sometimes cleared.
@@ -712,8 +689,8 @@ class lbo_tb_mixed;
     begin
       bit soft_syn;
       soft_syn = $urandom_range(1);
-      t.write_sweep_mode(0, !soft_syn || $urandom_range(1), $urandom_range(lbo_pkg::ORDER_MAX),
-                         soft_syn);
+      t.write_params3(0, soft_syn, !soft_syn || $urandom_range(1),
+                      $urandom_range(lbo_pkg::ORDER_MAX));
       if ($urandom_range(1)) t.use_bank(0);
     end
     t.wr(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, lbo_tb_test::OKAY);

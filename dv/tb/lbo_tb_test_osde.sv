@@ -1,37 +1,12 @@
   // EXHAUSTIVE SWEEP
   // Included in the test class.
 
-  // PARAM3 WORD
-  function bit [63:0] sweep_word(bit soft_syn, bit osd_e, int order);
-    bit [63:0] word;
-    word       = '0;
-    word[0]    = soft_syn;
-    word[1]    = osd_e;
-    word[10:8] = 3'(order);
-    return word;
-  endfunction
-
-  task write_sweep_mode(int bank, bit osd_e, int order, bit soft_syn = 0, int expect_resp = OKAY);
-    bit   [63:0] words[$];
-    logic [ 1:0] resp;
-    words = '{sweep_word(soft_syn, osd_e, order)};
-    tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
-
-    // The scoreboard hands the word to the model at the response, so the bank is known to
-    // the model from the next cycle
-    cycles(1);
-    if (resp != 2'(expect_resp))
-      sb.fail($sformatf(
-              "PARAM3 write to bank %0d (SOFT %0d OSD_E %0d ORDER %0d): BRESP %0d, expected %0d",
-              bank, soft_syn, osd_e, order, resp, expect_resp));
-  endtask
-
   // Bank 1 with the case, its PARAM3, valid, active and enabled, D for a complete sweep
   task bring_up_sweep(string case_name, output lbo_tb_case c, input int order,
                       input int lambda = -1, input int iters = -1);
     load_case(1, case_name, c, iters, lambda);
     if (aborted) return;
-    write_sweep_mode(1, 1, order);
+    write_params3(1, 0, 1, order);
     wr(REG_BANK_CTRL, 32'h0000_0032, OKAY);
     wr(REG_DELAY, delay_sweep(c, order), OKAY);
     wr(REG_CTRL, 32'h1, OKAY);
@@ -42,7 +17,7 @@
                          input int order, input int lambda = -1, input int iters = -1);
     load_case(0, case_name, c, iters, lambda);
     if (aborted) return;
-    write_sweep_mode(0, osd_e, order);
+    write_params3(0, 0, osd_e, order);
     wr(REG_BANK_CTRL, 32'h1, OKAY);
   endtask
 
@@ -228,7 +203,7 @@
       int          count;
       int          bank;
       bank = 1 - active;
-      write_sweep_mode(bank, 1, order);
+      write_params3(bank, 0, 1, order);
       use_bank(bank);
       active = bank;
       count  = sweep_groups(c, order);
@@ -360,7 +335,7 @@
     end
     load_case(1, "tiny", c, -1, lbo_pkg::LAMBDA_MAX);
     if (aborted) return;
-    write_sweep_mode(1, 1, lbo_pkg::ORDER_MAX);
+    write_params3(1, 0, 1, lbo_pkg::ORDER_MAX);
     use_bank(1);
     measure("short_lambda_run", 1);
     measure("short_lambda", sweep_lambda(c));
@@ -544,17 +519,17 @@
     second_sweep_bank(default_case(), c0, 1, 2);
     if (aborted) return;
     for (int order = lbo_pkg::ORDER_MAX + 1; order < 8; order++)
-      write_sweep_mode(0, 1, order, 0, SLVERR);
-    write_sweep_mode(0, 0, 6, 0, SLVERR);
-    write_sweep_mode(0, 1, 7, 1, SLVERR);
-    words = '{c0.tbl_word[0], params2_word(0, 0, 0), sweep_word(1, 1, 5)};
+      write_params3(0, 0, 1, order, SLVERR);
+    write_params3(0, 0, 0, 6, SLVERR);
+    write_params3(0, 1, 1, 7, SLVERR);
+    words = '{c0.tbl_word[0], params2_word(0, 0, 0), params3_word(1, 1, 5)};
     tbl.burst(20'(lbo_pkg::TBL_PARAM_BASE), words, resp);
     cycles(1);
     if (resp != 2'(SLVERR))
       sb.fail($sformatf("PARAM burst with ORDER 5 in PARAM3: BRESP %0d, expected 2", resp));
 
     // The active bank is locked, so even a good word is refused there
-    write_sweep_mode(1, 1, 3, 0, SLVERR);
+    write_params3(1, 0, 1, 3, SLVERR);
     measure("params3_refused", sb.params3_refused);
 
     // Bank 0 decodes at ORDER 2 with hard frames
@@ -568,7 +543,7 @@
     expect_count("framing rejections", sb.rejected[3], 0);
 
     // A good word still takes effect afterwards
-    write_sweep_mode(1, 1, lbo_pkg::ORDER_MAX);
+    write_params3(1, 0, 1, lbo_pkg::ORDER_MAX);
     use_bank(1);
     wr(REG_DELAY, delay_sweep(c, lbo_pkg::ORDER_MAX), OKAY);
     send(make_frame(c, hard_syndrome(1, c)));
@@ -658,12 +633,7 @@
       endcase
       if (soft_syn && k < 2) delay += c.soft_beats() - c.syndrome_beats();
       wr(REG_DELAY, delay, OKAY);
-      f = make_frame(c, s);
-      if (soft_syn) begin
-        f.soft_frame  = 1;
-        f.soft_values = values;
-        f.beats       = c.soft_beats();
-      end
+      f = soft_syn ? soft_frame(c, values) : make_frame(c, s);
       send(f);
       drain();
       if (k == 1)
@@ -683,19 +653,6 @@
                         last_merge, beats));
   endtask
 
-  // Soft values with the signs of s and magnitudes drawn from the whole range
-  function bit [2047:0] soft_values_of(lbo_tb_case c, bit [255:0] s);
-    bit [2047:0] values;
-    values = '0;
-    for (int i = 0; i < c.m; i++) begin
-      int magnitude;
-      magnitude = $urandom_range(1, 127);
-      values[8*i+:8] = s[i] ? 8'(-magnitude) : 8'(magnitude);
-      if (s[i] && $urandom_range(15) == 0) values[8*i+:8] = 8'h80;
-    end
-    return values;
-  endfunction
-
   // A soft frame on which the bank's BP does not converge, found through the probe
   function bit find_soft_sweep(int bank, lbo_tb_case c, output bit [255:0] s,
                                output bit [2047:0] values);
@@ -706,7 +663,7 @@
     int tie;
     for (int tries = 0; tries < 400; tries++) begin
       s = c.syndrome_of(c.random_error(2 + tries % (c.n / 4 + 1)));
-      values = soft_values_of(c, s);
+      values = soft_values(c, s, '0, 1, 128);
       lbo_model_set_erase('0);
       lbo_model_set_soft(values);
       if (lbo_model_probe(bank, s, index, weight, k_nonpivot, candidates, tie) == 1) return 1;
@@ -737,7 +694,7 @@
     // The same code in bank 0 with SOFT and OSD_E set
     load_case(0, "qc256", c0);
     if (aborted) return;
-    write_sweep_mode(0, 1, lbo_pkg::ORDER_MAX, 1);
+    write_params3(0, 1, 1, lbo_pkg::ORDER_MAX);
     use_bank(0);
     if (!find_soft_sweep(0, c0, s, values)) begin
       sb.fail("no soft frame found on which BP fails to converge");
@@ -764,7 +721,7 @@
 
     load_case(0, default_case(), c0);
     if (aborted) return;
-    write_sweep_mode(0, 1, lbo_pkg::ORDER_MAX, 1);
+    write_params3(0, 1, 1, lbo_pkg::ORDER_MAX);
     use_bank(0);
     background_stop  = 0;
     fork
@@ -777,10 +734,7 @@
       bit          [2047:0] values;
       start = now();
       if (!find_soft_sweep(0, c0, s, values)) sb.fail("no soft frame found on which BP fails");
-      f = make_frame(c0, s);
-      f.soft_frame  = 1;
-      f.soft_values = values;
-      f.beats       = c0.soft_beats();
+      f = soft_frame(c0, values);
       send(f);
       wait_until(start + 2048);
     end
