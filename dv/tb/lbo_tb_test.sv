@@ -449,6 +449,8 @@ class lbo_tb_test;
       "osde_switch":      test_osde_switch();
       "full_latency_osde": test_full_latency_osde();
       "rate_2048_osde":   test_rate_2048_osde();
+      "osde_lambdas":     test_osde_lambdas();
+      "osde_soft":        test_osde_soft();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;

@@ -506,6 +506,113 @@
     cut_after_merges(c0, s, 3, 3);
   endtask
 
+  // LAMBDA FROM 1 TO 16
+  // Each lambda is loaded with the case into the inactive bank at ORDER 4, which then
+  // becomes active. Where C(lambda', k) is not a multiple of 8 the last group of weight k is
+  // partly empty. A complete sweep, then cutoffs on and one cycle after the last merge of
+  // each weight.
+  task test_osde_lambdas();
+    lbo_tb_case c;
+    bit [255:0] s;
+    int         lambdas[$];
+    int         active;
+    int         order;
+    order   = lbo_pkg::ORDER_MAX;
+    lambdas = (lbo_pkg::N_MAX == 512) ? '{1, 3, 7, 13} : '{1, 2, 3, 5, 6, 7, 9, 11, 13, 16};
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h0000_0032, OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+    active = 1;
+    s      = hard_syndrome(1, c);
+    foreach (lambdas[k]) begin
+      int bank;
+      int count;
+      bank = 1 - active;
+      load_case(bank, default_case(), c, -1, lambdas[k]);
+      if (aborted) return;
+      write_params3(bank, 0, 1, order);
+      use_bank(bank);
+      active = bank;
+      count  = sweep_groups(c, order);
+      wr(REG_DELAY, delay_sweep(c, order), OKAY);
+      send(make_frame(c, s));
+      drain();
+      expect_sweep(last_frame, 1, sweep_candidates(c, order),
+                   $sformatf("lambda %0d, full D", lambdas[k]));
+      for (int weight = 1; weight <= order; weight++) begin
+        int last;
+        last = first_group(c, weight + 1) - 1;
+        if (groups_of_weight(c, weight) == 0) continue;
+        for (int after = 0; after <= 1; after++) begin
+          send_cut(c, s, rel_merge(c, last) + after);
+          drain();
+          expect_sweep(last_frame, (after && last == count - 1) ? 1 : (!after && last == 0) ? 3 : 2,
+                       scored_after(c, order, last - 1 + after),
+                       $sformatf("lambda %0d, cut %0s the last merge of weight %0d", lambdas[k],
+                                 after ? "after" : "on", weight));
+        end
+      end
+    end
+  endtask
+
+  // SOFT FRAMES IN THE EXHAUSTIVE SWEEP
+  // OSD decodes s xor f, and the flip beats carry the flips of the sweep's result. Both
+  // banks hold the case with SOFT set, and ORDER 4 down to 0 is written into each in turn.
+  // The frames carry up to two measurement errors of reliability 1 to 12 and are found with
+  // the probe, so that BP does not converge on them.
+  task test_osde_soft();
+    lbo_tb_case  c;
+    lbo_tb_case  c0;
+    lbo_tb_frame f;
+    int          active;
+    int          flipped;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_params3(1, 1, 1, lbo_pkg::ORDER_MAX);
+    wr(REG_BANK_CTRL, 32'h0000_0032, OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+    load_case(0, default_case(), c0);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+    active  = 1;
+    flipped = 0;
+    for (int order = lbo_pkg::ORDER_MAX; order >= 0; order--) begin
+      bit [ 255:0] s;
+      bit [2047:0] values;
+      int          full;
+      int          middle;
+      if (order < lbo_pkg::ORDER_MAX) begin
+        write_params3(1 - active, 1, 1, order);
+        use_bank(1 - active);
+        active = 1 - active;
+      end
+      full   = delay_sweep(c, order) + c.soft_beats() - c.syndrome_beats();
+      middle = sweep_groups(c, order) / 2;
+      for (int k = 0; k < 4; k++) begin
+        if (!find_soft_sweep(active, c, s, values, 2)) begin
+          sb.fail($sformatf("ORDER %0d: no soft frame found on which BP fails", order));
+          return;
+        end
+        if (k < 3) begin
+          send_soft(c, values, full, f);
+          drain();
+          expect_sweep(f, 1, sweep_candidates(c, order),
+                       $sformatf("soft, ORDER %0d, full D", order));
+        end else begin
+          send_soft(c, values, delay_soft(c, rel_merge(c, middle) + 1), f);
+          drain();
+          expect_sweep(f, (middle >= sweep_groups(c, order) - 1) ? 1 : 2,
+                       scored_after(c, order, middle),
+                       $sformatf("soft, ORDER %0d, cut after the merge of group %0d", order,
+                                 middle));
+        end
+        if (sb.flips_of.exists(f.job_id) && sb.flips_of[f.job_id] != '0) flipped++;
+      end
+    end
+    measure("jobs_with_flips", flipped);
+  endtask
+
   // PARAM3 OUT OF RANGE
   // ORDER 5 to 7 is refused with SLVERR whatever SOFT and OSD_E say, alone and as the last
   // unit of a PARAM burst, and the bank keeps its ORDER 2 and stays hard.
@@ -655,7 +762,7 @@
 
   // A soft frame on which the bank's BP does not converge, found through the probe
   function bit find_soft_sweep(int bank, lbo_tb_case c, output bit [255:0] s,
-                               output bit [2047:0] values);
+                               output bit [2047:0] values, input int wrong = 0);
     int index;
     int weight;
     int k_nonpivot;
@@ -663,7 +770,7 @@
     int tie;
     for (int tries = 0; tries < 400; tries++) begin
       s = c.syndrome_of(c.random_error(2 + tries % (c.n / 4 + 1)));
-      values = soft_values(c, s, '0, 1, 128);
+      values = soft_values(c, s, random_checks(c, wrong), 1, 128, 1, 12);
       lbo_model_set_erase('0);
       lbo_model_set_soft(values);
       if (lbo_model_probe(bank, s, index, weight, k_nonpivot, candidates, tie) == 1) return 1;
