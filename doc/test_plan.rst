@@ -373,6 +373,13 @@ full_latency_osde    full             full_latency at ORDER 4, hard and with
                                       SOFT set
 rate_2048_osde       full             rate_2048 at ORDER 4, hard frames, then
                                       soft frames on the other bank
+osde_lambdas         small, layout,   lambda 1, 2, 3, 5, 6, 7, 9, 11, 13 and 16
+                     full             at ORDER 4 (1, 3, 7 and 13 on the full
+                                      build), complete and cut off on and after
+                                      the last merge of each weight
+osde_soft            small, layout,   soft frames with up to two measurement
+                     full             errors at ORDER 4 down to 0, complete and
+                                      cut off after the middle group
 ==================== ================ =============================================
 
 Unit tests
@@ -717,7 +724,9 @@ The plan's verification items map to tests as follows:
 ============================================ ==================================
 item                                         tests
 ============================================ ==================================
-OSD_E at each w from 0 to 4                  osde_orders
+OSD_E at each w from 0 to 4                  osde_orders, osde_soft
+group boundaries of every lambda, partly     osde_lambdas
+empty last groups
 lambda' below lambda and lambda' = 0, each   osde_short
 followed by a second job
 ties across weights, the earlier candidate   osde_ties
@@ -731,6 +740,8 @@ bank switch between the two sweep modes      osde_switch, mixed
 with a job in flight
 full_latency and rate_2048 in E mode at      full_latency_osde, rate_2048_osde
 full size, hard and soft
+soft frames in E mode, OSD on s xor f        osde_soft, full_latency_osde,
+                                             rate_2048_osde, mixed
 E mode and soft banks under random           mixed
 disturbances
 ============================================ ==================================
@@ -743,15 +754,15 @@ runs and the soft-syndrome tests.
 ====== ======================================== ================================
 id     tests or runs                            cover points
 ====== ======================================== ================================
-T1     osde_wide_winner, osde_cutoff            c_osde_winner3, c_osde_winner4,
-                                                c_osde_cut_weight3,
+T1     osde_wide_winner, osde_cutoff,           c_osde_winner3, c_osde_winner4,
+       osde_lambdas                             c_osde_cut_weight3,
                                                 c_osde_cut_weight4
 T3     every exhaustive-sweep test (the         c_osde_order4
        scoreboard checks every header field in
        the 1.3 layout), full_latency_osde
        (scored 2,517)
 T5     param3_errors (ORDER above 4)            none
-T6     osde_short, osde_orders                  c_osde_empty, c_osde_order0
+T6     osde_short, osde_orders, osde_soft       c_osde_empty, c_osde_order0
 ====== ======================================== ================================
 
 Note the following about these tests:
@@ -779,7 +790,7 @@ Note the following about these tests:
   one, so that the released correction changes across the cutoffs.
 
 Every exhaustive-sweep test passed in the simulator on the RTL of the shared
-tree as the sweep and the soft syndromes were integrated, 23 runs over the
+tree as the sweep and the soft syndromes were integrated, 29 runs over the
 three builds (tools/run_tests.sh). The tests that measure a target gave:
 
 =================== ======= ==================================================
@@ -1009,9 +1020,9 @@ passes write a new PARAM3 to the inactive bank: SOFT, OSD_E and ORDER at
 random, with both features off one time in four. A switch then goes between a
 soft and a hard bank, or between the two sweep modes, with jobs of both in
 flight. Frames for a SOFT bank are soft frames whose readout values carry the
-signs of the syndrome, except one check in ten turned into a measurement
-error of reliability 1 to 12. Magnitudes of 0 and of 63 to 127 come one time
-in ten each, and a negative value is -128 one time in twenty. One frame in 50
+signs of the syndrome with magnitudes drawn from 0 to 128 (-128 for 128),
+except up to M/8 checks drawn at random, which read the other sign with a
+reliability of 1 to 12, as measurement errors. One frame in 50
 carries kind bits that differ from its bank's, and is rejected as a framing
 error. The test also prints ``params3_loads``, ``soft_frames`` and
 ``kind_faults``. The frame tallies count since the last reset.
