@@ -262,7 +262,9 @@ erase_iter0          small, layout    ERASE_LLR of -100 against positive priors:
                                       engine, and a schedule UE at C_0
 erase_framing        small            no map to an ERASE bank, a map to a plain
                                       bank, TLAST early and missing around a map,
-                                      and busy, late and future map frames
+                                      frames of the bank's length whose MAP_FRAME
+                                      bit differs from ERASE, and busy, late and
+                                      future map frames
 erase_switch         small, layout    switches from an ERASE bank to a plain bank
                                       and back, with frames captured at B - 12
                                       and B in flight together
@@ -339,6 +341,10 @@ soft_erase_alpha     small, layout,   14 soft frames with random maps on a bank
                      full             with ERASE, a random ERASE_LLR and a random
                                       schedule, then cutoffs after a new
                                       ERASE_LLR and schedule
+soft_reset           small, layout    a reset inside the soft beats of a frame,
+                                      then a hard frame accepted and a soft frame
+                                      refused by bank 1, whose PARAM3 reset
+                                      cleared, and a soft job once it is written
 osde_orders          small, layout,   ORDER 0 to 4 in turn, each written into
                      full             the inactive bank: three complete sweeps,
                                       a cutoff on the first merge and one a cycle
@@ -901,6 +907,7 @@ both features at once                        full_latency_soft (with ERASE and
                                              ASCHED), full_latency_osde and
                                              rate_2048_osde (soft at ORDER 4)
 soft frames with maps and a schedule         soft_erase_alpha
+reset clears PARAM3                          soft_reset
 soft banks under random disturbances         mixed
 ============================================ ==================================
 
@@ -935,6 +942,26 @@ Note the following about these tests:
   check_no_edge, the last part of soft_frames, fails unless some flip lands on
   such a check.
 * soft_flip_converge searches at most 400 draws and fails when it finds none.
+
+Each of these tests passed in the simulator on the 1.3 RTL on every build it
+is listed for, 24 runs. In the same session every line that
+dv/tests/tests.txt then held passed (120 small, 54 layout and 29 full runs).
+Results of the tests that measure a target:
+
+=================== ==================== ====================================
+test                builds               result
+=================== ==================== ====================================
+full_latency_soft   full                 complete on a cutoff one cycle after
+                                         the last merge and partial on it, so
+                                         2,555 cycles from the last soft beat
+                                         to the last merge (R - T_L of 2,564
+                                         for a complete sweep), the same with
+                                         ERASE and ASCHED, and 2,608 from
+                                         capture with a lag of 4, 32 soft and
+                                         8 erasure beats, within D = 3,072
+rate_2048_soft      small, layout, full  no rejection and release error 0,
+                                         with table writes to the other bank
+=================== ==================== ====================================
 
 Mixed disturbances
 ------------------

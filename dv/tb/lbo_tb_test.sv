@@ -440,6 +440,7 @@ class lbo_tb_test;
       "rate_2048_soft":   test_rate_2048_soft();
       "full_latency_soft": test_full_latency_soft();
       "soft_erase_alpha": test_soft_erase_alpha();
+      "soft_reset":       test_soft_reset();
       "osde_orders":      test_osde_orders();
       "osde_short":       test_osde_short();
       "osde_ties":        test_osde_ties();

@@ -778,3 +778,42 @@
     drain();
     measure("soft_map_frames", sb.soft_frames);
   endtask
+
+  // RESET CLEARS PARAM3
+  // A reset inside the soft beats of a frame, then frames of both kinds to bank 1, whose
+  // PARAM3 is clear again, and a soft job once PARAM3 is written anew.
+  task test_soft_reset();
+    lbo_tb_case  c;
+    lbo_tb_frame f;
+    int          full;
+    bring_up_soft(default_case(), c);
+    if (aborted) return;
+    full = delay_full_soft(c);
+    send_soft(c, soft_random(c), full, f);
+    drain();
+
+    f = soft_frame(c, soft_random(c));
+    f.beat_gap_max = 1;
+    send(f, 0);
+    wait_until(now() + 2 + c.soft_beats() / 2);
+    reset();
+    if (!f.aborted) sb.fail("the soft frame was not cut by the reset");
+    enable_bank1(full);
+    if (sb.soft_on[1]) sb.fail("the scoreboard keeps SOFT over reset");
+
+    f = make_frame(c, hard_syndrome(1, c));
+    send(f);
+    drain();
+    expect_headers(f, 1, "hard frame after reset");
+    f = soft_frame(c, soft_random(c));
+    send(f);
+    drain();
+    expect_headers(f, 0, "soft frame after reset");
+
+    rekind_bank(1, 1, 0);
+    f = soft_frame(c, soft_random(c));
+    send(f);
+    drain();
+    expect_headers(f, 1, "soft frame with PARAM3 written again");
+    expect_count("framing rejections", sb.rejected[3], 1);
+  endtask
