@@ -217,21 +217,21 @@ module lbo_egress
   // HEADER AND RELEASE TIME
   // R is stored with the header. R - 1, the time base of the cycle that
   // decides the header, follows in two cycles, low half first.
-  logic [     SLOTS-1:0]                 armed_r;
-  logic [     SLOTS-1:0]                 armed_nxt;
-  logic [     SLOTS-1:0][    AXIS_W-1:0] header_r;
-  logic [     SLOTS-1:0][    TIME_W-1:0] release_time_r;
-  logic [     SLOTS-1:0][    TIME_W-1:0] decide_time_r;
-  logic [     SLOTS-1:0][BEAT_CNT_W-1:0] data_beats_r;
-  logic [     SLOTS-1:0][PACKET_CNT_W-1:0] beats_r;  // PB, data and flip beats
-  logic [  PACKET_CNT_W-1:0]               gather_fb;
-  logic                                  header_load;
-  logic [    AXIS_W-1:0]                 header_word;
-  logic [     SLOTS-1:0]                 decide_borrow_r;
-  logic                                  prep_valid_r;
-  logic [SLOT_IDX_W-1:0]                 prep_slot_r;
-  logic                                  arm_valid_r;
-  logic [SLOT_IDX_W-1:0]                 arm_slot_r;
+  logic [       SLOTS-1:0]                   armed_r;
+  logic [       SLOTS-1:0]                   armed_nxt;
+  logic [       SLOTS-1:0][      AXIS_W-1:0] header_r;
+  logic [       SLOTS-1:0][      TIME_W-1:0] release_time_r;
+  logic [       SLOTS-1:0][      TIME_W-1:0] decide_time_r;
+  logic [       SLOTS-1:0][  BEAT_CNT_W-1:0] data_beats_r;
+  logic [       SLOTS-1:0][PACKET_CNT_W-1:0] beats_r;  // PB, data and flip beats
+  logic [PACKET_CNT_W-1:0]                   gather_fb;
+  logic                                      header_load;
+  logic [      AXIS_W-1:0]                   header_word;
+  logic [       SLOTS-1:0]                   decide_borrow_r;
+  logic                                      prep_valid_r;
+  logic [  SLOT_IDX_W-1:0]                   prep_slot_r;
+  logic                                      arm_valid_r;
+  logic [  SLOT_IDX_W-1:0]                   arm_slot_r;
 
   assign header_load = gather_active_r && (gather_beat_r == '0) && !i_flush;
 
@@ -344,11 +344,11 @@ module lbo_egress
 
   always_comb begin
     send_active_nxt = send_active_r;
-    send_slot_nxt   = send_slot_r;
-    send_beat_nxt   = send_beat_r;
-    send_word_nxt   = send_word_r;
-    send_last_nxt   = send_last_r;
-    send_flip_nxt   = send_flip_r;
+    send_slot_nxt = send_slot_r;
+    send_beat_nxt = send_beat_r;
+    send_word_nxt = send_word_r;
+    send_last_nxt = send_last_r;
+    send_flip_nxt = send_flip_r;
     send_flip_word_nxt = send_flip_word_r;
 
     if (send_active_r) begin
@@ -362,11 +362,11 @@ module lbo_egress
 
     if (commit) begin
       send_active_nxt = 1'b1;
-      send_slot_nxt   = commit_slot;
-      send_beat_nxt   = BEAT_IDX_W'(1);
-      send_word_nxt   = '0;
-      send_last_nxt   = (beats_r[commit_slot] == PACKET_CNT_W'(1));
-      send_flip_nxt   = 1'b0;
+      send_slot_nxt = commit_slot;
+      send_beat_nxt = BEAT_IDX_W'(1);
+      send_word_nxt = '0;
+      send_last_nxt = (beats_r[commit_slot] == PACKET_CNT_W'(1));
+      send_flip_nxt = 1'b0;
       send_flip_word_nxt = '0;
     end
   end
@@ -374,19 +374,19 @@ module lbo_egress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_active_r <= 1'b0;
-      send_slot_r   <= '0;
-      send_beat_r   <= '0;
-      send_word_r   <= '0;
-      send_last_r   <= 1'b0;
-      send_flip_r   <= 1'b0;
+      send_slot_r <= '0;
+      send_beat_r <= '0;
+      send_word_r <= '0;
+      send_last_r <= 1'b0;
+      send_flip_r <= 1'b0;
       send_flip_word_r <= '0;
     end else begin
       send_active_r <= send_active_nxt;
-      send_slot_r   <= send_slot_nxt;
-      send_beat_r   <= send_beat_nxt;
-      send_word_r   <= send_word_nxt;
-      send_last_r   <= send_last_nxt;
-      send_flip_r   <= send_flip_nxt;
+      send_slot_r <= send_slot_nxt;
+      send_beat_r <= send_beat_nxt;
+      send_word_r <= send_word_nxt;
+      send_last_r <= send_last_nxt;
+      send_flip_r <= send_flip_nxt;
       send_flip_word_r <= send_flip_word_nxt;
     end
   end
@@ -745,7 +745,9 @@ module lbo_egress
   a_beats_follow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
     (cor_valid_r && !cor_last_r) |=>
-      (cor_valid_r && !cor_header_r && (cor_user_r == $past(cor_user_r) + 1'b1)))
+      (cor_valid_r && !cor_header_r && (cor_user_r == $past(
+      cor_user_r
+  ) + 1'b1)))
   else $error("packet beat missing or out of order");
   a_flip_beats_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

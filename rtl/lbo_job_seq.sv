@@ -15,7 +15,7 @@ module lbo_job_seq
     input  logic         [    TIME_W-1:0]                         i_adm_release,
     input  logic         [     M_MAX-1:0]                         i_adm_syndrome,
     input  logic         [     N_MAX-1:0]                         i_adm_erase,
-    input  logic         [     M_MAX-1:0][     MU_W-1:0]          i_adm_mu,
+    input  logic         [     M_MAX-1:0][ MU_W-1:0]              i_adm_mu,
     input  logic                                                  i_adm_soft,
     input  bank_param_t  [           1:0]                         i_bank_param,
     input  logic         [           1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
@@ -32,7 +32,7 @@ module lbo_job_seq
     output logic                                                  o_bp_bank,
     output logic         [     M_MAX-1:0]                         o_bp_syndrome,
     output logic         [     N_MAX-1:0]                         o_bp_erase,
-    output logic         [     M_MAX-1:0][     MU_W-1:0]          o_bp_mu,
+    output logic         [     M_MAX-1:0][ MU_W-1:0]              o_bp_mu,
     output logic                                                  o_bp_abort,
     output logic                                                  o_bp_release,
     input  job_tag_t                                              i_bp_tag,
@@ -61,7 +61,7 @@ module lbo_job_seq
     input  logic                                                  i_best_wr,
     input  logic         [     M_MAX-1:0]                         i_best_sol,
     input  logic         [ FLIPS_MAX-1:0]                         i_best_flip_valid,
-    input  logic         [ FLIPS_MAX-1:0][    COL_W-1:0]          i_best_flip_col,
+    input  logic         [ FLIPS_MAX-1:0][COL_W-1:0]              i_best_flip_col,
     input  logic         [  SCORED_W-1:0]                         i_best_scored,
     input  logic                                                  i_best_complete,
     input  logic                                                  i_osd_done,
@@ -91,76 +91,76 @@ module lbo_job_seq
   } phase_e;
 
   // SLOTS
-  slot_rec_t   [SLOTS-1:0]              rec;
-  logic        [SLOTS-1:0][  TAG_W-1:0] slot_tag;
-  logic        [SLOTS-1:0]              busy;
-  logic        [SLOTS-1:0]              released;
-  logic        [SLOTS-1:0]              cut_done;
-  logic        [SLOTS-1:0]              cut_hit;
-  phase_e      [SLOTS-1:0]              phase_r;
-  phase_e      [SLOTS-1:0]              phase_nxt;
-  logic        [TAG_W-1:0]              adm_count_r;
-  logic        [SLOTS-1:0][  N_MAX-1:0] slot_erase;
+  slot_rec_t   [SLOTS-1:0]                        rec;
+  logic        [SLOTS-1:0][  TAG_W-1:0]           slot_tag;
+  logic        [SLOTS-1:0]                        busy;
+  logic        [SLOTS-1:0]                        released;
+  logic        [SLOTS-1:0]                        cut_done;
+  logic        [SLOTS-1:0]                        cut_hit;
+  phase_e      [SLOTS-1:0]                        phase_r;
+  phase_e      [SLOTS-1:0]                        phase_nxt;
+  logic        [TAG_W-1:0]                        adm_count_r;
+  logic        [SLOTS-1:0][  N_MAX-1:0]           slot_erase;
   logic        [SLOTS-1:0][  M_MAX-1:0][MU_W-1:0] slot_mu;
-  logic        [SLOTS-1:0][  M_MAX-1:0] slot_osd_syndrome;
+  logic        [SLOTS-1:0][  M_MAX-1:0]           slot_osd_syndrome;
 
   // ADMISSION
-  logic                                 adm_slot;
-  logic        [SLOTS-1:0]              admit;
-  logic        [N_MAX-1:0][PRIOR_W-1:0] adm_prior;
-  logic        [N_MAX-1:0]              prior_hd;
-  logic        [      1:0][  N_MAX-1:0] col_mask;
+  logic                                           adm_slot;
+  logic        [SLOTS-1:0]                        admit;
+  logic        [N_MAX-1:0][PRIOR_W-1:0]           adm_prior;
+  logic        [N_MAX-1:0]                        prior_hd;
+  logic        [      1:0][  N_MAX-1:0]           col_mask;
 
   // FLUSH AND CUTOFF
-  logic        [SLOTS-1:0]              releasing;
-  logic        [SLOTS-1:0]              flush_slot;
-  logic        [SLOTS-1:0]              cut_now;
-  logic        [SLOTS-1:0]              stop;
-  logic        [SLOTS-1:0]              free;
-  reason_e                              flush_reason;
+  logic        [SLOTS-1:0]                        releasing;
+  logic        [SLOTS-1:0]                        flush_slot;
+  logic        [SLOTS-1:0]                        cut_now;
+  logic        [SLOTS-1:0]                        stop;
+  logic        [SLOTS-1:0]                        free;
+  reason_e                                        flush_reason;
 
   // ENGINES
-  logic                                 bp_busy_r;
-  logic                                 bp_busy_nxt;
-  logic                                 bp_owner_r;
-  logic                                 bp_owner_nxt;
-  logic                                 osd_busy_r;
-  logic                                 osd_busy_nxt;
-  logic                                 osd_owner_r;
-  logic                                 osd_owner_nxt;
-  logic        [SLOTS-1:0]              bp_queued;
-  logic        [SLOTS-1:0]              osd_queued;
-  logic        [SLOTS-1:0]              bp_waiting;
-  logic        [SLOTS-1:0]              osd_waiting;
-  logic                                 bp_grant_slot;
-  logic                                 osd_grant_slot;
-  logic                                 bp_sel;
-  logic                                 osd_sel;
+  logic                                           bp_busy_r;
+  logic                                           bp_busy_nxt;
+  logic                                           bp_owner_r;
+  logic                                           bp_owner_nxt;
+  logic                                           osd_busy_r;
+  logic                                           osd_busy_nxt;
+  logic                                           osd_owner_r;
+  logic                                           osd_owner_nxt;
+  logic        [SLOTS-1:0]                        bp_queued;
+  logic        [SLOTS-1:0]                        osd_queued;
+  logic        [SLOTS-1:0]                        bp_waiting;
+  logic        [SLOTS-1:0]                        osd_waiting;
+  logic                                           bp_grant_slot;
+  logic                                           osd_grant_slot;
+  logic                                           bp_sel;
+  logic                                           osd_sel;
 
   // ENGINE EVENTS
-  logic                                 bp_event_slot;
-  logic                                 bp_event_ok;
-  logic        [SLOTS-1:0]              bp_ok;
-  logic                                 osd_event_slot;
-  logic                                 osd_event_ok;
-  logic        [SLOTS-1:0]              osd_ok;
-  logic                                 bp_hd_take;
-  logic                                 bp_conv_take;
-  logic                                 osd_done_take;
-  logic        [N_MAX-1:0]              bp_hd_masked;
-  logic                                 bp_ue_take;
-  logic                                 osd_ue_take;
+  logic                                           bp_event_slot;
+  logic                                           bp_event_ok;
+  logic        [SLOTS-1:0]                        bp_ok;
+  logic                                           osd_event_slot;
+  logic                                           osd_event_ok;
+  logic        [SLOTS-1:0]                        osd_ok;
+  logic                                           bp_hd_take;
+  logic                                           bp_conv_take;
+  logic                                           osd_done_take;
+  logic        [N_MAX-1:0]                        bp_hd_masked;
+  logic                                           bp_ue_take;
+  logic                                           osd_ue_take;
 
   // MEMORY ERROR ACTS
-  logic        [SLOTS-1:0]              act;
-  ram_e        [SLOTS-1:0]              act_ram;
-  mem_flag_t   [SLOTS-1:0]              act_flag;
-  logic        [SLOTS-1:0]              act_engine_ue;
-  logic        [SLOTS-1:0][   RAMS-1:0] mark_ce;
-  logic        [SLOTS-1:0][   RAMS-1:0] mark_ue;
-  logic        [SLOTS-1:0][   RAMS-1:0] mark_ce_set;
-  logic        [SLOTS-1:0][   RAMS-1:0] mark_ue_set;
-  mem_report_t [SLOTS-1:0]              report;
+  logic        [SLOTS-1:0]                        act;
+  ram_e        [SLOTS-1:0]                        act_ram;
+  mem_flag_t   [SLOTS-1:0]                        act_flag;
+  logic        [SLOTS-1:0]                        act_engine_ue;
+  logic        [SLOTS-1:0][   RAMS-1:0]           mark_ce;
+  logic        [SLOTS-1:0][   RAMS-1:0]           mark_ue;
+  logic        [SLOTS-1:0][   RAMS-1:0]           mark_ce_set;
+  logic        [SLOTS-1:0][   RAMS-1:0]           mark_ue_set;
+  mem_report_t [SLOTS-1:0]                        report;
 
   // FLUSH
   assign o_flush = i_time_step || i_sw_flush;
@@ -575,8 +575,7 @@ module lbo_job_seq
   else $error("BP mu changed while the engine is held");
 
   a_osd_syndrome_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    osd_busy_r |-> $stable(o_osd_syndrome))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_busy_r |-> $stable(o_osd_syndrome))
   else $error("OSD syndrome changed while the engine is held");
 
   a_hard_flips_zero :
