@@ -38,6 +38,7 @@ class lbo_tb_scoreboard;
   int                   status_seen[6];
   int                   max_release_error;
   int                   cost_checks;
+  int                   bp_checks;  // BP results checked against the trace
   int                   headers_of[int unsigned];  // correction headers per job ID
   int                   bank_of[int unsigned];  // bank field of the last header per job ID
   logic [63:0]          header_of[int unsigned];  // last header per job ID
@@ -741,8 +742,31 @@ class lbo_tb_scoreboard;
       else if (!pkt_adj_void) he_fallback++;
     end
 
-    // Cost against OSD-0
+    // Cost against OSD-0, and a BP result against the model's trace of its iteration
     if (cost_check && pkt_status >= 1 && pkt_status <= 3) check_osd0(c);
+    if (cost_check && (pkt_status == 0 || pkt_status >= 4)) check_bp_result(c);
+  endfunction
+
+  // A BP result is the hard decision of the iteration in the header, with its flips f_k
+  function void check_bp_result(lbo_tb_case c);
+    bit [ 511:0] hd;
+    bit [5119:0] post;
+    bit [ 255:0] s;
+    bit [ 255:0] flips;
+    s = '0;
+    for (int i = 0; i < c.m; i++) s[i] = pkt_entry.syndrome[i];
+    lbo_model_set_erase(pkt_entry.erase);
+    lbo_model_set_soft(pkt_entry.soft_values);
+    void'(lbo_model_bp_trace(pkt_entry.bank, s, pkt_iters, hd, post));
+    lbo_model_trace_flips(flips);
+    if (!pkt_entry.soft_job) flips = '0;
+    bp_checks++;
+    if (hd != pkt_seen)
+      fail($sformatf("job %0d status %0d: correction is not the hard decision of iteration %0d",
+                     pkt_job, pkt_status, pkt_iters));
+    if (flips != pkt_flips_seen)
+      fail($sformatf("job %0d status %0d: flips are not those of iteration %0d", pkt_job,
+                     pkt_status, pkt_iters));
   endfunction
 
   function void check_osd0(lbo_tb_case c);

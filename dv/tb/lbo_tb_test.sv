@@ -331,6 +331,7 @@ class lbo_tb_test;
     measure("rejections", rejections);
     measure("release_error_max_cycles", sb.max_release_error);
     measure("cost_checks_against_osd0", sb.cost_checks);
+    measure("bp_results_against_trace", sb.bp_checks);
     for (int s = 0; s < 6; s++) measure($sformatf("status%0d", s), sb.status_seen[s]);
   endtask
 
