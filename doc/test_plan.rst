@@ -20,10 +20,14 @@ checks on every packet:
   base plus one) is R, and a cycle after a step or after reset has none. On a
   time base without steps this is the cycle in which the time base equals R,
 * in-order, exactly-once delivery of every admitted job ID,
-* every header field and data word,
-* H.e = s whenever the status says OSD ran or BP converged,
+* every header field, data word and flip beat,
+* H.e xor f = s whenever the status says OSD ran or BP converged, with f the
+  flips of a soft packet and 0 for a hard one,
 * the chosen cost against the OSD-0 cost, recomputed by the testbench's own
-  elimination for statuses 1 to 3.
+  elimination for statuses 1 to 3,
+* for statuses 0, 4 and 5, the correction and the flips against the hard
+  decision and the flips of the model's BP trace at the iteration count of
+  the header.
 
 At the end of a test the error records, the counters and the interrupt are
 read back and compared with the model. Concurrent assertions in the testbench
