@@ -949,7 +949,8 @@ Note the following about these tests:
 
 Each of these tests passed in the simulator on the 1.3 RTL on every build it
 is listed for, 24 runs. In the same session every line that
-dv/tests/tests.txt then held passed (120 small, 54 layout and 29 full runs).
+dv/tests/tests.txt then held passed with the final scoreboard (123 small, 57
+layout and 31 full runs).
 Results of the tests that measure a target:
 
 =================== ==================== ====================================
