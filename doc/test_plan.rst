@@ -885,8 +885,8 @@ by the test: N 40 and M 16 on the small build, 100 and 24 on the layout build,
 long as a soft frame without one (2, 3 and 8 beats). Its tables differ from
 surface3's only in PARAM, the priors (20 on every added column) and zero ADJ
 and DENSE units, so no edge is moved. The test writes its params.txt, h.txt
-and priors.txt for the model into the folder the simulator runs in, or under
-+WORK when that is given.
+and priors.txt for the model into a folder under /tmp, or under +WORK when
+that is given, and removes it when the test ends.
 
 The plan's verification items map to tests as follows:
 

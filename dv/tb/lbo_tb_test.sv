@@ -53,6 +53,7 @@ class lbo_tb_test;
   bit                   aborted;
   bit                   background_stop;
   logic          [83:0] records[$];  // records read back, {reason, job ID, time}
+  string                scratch_dirs[$];  // folders the test wrote for the model
 
   function new(virtual lbo_tb_sys_if sys, lbo_tb_syn_source src, lbo_tb_cor_sink sink,
                lbo_tb_ctl_master ctl, lbo_tb_tbl_master tbl, lbo_tb_scoreboard sb);
@@ -459,6 +460,7 @@ class lbo_tb_test;
       end
     endcase
     if (!aborted && !sb.watchdog_fired) finish();
+    foreach (scratch_dirs[k]) void'($system({"rm -rf ", scratch_dirs[k]}));
   endtask
 
   // TESTS

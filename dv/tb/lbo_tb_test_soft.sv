@@ -194,8 +194,8 @@
   endfunction
 
   // CASE WITH EMPTY CHECKS AND COLUMNS, BUILT FOR THE TEST
-  // The folder for the reference model goes under +WORK, by default the folder the
-  // simulator runs in.
+  // The folder for the reference model goes under +WORK, /tmp by default, and is removed
+  // when the test ends.
   task padded_case(string case_name, int new_n, int new_m, output lbo_tb_case c);
     string err;
     string work;
@@ -203,9 +203,10 @@
     err = c.load({cases_dir, "/", case_name});
     if (err == "") begin
       c.pad(new_n, new_m, 20);
-      if (!$value$plusargs("WORK=%s", work)) work = ".";
+      if (!$value$plusargs("WORK=%s", work)) work = "/tmp";
       err = c.write_files($sformatf("%s/lbo_tb_%s_%0dx%0d_%08h", work, case_name, new_n, new_m,
                                     $urandom()));
+      if (err == "") scratch_dirs.push_back(c.dir);
     end
     if (err != "") begin
       sb.fail({"padded case: ", err});
