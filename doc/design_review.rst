@@ -467,7 +467,8 @@ specification.
      - minor
      - The header beat's TUSER carries the kind bits (soft, map), and a kind
        that does not match the bound bank is a framing error.
-     - frame_kind (small, layout)
+     - frame_kind (small, layout, full; N = 448 and M = 64 on the full
+       build)
    * - T5
      - A 1.2 driver may leave PARAM2's unused bits set and so turn SOFT on,
        or write an ORDER of 5 to 7 and lose ERASE and ASCHED to SLVERR.

@@ -460,7 +460,8 @@ memory records of both slots in one cycle both enter, slot 0 first
 PARAM, PARAM2 or PARAM3 write while a     only to a frame bound to the old
 frame bound to the bank is in the ingress bank of a retired switch, which is
                                           unlocked. Such a frame is late, and
-                                          a write that changes its length can
-                                          make its reason framing (3) instead
-                                          of late (6)
+                                          a write that changes its length or
+                                          the kind its bank expects (SOFT,
+                                          ERASE) can make its reason framing
+                                          (3) instead of late (6)
 ========================================= =====================================
