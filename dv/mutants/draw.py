@@ -27,6 +27,7 @@ UNIT_TESTS = {
     "lbo_gf2_elim": "unit small gf2_elim 1",
     "lbo_osd_cs": "unit small osd_cs 1",
     "lbo_cs_eval": "unit small osd_cs 1",
+    "lbo_cs_gen": "unit small osd_cs 1",
     "lbo_ecc_enc": "unit small ecc 1",
     "lbo_ecc_dec": "unit small ecc 1",
     "lbo_ram_ecc": "unit small ecc 1",
