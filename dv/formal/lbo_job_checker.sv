@@ -529,7 +529,7 @@ module lbo_job_checker
 
   a_release_due :
   assert property (@(posedge i_clk) disable iff (!checked) header_due |-> header_beat)
-  else $error("no header at the release time of job %0h", job_id_r[header_slot]);
+  else $error("no header at the release time of job %0h", $sampled(job_id_r[header_slot]));
 
   a_release_sum :
   assert property (@(posedge i_clk) disable iff (!checked)
@@ -542,7 +542,7 @@ module lbo_job_checker
 
   a_in_order :
   assert property (@(posedge i_clk) disable iff (!checked) header_due |-> (header_slot == oldest))
-  else $error("header of job %0h before an older job", job_id_r[header_slot]);
+  else $error("header of job %0h before an older job", $sampled(job_id_r[header_slot]));
 
   a_no_overfill :
   assert property (@(posedge i_clk) disable iff (!checked) i_adm_valid |-> !(&held_r))
@@ -551,7 +551,7 @@ module lbo_job_checker
   a_header_fields :
   assert property (@(posedge i_clk) disable iff (!checked)
     header_beat |-> (i_cor_tdata == header_word))
-  else $error("header %h, expected %h", i_cor_tdata, header_word);
+  else $error("header %h, expected %h", $sampled(i_cor_tdata), $sampled(header_word));
 
   a_slot_single :
   assert property (@(posedge i_clk) disable iff (!checked) i_adm_valid |-> !i_rec[adm_slot].busy)
@@ -560,7 +560,10 @@ module lbo_job_checker
   a_slot_free :
   assert property (@(posedge i_clk) disable iff (!checked)
     ({i_rec[1].busy, i_rec[0].busy} == held_r))
-  else $error("slot busy %b, expected %b", {i_rec[1].busy, i_rec[0].busy}, held_r);
+  else
+    $error(
+        "slot busy %b, expected %b", $sampled({i_rec[1].busy, i_rec[0].busy}), $sampled(held_r)
+    );
 
   a_bp_single :
   assert property (@(posedge i_clk) disable iff (!checked) i_bp_start |-> !i_bp_busy)
@@ -584,11 +587,11 @@ module lbo_job_checker
 
   a_bp_held :
   assert property (@(posedge i_clk) disable iff (!checked) i_bp_busy == bp_held_r)
-  else $error("BP engine busy %b, expected %b", i_bp_busy, bp_held_r);
+  else $error("BP engine busy %b, expected %b", $sampled(i_bp_busy), $sampled(bp_held_r));
 
   a_osd_held :
   assert property (@(posedge i_clk) disable iff (!checked) i_osd_busy == osd_held_r)
-  else $error("OSD engine busy %b, expected %b", i_osd_busy, osd_held_r);
+  else $error("OSD engine busy %b, expected %b", $sampled(i_osd_busy), $sampled(osd_held_r));
 
   a_stale_write :
   assert property (@(posedge i_clk) disable iff (!checked) &rec_still)
@@ -597,7 +600,7 @@ module lbo_job_checker
   a_mem_no_handover :
   assert property (@(posedge i_clk) disable iff (!checked)
     i_osd_start |-> !bp_ue_r[i_osd_start_tag.slot])
-  else $error("OSD handover of job %0h after a UE in BP", job_id_r[i_osd_start_tag.slot]);
+  else $error("OSD handover of job %0h after a UE in BP", $sampled(job_id_r[i_osd_start_tag.slot]));
 
   a_mem_bp_held :
   assert property (@(posedge i_clk) disable iff (!checked) &bp_ue_kept)
@@ -608,7 +611,7 @@ module lbo_job_checker
     (header_beat && header_due && bp_ue_r[header_slot])
     |-> (i_cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W] == ST_BP_HD))
   else $error("header of job %0h after a UE in BP without status BP hard decision",
-              job_id_r[header_slot]);
+              $sampled(job_id_r[header_slot]));
 
   a_mem_bp_free :
   assert property (@(posedge i_clk) disable iff (!checked)
@@ -623,14 +626,19 @@ module lbo_job_checker
   a_mem_header :
   assert property (@(posedge i_clk) disable iff (!checked)
     (header_beat && header_due) |-> (i_cor_tdata[HDR_MEM_LSB] == mem_r[header_slot]))
-  else $error("header of job %0h has memory flag %b, expected %b", job_id_r[header_slot],
-              i_cor_tdata[HDR_MEM_LSB], mem_r[header_slot]);
+  else
+    $error(
+        "header of job %0h has memory flag %b, expected %b",
+        $sampled(job_id_r[header_slot]),
+        $sampled(i_cor_tdata[HDR_MEM_LSB]),
+        $sampled(mem_r[header_slot])
+    );
 
   a_mem_egress_end :
   assert property (@(posedge i_clk) disable iff (!checked)
     i_egr_mem_ev |-> (held_r[i_egr_mem_slot] && sent_r[i_egr_mem_slot]
                       && (end_left_r[i_egr_mem_slot] == '0)))
-  else $error("H.e check act for slot %0d outside the end of its check", i_egr_mem_slot);
+  else $error("H.e check act for slot %0d outside the end of its check", $sampled(i_egr_mem_slot));
 `endif
 
 endmodule
