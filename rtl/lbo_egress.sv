@@ -737,10 +737,19 @@ module lbo_egress
   a_use_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_adj_rd_use) |-> o_adj_rd_en)
   else $error("adjacency use mask without a read");
+  // PB from the record and the bank, apart from the stored count
+  int expect_pb;
+
+  always_comb begin
+    logic bank;
+    bank = i_rec[cor_slot_r].bank;
+    expect_pb = (int'(i_bank_param[bank].n) + AXIS_W - 1) / AXIS_W;
+    if (i_rec[cor_slot_r].soft_syn) expect_pb += (int'(i_bank_param[bank].m) + AXIS_W - 1) / AXIS_W;
+  end
+
   a_tlast_at_pb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
-    (cor_valid_r && !cor_header_r) |->
-      (cor_last_r == (PACKET_CNT_W'(cor_user_r) == beats_r[cor_slot_r])))
+    (cor_valid_r && !cor_header_r) |-> (cor_last_r == (int'(cor_user_r) == expect_pb)))
   else $error("TLAST not on beat PB");
   a_beats_follow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
