@@ -1210,14 +1210,14 @@ well under a minute to make test.
   landed most often in elim (559), where every column-store write falls. A
   single seed hits 12 to 29 of the bins, 21 in the median.
 
-With soft and OSD_E banks added, ``make test-mixed SEEDS=100 MIXED_JOBS=1``
-on the small build passed on all 100 seeds and hit all 91 bins, the done
-phase included. The rarest were inject on packet (6 seeds), flush on wait
-(8) and inject on release (9), and among the job kinds step forward on an
-OSD_E job (14). A seed hits 0 to 21 of the 28 job-kind bins. The seeds sent
-447 soft frames and 86 frames with wrong kind bits, and armed 714 switches
-between banks of different kinds (tallies since the last reset of each
-seed).
+With soft and OSD_E banks added, ``make test-mixed SEEDS=100 MIXED_JOBS=2``
+on the small build with the final testbench passed on all 100 seeds and hit
+all 91 bins, the done phase included. The rarest were inject on packet (5
+seeds), flush on wait, inject on wait and step back on wait (6 each), and
+among the job kinds tready on a SOFT job (18). A seed hits 0 to 24 of the 28
+job-kind bins. The seeds sent 415 soft frames and 98 frames with wrong kind
+bits, and armed 728 switches between banks of different kinds (tallies since
+the last reset of each seed).
 
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
