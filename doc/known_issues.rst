@@ -4,10 +4,9 @@ Known issues
 Each entry is a failing check, a missed target, a limitation an integrator
 must plan for, or a weakness found by review, with its reason. The release has
 every feature of the specification, and no entry is a known data corruption or
-hang. The logical-failure entries and the twelve mixed seeds of the coverage
-build are the only failing checks. Their runs are listed in
-dv/tests/known_failures.txt, so make lfr and make coverage report them as
-XFAIL and CI does not fail on them.
+hang. The logical-failure entries are the only failing checks. Their runs are
+listed in dv/tests/known_failures.txt, so make lfr reports them as XFAIL and
+CI does not fail on them.
 
 Open items
 ----------
@@ -32,6 +31,18 @@ Open items
        of every code, so the two builds run the same algorithm. The target and
        the specification's rounding are kept. The other codes lie within the
        band (make lfr).
+   * - Logical-failure target missed on qc256 with the exhaustive sweep
+     - make lfr gives 4,280 fixed-point failures against 4,848 in double
+       precision on qc256 with the exhaustive sweep of order 3 at lambda 16
+       (ratio 0.883), and 4,281 against 4,851 at order 4 (0.882), on the
+       samples of the flat qc256 run. The runs fall below the band for the
+       same reason as that run, the floor in floor(alpha x min / 16), which
+       acts in BP before the sweep. The order runs of the other codes lie
+       within the band (0.931 to 1.008). On the quasi-cyclic codes the
+       exhaustive sweep also fails more often than OSD-CS on the same samples
+       (qc256 4,280 against 3,982), because their K is large and the sweep
+       tries only the first 16 non-pivot columns, where OSD-CS flips every
+       one of them once. The target is kept.
    * - Logical-failure target missed on three erasure runs
      - make lfr gives 7,355 fixed-point failures against 8,400 in double
        precision on qc256 with the erasure map (ratio 0.876), 2,867 against
@@ -63,18 +74,6 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
-   * - Twelve mixed seeds of the coverage build fail in the first reset
-       cycle
-     - In the Verilator build of make coverage, mixed seeds 18, 19, 21, 33,
-       39, 55, 61, 65, 66, 67, 76 and 91 fail in cycle 1 with "table burst
-       at ...: BRESP 0, expected 2". The scoreboard starts with in_reset
-       clear, so at power-up it takes the first reset cycle for the start of
-       a reset and checks a table response there. In that cycle o_tbl_bvalid
-       still holds its random initial value, which the specification allows,
-       and so does the testbench's BREADY, whose idle drive takes effect at
-       the first edge. The simulator randomizes only the DUT, so these seeds
-       do not show it there. Starting the scoreboard with in_reset set fixes
-       it. The seeds are listed in dv/tests/known_failures.txt until then.
 
 Limitations
 -----------

@@ -173,7 +173,7 @@ class lbo_tb_scoreboard;
   longint unsigned      last_read_time;  // time base of the last AR handshake
   int                   step_lates;  // frames made late by a step
   int                   header_flushes;  // software flushes whose flush cycle sends a header
-  bit                   in_reset;
+  bit                   in_reset = 1'b1;  // power-up counts as reset
   int                   idle_cycles;
   int                   watchdog_limit = 30000;
   bit                   watchdog_fired;
