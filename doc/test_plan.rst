@@ -1471,7 +1471,8 @@ During the integration of release 1.3 we ran tools/coverage.sh with two jobs
 on the shared tree once, with the new tests and the 80 extra mixed seeds: 207
 runs, of which 193 passed and were merged. The two bp unit runs failed on
 the unit testbench's empty-row cases, and twelve of the extra mixed seeds
-failed in the first reset cycle (see doc/known_issues.rst). With the waivers
+failed in the first reset cycle, where the scoreboard checked a table
+response on the random power-up values, a fault since fixed. With the waivers
 moved to the RTL's new line numbers, the report gave 2351/2351 lines and
 766/767 branches (99.9 %), with 89 points excluded. The arm not hit is the
 saturation of the ingress beat counter (lbo_ingress.sv line 266), which
