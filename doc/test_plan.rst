@@ -710,6 +710,156 @@ Note the following about these tests:
   own, so it cannot show that a prior taken from the bank after BP start would
   change each result, only that the model and the block agree.
 
+Every test of dv/tests/tests.txt, the new ones included, passed in the
+simulator on the merged 1.2 RTL, 154 runs over the three builds.
+Results of the new tests that measure a target:
+
+=================== ==================== ====================================
+test                builds               result
+=================== ==================== ====================================
+full_latency_erase  full                 2,555 cycles from the last erasure
+                                         beat to the last merge (R - T_L of
+                                         2,564 for a complete sweep), 2,580
+                                         from capture with a lag of 4,
+                                         within D = 3,072
+rate_2048_erase     small, layout, full  no rejection and release error 0,
+                                         with table writes to the other bank
+=================== ==================== ====================================
+
+A first run found that a one-cycle reset inside a check pass of an ASCHED job
+stopped the BP router's scaling assertions, which did not allow the clear of
+the job at the end of the reset. That is fixed, and params2_reset keeps the
+case. Counted in the simulator, each of the 14 new cover points of
+lbo_tb_cover.sv is hit by the 13 small-build tests of this section, and make
+coverage counts them as hit too (see Coverage).
+
+Soft syndromes and frame kinds
+------------------------------
+
+A soft frame leaves the frame source as ceil(M/8) beats of eight signed
+bytes, check 8(b-1)+k in byte k of beat b, with random bytes for the checks at
+or above M. The header beat's TUSER carries the job ID and the two kind bits,
+SOFT_FRAME at bit 16 and MAP_FRAME at bit 17. They follow the frame's real
+kind (soft values, a map) unless a test forces them, so a test can send a
+frame that differs from its bank in the kind bits alone.
+
+The scoreboard follows PARAM3 of each bank from the table port, as it follows
+PARAM2, and hands each stored word to the model (lbo_model_set_params3). It
+expects SLVERR for a PARAM3 word with ORDER above 4 and clears PARAM3 at
+reset. The expected length of a frame comes from its bound bank, SB of the
+bank's kind plus EB. At the decision beat the scoreboard gives the model the
+kind bits (lbo_model_set_kind), the soft values (lbo_model_set_soft) and the
+map before lbo_model_frame, so the kind check is the model's.
+
+On the correction port a job bound to a SOFT bank has PB = NB + FB beats after
+its header, FB = ceil(M/64). The scoreboard takes PB from the job's own bank
+at admission, so a bank switch cannot change it, and checks:
+
+* the beat indices and TLAST at PB, and that the model's FB is the same,
+* every flip beat against lbo_model_job_flips, and flips of checks at or above
+  M at 0,
+* H e xor f = s where the status says OSD ran or BP converged, with f the
+  flips that the packet carried and s the signs of the soft values,
+* for statuses 1 to 3, that the flips sent are f_I of the model's BP trace
+  (lbo_model_trace_flips), and the rank and the OSD-0 cost from the
+  testbench's own elimination of s xor f_I.
+
+Soft values are drawn around the syndrome of a data error. A check reads mu
+where it is satisfied and -mu where it is violated, and a few chosen checks
+read the other sign with a low reliability, as a measurement error does.
+Values with a wanted behaviour (no convergence and a complete sweep,
+convergence only through a flip) are found with the model's BP trace and its
+probe.
+
+The padded code is surface3 with checks and columns that have no edge added
+by the test: N 40 and M 16 on the small build, 100 and 24 on the layout build,
+448 and 64 on the full build. On these sizes a hard frame with a map is as
+long as a soft frame without one (2, 3 and 8 beats). Its tables differ from
+surface3's only in PARAM, the priors (20 on every added column) and zero ADJ
+and DENSE units, so no edge is moved. The test writes its params.txt, h.txt
+and priors.txt for the model into a folder under /tmp, or under +WORK when
+that is given, and removes it when the test ends.
+
+The plan's verification items map to tests as follows:
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+soft frames with mu = 0, mu = 63, v = -128   soft_frames
+and a check with no edge
+a soft job that converges only through a     soft_flip_converge
+flip
+a soft job cut off in BP, so the flips of    soft_cutoff
+the last completed iteration leave
+a schedule UE in the middle of a soft job's  soft_cutoff
+BP
+frame-length errors both ways                frame_kind
+kind bits that disagree with the bound bank, frame_kind
+for every pairing and at M up to 8
+bank switch between hard and soft with a job soft_switch, mixed
+in flight
+rate_2048 and full_latency in soft mode      rate_2048_soft, full_latency_soft
+both features at once                        full_latency_soft (with ERASE and
+                                             ASCHED), full_latency_osde and
+                                             rate_2048_osde (soft at ORDER 4)
+soft frames with maps and a schedule         soft_erase_alpha
+reset clears PARAM3                          soft_reset
+soft banks under random disturbances         mixed
+============================================ ==================================
+
+The findings of the review of the plan (doc/design_review.rst, section Review
+of the soft-syndrome and exhaustive-sweep plan) that concern soft syndromes
+map to tests, runs and cover points as follows:
+
+====== ======================================== ================================
+id     tests or runs                            cover points
+====== ======================================== ================================
+T2     the soft logical-failure runs of make    none
+       lfr
+T4     frame_kind (the hard frame 0x03 to a     c_kind_B_bank_F_frame, the 12
+       soft bank at M = 6, every pairing at     pairings
+       M = 6 and on the padded code)
+====== ======================================== ================================
+
+The soft jobs of these tests also hit c_soft_status0_* to c_soft_status5_*,
+c_soft_flips_bp and c_soft_flips_osd.
+
+Note the following about these tests:
+
+* The interface gives the example N = 448, M = 64 for a hard frame with a map
+  as long as a soft frame without one. N = 448 needs the full build, so the
+  layout build runs the same case at N 100, M 24.
+* With reliability 63 on every check a soft job must decode as a hard job.
+  soft_frames compares such jobs with the same syndrome on a hard bank that
+  holds the same code, at a D that completes both, and expects no flip.
+* A check with no edge has parity 0, so only its flip can satisfy it. With a
+  low reliability it flips in iteration 1. With a high one it never flips, and
+  s xor f_I lies outside the column space, so OSD ends as inconsistent.
+  check_no_edge, the last part of soft_frames, fails unless some flip lands on
+  such a check.
+* soft_flip_converge searches at most 400 draws and fails when it finds none.
+
+Each of these tests passed in the simulator on the 1.3 RTL on every build it
+is listed for, 24 runs. In the same session every line that
+dv/tests/tests.txt then held passed with the final scoreboard (123 small, 57
+layout and 31 full runs).
+Results of the tests that measure a target:
+
+=================== ==================== ====================================
+test                builds               result
+=================== ==================== ====================================
+full_latency_soft   full                 complete on a cutoff one cycle after
+                                         the last merge and partial on it, so
+                                         2,555 cycles from the last soft beat
+                                         to the last merge (R - T_L of 2,564
+                                         for a complete sweep), the same with
+                                         ERASE and ASCHED, and 2,608 from
+                                         capture with a lag of 4, 32 soft and
+                                         8 erasure beats, within D = 3,072
+rate_2048_soft      small, layout, full  no rejection and release error 0,
+                                         with table writes to the other bank
+=================== ==================== ====================================
+
 Exhaustive sweep
 ----------------
 
@@ -817,156 +967,6 @@ rate_2048_osde      full    6 hard and 6 soft frames at one per 2,048 cycles
                             with table writes into the other bank: no
                             rejection, release error 0
 =================== ======= ==================================================
-
-Every test of dv/tests/tests.txt, the new ones included, passed in the
-simulator on the merged 1.2 RTL, 154 runs over the three builds.
-Results of the new tests that measure a target:
-
-=================== ==================== ====================================
-test                builds               result
-=================== ==================== ====================================
-full_latency_erase  full                 2,555 cycles from the last erasure
-                                         beat to the last merge (R - T_L of
-                                         2,564 for a complete sweep), 2,580
-                                         from capture with a lag of 4,
-                                         within D = 3,072
-rate_2048_erase     small, layout, full  no rejection and release error 0,
-                                         with table writes to the other bank
-=================== ==================== ====================================
-
-A first run found that a one-cycle reset inside a check pass of an ASCHED job
-stopped the BP router's scaling assertions, which did not allow the clear of
-the job at the end of the reset. That is fixed, and params2_reset keeps the
-case. Counted in the simulator, each of the 14 new cover points of
-lbo_tb_cover.sv is hit by the 13 small-build tests of this section, and make
-coverage counts them as hit too (see Coverage).
-
-Soft syndromes and frame kinds
-------------------------------
-
-A soft frame leaves the frame source as ceil(M/8) beats of eight signed
-bytes, check 8(b-1)+k in byte k of beat b, with random bytes for the checks at
-or above M. The header beat's TUSER carries the job ID and the two kind bits,
-SOFT_FRAME at bit 16 and MAP_FRAME at bit 17. They follow the frame's real
-kind (soft values, a map) unless a test forces them, so a test can send a
-frame that differs from its bank in the kind bits alone.
-
-The scoreboard follows PARAM3 of each bank from the table port, as it follows
-PARAM2, and hands each stored word to the model (lbo_model_set_params3). It
-expects SLVERR for a PARAM3 word with ORDER above 4 and clears PARAM3 at
-reset. The expected length of a frame comes from its bound bank, SB of the
-bank's kind plus EB. At the decision beat the scoreboard gives the model the
-kind bits (lbo_model_set_kind), the soft values (lbo_model_set_soft) and the
-map before lbo_model_frame, so the kind check is the model's.
-
-On the correction port a job bound to a SOFT bank has PB = NB + FB beats after
-its header, FB = ceil(M/64). The scoreboard takes PB from the job's own bank
-at admission, so a bank switch cannot change it, and checks:
-
-* the beat indices and TLAST at PB, and that the model's FB is the same,
-* every flip beat against lbo_model_job_flips, and flips of checks at or above
-  M at 0,
-* H e xor f = s where the status says OSD ran or BP converged, with f the
-  flips that the packet carried and s the signs of the soft values,
-* for statuses 1 to 3, that the flips sent are f_I of the model's BP trace
-  (lbo_model_trace_flips), and the rank and the OSD-0 cost from the
-  testbench's own elimination of s xor f_I.
-
-Soft values are drawn around the syndrome of a data error. A check reads mu
-where it is satisfied and -mu where it is violated, and a few chosen checks
-read the other sign with a low reliability, as a measurement error does.
-Values with a wanted behaviour (no convergence and a complete sweep,
-convergence only through a flip) are found with the model's BP trace and its
-probe.
-
-The padded code is surface3 with checks and columns that have no edge added
-by the test: N 40 and M 16 on the small build, 100 and 24 on the layout build,
-448 and 64 on the full build. On these sizes a hard frame with a map is as
-long as a soft frame without one (2, 3 and 8 beats). Its tables differ from
-surface3's only in PARAM, the priors (20 on every added column) and zero ADJ
-and DENSE units, so no edge is moved. The test writes its params.txt, h.txt
-and priors.txt for the model into a folder under /tmp, or under +WORK when
-that is given, and removes it when the test ends.
-
-The plan's verification items map to tests as follows:
-
-============================================ ==================================
-item                                         tests
-============================================ ==================================
-soft frames with mu = 0, mu = 63, v = -128   soft_frames
-and a check with no edge
-a soft job that converges only through a     soft_flip_converge
-flip
-a soft job cut off in BP, so the flips of    soft_cutoff
-the last completed iteration leave
-a schedule UE in the middle of a soft job's  soft_cutoff
-BP
-frame-length errors both ways                frame_kind
-kind bits that disagree with the bound bank, frame_kind
-for every pairing and at M up to 8
-bank switch between hard and soft with a job soft_switch, mixed
-in flight
-rate_2048 and full_latency in soft mode      rate_2048_soft, full_latency_soft
-both features at once                        full_latency_soft (with ERASE and
-                                             ASCHED), full_latency_osde and
-                                             rate_2048_osde (soft at ORDER 4)
-soft frames with maps and a schedule         soft_erase_alpha
-reset clears PARAM3                          soft_reset
-soft banks under random disturbances         mixed
-============================================ ==================================
-
-The findings of the review of the plan (doc/design_review.rst, section Review
-of the soft-syndrome and exhaustive-sweep plan) that concern soft syndromes
-map to tests, runs and cover points as follows:
-
-====== ======================================== ================================
-id     tests or runs                            cover points
-====== ======================================== ================================
-T2     the soft logical-failure runs of make    none
-       lfr
-T4     frame_kind (the hard frame 0x03 to a     g_bank_kind[b].g_frame_kind[f].
-       soft bank at M = 6, every pairing at     g_mismatch.c_kind_refused
-       M = 6 and on the padded code)
-====== ======================================== ================================
-
-The soft jobs of these tests also hit c_soft_status0_* to c_soft_status5_*,
-c_soft_flips_bp and c_soft_flips_osd.
-
-Note the following about these tests:
-
-* The interface gives the example N = 448, M = 64 for a hard frame with a map
-  as long as a soft frame without one. N = 448 needs the full build, so the
-  layout build runs the same case at N 100, M 24.
-* With reliability 63 on every check a soft job must decode as a hard job.
-  soft_frames compares such jobs with the same syndrome on a hard bank that
-  holds the same code, at a D that completes both, and expects no flip.
-* A check with no edge has parity 0, so only its flip can satisfy it. With a
-  low reliability it flips in iteration 1. With a high one it never flips, and
-  s xor f_I lies outside the column space, so OSD ends as inconsistent.
-  check_no_edge, the last part of soft_frames, fails unless some flip lands on
-  such a check.
-* soft_flip_converge searches at most 400 draws and fails when it finds none.
-
-Each of these tests passed in the simulator on the 1.3 RTL on every build it
-is listed for, 24 runs. In the same session every line that
-dv/tests/tests.txt then held passed with the final scoreboard (123 small, 57
-layout and 31 full runs).
-Results of the tests that measure a target:
-
-=================== ==================== ====================================
-test                builds               result
-=================== ==================== ====================================
-full_latency_soft   full                 complete on a cutoff one cycle after
-                                         the last merge and partial on it, so
-                                         2,555 cycles from the last soft beat
-                                         to the last merge (R - T_L of 2,564
-                                         for a complete sweep), the same with
-                                         ERASE and ASCHED, and 2,608 from
-                                         capture with a lag of 4, 32 soft and
-                                         8 erasure beats, within D = 3,072
-rate_2048_soft      small, layout, full  no rejection and release error 0,
-                                         with table writes to the other bank
-=================== ==================== ====================================
 
 Mixed disturbances
 ------------------
