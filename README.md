@@ -1,11 +1,14 @@
 # Lempa-BPOSD
 
-Release 1.2. The VERSION register reads 1.2.
+Release 1.3. The VERSION register reads 1.3.
 
 Lempa-BPOSD is a real-time syndrome decoder for one CSS sector of a quantum
 LDPC code, in SystemVerilog. It runs normalized min-sum belief propagation,
 and when BP does not converge it sorts the posteriors, eliminates over GF(2)
-and sweeps the order-2 combination candidates (OSD-CS) on eight evaluators.
+and sweeps the order-2 combination candidates (OSD-CS), or an exhaustive
+search of order up to 4, on eight evaluators. A bank can take soft
+syndromes, one readout byte per check, and then decodes measurement errors
+jointly with data errors.
 Every correction leaves in the exact cycle in which the time base equals the
 syndrome's capture time plus a programmed latency D.
 
@@ -57,6 +60,21 @@ syndrome's capture time plus a programmed latency D.
   scales its messages by entry k of a 32-entry ALPHA table, and the next check
   pass subtracts exactly the message that was sent. With both features off a
   bank decodes as in release 1.1.
+- Soft syndromes: on a bank with SOFT set, each frame carries one signed
+  readout byte per check. Its sign is the syndrome bit and its magnitude,
+  capped at 63, the reliability of the measurement, which BP treats as one
+  more variable node of degree one on its check. BP also decides, at every
+  iteration, which measurements were wrong. OSD decodes the syndrome with
+  those flips applied, and the correction packet carries the flips in extra
+  beats after the data. The H.e check takes them into account.
+- Exhaustive sweep: on a bank with OSD_E set, the sweep scores OSD-0 and
+  every set of 1 to w (0 to 4) of the first 16 non-pivot columns, up to
+  2,517 candidates in 315 groups of eight, with the same costs and tie rule
+  as OSD-CS. Up to four flipped columns leave with the result.
+- Every frame states its kind (soft, erasure map) in its header TUSER, and a
+  kind that does not match the bound bank is rejected. The correction header
+  has a 1.3 layout with a 12-bit scored count. With SOFT and OSD_E clear a
+  bank decodes as in release 1.2.
 
 The specification is in `doc/specification.rst`, the ports, registers and
 table formats in `doc/interface.rst`, the unit contracts in
