@@ -454,6 +454,7 @@ class lbo_tb_test;
       "rate_2048_osde":   test_rate_2048_osde();
       "osde_lambdas":     test_osde_lambdas();
       "osde_soft":        test_osde_soft();
+      "capture_carry":    test_capture_carry();
       default: begin
         sb.fail({"unknown test ", test_name});
         aborted = 1;
@@ -474,6 +475,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_long_frames.sv"
   `include "lbo_tb_test_soft.sv"
   `include "lbo_tb_test_osde.sv"
+  `include "lbo_tb_test_mutants.sv"
 
   // CASE OF THE BUILD
   function string default_case();
