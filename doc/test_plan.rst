@@ -1468,19 +1468,20 @@ passed and the run gave 2143/2143 lines and 690/692 branches (99.7 %), with
   condition ruled out. The dead arm has been removed from lbo_tbl_axi.sv.
 
 During the integration of release 1.3 we ran tools/coverage.sh with two jobs
-on the shared tree once, with the new tests and the 80 extra mixed seeds: 207
-runs, of which 193 passed and were merged. The two bp unit runs failed on
-the unit testbench's empty-row cases, and twelve of the extra mixed seeds
-failed in the first reset cycle, where the scoreboard checked a table
-response on the random power-up values, a fault since fixed. With the waivers
-moved to the RTL's new line numbers, the report gave 2351/2351 lines and
-766/767 branches (99.9 %), with 89 points excluded. The arm not hit is the
-saturation of the ingress beat counter (lbo_ingress.sv line 266), which
-long_frames reached on the 1.2 RTL and did not reach in this run. Every cover
-point was hit, the 95
-of lbo_tb_cover.sv (the 34 of soft syndromes and the exhaustive sweep among
-them) and the 91 of lbo_tb_cover_mixed.sv. This is not a result of the
-release tree, which make ci measures.
+on the shared tree twice, with the new tests and the 80 extra mixed seeds.
+In the first run twelve of the extra mixed seeds failed in the first reset
+cycle, where the scoreboard checked a table response on the random power-up
+values, a fault since fixed. The second run, on the tree as of the test
+capture_carry, had 208 runs, of which 206 passed and were merged. The two bp
+unit runs failed, each with "model refused the empty-row copy" for the cases
+tiny and hgp and "no soft job with a check that has no edge". With the
+waivers moved to the RTL's new line numbers, the report gave 2356/2356 lines
+and 768/769 branches (99.9 %), with 89 points excluded. The arm not hit is
+the saturation of the ingress beat counter (lbo_ingress.sv line 266), which
+long_frames reached on the 1.2 RTL and did not reach here. Every cover point
+was hit, the 95 of lbo_tb_cover.sv (the 34 of soft syndromes and the
+exhaustive sweep among them) and the 91 of lbo_tb_cover_mixed.sv. This is not
+a result of the release tree, which make ci measures.
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.
