@@ -390,6 +390,9 @@ osde_lambdas         small, layout,   lambda 1, 2, 3, 5, 6, 7, 9, 11, 13 and 16
 osde_soft            small, layout,   soft frames with up to two measurement
                      full             errors at ORDER 4 down to 0, complete and
                                       cut off after the middle group
+osde_erase           small, layout,   map frames on ERASE banks at ORDER 4, with
+                     full             ERASE_LLR of 0 and of -20, complete and
+                                      cut off inside weights 3 and 4
 ==================== ================ =============================================
 
 Unit tests
@@ -902,6 +905,8 @@ full_latency and rate_2048 in E mode at      full_latency_osde, rate_2048_osde
 full size, hard and soft
 soft frames in E mode, OSD on s xor f        osde_soft, full_latency_osde,
                                              rate_2048_osde, mixed
+erasure maps in E mode, effective priors in  osde_erase, mixed
+the candidate costs
 E mode and soft banks under random           mixed
 disturbances
 ============================================ ==================================
@@ -950,7 +955,7 @@ Note the following about these tests:
   one, so that the released correction changes across the cutoffs.
 
 Every exhaustive-sweep test passed in the simulator on the RTL of the shared
-tree as the sweep and the soft syndromes were integrated, 29 runs over the
+tree as the sweep and the soft syndromes were integrated, 32 runs over the
 three builds (tools/run_tests.sh). The tests that measure a target gave:
 
 =================== ======= ==================================================

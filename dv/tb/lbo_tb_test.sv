@@ -454,6 +454,7 @@ class lbo_tb_test;
       "rate_2048_osde":   test_rate_2048_osde();
       "osde_lambdas":     test_osde_lambdas();
       "osde_soft":        test_osde_soft();
+      "osde_erase":       test_osde_erase();
       "capture_carry":    test_capture_carry();
       default: begin
         sb.fail({"unknown test ", test_name});

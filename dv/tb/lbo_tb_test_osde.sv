@@ -613,6 +613,59 @@
     measure("jobs_with_flips", flipped);
   endtask
 
+  // ERASURE MAP IN THE EXHAUSTIVE SWEEP
+  // Candidate costs take the effective priors, so an erased column costs ERASE_LLR. Bank 1
+  // has ERASE set with ERASE_LLR of 0, then of -20, at ORDER 4. Map frames decode in full
+  // and are cut off after the middle merge of weight 3 and of weight 4.
+  task test_osde_erase();
+    lbo_tb_case c;
+    lbo_tb_case c0;
+    int         order;
+    int         active;
+    order = lbo_pkg::ORDER_MAX;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_params2(1, 1, 0, 0);
+    write_params3(1, 0, 1, order);
+    wr(REG_BANK_CTRL, 32'h0000_0032, OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+    load_case(0, default_case(), c0);
+    if (aborted) return;
+    write_params2(0, 1, -20, 0);
+    write_params3(0, 0, 1, order);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+    active = 1;
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        use_bank(0);
+        active = 0;
+      end
+      for (int k = 0; k < 6; k++) begin
+        bit          [511:0] map;
+        bit          [255:0] s;
+        lbo_tb_frame         f;
+        map = c.random_error($urandom_range(1, c.n / 4));
+        s   = (k == 0) ? c.syndrome_of(error_in(c, map, $urandom_range(1, 6))) :
+            hard_syndrome_map(active, c, map);
+        if (k < 4) begin
+          send_map(c, s, map, delay_sweep(c, order) + c.correction_beats(), f);
+          drain();
+          if (sb.header_of.exists(f.job_id) && hdr_status(sb.header_of[f.job_id]) != 0)
+            expect_sweep(f, 1, sweep_candidates(c, order),
+                         $sformatf("ERASE bank %0d, map frame %0d, full D", active, k));
+        end else begin
+          int group;
+          group = first_group(c, k - 1) + groups_of_weight(c, k - 1) / 2;
+          send_map(c, s, map, delay_map(c, rel_merge(c, group) + 1), f);
+          drain();
+          if (sb.header_of.exists(f.job_id) && hdr_status(sb.header_of[f.job_id]) != 0)
+            expect_sweep(f, 2, scored_after(c, order, group),
+                         $sformatf("ERASE bank %0d, cut inside weight %0d", active, k - 1));
+        end
+      end
+    end
+  endtask
+
   // PARAM3 OUT OF RANGE
   // ORDER 5 to 7 is refused with SLVERR whatever SOFT and OSD_E say, alone and as the last
   // unit of a PARAM burst, and the bank keeps its ORDER 2 and stays hard.
