@@ -22,6 +22,11 @@ module lbo_sorter
   localparam logic [GROUP_W:0] PASS_LAST = (GROUP_W + 1)'(PASS_CYCLES - 1);
   localparam logic [NCNT_W-1:0] TABLE_END = NCNT_W'(N_MAX);
 
+  // KEY OF A LANE, THE LAST KEY WHEN THE TOP BIT IS SET
+  function automatic logic [KEY_W-1:0] lane_key(input logic [KEY_W-1:0] snapshot);
+    return snapshot[BIN_W] ? KEY_W'(KEYS - 1) : snapshot;
+  endfunction
+
   // SNAPSHOT
   logic [ GROUPS-1:0][ LANES-1:0][KEY_W-1:0] key_r;
 
@@ -48,14 +53,14 @@ module lbo_sorter
   logic [  LANES-1:0][NCNT_W-1:0]            lane_pos;
 
   // SNAPSHOT OF THE BINS
+  // Sampled in every idle cycle, the last being the start cycle. A column at
+  // or above N only sets the top bit here, and the lane load clears its bin.
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!run_r) begin
       for (int col = 0; col < N_MAX; col++) begin
-        if (NCNT_W'(unsigned'(col)) < i_n) begin
-          key_r[col/LANES][col%LANES] <= {1'b0, sort_bin($signed(i_post[col]))};
-        end else begin
-          key_r[col/LANES][col%LANES] <= KEY_W'(KEYS - 1);
-        end
+        key_r[col/LANES][col%LANES] <= {
+          NCNT_W'(unsigned'(col)) >= i_n, sort_bin($signed(i_post[col]))
+        };
       end
     end
   end
@@ -89,7 +94,9 @@ module lbo_sorter
 
   always_ff @(posedge i_clk) begin
     if (run_r) begin
-      lane_key_r <= key_r[cnt_r[GROUP_W-1:0]];
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_key_r[lane] <= lane_key(key_r[cnt_r[GROUP_W-1:0]][lane]);
+      end
       group_r    <= cnt_r[GROUP_W-1:0];
     end
   end
@@ -176,6 +183,10 @@ module lbo_sorter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_r |-> lane_pos[LANES-1] < TABLE_END)
   else $error("placement position past the table");
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
+  else $error("sort started while running, so the snapshot missed it");
 
   a_done_in_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
