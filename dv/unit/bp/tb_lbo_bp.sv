@@ -946,7 +946,13 @@ module tb_lbo_bp;
               case_lambda);
     $fclose(fd);
     fd = $fopen({dir, "/priors.txt"}, "w");
-    for (int j = 0; j < case_n; j++) $fdisplay(fd, "%0d", $signed(prior[j]));
+    // The prior goes through a byte variable, because Verilator printed 32 bits
+    // of the packed array for the indexed select.
+    for (int j = 0; j < case_n; j++) begin
+      logic signed [PRIOR_W-1:0] value;
+      value = prior[j];
+      $fdisplay(fd, "%0d", value);
+    end
     $fclose(fd);
     fd = $fopen({dir, "/h.txt"}, "w");
     for (int i = 0; i <= case_m; i++) begin
