@@ -475,7 +475,7 @@ specification.
      - minor
      - SOFT, OSD_E and ORDER go in a third parameter word, PARAM3, cleared
        by reset.
-     - param3_errors, registers
+     - param3_errors, soft_reset (PARAM3 cleared by reset)
    * - T6
      - ORDER 0 or lambda' = 0 gives no groups, and status 1 and the engine's
        done both came with a last merge, so the sweep had no end.
