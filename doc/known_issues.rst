@@ -63,8 +63,8 @@ Open items
        which the unit-alone constraints start at 40 % of the period, to the
        write data of the column store. The 1.1 RTL gives the same -69 ps. In
        the block i_finish comes from a flop of the OSD engine, and make synth
-       meets on the full build (+11.7 ps by the layout estimate, +25 ps with
-       an ideal clock), as does lbo_osd_engine alone (+24.8 ps and +9 ps). The
+       meets on the full build (+59.1 ps by the layout estimate, +73 ps with
+       an ideal clock), as does lbo_osd_engine alone (+74.8 ps and +194 ps). The
        write data is zeroed past the last live entry of a part word in the
        cycle of i_finish, and moving that a cycle later would move the
        column-store write cycles that the specification fixes.
@@ -103,17 +103,18 @@ Limitations
        (lbo_time_ref) unit by unit (make pnr-unit) and 6.8 ps on the whole
        block (make pnr). These values must be agreed with the integrator of
        the decoder chip.
-   * - Thin setup margins at full size
-     - The full build meets 384 MHz by +11.7 ps by the layout estimate and
-       +25 ps with an ideal clock (make synth), against +68.6 ps and +127 ps
-       at release 1.1. The worst paths are the column-store write data in
-       lbo_osd0 and the header compare of the egress, both unchanged since
-       1.1. The tightest unit alone is lbo_ingress (+4.7 ps by the layout
-       estimate, make synth-unit), on its path from i_time_step to the
-       rejection record, which 1.2 did not change. Runs on the 1.2 RTL while
-       it was being integrated gave +1.1 ps to +78.6 ps by the layout
-       estimate, and one of them, before the sweep's group minimum was
-       reworked, gave -23 ps with an ideal clock in lbo_osd_cs.
+   * - Setup margins at full size
+     - The full build meets 384 MHz by +59.1 ps by the layout estimate and
+       +73 ps with an ideal clock (make synth), against +11.7 ps and +25 ps at
+       release 1.2 and +68.6 ps and +127 ps at release 1.1. Runs on the 1.3
+       RTL while it was being integrated gave +43.5 ps to +87.0 ps by the
+       layout estimate and +14 ps to +73 ps with an ideal clock. Alone, the
+       tightest units are lbo_osd_engine (+4.1 ps by the layout estimate and
+       -123 ps with an ideal clock, from its i_param input into the sorter's
+       snapshot, until the sorter's snapshot was reworked, now +74.8 ps and
+       +194 ps) and lbo_cnp (+7.9 ps by the layout estimate, on its
+       port-to-port path from i_direct to o_ok under the 40 % port budgets,
+       whose logic 1.3 did not change; 1.2 gave +51.4 ps on the same path).
    * - Layout of the whole block
      - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
        routes and meets setup and hold at both corners after extraction. The
@@ -126,6 +127,14 @@ Limitations
        synthesized small build only. The job checker and the RTL assertions
        do not run on the netlist, cell timing is not simulated, and the RAMs
        are the project's simulation models.
+   * - Soft jobs do not correct a flip that BP misjudges
+     - OSD decodes s xor f with the flips of the last BP iteration and flips
+       only data columns, as the specification gives it. A measurement error
+       that BP leaves unflipped, or a right measurement that it flips, is
+       therefore never corrected, and most failures of the soft runs of make
+       lfr are such flips (3,053 of 3,303 on the full hgp code). On codes with
+       redundant checks a wrong flip can also leave s xor f outside the column
+       space, and the job ends OSD inconsistent with the BP hard decision.
    * - The block does not check a schedule
      - A bank whose schedule does not hold every edge exactly once gives
        undefined BP results, as the interface document states.
@@ -154,9 +163,32 @@ Verification gaps
        start equal, and the M30 proof holds from the first reset.
    * - Sweep unit testbench written by the sweep's designer
      - The reference inside dv/unit/osd_cs is a behavioural implementation of
-       the specification's group order, independent of the RTL but not
-       written by a verifier. The sweep is also checked at the top level
-       against the reference model.
+       the specification's group order, for OSD-CS and the exhaustive sweep,
+       independent of the RTL but not written by a verifier. The sweep is also
+       checked at the top level against the reference model.
+   * - Soft jobs and the exhaustive sweep outside the formal proofs
+     - The formal harness ties PARAM3 and the BP flips to zero, so the proofs
+       cover hard jobs with OSD-CS only. Flip beats, the packet length PB and
+       the check timing of soft jobs are checked in simulation, by the job
+       checker bound into lbo_top and by the scoreboard.
+   * - K below lambda on one code only
+     - Only the small tiny code has fewer than 16 non-pivot columns (13), so
+       osde_short runs lambda' below lambda on the small build only. The
+       layout and full runs print short_lambda_run 0. osde_lambdas runs every
+       lambda from 1 to 16 on every build.
+   * - One RTL branch not reached
+     - make coverage reaches every branch but one, the saturation of the
+       ingress beat counter on a frame far longer than the longest frame.
+       long_frames reached it at release 1.2, and the longer soft frames of
+       1.3 moved the point of saturation past its frames. Coverage stays above
+       the 90 % target.
+   * - Soft logical-failure runs on three codes
+     - make lfr has soft samples for layout qc64, layout hgp and full hgp only.
+       A qc256 sample file would be about 11 MB, and its run about a minute.
+       The double build's soft and exhaustive-sweep paths are exercised by the
+       lfr runs and were checked once against the fixed build by hand, but
+       make test-model links only the fixed build, so they have no committed
+       self-check.
    * - Error-record FIFO depth not in the reference model
      - The model keeps every record. The reject_reasons test checks the drop
        of records past 16, the OVERFLOW flag and its interrupt in the
