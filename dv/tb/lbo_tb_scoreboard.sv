@@ -143,7 +143,7 @@ class lbo_tb_scoreboard;
   bit                   tb_lock_unsure;  // a released job of the bank may still hold its slot
   int                   tb_table;  // base offset of the burst's table
   bit [63:0]            tb_store_data[$];  // first word of each unit
-  longint unsigned      hold_until[2];  // end of the last H.e check window per bank
+  longint unsigned      hold_until[2];  // last cycle of the H.e check window per bank
   int                   bresp_checked;
   longint unsigned      tb_store_time[$];
   int                   tb_store_offset[$];
@@ -672,8 +672,7 @@ class lbo_tb_scoreboard;
                      model_fb, flip_beats));
     pkt_beats      = pkt_data_beats + flip_beats;
     pkt_flips_seen = '0;
-    hold_until[pkt_bank&1] = vif.cb.time_base +
-        2 * (lbo_pkg::N_MAX / 64 + lbo_pkg::N_MAX / 8 + 8);
+    hold_until[pkt_bank&1] = cycle + 2 * (lbo_pkg::N_MAX / 64 + lbo_pkg::N_MAX / 8 + 8);
     if (vif.cb.cor_tlast) fail($sformatf("job %0d: TLAST on the header", job_id));
     pkt_active = 1;
     pkt_next   = 1;
@@ -895,7 +894,9 @@ class lbo_tb_scoreboard;
   // Every unit is stored in the cycle after its last beat. The model learns of the stored
   // units at the response. The lock is known from the register shadow and the jobs in flight,
   // except for a short window after a header while the released job may still hold its slot
-  // for the H.e check. There BRESP tells a locked burst from a written one.
+  // for the H.e check. There BRESP tells a locked burst from a written one. The window counts
+  // cycles, as the packet and its check do, since a backward step would stretch a window on
+  // the time base and keep the units of a burst cut by reset from the model.
   // The logic runs through the first cycle of reset, so a table burst that reset cuts off
   // keeps the units it stored before, although no response comes. A burst that the lock
   // would refuse stores none.
@@ -1005,7 +1006,7 @@ class lbo_tb_scoreboard;
           index % tb_unit == 0 && (int'(vif.cb.tbl_awlen) + 1) % tb_unit == 0 &&
           index + int'(vif.cb.tbl_awlen) + 1 <= words;
       tb_locked = pending || bank == active_bank || bank_has_job(bank);
-      tb_lock_unsure = !tb_locked && t <= hold_until[bank];
+      tb_lock_unsure = !tb_locked && cycle <= hold_until[bank];
       tb_beat = 0;
       tb_unit_bad = 0;
       tb_any_bad = 0;
