@@ -1224,6 +1224,16 @@ job-kind bins. The seeds sent 415 soft frames and 98 frames with wrong kind
 bits, and armed 728 switches between banks of different kinds (tallies since
 the last reset of each seed).
 
+A 200-seed run on the release 1.3 RTL failed on seed 111, through a fault of
+the scoreboard that release 1.2 brought in. The scoreboard kept the window in
+which a released job may still lock its bank on the time base, so after a
+backward step it stayed open for as many cycles as the step went back. A
+background burst into the unlocked bank was then judged by its response, and
+when a reset cut it, the units it had stored, which overwrote an injected
+dense-image error, never reached the model. The window now counts cycles,
+and ``make test-mixed SEEDS=200 MIXED_JOBS=3`` passes on all 200 seeds and
+hits all 84 event and phase bins.
+
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
 
