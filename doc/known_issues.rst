@@ -216,9 +216,10 @@ Verification gaps
    * - Table units of a burst cut by reset
      - The scoreboard takes the units that a burst stored before a reset as
        written, because no response comes for it. It judges the lock from the
-       active bank and a pending switch only, not from a job bound to the
-       bank, so a cut burst into a bank locked by such a job would be wrongly
-       taken as stored. The mixed test writes only unlocked banks. The model
+       active bank, a pending switch and the jobs bound to the bank, and for a
+       number of cycles after a header, while the released job may still hold
+       its bank for the H.e check, it takes the lock as unsure and stores
+       nothing for a cut burst. The mixed test writes only unlocked banks. The model
        also learns of stored units only at the response, so the mixed test
        checks the memory registers only while no table burst is under way.
    * - Column-store arms against planned writes
