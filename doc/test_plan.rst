@@ -151,6 +151,10 @@ arm_expected_time    small            arms applied with B equal to the expected
                                       time of the applying cycle and one later,
                                       in a step cycle, in the flush cycle of a
                                       step and in the cycle after it
+capture_carry        small, layout    frames captured just below a carry of the
+                                      16-bit and 32-bit time parts and decided
+                                      after it, admitted when young and
+                                      rejected when older than D or 2^16 cycles
 flush_eve            small (2 seeds), software flushes and steps whose flush cycle
                      layout           is just before a release or a cutoff
 switch_resolve_eve   small (2 seeds)  a pending switch cancelled or completed in a
