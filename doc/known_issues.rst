@@ -99,10 +99,10 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 8.5 ps (lbo_osd_engine) to 24.0 ps
-       (lbo_time_ref) unit by unit (make pnr-unit) and 6.8 ps on the whole
-       block (make pnr). These values must be agreed with the integrator of
-       the decoder chip.
+       margins after layout are 8.8 ps (lbo_osd_engine) to 24.0 ps
+       (lbo_time_ref) unit by unit (make pnr-unit) and 5.5 ps on the whole
+       block (make pnr, 6.8 ps at release 1.2). These values must be agreed
+       with the integrator of the decoder chip.
    * - Setup margins at full size
      - The full build meets 384 MHz by +59.1 ps by the layout estimate and
        +73 ps with an ideal clock (make synth), against +11.7 ps and +25 ps at

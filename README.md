@@ -101,9 +101,8 @@ build, proof and mutant row takes a slot of its own, so a step that is ending
 leaves its cores to the others. The logical-failure runs take no slots and go
 one at a time on the slot of their target. A failing step still fails
 `make ci`, after every other step has finished and printed its verdict. A
-clean clone of the release 1.2 tree passed `.ci/run` in 8 minutes 8 seconds
-on 8 cores, package installs included (26 minutes 53 seconds at release 1.1,
-with the targets run one after the other).
+clean clone of the release 1.3 tree passed `.ci/run` in 12 minutes 31 seconds
+on 8 cores, package installs included (8 minutes 8 seconds at release 1.2).
 
 Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
@@ -127,20 +126,20 @@ row. The build is named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles over 2,002 packets in 158 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules and injected RAM errors | `make test` |
-| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules and erasure maps among the cases | `make test` (unit bp) |
-| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | 2,555 cycles on qc256 (K = 257), and 2,555 cycles from the last erasure beat with a map on every frame (2,580 from capture); the specification's formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase) |
-| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds, without and with a map on every frame | `make test` (rate_2048, rate_2048_erase) |
-| logical failures, 20,000 samples per code and run | within 10 % of double precision | 28 of 32 runs within the band (ratios 0.904 to 1.046); missed on qc256 with flat p = 0.05 (0.878), qc256 with the erasure map (0.876), qc64 with the map (0.895) and qc64 with the map and the scaling schedule (0.878), see known issues. Four runs per case folder: code-capacity at p = 0.05, erasure samples (p = 0.03, p_e = 0.15) with the map, with the map and alpha_k = min(16, 8 + k), and with the map withheld; on every code the map lowers the failure count (qc256: 7,355 against 14,963) | `make lfr` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,149), 100 % of branches (692), all 61 cover points hit, over 111 small-build tests | `make coverage` |
-| mutants | 30 rows, at most two waived | 52 rows run: 47 killed by their tests, 4 proved equivalent by eqy (M10, M30, M33, M37), 1 waived (M47) | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof | `make formal` |
-| mixed disturbances with error injection, erasure maps and schedules, small build, 200 seeds | every seed passes | 200 of 200 passed, all 70 event and phase bins hit, 4,810 packets, 903 erasure frames, 1,362 switches between a plain bank and an erasure or schedule bank, 4,000 injections (917 headers with the memory flag), release error 0 | `make test-mixed SEEDS=200` |
-| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,362,674 cells): +11.7 ps by the layout estimate, +25 ps with an ideal clock | `make synth` |
-| full-build timing of each unit alone, 40 % port budgets | no negative slack | fifteen units met by the layout estimate, tightest lbo_ingress +4.7 ps, lbo_job_seq +16.0 ps and lbo_osd_engine +24.8 ps; with an ideal clock lbo_osd0 alone misses by 69 ps on its input budget, as at release 1.1 (see known issues) | `make synth-unit` |
-| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 300,086 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 128,468 um²; 311,590 nets routed with none open and no router DRC violation; worst setup slack +201.6 ps (WC) and +811.2 ps (BC), worst hold slack +41.6 ps (WC) and +6.8 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 39 s, layout 361 s and equivalence 101 s on 4 threads. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
-| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 138,435 cells) routed with no open net and no router DRC violation; worst setup slack +38.3 ps (WC, lbo_code_store), worst hold slack +8.5 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=4` |
-| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 174,742 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
+| release error over every decode | 0 cycles | 0 cycles over 2,948 packets in 216 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep and injected RAM errors | `make test` |
+| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps and soft jobs among the cases | `make test` (unit bp) |
+| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, for frames with a map (2,580 from capture) and for soft frames (2,608 from capture with 32 soft and 8 erasure beats); the formula gives 2,586 at K = 512. With the exhaustive sweep at w = 4 (315 groups, 2,517 candidates) 2,822 cycles for hard and soft frames (2,839 and 2,867 from capture), as the formula gives | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_osde) |
+| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame and soft frames, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048, rate_2048_erase, rate_2048_soft, rate_2048_osde) |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | 38 of 44 runs within the band (ratios 0.904 to 1.059); missed on qc256 with flat p = 0.05 (0.878), qc256 with the erasure map (0.876), qc64 with the map (0.895), qc64 with the map and the scaling schedule (0.878), and qc256 with the exhaustive sweep of order 3 (0.883) and 4 (0.882), see known issues. Per case folder: code-capacity at p = 0.05, erasure samples with the map, with the map and a scaling schedule, and with the map withheld (the map lowers the failure count on all 11 folders); the exhaustive sweep of order 3 and 4 at lambda 16 on the layout and full codes; soft runs on layout qc64 and hgp and full hgp (0.934 to 1.059), where the soft count lies 44.9 to 112.4 standard deviations of the paired difference below a decode with every mu at the marginal rate (full hgp: 3,303 against 11,636), with mu = 63 on 7.8 % of checks | `make lfr` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,357), 99.9 % of branches (768 of 769, the one left is listed in the known issues), all 186 cover points of the directed and mixed tests hit, over 210 small-build runs | `make coverage` |
+| mutants | 30 rows, at most two waived | 116 rows run: 104 killed by their tests, 10 proved equivalent by eqy, 2 waived (M47, M111) | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof; PARAM3 and the BP flips are tied to zero in the proofs, so soft jobs and the exhaustive sweep are checked in simulation only | `make formal` |
+| mixed disturbances with error injection, erasure maps, schedules, soft and exhaustive-sweep banks, small build, 200 seeds | every seed passes | 200 of 200 passed, all 84 event and phase bins hit, 4,670 packets, 1,264 erasure frames, 892 soft frames, 181 frames with wrong kind bits, 1,455 switches between banks of different kinds, 4,000 injections, release error 0 | `make test-mixed SEEDS=200` |
+| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,422,481 cells): +59.1 ps by the layout estimate, +73 ps with an ideal clock | `make synth` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | eighteen units met by the layout estimate, tightest lbo_cnp +7.9 ps (a port-to-port path under the budgets), lbo_job_seq +33.0 ps and lbo_egress +65.5 ps; with an ideal clock lbo_osd0 alone misses by 69 ps on its input budget, as at release 1.1 (see known issues) | `make synth-unit` |
+| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 318,772 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 133,747 um²; 330,432 nets routed with none open and no router DRC violation; worst setup slack +225.0 ps (WC) and +888.6 ps (BC), worst hold slack +31.8 ps (WC) and +5.5 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 38 s, layout 474 s and equivalence 126 s on 4 threads. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
+| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 151,426 cells) routed with no open net and no router DRC violation; worst setup slack +76.2 ps (WC, lbo_job_seq), worst hold slack +8.8 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=4` |
+| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 189,326 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
 ## Known issues
 
