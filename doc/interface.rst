@@ -182,8 +182,8 @@ offset  name            type reset    fields
 0x0F0   MEM_INJECT      RW   0        [0] ARM, [1] DONE (RO), [3:2] RAM,
                                       [4] BANK, [10:5] CHUNK, [17:11] BIT0,
                                       [24:18] BIT1, [25] TWO
-0x0FC   VERSION         RO   00010003 [15:0] MINOR, [31:16] MAJOR, release
-                                      1.3
+0x0FC   VERSION         RO   00010004 [15:0] MINOR, [31:16] MAJOR, release
+                                      1.4
 ======= =============== ==== ======== =========================================
 
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.
@@ -253,7 +253,7 @@ whole units.
 ========= ============ =========================== ====================
 offset    table        words                       unit (words)
 ========= ============ =========================== ====================
-0x0000    PARAM        3 (PARAM, PARAM2, PARAM3)   1
+0x0000    PARAM        4 (PARAM to PARAM4)         1
 0x1000    PRIOR        N_MAX / 8                   1
 0x2000    ADJ          N_MAX                       8
 0x3000    SCHED        12 x SCHED_SLOT_WORDS       4
@@ -333,12 +333,41 @@ bits     field      meaning
 0        SOFT       frames carry one soft byte per check, and packets carry
                     flip beats
 1        OSD_E      the exhaustive sweep of order ORDER replaces OSD-CS
+2        CLUSTER    cluster-local OSD on the OSD-CS candidates (release 1.4)
 10:8     ORDER      order w of the exhaustive sweep, 0 to 4
+14:12    LAYERS     layer count less one, 0 (flooding) to 7 (release 1.4)
 ======== ========== ======================================================
 
-A PARAM3 word with ORDER above 4 is not written and gets SLVERR, like a PARAM
-word out of range, and the bank keeps its PARAM3. ORDER is ignored while OSD_E
-is clear. Reset clears PARAM3 in both banks.
+A PARAM3 word with ORDER above 4, or with both OSD_E and CLUSTER set, is not
+written and gets SLVERR, like a PARAM word out of range, and the bank keeps its
+PARAM3. ORDER is ignored while OSD_E is clear. Reset clears PARAM3 in both
+banks. Software written for release 1.3 leaves bits 2 and 14:12 at 0 and so
+turns neither release 1.4 feature on.
+
+PARAM4
+~~~~~~
+
+Word 3 of the PARAM table (offset 0x0018) holds the layer boundaries of a
+layered bank, seven 9-bit check indices. The specification gives the layers
+they define.
+
+======== ========== ======================================================
+bits     field      meaning
+======== ========== ======================================================
+8:0      B1         first check of layer 1
+17:9     B2         first check of layer 2
+26:18    B3         first check of layer 3
+35:27    B4         first check of layer 4
+44:36    B5         first check of layer 5
+53:45    B6         first check of layer 6
+62:54    B7         first check of layer 7
+======== ========== ======================================================
+
+A PARAM4 word in which a boundary is below the one before it (B(g+1) < Bg for
+some g from 1 to 6) is not written and gets SLVERR, and the bank keeps its
+PARAM4. Every boundary is checked, also those that the bank's LAYERS does not
+use. Bit 63 is ignored. Reset clears PARAM4 in both banks, which puts every
+check of a layered bank in its last layer.
 
 ALPHA
 ~~~~~
@@ -457,11 +486,13 @@ two injected RAM writes in one cycle      cannot meet, the table port and the
                                           RAM
 capture clear and an event in one cycle   the event is captured
 memory records of both slots in one cycle both enter, slot 0 first
-PARAM, PARAM2 or PARAM3 write while a     only to a frame bound to the old
-frame bound to the bank is in the ingress bank of a retired switch, which is
-                                          unlocked. Such a frame is late, and
+PARAM, PARAM2, PARAM3 or PARAM4 write     only to a frame bound to the old
+while a frame bound to the bank is in the bank of a retired switch, which is
+ingress                                   unlocked. Such a frame is late, and
                                           a write that changes its length or
                                           the kind its bank expects (SOFT,
                                           ERASE) can make its reason framing
-                                          (3) instead of late (6)
+                                          (3) instead of late (6). LAYERS,
+                                          CLUSTER and PARAM4 change neither,
+                                          so such a frame stays late
 ========================================= =====================================

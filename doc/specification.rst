@@ -7,7 +7,9 @@ min-sum belief propagation (BP) on it, and when BP does not converge it sorts
 the posteriors, eliminates over GF(2) and sweeps a list of candidates, either
 the order-2 combination candidates (OSD-CS) or an exhaustive search of order
 w. A bank can also take soft syndromes, one readout byte per check, and then
-decodes measurement errors jointly with data errors. The correction leaves in the cycle in which the time base
+decodes measurement errors jointly with data errors. A bank can run BP in
+layers instead of flooding, and can keep a best OSD-CS candidate for each
+independent cluster of the problem and release their combination. The correction leaves in the cycle in which the time base
 equals the capture time plus the programmed latency D. This document fixes the
 algorithm bit for bit and the cycle of every phase. Ports, registers and table
 formats are in the interface document.
@@ -27,9 +29,10 @@ A code loaded into a bank has N columns and M checks with 1 <= N <= N_MAX and
 formula below uses the bound bank's N, M, schedule length L (1 to 12),
 iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths),
 lambda (0 to 16), the fields ERASE, ERASE_LLR and ASCHED of its second
-parameter word (see Erasure map and Scaling schedule), and the fields SOFT,
-OSD_E and ORDER (0 to 4) of its third (see Soft syndromes and Exhaustive
-sweep).
+parameter word (see Erasure map and Scaling schedule), the fields SOFT,
+OSD_E, ORDER (0 to 4), LAYERS and CLUSTER of its third (see Soft syndromes,
+Exhaustive sweep, Layered schedule and Cluster-local OSD), and the layer
+boundaries B_1 to B_7 of its fourth.
 
 Numbers
 -------
@@ -154,6 +157,55 @@ flops like the syndrome and have no protection.
 The corrected syndrome of a job is ``s' = s xor f``, with f the flips that
 go with its result.
 
+Layered schedule
+----------------
+
+A bank with LAYERS above 0 runs BP on ``G_L = LAYERS + 1`` layers of checks,
+one layer per pass, so that each layer sees the posteriors that the layers
+before it have just updated. Layer g holds the checks i with
+``B_g <= i < B_(g+1)``, where ``B_0 = 0``, B_1 to B_7 are the boundaries of
+the bank's fourth parameter word and ``B_(G_L)`` is taken as 512. The last layer
+G_L - 1 therefore holds every check from B_(G_L - 1) up, and boundaries above
+B_(G_L - 1) are not used. A layer may be empty, and every layer from a boundary
+at or above M on is empty. With the fourth word at its reset value every
+check is in layer G_L - 1, so the passes of the other layers change no state.
+This is defined behaviour, and software writes the boundaries first. With
+LAYERS = 0 the bank floods, exactly as in the sections above.
+
+Pass k (k = 0, 1, ...) is check pass k and variable pass k, and it processes
+layer ``a(k) = k mod G_L``. The iteration limit I, the header's iteration
+field, the index of ALPHA and every timing formula count passes, so a bank
+with I = 32 and G_L = 4 sweeps its layers eight times in the cycles of 32
+flooding iterations. The run differs from flooding as follows, and every
+other rule of Belief propagation and Soft syndromes holds as written:
+
+* Every check keeps its messages ``m[i][j]`` and, on a soft bank, its flip
+  ``f[i]`` from the pass that last built its state. Both are 0 at the start
+  of the job, so a check whose layer has not run yet sends 0.
+* In check pass k every check forms the parity of the hard decisions of P,
+  and convergence at C_k is decided as in flooding with the flips as they
+  stand, ``f_k[i]``.
+* Only the checks of layer a(k) build a new state in check pass k, from
+  ``q[i][j] = sat(P[j] - m[i][j])`` with their current messages. A soft
+  check of that layer also takes its new flip with alpha_k, so
+  ``f_(k+1)[i]`` is the new flip for a check of layer a(k) and ``f_k[i]``
+  for every other check.
+* In variable pass k the checks of layer a(k) send the messages of their new
+  state, scaled by alpha_k. Every other check sends its current messages
+  again. Every column sums ``P[j] = ep[j] + sum of m[i][j] over C(j)`` with
+  the messages so sent, so P is the prior plus the latest message of each of
+  its checks.
+* Check pass I decides convergence only, as in flooding.
+
+The hard decision after variable pass k is the result of iteration k + 1,
+and OSD takes ``s' = s xor f_I`` with the flips as they stand after check
+pass I - 1. The sort, OSD and the correction follow from the posteriors after
+the last pass, as in flooding. Whether two checks of one layer share a column
+is not checked, because the checks of a layer are updated together as in
+flooding and any partition decodes as given here. A code whose layers are
+not contiguous ranges is loaded with its checks reordered, and the syndrome
+bits follow that order.
+
 Reliability sort
 ----------------
 
@@ -251,13 +303,94 @@ lambda' indices are exactly the first ``n_k = C(lambda', k)`` entries of
 An empty sweep has G = 0, which happens with ORDER 0 or lambda' = 0. It has no
 groups, and the best candidate OSD-0 is the winner (see OSD timing).
 
+Cluster-local OSD
+-----------------
+
+A bank with CLUSTER set sweeps the OSD-CS candidates and, beside the best
+candidate of the sections above (the OSD-CS best), keeps a best candidate
+for each cluster of the region defined below. The region splits into
+clusters that touch disjoint checks, so the flips chosen in one cluster do
+not change the cost of another, and their combination can fix errors in
+several clusters at once. CLUSTER is never set together with OSD_E. The
+candidate list, the groups, the merge cycles, the statuses and scored are
+those of OSD-CS, and a job that does not reach the sweep decodes as on a
+bank with CLUSTER clear.
+
+Region
+~~~~~~
+
+The region size k* is the smallest k for which s' lies in the span of the
+sorted columns ``h[perm[0]] .. h[perm[k-1]]``, with ``k* = 0`` when s' = 0.
+The region is the sorted columns ``perm[0] .. perm[k*-1]``, and when
+k* > 0 column perm[k* - 1] is a pivot. An inconsistent syndrome has no
+region and no sweep. The region non-pivots are ``u[0] .. u[K*-1]``, the
+non-pivot columns inside the region, so K* <= K.
+
+Clusters
+~~~~~~~~
+
+The region's columns are labelled in sorted order, k = 0 .. k* - 1. A
+cluster has an id from 0 to 7 and a check set, and is live from the column
+that opens it until it is merged into another. An id is free when no live
+cluster has it. For column ``c = perm[k]``, with T the set of ids of the live
+clusters whose check set shares a check with C(c):
+
+* T is empty and an id is free: c opens a new cluster with the smallest free
+  id and the check set C(c).
+* T is empty and all eight ids are live: c joins cluster 7, the live cluster
+  with the largest id.
+* T is not empty: c joins cluster ``t = min T``. Every other cluster of T is
+  merged into t, with its columns and checks, and its id is free from column
+  k + 1 on.
+
+In each case the checks C(c) join the check set of the cluster that c joins.
+The cluster of a region column is the cluster that holds it after column
+k* - 1. Columns after the region take no part, even where they share checks
+with two clusters. While fewer than eight clusters are live the clusters are
+the connected components of the region, two columns being joined when they
+share a check. A component that finds every id live joins cluster 7, which
+only gives up the separate choice of its flips.
+
+Cluster bests
+~~~~~~~~~~~~~
+
+A candidate counts for cluster t when every column that it flips is a region
+non-pivot of cluster t. OSD-0 counts for no cluster, and neither does a
+weight-2 candidate with a column outside the region or with its two columns
+in different clusters.
+
+Each cluster keeps a best candidate and its cost change d_t, its cost minus
+the OSD-0 cost. Before the first group every cluster's best is OSD-0 with
+d_t = 0. At each merge, each cluster takes the lowest-cost candidate of the
+group that counts for it, the earliest on a tie, when its cost change is
+strictly below d_t. A cluster's best is therefore the earliest candidate of
+lowest cost among those it counts, when that cost is below the OSD-0 cost.
+
+The combination applies the flips of every cluster's best to OSD-0. With F
+the union of the flipped columns of the cluster bests, its error vector is
+``e0 xor (sum over F of (e_u + sum of e_c over A(u)))``, which satisfies
+``H e = s'``. Every column of A(u) lies in the cluster of u, so the terms of
+different clusters do not overlap, and the cost of the combination is the
+OSD-0 cost plus the sum of d_t. It has at most 16 flipped columns.
+
+Result
+~~~~~~
+
+After every merge the result is the combination when its cost is strictly
+below the cost of the OSD-CS best, and the OSD-CS best otherwise. A cut-off
+sweep releases the result after the last merge before its cutoff, and a
+complete sweep the result after its last merge. The cost released is never
+above the cost that OSD-CS would release, and a flip outside the region,
+which no cluster takes, stays available through the OSD-CS best.
+
 Correction
 ----------
 
 The correction vector has one bit per column in original column order:
 
 * BP converged: the hard decision at convergence.
-* OSD statuses: the best candidate's error vector when the job is released.
+* OSD statuses: the best candidate's error vector when the job is released,
+  and on a bank with CLUSTER set the result of Cluster-local OSD.
 * BP hard decision and OSD inconsistent: the hard decision of the last
   completed iteration, or of ep if no variable pass completed.
 
@@ -394,7 +527,8 @@ OSD engine is free from ``E0 + 13 + G``. An empty sweep (G = 0) completes at
 free from ``E0 + 14``.
 
 The load and the sweep each include the cycle of the RAM read decode (see
-Memory protection).
+Memory protection). Cluster-local OSD and a layered schedule add no cycles,
+so every formula of this section holds for every bank.
 
 Cutoff and release
 ~~~~~~~~~~~~~~~~~~
@@ -601,7 +735,8 @@ RAM              chunks that count
 ================ ==========================================================
 BP schedule      slot s < L, table words w < SW + N_MAX / 64 (the unused
                  tail of a slot counts nowhere)
-dense image      column c < N, chunk d with 64 d < M
+dense image      column c < N, chunk d with 64 d < M, in the load and in
+                 the labelling
 column adjacency column 8w + k < N
 column store     word w < ceil(K / 8), chunk j with 64 j < n EW, where
                  n = min(8, K - 8w) is the number of live entries
@@ -628,7 +763,8 @@ RAM              reads                   act
 ================ ======================= ==================================
 BP schedule      check pass k            C_k, the convergence decision
 BP schedule      variable pass k         V_k, the hard-decision write
-dense image      the load                E0, the OSD-0 write
+dense image      the load and the        E0, the OSD-0 write
+                 labelling
 column store     sweep group x < ceil(   the merge of group x,
                  K / 8)                  ``E0 + 13 + x``
 column adjacency the H.e check           E, the end of the check
@@ -657,7 +793,11 @@ on. An error stored by a table write is always in place before the job,
 because a bank is locked while a job is bound to it, so it acts first at C_0
 of every job on the bank.
 
-The load reads the dense columns in sorted order (perm[0] first), the sweep
+The load reads the dense columns in sorted order (perm[0] first). On a bank
+with CLUSTER set the labelling then reads the dense column of each region
+column once more, perm[0] to perm[k* - 1] in order, and no other column, so
+an error in a column after the region is never seen by it. The flags of the
+load and of the labelling act together at E0 as one act. The sweep
 reads column-store word x for group x, and the H.e check reads adjacency words
 in ascending order. Weight-2 groups read no RAM, and neither does the
 exhaustive sweep.
@@ -675,10 +815,13 @@ C_k or V_k       no hard-decision write at V_k,    is free from the act cycle
                  iteration count of the last
                  completed variable pass, status
                  BP hard decision
-dense image      no OSD-0 write. The record keeps  the OSD engine is free
-                 the BP hard decision with I       from E0 + 1, as for an
+dense image,     no OSD-0 write. The record keeps  the OSD engine is free
+in the load      the BP hard decision with I       from E0 + 1, as for an
                  iterations, status BP hard        inconsistent syndrome
                  decision
+dense image, in  the OSD-0 write happens, and the  unchanged
+the labelling    sweep releases the OSD-CS best,
+only             with no combination
 column store at  the merge of group x does not     the sweep ends, and the
 group x          happen. The record keeps the      OSD engine is free from
                  best candidate of groups 0 to     the merge cycle plus one
@@ -767,9 +910,10 @@ the bank valid bits, the pending switch, the memory-error captures and the
 error injection, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid.
 
-The PARAM2 and PARAM3 words of both banks are cleared by reset, so ERASE,
-ASCHED, SOFT and OSD_E are off until software writes them, and software that
-writes neither sees the decoding of release 1.1. The ALPHA tables are kept like the other
+The PARAM2, PARAM3 and PARAM4 words of both banks are cleared by reset, so
+ERASE, ASCHED, SOFT, OSD_E, LAYERS and CLUSTER are off and every boundary is
+0 until software writes them, and software that writes none of them sees the
+decoding of release 1.1. The ALPHA tables are kept like the other
 tables.
 
 Every output port is driven from a flop. The block registers i_rst_n once and
