@@ -39,7 +39,7 @@
 
 /* RESET AND LIMIT VALUES */
 #define LBO_ID_VALUE         0x4C424F44u
-#define LBO_VERSION_VALUE    0x00010003u
+#define LBO_VERSION_VALUE    0x00010004u
 #define LBO_DELAY_RESET      3072u
 #define LBO_DELAY_MAX        8191u
 #define LBO_ERR_DEPTH        16u
@@ -144,6 +144,7 @@
 #define LBO_TBL_PARAM              0x0000u
 #define LBO_TBL_PARAM2             0x0008u
 #define LBO_TBL_PARAM3             0x0010u
+#define LBO_TBL_PARAM4             0x0018u
 #define LBO_TBL_PRIOR              0x1000u
 #define LBO_TBL_ADJ                0x2000u
 #define LBO_TBL_SCHED              0x3000u
@@ -162,6 +163,15 @@
 #define LBO_PARAM3_ORDER_MASK      0x0000000000000700ull
 #define LBO_PARAM3_ORDER_SHIFT     8
 #define LBO_PARAM3_ORDER_MAX       4u
+#define LBO_PARAM3_CLUSTER         0x0000000000000004ull
+#define LBO_PARAM3_LAYERS_MASK     0x0000000000007000ull
+#define LBO_PARAM3_LAYERS_SHIFT    12
+#define LBO_PARAM3_LAYERS_MAX      7u
+
+/* PARAM4, 64-BIT TABLE WORD, LAYER BOUNDARIES B1 TO B7, NON-DECREASING */
+#define LBO_PARAM4_BOUNDS          7u
+#define LBO_PARAM4_BOUND_MASK      0x1FFull
+#define LBO_PARAM4_BOUND_SHIFT(g)  (9u * ((g) - 1u))
 
 /* ALPHA, FOUR 64-BIT TABLE WORDS, ONE BYTE PER ITERATION */
 #define LBO_ALPHA_WORDS            4u

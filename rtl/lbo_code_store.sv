@@ -225,6 +225,8 @@ module lbo_code_store
   assign wr_param3_word.soft_syn = wr_data[0][0];
   assign wr_param3_word.osd_e = wr_data[0][1];
   assign wr_param3_word.order = wr_data[0][10:8];
+  assign wr_param3_word.cluster = wr_data[0][2];
+  assign wr_param3_word.layers = wr_data[0][14:12];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

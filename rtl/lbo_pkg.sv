@@ -47,6 +47,17 @@ package lbo_pkg;
   localparam int ORDER_W = 3;  // PARAM3 field, 5..7 refused
   localparam int E_GROUPS_MAX = 315;  // exhaustive sweep groups, lambda 16, w 4
 
+  // LAYERED SCHEDULE
+  localparam int LAYERS_MAX = 8;  // G, layers of a layered bank
+  localparam int LAYERS_W = 3;  // PARAM3 field, G - 1
+  localparam int LAYER_BOUNDS = LAYERS_MAX - 1;  // PARAM4 boundaries B1..B7
+  localparam int LAYER_BOUND_W = 9;  // check index, B8 = 512 implied
+
+  // CLUSTER-LOCAL OSD
+  localparam int CLUSTER_MAX = 8;  // live cluster ids
+  localparam int CLUSTER_ID_W = 3;
+  localparam int REC_FLIPS_MAX = 2 * CLUSTER_MAX;  // flipped columns in a result record
+
   // SOFT SYNDROMES
   localparam int SOFT_W = 8;  // signed readout byte per check
   localparam int MU_W = MAG_W;  // check reliability, 0..63
@@ -100,7 +111,7 @@ package lbo_pkg;
   localparam logic [15:0] TBL_SCHED_BASE = 16'h3000;
   localparam logic [15:0] TBL_DENSE_BASE = 16'h4000;
   localparam logic [15:0] TBL_ALPHA_BASE = 16'h8000;
-  localparam int PARAM_WORDS = 3;  // PARAM, PARAM2, PARAM3
+  localparam int PARAM_WORDS = 4;  // PARAM, PARAM2, PARAM3, PARAM4
   localparam int PRIOR_WORDS = N_MAX / 8;
   localparam int ADJ_WORDS = N_MAX;  // one word per column
   localparam int ADJ_UNIT = 8;  // words per write unit
@@ -246,10 +257,17 @@ package lbo_pkg;
 
   // THIRD BANK PARAMETER WORD
   typedef struct packed {
-    logic [ORDER_W-1:0] order;     // exhaustive sweep order w, 0..4
-    logic               osd_e;     // exhaustive sweep in place of OSD-CS
-    logic               soft_syn;  // frames carry one readout byte per check
+    logic [LAYERS_W-1:0] layers;    // G - 1, 0 is flooding
+    logic                cluster;   // cluster-local OSD, never with osd_e
+    logic [ ORDER_W-1:0] order;     // exhaustive sweep order w, 0..4
+    logic                osd_e;     // exhaustive sweep in place of OSD-CS
+    logic                soft_syn;  // frames carry one readout byte per check
   } bank_param3_t;
+
+  // FOURTH BANK PARAMETER WORD, LAYER BOUNDARIES
+  // Entry g - 1 holds B_g. Layer g is checks B_g to B_(g+1) - 1 with B_0 = 0,
+  // and the last layer G - 1 runs from B_(G-1) to the end.
+  typedef logic [LAYER_BOUNDS-1:0][LAYER_BOUND_W-1:0] bank_param4_t;
 
   // SCALING SCHEDULE, ALPHA OF VARIABLE PASS K AT INDEX K
   typedef logic [ITER_MAX-1:0][ALPHA_W-1:0] alpha_sched_t;

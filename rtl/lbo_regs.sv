@@ -132,7 +132,7 @@ module lbo_regs
   localparam logic [CTL_ADDR_W-1:0] REG_VERSION = 12'h0FC;
 
   localparam logic [CTL_DATA_W-1:0] BLOCK_ID = 32'h4C42_4F44;
-  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd1, 16'd3};  // major, minor
+  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd1, 16'd4};  // major, minor
   localparam logic [DELAY_W-1:0] DELAY_RESET = DELAY_W'(3072);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
