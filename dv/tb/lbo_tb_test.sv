@@ -457,8 +457,13 @@ class lbo_tb_test;
       "osde_erase":       test_osde_erase();
       "capture_carry":    test_capture_carry();
       default: begin
-        sb.fail({"unknown test ", test_name});
-        aborted = 1;
+        bit handled;
+        run_layered(test_name, handled);
+        if (!handled) run_cluster(test_name, handled);
+        if (!handled) begin
+          sb.fail({"unknown test ", test_name});
+          aborted = 1;
+        end
       end
     endcase
     if (!aborted && !sb.watchdog_fired) finish();
@@ -477,6 +482,8 @@ class lbo_tb_test;
   `include "lbo_tb_test_soft.sv"
   `include "lbo_tb_test_osde.sv"
   `include "lbo_tb_test_mutants.sv"
+  `include "lbo_tb_test_layered.sv"
+  `include "lbo_tb_test_cluster.sv"
 
   // CASE OF THE BUILD
   function string default_case();
@@ -1958,7 +1965,7 @@ class lbo_tb_test;
     // Reset values
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
-    expect_reg(REG_VERSION, 32'h0001_0003);
+    expect_reg(REG_VERSION, 32'h0001_0004);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
         REG_CTRL,
@@ -2047,7 +2054,7 @@ class lbo_tb_test;
     expect_reg(REG_MEM_UE_ADDR, 32'h0);
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
-    expect_reg(REG_VERSION, 32'h0001_0003);
+    expect_reg(REG_VERSION, 32'h0001_0004);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);
     expect_reg(REG_ACCEPTED, 32'h0);
