@@ -312,8 +312,8 @@ for each cluster of the region defined below. The region splits into
 clusters that touch disjoint checks, so the flips chosen in one cluster do
 not change the cost of another, and their combination can fix errors in
 several clusters at once. CLUSTER is never set together with OSD_E. The
-candidate list, the groups, the merge cycles, the statuses and scored are
-those of OSD-CS, and a job that does not reach the sweep decodes as on a
+candidate list, the groups, the statuses and scored are those of OSD-CS, the
+merges come two cycles later (see OSD timing), and a job that does not reach the sweep decodes as on a
 bank with CLUSTER clear.
 
 Region
@@ -520,15 +520,17 @@ load N_MAX + 5, elimination N + 4, OSD-0 16). At E0 the record takes status
 OSD-0 with the rank, or OSD inconsistent. In the inconsistent case the OSD
 engine is free from E0 + 1.
 
-Sweep group x is merged at ``E0 + 13 + x``, in both modes. The first merge
-sets status sweep partial, and the last (x = G - 1) sets sweep complete. The
-OSD engine is free from ``E0 + 13 + G``. An empty sweep (G = 0) completes at
-``E0 + 13`` with status sweep complete and scored 1, and the OSD engine is
-free from ``E0 + 14``.
+Sweep group x is merged at ``E0 + X + x``, with ``X = 13`` in both sweep
+modes and ``X = 15`` on a bank with CLUSTER set, whose merges take two more
+cycles to combine the cluster bests. The first merge sets status sweep
+partial, and the last (x = G - 1) sets sweep complete. The OSD engine is free
+from ``E0 + X + G``. An empty sweep (G = 0, only in the exhaustive mode)
+completes at ``E0 + 13`` with status sweep complete and scored 1, and the OSD
+engine is free from ``E0 + 14``.
 
 The load and the sweep each include the cycle of the RAM read decode (see
-Memory protection). Cluster-local OSD and a layered schedule add no cycles,
-so every formula of this section holds for every bank.
+Memory protection). A layered schedule adds no cycles, and cluster-local OSD
+adds only the two cycles of X.
 
 Cutoff and release
 ~~~~~~~~~~~~~~~~~~
@@ -563,12 +565,13 @@ Budget
 ~~~~~~
 
 With both engines free, the sweep completes at
-``T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + 13 + G`` with
+``T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + X + G`` with
 ``BP = I (2L + 16) + L + 8``. At full size with I = 32, L = 12, N = 512 and
 K <= 512 this is T_L + 2,586 with OSD-CS (G = 79), so with the cutoff lead of 8
 every job completes when ``R >= T_L + 2,595``. The exhaustive sweep at lambda
 16 and w = 4 has G = 315 and completes at T_L + 2,822, so ``R >= T_L + 2,831``
-suffices. D = 3,072 leaves 477 cycles for the time between
+suffices. Cluster-local OSD completes two cycles after OSD-CS, at
+T_L + 2,588. D = 3,072 leaves 477 cycles for the time between
 capture and the decision beat. The erasure beats come before the decision
 beat, so an erasure frame takes EB cycles more of that time (8 at full size)
 and changes no formula from T_L on. So do the soft beats of a soft frame (32
@@ -766,7 +769,7 @@ BP schedule      variable pass k         V_k, the hard-decision write
 dense image      the load and the        E0, the OSD-0 write
                  labelling
 column store     sweep group x < ceil(   the merge of group x,
-                 K / 8)                  ``E0 + 13 + x``
+                 K / 8)                  ``E0 + X + x``
 column adjacency the H.e check           E, the end of the check
 ================ ======================= ==================================
 
