@@ -77,11 +77,21 @@ static llr_t scale_mag(int alpha, llr_t mag)
 #endif
 }
 
+/* Layer of check i. Boundaries are non-decreasing, as the block stores them. */
+static int layer_of(const lbo_code_t *code, int i)
+{
+  int layer = 0;
+  for (int g = 1; g <= code->layers && g <= 7; g++)
+    if (code->bounds[g - 1] <= i) layer = g;
+  return layer;
+}
+
 /* Runs BP until convergence, the end of check pass I, or after pass_limit
    variable passes, whichever is first. Returns the convergence pass or -1. mu is NULL for
    a hard job. The double build runs soft checks by the same rule in real arithmetic, as it
    does priors: min1 starts at mu and min2 at MIN_START, m_s is scaled without the floor,
-   and neither m_s nor F is saturated. */
+   and neither m_s nor F is saturated. On a layered bank pass k rebuilds only the checks of
+   layer k mod G_L, and every other check keeps its messages and flip. */
 static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
                   const uint64_t *syndrome, int pass_limit)
 {
@@ -89,9 +99,11 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
   static llr_t q[LBO_M_LIMIT][LBO_ROW_WEIGHT];
   static llr_t min1[LBO_M_LIMIT], min2[LBO_M_LIMIT];
   static int idx[LBO_M_LIMIT], sgn[LBO_M_LIMIT];
+  static int layer[LBO_M_LIMIT];
   int n = code->n;
   int m = code->m;
   int iters = code->iters;
+  int layer_count = code->layers + 1;
 
   for (int j = 0; j < n; j++) dec.post[j] = prior[j];
   for (int i = 0; i < m; i++)
@@ -102,14 +114,28 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
     if (prior[j] < 0) bit_set(dec.hd[0], j);
   dec.conv = -1;
   dec.passes = 0;
+  for (int i = 0; i < m; i++) layer[i] = layer_of(code, i);
 
   for (int k = 0; k <= iters; k++) {
     int ok = 1;
+    int active = k % layer_count;
 
-    /* check pass */
+    /* parity of every check */
     for (int i = 0; i < m; i++) {
-      int s = bit_get(syndrome, i);
       int parity = 0;
+      for (int t = 0; t < code->row_deg[i]; t++) parity ^= dec.post[code->row_col[i][t]] < 0;
+      if ((parity ^ bit_get(dec.flips[k], i)) != bit_get(syndrome, i)) ok = 0;
+    }
+    if (ok) {
+      dec.conv = k;
+      return k;
+    }
+    if (k == iters || dec.passes >= pass_limit) return -1;
+
+    /* check state of the active layer */
+    for (int i = 0; i < m; i++) {
+      if (layer[i] != active) continue;
+      int s = bit_get(syndrome, i);
       llr_t lo1 = MIN_START;
       llr_t lo2 = MIN_START;
       int lo_idx = -1;
@@ -118,8 +144,7 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
         lo_idx = SYN_NODE;
       }
       for (int t = 0; t < code->row_deg[i]; t++) {
-        int j = code->row_col[i][t];
-        llr_t x = sat_msg(dec.post[j] - msg[i][t]);
+        llr_t x = sat_msg(dec.post[code->row_col[i][t]] - msg[i][t]);
         llr_t mag = x < 0 ? -x : x;
         q[i][t] = x;
         s ^= x < 0;
@@ -130,38 +155,37 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
         } else if (mag < lo2) {
           lo2 = mag;
         }
-        parity ^= dec.post[j] < 0;
       }
       sgn[i] = s;
       min1[i] = lo1;
       min2[i] = lo2;
       idx[i] = lo_idx;
-      if ((parity ^ bit_get(dec.flips[k], i)) != bit_get(syndrome, i)) ok = 0;
     }
-
-    if (ok) {
-      dec.conv = k;
-      return k;
-    }
-    if (k == iters || dec.passes >= pass_limit) return -1;
 
     /* syndrome flips of iteration k + 1 */
     int alpha = alpha_of(code, k);
+    memcpy(dec.flips[k + 1], dec.flips[k], sizeof(dec.flips[k]));
     if (mu)
       for (int i = 0; i < m; i++) {
+        if (layer[i] != active) continue;
         llr_t v = scale_mag(alpha, idx[i] == SYN_NODE ? min2[i] : min1[i]);
         if (sgn[i]) v = -v;
-        if (mu[i] + v < 0) bit_set(dec.flips[k + 1], i);
+        if (mu[i] + v < 0)
+          bit_set(dec.flips[k + 1], i);
+        else
+          dec.flips[k + 1][i >> 6] &= ~((uint64_t)1 << (i & 63));
       }
 
-    /* variable pass */
+    /* variable pass, the other layers send their messages again */
     for (int j = 0; j < n; j++) dec.post[j] = prior[j];
     for (int i = 0; i < m; i++) {
       for (int t = 0; t < code->row_deg[i]; t++) {
-        llr_t v = scale_mag(alpha, t == idx[i] ? min2[i] : min1[i]);
-        if (sgn[i] ^ (q[i][t] < 0)) v = -v;
-        msg[i][t] = v;
-        dec.post[code->row_col[i][t]] += v;
+        if (layer[i] == active) {
+          llr_t v = scale_mag(alpha, t == idx[i] ? min2[i] : min1[i]);
+          if (sgn[i] ^ (q[i][t] < 0)) v = -v;
+          msg[i][t] = v;
+        }
+        dec.post[code->row_col[i][t]] += msg[i][t];
       }
     }
     dec.passes = k + 1;
@@ -605,7 +629,9 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
       lambda = code->lambda;
   int erase = code->erase, erase_llr = code->erase_llr, asched = code->asched;
   int soft = code->soft, osd_e = code->osd_e, order = code->order;
-  int prior[LBO_N_LIMIT], alpha_sched[LBO_ITER_LIMIT];
+  int layers = code->layers, cluster = code->cluster;
+  int prior[LBO_N_LIMIT], alpha_sched[LBO_ITER_LIMIT], bounds[7];
+  memcpy(bounds, code->bounds, sizeof(bounds));
   memcpy(prior, code->prior, sizeof(prior));
   memcpy(alpha_sched, code->alpha_sched, sizeof(alpha_sched));
   memset(code, 0, sizeof(*code));
@@ -622,6 +648,9 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   code->soft = soft;
   code->osd_e = osd_e;
   code->order = order;
+  code->layers = layers;
+  code->cluster = cluster;
+  memcpy(code->bounds, bounds, sizeof(bounds));
   memcpy(code->alpha_sched, alpha_sched, sizeof(alpha_sched));
   memcpy(code->prior, prior, sizeof(prior));
   for (int i = 0; i < m; i++) {
@@ -1657,6 +1686,9 @@ void lbo_model_init(int n_max, int m_max)
     g.bank[b].code.soft = 0;
     g.bank[b].code.osd_e = 0;
     g.bank[b].code.order = 0;
+    g.bank[b].code.layers = 0;
+    g.bank[b].code.cluster = 0;
+    memset(g.bank[b].code.bounds, 0, sizeof(g.bank[b].code.bounds));
   }
   g.delay = 3072;
   g.tm.slot_job[0] = -1;
@@ -1676,6 +1708,9 @@ int lbo_model_load_bank(int bank, const char *case_dir)
   b->code.soft = kept.soft;
   b->code.osd_e = kept.osd_e;
   b->code.order = kept.order;
+  b->code.layers = kept.layers;
+  b->code.cluster = kept.cluster;
+  memcpy(b->code.bounds, kept.bounds, sizeof(kept.bounds));
   memcpy(b->code.alpha_sched, kept.alpha_sched, sizeof(kept.alpha_sched));
   if (failed) {
     b->loaded = 0;
@@ -1715,13 +1750,43 @@ void lbo_model_set_alpha(int bank, const svBitVecVal *alpha)
 
 void lbo_model_set_erase(const svBitVecVal *erase) { from_sv(erase, LBO_N_LIMIT, g.erase_pending); }
 
-/* An ORDER above 4 is refused by the block, so the bank keeps its PARAM3. */
+/* A refused word leaves the bank's PARAM3 as it was. */
 void lbo_model_set_params3(int bank, int soft, int osd_e, int order)
 {
   if (bank < 0 || bank > 1 || order < 0 || order > FLIPS_MAX) return;
+  if (osd_e && g.bank[bank].code.cluster) return;
   g.bank[bank].code.soft = soft != 0;
   g.bank[bank].code.osd_e = osd_e != 0;
   g.bank[bank].code.order = order;
+}
+
+int lbo_model_set_param3_word(int bank, unsigned long long word)
+{
+  int soft = (int)(word & 1u);
+  int osd_e = (int)(word >> 1 & 1u);
+  int cluster = (int)(word >> 2 & 1u);
+  int order = (int)(word >> 8 & 7u);
+  int layers = (int)(word >> 12 & 7u);
+  if (order > FLIPS_MAX || (osd_e && cluster)) return 1;
+  if (bank < 0 || bank > 1) return 0;
+  lbo_code_t *code = &g.bank[bank].code;
+  code->soft = soft;
+  code->osd_e = osd_e;
+  code->order = order;
+  code->cluster = cluster;
+  code->layers = layers;
+  return 0;
+}
+
+int lbo_model_set_param4_word(int bank, unsigned long long word)
+{
+  int bounds[7];
+  for (int b = 0; b < 7; b++) bounds[b] = (int)(word >> (9 * b) & 0x1ffu);
+  for (int b = 1; b < 7; b++)
+    if (bounds[b] < bounds[b - 1]) return 1;
+  if (bank < 0 || bank > 1) return 0;
+  memcpy(g.bank[bank].code.bounds, bounds, sizeof(bounds));
+  return 0;
 }
 
 void lbo_model_set_kind(int soft, int map)
@@ -2275,6 +2340,32 @@ int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
       }
     }
   return result.status;
+}
+
+int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, int *kstar_np,
+                            int *clusters, int *improved, int *combined, int *comb_weight,
+                            int *cost_delta_cs, int *cost_delta_comb, int *situations)
+{
+  int index, weight, k_nonpivot, candidates, tie;
+  int status = lbo_model_probe(bank, syndrome, &index, &weight, &k_nonpivot, &candidates, &tie);
+  *kstar = -1;
+  *kstar_np = 0;
+  *clusters = 0;
+  *improved = 0;
+  *combined = 0;
+  *comb_weight = 0;
+  *cost_delta_cs = 0;
+  *cost_delta_comb = 0;
+  *situations = 0;
+  return status;
+}
+
+int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask)
+{
+  (void)group;
+  *cost_delta = 0;
+  *improved_mask = 0;
+  return -1;
 }
 
 #endif

@@ -171,12 +171,60 @@ void lbo_model_trace_flips(svBitVecVal *flips);
 int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
                     int *winner_weight, int *k_nonpivot, int *candidates, int *tie);
 
+/* LAYERED SCHEDULE AND CLUSTER-LOCAL OSD
+   PARAM3 and PARAM4 of a bank as the table port carries them. Each returns 1 when the block
+   refuses the word with SLVERR and the bank keeps its word, and 0 when the word is stored.
+   PARAM3 is refused with ORDER above 4 or with OSD_E and CLUSTER both set, PARAM4 when a
+   boundary is below the one before it. lbo_model_init clears both words in both banks, as
+   reset does, and lbo_model_load_bank keeps them. lbo_model_set_params3 writes SOFT, OSD_E
+   and ORDER with the bank's LAYERS and CLUSTER as they stand, so it is refused when it sets
+   OSD_E on a bank with CLUSTER set. lbo_model_bp_trace follows the bank's layers. */
+int lbo_model_set_param3_word(int bank, unsigned long long word);
+int lbo_model_set_param4_word(int bank, unsigned long long word);
+
+/* Decodes a syndrome to completion outside the job state, as lbo_model_probe does, and
+   gives the cluster-local view of its sweep, whatever the bank's CLUSTER bit. Returns the
+   status. When the job does not reach the sweep (BP converged, OSD inconsistent) every
+   output is 0 but kstar, which is -1.
+   kstar           region size k*, 0 when s' = 0
+   kstar_np        region non-pivots K*
+   clusters        live clusters after column k* - 1
+   improved        clusters whose best after the last merge is not OSD-0
+   combined        1 when the result after the last merge is the combination
+   comb_weight     flipped columns of the combination (0 to 16)
+   cost_delta_cs   cost of the OSD-CS best less the OSD-0 cost
+   cost_delta_comb cost of the combination less the OSD-0 cost, the sum of every d_t
+   situations      LBO_CL_* bits of the cases that arose, below */
+int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, int *kstar_np,
+                            int *clusters, int *improved, int *combined, int *comb_weight,
+                            int *cost_delta_cs, int *cost_delta_comb, int *situations);
+/* After lbo_model_probe_cluster, the state after the merge of group x: returns 1 when the
+   result is the combination, 0 when it is the OSD-CS best, -1 when x is not a group. It
+   gives the result's cost less the OSD-0 cost and the mask of clusters (bit t for id t)
+   whose best changed at that merge. */
+int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask);
+
+enum {
+  LBO_CL_SHARED = 1 << 0,     /* a component found all eight ids live and joined cluster 7 */
+  LBO_CL_MERGE = 1 << 1,      /* a region column merged two or more live clusters */
+  LBO_CL_PAST_JOIN = 1 << 2,  /* a column after the region touches two clusters */
+  LBO_CL_CS_OUTSIDE = 1 << 3, /* the OSD-CS best flips a column past the region non-pivots */
+  LBO_CL_CS_KEPT = 1 << 4,    /* a cluster improved, yet the OSD-CS best is the result */
+  LBO_CL_TIE = 1 << 5,        /* a later candidate of a cluster has its best's cost, below 0 */
+  LBO_CL_CROSS_PAIR = 1 << 6, /* a scored pair of region non-pivots lies in two clusters */
+  LBO_CL_CROSS_BELOW = 1 << 7, /* such a pair is below the d_t of both its clusters */
+  LBO_CL_MULTI = 1 << 8,      /* two or more clusters improved, and the combination is the result */
+  LBO_CL_EMPTY = 1 << 9       /* k* = 0, an empty region */
+};
+
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
 typedef struct {
   int n, m;
   int sched_len, alpha, iters, lambda;
   int erase, erase_llr, asched;           /* PARAM2, erase_llr sign-extended */
   int soft, osd_e, order;                 /* PARAM3 */
+  int layers, cluster;                    /* PARAM3, layers is G_L - 1 */
+  int bounds[7];                          /* PARAM4, B1 to B7 */
   int alpha_sched[LBO_ITER_LIMIT];        /* ALPHA table, entry k scales variable pass k */
   int prior[LBO_N_LIMIT];
   int row_deg[LBO_M_LIMIT];
@@ -199,6 +247,10 @@ typedef struct {
   double cost_osd0;
   uint64_t cor[LBO_NW];
   uint64_t flips[LBO_MW];  /* flips of the correction, 0 for a hard job */
+  int region;              /* k*, -1 without a sweep */
+  int region_nonpivot;     /* K* */
+  int clusters;            /* live clusters after the labelling */
+  int combined;            /* 1 when the correction is the cluster combination */
 } lbo_result_t;
 
 /* Returns 0 when the case folder holds a code the tables can carry. */

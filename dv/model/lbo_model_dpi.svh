@@ -66,5 +66,18 @@ import "DPI-C" function int lbo_model_probe(input int bank, input bit [255:0] sy
                                            output int winner_index, output int winner_weight,
                                            output int k_nonpivot, output int candidates,
                                            output int tie);
+import "DPI-C" function int lbo_model_set_param3_word(input int bank,
+                                                     input longint unsigned word);
+import "DPI-C" function int lbo_model_set_param4_word(input int bank,
+                                                     input longint unsigned word);
+import "DPI-C" function int lbo_model_probe_cluster(input int bank, input bit [255:0] syndrome,
+                                                   output int kstar, output int kstar_np,
+                                                   output int clusters, output int improved,
+                                                   output int combined, output int comb_weight,
+                                                   output int cost_delta_cs,
+                                                   output int cost_delta_comb,
+                                                   output int situations);
+import "DPI-C" function int lbo_model_probe_merge(input int group, output int cost_delta,
+                                                 output int improved_mask);
 
 `endif
