@@ -227,6 +227,56 @@ class lbo_tb_case;
     return (n + 63) / 64;
   endfunction
 
+  // LAYER BOUNDARIES
+  // A PARAM4 word with the G - 1 boundaries that a bank of G layers uses drawn from 0 to top,
+  // M when top is negative. The unused boundaries lie between the last used one and 511,
+  // because every boundary of the word must be non-decreasing.
+  function bit [63:0] random_bounds(int layer_count, int top = -1);
+    int bounds[lbo_pkg::LAYER_BOUNDS];
+    int used[$];
+    if (top < 0) top = m;
+    for (int g = 1; g < layer_count; g++) used.push_back($urandom_range(top));
+    used.sort();
+    foreach (bounds[k]) begin
+      if (k < used.size()) bounds[k] = used[k];
+      else bounds[k] = $urandom_range(511, (k == 0) ? 0 : bounds[k-1]);
+    end
+    return pack_bounds(bounds);
+  endfunction
+
+  // Layers of equal size, as near as M allows
+  function bit [63:0] even_bounds(int layer_count);
+    int bounds[lbo_pkg::LAYER_BOUNDS];
+    foreach (bounds[k]) bounds[k] = (k + 1 < layer_count) ? (k + 1) * m / layer_count : 511;
+    return pack_bounds(bounds);
+  endfunction
+
+  function bit [63:0] pack_bounds(int bounds[lbo_pkg::LAYER_BOUNDS]);
+    bit [63:0] word;
+    word = '0;
+    foreach (bounds[k]) word[9*k+:9] = 9'(bounds[k]);
+    return word;
+  endfunction
+
+  // Layer of a check in a bank of G layers
+  function int layer_of(int check, int layer_count, bit [63:0] bounds);
+    int layer;
+    layer = 0;
+    for (int g = 1; g < layer_count; g++) if (check >= int'(bounds[9*(g-1)+:9])) layer = g;
+    return layer;
+  endfunction
+
+  // A table word of the case folder, such as the PARAM3 and PARAM4 of a layered case
+  function bit table_word(int unsigned offset, output bit [63:0] word);
+    foreach (tbl_offset[k])
+    if (tbl_offset[k] == offset) begin
+      word = tbl_word[k];
+      return 1;
+    end
+    word = '0;
+    return 0;
+  endfunction
+
   // ELIMINATION AND RANK OF H
   // Reduces column j against the basis and adds it when it is independent. Returns 1 for a
   // pivot.

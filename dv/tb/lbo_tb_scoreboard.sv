@@ -54,12 +54,19 @@ class lbo_tb_scoreboard;
   int                   alpha_refused;
   int                   locked_refusals;  // PARAM2 or ALPHA bursts refused for the lock
 
-  // THIRD PARAMETER WORD AS STORED
+  // THIRD AND FOURTH PARAMETER WORDS AS STORED
   bit                   soft_on[2];
   bit                   osd_e_on[2];
   int                   order[2];
+  bit                   cluster_on[2];
+  int                   layers[2];  // G, 1 for a flooding bank
+  bit [63:0]            param3_word[2];
+  bit [63:0]            param4_word[2];
   int                   params3_writes;
-  int                   params3_refused;  // PARAM3 units refused for ORDER above 4
+  int                   params3_refused;  // ORDER above 4, or CLUSTER with OSD_E
+  int                   params4_writes;
+  int                   params4_refused;  // decreasing boundaries
+  int                   model_refusal_mismatches;
 
   // REGISTER SHADOW
   bit                   enable;
@@ -208,7 +215,25 @@ class lbo_tb_scoreboard;
   function void params2_to_model(int bank);
     lbo_model_set_params2(bank, int'(erase_on[bank]), erase_llr[bank], int'(asched_on[bank]));
     lbo_model_set_alpha(bank, alpha_table[bank]);
-    lbo_model_set_params3(bank, int'(soft_on[bank]), int'(osd_e_on[bank]), order[bank]);
+    if (lbo_model_set_param3_word(bank, param3_word[bank]) != 0 ||
+        lbo_model_set_param4_word(bank, param4_word[bank]) != 0)
+      fail($sformatf("the model refuses the stored PARAM3 %h or PARAM4 %h of bank %0d",
+                     param3_word[bank], param4_word[bank], bank));
+  endfunction
+
+  // LAYERS OF A BANK
+  // Boundary g of the bank's PARAM4, with B_0 = 0 and B_G = 512
+  function int bound_of(int bank, int g);
+    if (g <= 0) return 0;
+    if (g >= layers[bank]) return 512;
+    return int'(param4_word[bank][9*(g-1)+:9]);
+  endfunction
+
+  // A layer with no check below the bank's M
+  function bit layer_empty(int bank, int g);
+    int m;
+    m = (code[bank] == null) ? lbo_pkg::M_MAX : code[bank].m;
+    return bound_of(bank, g) >= bound_of(bank, g + 1) || bound_of(bank, g) >= m;
   endfunction
 
   function void clear_state();
@@ -218,6 +243,10 @@ class lbo_tb_scoreboard;
     soft_on   = '{0, 0};
     osd_e_on  = '{0, 0};
     order     = '{0, 0};
+    cluster_on  = '{0, 0};
+    layers      = '{1, 1};
+    param3_word = '{0, 0};
+    param4_word = '{0, 0};
     hold_until = '{0, 0};
     lbo_model_init(lbo_pkg::N_MAX, lbo_pkg::M_MAX);
     for (int b = 0; b < 2; b++) if (code[b] == null) params2_to_model(b);
@@ -906,7 +935,10 @@ class lbo_tb_scoreboard;
           word[25:16] <= lbo_pkg::M_MAX && word[35:32] >= 1 && word[35:32] <= 12 &&
           word[44:40] <= 16 && word[53:48] >= 1 && word[53:48] <= 32 && word[60:56] <= 16;
     if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 16)
-      return word[10:8] <= lbo_pkg::ORDER_MAX;
+      return word[10:8] <= lbo_pkg::ORDER_MAX && !(word[1] && word[2]);
+    if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 24)
+      for (int g = 1; g < lbo_pkg::LAYER_BOUNDS; g++)
+        if (word[9*g+:9] < word[9*(g-1)+:9]) return 0;
     if (table_base == int'(lbo_pkg::TBL_ALPHA_BASE))
       for (int k = 0; k < 8; k++) if (word[8*k+:8] > 8'd16) return 0;
     return 1;
@@ -930,15 +962,54 @@ class lbo_tb_scoreboard;
       return;
     end
     if (tb_table == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 16) begin
-      soft_on[bank]  = word[0];
-      osd_e_on[bank] = word[1];
-      order[bank]    = int'(word[10:8]);
-      lbo_model_set_params3(bank, int'(soft_on[bank]), int'(osd_e_on[bank]), order[bank]);
+      param3_word[bank] = word;
+      soft_on[bank]     = word[0];
+      osd_e_on[bank]    = word[1];
+      cluster_on[bank]  = word[2];
+      order[bank]       = int'(word[10:8]);
+      layers[bank]      = int'(word[14:12]) + 1;
+      if (lbo_model_set_param3_word(bank, word) != 0) begin
+        model_refusal_mismatches++;
+        fail($sformatf("PARAM3 %h of bank %0d: stored, but the model refuses it", word, bank));
+      end
       params3_writes++;
+      return;
+    end
+    if (tb_table == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 24) begin
+      param4_word[bank] = word;
+      if (lbo_model_set_param4_word(bank, word) != 0) begin
+        model_refusal_mismatches++;
+        fail($sformatf("PARAM4 %h of bank %0d: stored, but the model refuses it", word, bank));
+      end
+      params4_writes++;
       return;
     end
     lbo_model_table_store(t, bank, offset, tb_unit);
     table_units_stored++;
+  endfunction
+
+  // A PARAM3 or PARAM4 unit that the range rule refuses must be refused by the model too,
+  // which then keeps the bank's word.
+  function void param_refused(int offset, bit [63:0] word);
+    int bank;
+    int model_refuses;
+    bank = int'(tb_addr[16]);
+    if (unit_in_range(0, offset, word)) return;  // refused for its strobes
+    if (offset == 16) begin
+      params3_refused++;
+      model_refuses = lbo_model_set_param3_word(bank, word);
+    end else if (offset == 24) begin
+      params4_refused++;
+      model_refuses = lbo_model_set_param4_word(bank, word);
+    end else begin
+      return;
+    end
+    if (model_refuses == 0) begin
+      model_refusal_mismatches++;
+      fail($sformatf("PARAM word %h at %h of bank %0d: refused, but the model takes it", word,
+                     offset, bank));
+      params2_to_model(bank);
+    end
   endfunction
 
   function void store_cut_units();
@@ -1049,9 +1120,9 @@ class lbo_tb_scoreboard;
       end
       if (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE) && tb_shape_ok && !tb_locked)
         foreach (tb_store_good[k]) if (!tb_store_good[k]) alpha_refused++;
-      if (tb_table == 0 && tb_shape_ok && !tb_locked)
+      if (tb_table == 0 && written)
         foreach (tb_store_good[k])
-          if (!tb_store_good[k] && tb_store_offset[k] == 16) params3_refused++;
+          if (!tb_store_good[k]) param_refused(tb_store_offset[k], tb_store_data[k]);
       if (tb_shape_ok && tb_locked && (tb_table == int'(lbo_pkg::TBL_ALPHA_BASE) ||
           (tb_table == 0 && tb_store_offset.size() > 0 && tb_store_offset[$] == 8)))
         locked_refusals++;

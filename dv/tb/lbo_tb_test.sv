@@ -164,6 +164,59 @@ class lbo_tb_test;
     return delay_for_cutoff(c, rel_complete(c) + 1) + 16;
   endfunction
 
+  // A cluster bank merges group x at E0 + 15 + x, two cycles after the other sweep modes.
+  function int cluster_lag(int bank);
+    return sb.cluster_on[bank] ? 2 : 0;
+  endfunction
+
+  function int rel_complete_bank(lbo_tb_case c, int bank);
+    return rel_complete(c) + cluster_lag(bank);
+  endfunction
+
+  function int delay_full_bank(lbo_tb_case c, int bank);
+    return delay_full(c) + cluster_lag(bank);
+  endfunction
+
+  // PARAM3 WITH EVERY FIELD, AND PARAM4
+  function bit [63:0] params3_fields(bit with_soft, bit osd_e, int order, bit cluster,
+                                     int layer_count);
+    bit [63:0] word;
+    word        = params3_word(with_soft, osd_e, order);
+    word[2]     = cluster;
+    word[14:12] = 3'(layer_count - 1);
+    return word;
+  endfunction
+
+  task write_param_word(int bank, int offset, bit [63:0] word, int expect_resp, string what);
+    bit   [63:0] words[$];
+    logic [ 1:0] resp;
+    words = '{word};
+    tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'(offset), words, resp);
+
+    // The model takes the word at the response, one clock edge after the burst ends
+    cycles(1);
+    if (expect_resp >= 0 && resp != 2'(expect_resp))
+      sb.fail($sformatf("%s write %h to bank %0d: BRESP %0d, the specification gives %0d", what,
+                        word, bank, resp, expect_resp));
+  endtask
+
+  task write_params3_fields(int bank, bit with_soft, bit osd_e, int order, bit cluster,
+                            int layer_count, int expect_resp = OKAY);
+    write_param_word(bank, 16, params3_fields(with_soft, osd_e, order, cluster, layer_count),
+                     expect_resp, "PARAM3");
+  endtask
+
+  task write_params4(int bank, bit [63:0] bounds, int expect_resp = OKAY);
+    write_param_word(bank, 24, bounds, expect_resp, "PARAM4");
+  endtask
+
+  // Layers of a bank that is not active and has no job, boundaries first
+  task write_layers(int bank, int layer_count, bit [63:0] bounds, bit with_soft = 0,
+                    bit cluster = 0);
+    write_params4(bank, bounds);
+    write_params3_fields(bank, with_soft, 0, 0, cluster, layer_count);
+  endtask
+
   // FRAMES
   function lbo_tb_frame make_frame(lbo_tb_case c, bit [255:0] syndrome);
     lbo_tb_frame f;
