@@ -124,7 +124,7 @@ module lbo_egress
       sample_hd[i]       = gather_rec.hd[col];
       sample_in_range[i] = ({1'b0, col} < gather_n);
       sample_flip[i]     = 1'b0;
-      for (int k = 0; k < FLIPS_MAX; k++) begin
+      for (int k = 0; k < REC_FLIPS_MAX; k++) begin
         if (gather_rec.flip_valid[k] && (gather_rec.flip_col[k] == col)) sample_flip[i] = 1'b1;
       end
     end

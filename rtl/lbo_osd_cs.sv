@@ -12,6 +12,12 @@ module lbo_osd_cs
     input  logic          [      ORDER_W-1:0]              i_order,
     input  logic          [        M_MAX-1:0][DELTA_W-1:0] i_delta,
     input  logic          [        M_MAX-1:0]              i_sol0,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                           i_cluster_mode,
+    input  logic                                           i_cluster_ok,
+    input  logic          [       NCNT_W-1:0]              i_region_np,
+    input  logic          [        N_MAX-1:0][CLUSTER_ID_W-1:0] i_np_cluster,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                           o_cstore_rd_en,
     output logic          [        COL_W-4:0]              o_cstore_rd_addr,
     output logic          [CSTORE_CHUNKS-1:0]              o_cstore_rd_use,
@@ -21,8 +27,8 @@ module lbo_osd_cs
     output logic                                           o_busy,
     output logic                                           o_best_wr,
     output logic          [        M_MAX-1:0]              o_best_sol,
-    output logic          [    FLIPS_MAX-1:0]              o_best_flip_valid,
-    output logic          [    FLIPS_MAX-1:0][  COL_W-1:0] o_best_flip_col,
+    output logic          [REC_FLIPS_MAX-1:0]              o_best_flip_valid,
+    output logic          [REC_FLIPS_MAX-1:0][  COL_W-1:0] o_best_flip_col,
     output logic          [     SCORED_W-1:0]              o_best_scored,
     output logic                                           o_best_complete,
     output logic                                           o_mem_ev,
@@ -563,8 +569,8 @@ module lbo_osd_cs
   assign o_best_wr         = merge && !win_flag_r.ue.valid;
   assign o_best_complete   = o_best_wr && win_last_r;
   assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
-  assign o_best_flip_valid = improve ? win_flip_valid_r : best_flip_valid_r;
-  assign o_best_flip_col   = improve ? win_flip_col_r : best_flip_col_r;
+  assign o_best_flip_valid = REC_FLIPS_MAX'(improve ? win_flip_valid_r : best_flip_valid_r);
+  assign o_best_flip_col   = (REC_FLIPS_MAX * COL_W)'(improve ? win_flip_col_r : best_flip_col_r);
   assign o_best_scored     = scored_r + SCORED_W'(win_count_r);
   assign o_mem_ev          = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
   assign o_mem_flag        = win_flag_r;

@@ -313,8 +313,8 @@ package lbo_pkg;
     logic [SCORED_W-1:0]   scored;
     logic [N_MAX-1:0]      hd;
     logic [M_MAX-1:0]      sol;
-    logic [FLIPS_MAX-1:0]            flip_valid;
-    logic [FLIPS_MAX-1:0][COL_W-1:0] flip_col;
+    logic [REC_FLIPS_MAX-1:0]            flip_valid;
+    logic [REC_FLIPS_MAX-1:0][COL_W-1:0] flip_col;
     logic [M_MAX-1:0]      syndrome;      // s, the sign of a soft frame
     logic [M_MAX-1:0]      flips;         // syndrome flips of the result, 0 when hard
     logic                  mem_error;     // a UE stopped part of the work

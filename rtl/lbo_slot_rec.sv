@@ -31,8 +31,8 @@ module lbo_slot_rec
     input  logic       [    M_MAX-1:0]            i_osd0_sol,
     input  logic                                  i_best_wr,
     input  logic       [    M_MAX-1:0]            i_best_sol,
-    input  logic       [FLIPS_MAX-1:0]            i_best_flip_valid,
-    input  logic       [FLIPS_MAX-1:0][COL_W-1:0] i_best_flip_col,
+    input  logic       [REC_FLIPS_MAX-1:0]            i_best_flip_valid,
+    input  logic       [REC_FLIPS_MAX-1:0][COL_W-1:0] i_best_flip_col,
     input  logic       [ SCORED_W-1:0]            i_best_scored,
     input  logic                                  i_best_complete,
     input  logic                                  i_mem_error,
@@ -78,8 +78,8 @@ module lbo_slot_rec
   logic       [ SCORED_W-1:0]            scored_r;
   logic       [    N_MAX-1:0]            hd_r;
   logic       [    M_MAX-1:0]            sol_r;
-  logic       [FLIPS_MAX-1:0]            flip_valid_r;
-  logic       [FLIPS_MAX-1:0][COL_W-1:0] flip_col_r;
+  logic       [REC_FLIPS_MAX-1:0]            flip_valid_r;
+  logic       [REC_FLIPS_MAX-1:0][COL_W-1:0] flip_col_r;
   logic       [    M_MAX-1:0]            syndrome_r;
   logic                                  soft_r;
   logic       [    M_MAX-1:0][ MU_W-1:0] mu_r;

@@ -160,8 +160,8 @@ module lbo_top
   logic        [     M_MAX-1:0]                               osd0_sol;
   logic                                                       best_wr;
   logic        [     M_MAX-1:0]                               best_sol;
-  logic        [ FLIPS_MAX-1:0]                               best_flip_valid;
-  logic        [ FLIPS_MAX-1:0][      COL_W-1:0]              best_flip_col;
+  logic        [REC_FLIPS_MAX-1:0]                               best_flip_valid;
+  logic        [REC_FLIPS_MAX-1:0][      COL_W-1:0]              best_flip_col;
   logic        [  SCORED_W-1:0]                               best_scored;
   logic                                                       best_complete;
   logic                                                       osd_done;

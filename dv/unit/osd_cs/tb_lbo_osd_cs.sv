@@ -21,6 +21,10 @@ module tb_lbo_osd_cs;
   logic signed   [       COST_W-1:0]              cost0;
   logic          [        M_MAX-1:0][DELTA_W-1:0] delta;
   logic          [        M_MAX-1:0]              sol0;
+  logic                                           cluster_mode = 1'b0;
+  logic                                           cluster_ok = 1'b0;
+  logic          [       NCNT_W-1:0]              region_np = '0;
+  logic          [        N_MAX-1:0][CLUSTER_ID_W-1:0] np_cluster = '0;
   logic                                           rd_en;
   logic          [        COL_W-4:0]              rd_addr;
   logic          [CSTORE_CHUNKS-1:0]              rd_use;
@@ -30,8 +34,8 @@ module tb_lbo_osd_cs;
   logic                                           busy;
   logic                                           best_wr;
   logic          [        M_MAX-1:0]              best_sol;
-  logic          [    FLIPS_MAX-1:0]              best_flip_valid;
-  logic          [    FLIPS_MAX-1:0][  COL_W-1:0] best_flip_col;
+  logic          [REC_FLIPS_MAX-1:0]              best_flip_valid;
+  logic          [REC_FLIPS_MAX-1:0][  COL_W-1:0] best_flip_col;
   logic          [     SCORED_W-1:0]              best_scored;
   logic                                           best_complete;
   logic                                           mem_ev;
@@ -56,6 +60,10 @@ module tb_lbo_osd_cs;
       .i_order          (order),
       .i_delta          (delta),
       .i_sol0           (sol0),
+      .i_cluster_mode   (cluster_mode),
+      .i_cluster_ok     (cluster_ok),
+      .i_region_np      (region_np),
+      .i_np_cluster     (np_cluster),
       .o_cstore_rd_en   (rd_en),
       .o_cstore_rd_addr (rd_addr),
       .o_cstore_rd_use  (rd_use),
@@ -322,7 +330,7 @@ module tb_lbo_osd_cs;
         exp_fc = gcol[glane];
       end
       if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
-          || best_flip_valid != FLIPS_MAX'(exp_fv)
+          || best_flip_valid != REC_FLIPS_MAX'(exp_fv)
           || (exp_fv[0] && best_flip_col[0] != exp_fc[0])
           || (exp_fv[1] && best_flip_col[1] != exp_fc[1])
           || best_complete != (x == groups - 1) || done != (x == groups - 1)) begin
@@ -681,7 +689,7 @@ module tb_lbo_osd_cs;
         last = x == ((groups > 0) ? groups : 1) - 1;
         got_cols = {};
         got_count = 0;
-        for (int j = 0; j < FLIPS_MAX; j++) begin
+        for (int j = 0; j < REC_FLIPS_MAX; j++) begin
           if (best_flip_valid[j]) begin
             got_cols.push_back(int'(best_flip_col[j]));
             got_count = j + 1;
