@@ -1,4 +1,16 @@
-  // CLUSTER TESTS
+  // CLUSTER-LOCAL OSD
+  // Included in the test class.
+  localparam int CL_SHARED = 1 << 0;
+  localparam int CL_MERGE = 1 << 1;
+  localparam int CL_PAST_JOIN = 1 << 2;
+  localparam int CL_CS_OUTSIDE = 1 << 3;
+  localparam int CL_CS_KEPT = 1 << 4;
+  localparam int CL_TIE = 1 << 5;
+  localparam int CL_CROSS_PAIR = 1 << 6;
+  localparam int CL_CROSS_BELOW = 1 << 7;
+  localparam int CL_MULTI = 1 << 8;
+  localparam int CL_EMPTY = 1 << 9;
+
   task run_cluster(string test_name, output bit handled);
     handled = 1;
     case (test_name)
@@ -18,70 +30,718 @@
       "cluster_switch":       test_cluster_switch();
       "rate_2048_cluster":    test_rate_2048_cluster();
       "full_latency_cluster": test_full_latency_cluster();
+      "frame_overlong":       test_frame_overlong();
       default: handled = 0;
     endcase
   endtask
 
+  // HAND-BUILT CASES
+  // dv/gen/lbo_cluster_cases.py writes the cases of the build into a scratch folder, each
+  // with its syndromes and the outcome that its own reference decode gives after every merge.
+  string       hand_dir;
+  int          hand_bank = -1;  // bank that holds the last hand case, active
+  bit  [255:0] hand_s;
+  bit          hand_consistent;
+  int          hand_kstar;
+  int          hand_kstar_np;
+  int          hand_clusters;
+  int          hand_groups;
+  int          hand_cost0;
+  bit          hand_comb[$];  // per merge, the combination is the result
+  int          hand_cost[$];
+  int          hand_scored[$];
+  bit  [511:0] hand_e[$];
+
+  function string build_name();
+    case (lbo_pkg::N_MAX)
+      64:      return "small";
+      128:     return "layout";
+      default: return "full";
+    endcase
+  endfunction
+
+  task hand_cases();
+    string root;
+    if (hand_dir != "") return;
+    if (!$value$plusargs("ROOT=%s", root)) root = ".";
+    hand_dir = $sformatf("cluster_cases_%s_%0d", name, $urandom_range(999999));
+    if ($system({"python3 ", root, "/dv/gen/lbo_cluster_cases.py --out ", hand_dir, " --build ",
+                 build_name(), " > ", hand_dir, ".log 2>&1"}) != 0) begin
+      sb.fail({"the cluster case generator failed, see ", hand_dir, ".log"});
+      aborted = 1;
+    end
+    scratch_dirs.push_back(hand_dir);
+    scratch_dirs.push_back({hand_dir, ".log"});
+  endtask
+
+  // Reads one syndrome of a case and its outcome merge by merge
+  task hand_read(string case_name, string syn_name);
+    int    fd;
+    string line;
+    string token;
+    int    fields[9];
+    bit    found;
+    fd = $fopen({hand_dir, "/", case_name, "/syndromes.txt"}, "r");
+    if (fd == 0) begin
+      sb.fail({"cannot read the syndromes of ", case_name});
+      aborted = 1;
+      return;
+    end
+    hand_comb.delete();
+    hand_cost.delete();
+    hand_scored.delete();
+    hand_e.delete();
+    found = 0;
+    while (!$feof(fd)) begin
+      line = "";
+      if ($fgets(line, fd) == 0 || line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%s", token) != 1) continue;
+      if (token == "merge") begin
+        int          merge;
+        int          comb;
+        int          cost;
+        int          scored;
+        bit  [511:0] e;
+        if (!found) continue;
+        void'($sscanf(line, "%s %d %d %d %d %h", token, merge, comb, cost, scored, e));
+        hand_comb.push_back(comb[0]);
+        hand_cost.push_back(cost);
+        hand_scored.push_back(scored);
+        hand_e.push_back(e);
+      end else if (found) begin
+        break;
+      end else if (token == syn_name) begin
+        void'($sscanf(line, "%s %h %d %d %d %d %d %d %d %d", token, hand_s, fields[0], fields[1],
+                      fields[2], fields[3], fields[4], fields[5], fields[6], fields[7]));
+        hand_consistent = fields[0][0];
+        hand_kstar      = fields[1];
+        hand_kstar_np   = fields[2];
+        hand_clusters   = fields[3];
+        hand_groups     = fields[6];
+        hand_cost0      = fields[7];
+        found           = 1;
+      end
+    end
+    $fclose(fd);
+    if (!found) begin
+      sb.fail({"no syndrome ", syn_name, " in case ", case_name});
+      aborted = 1;
+    end
+  endtask
+
+  // Loads a hand case into the inactive bank with CLUSTER set, or clear, and makes it active
+  task hand_use(string case_name, output lbo_tb_case c, input bit cluster = 1,
+                input int layer_count = 1);
+    string saved;
+    int    bank;
+    hand_cases();
+    if (aborted) return;
+    bank  = (hand_bank == 1) ? 0 : 1;
+    saved = cases_dir;
+    cases_dir = hand_dir;
+    load_case(bank, case_name, c);
+    cases_dir = saved;
+    if (aborted) return;
+    if (layer_count > 1) write_layers(bank, layer_count, c.even_bounds(layer_count), 0, cluster);
+    else write_params3_fields(bank, 0, 0, 0, cluster, 1);
+    use_bank(bank);
+    wr(REG_DELAY, delay_full_bank(c, bank), OKAY);
+    hand_bank = bank;
+  endtask
+
+  // The model's probe against the case file, and the situations it found
+  function int hand_probe(int bank, string what, int want = 0);
+    int kstar;
+    int kstar_np;
+    int clusters;
+    int improved;
+    int combined;
+    int comb_weight;
+    int delta_cs;
+    int delta_comb;
+    int situations;
+    int status;
+    lbo_model_set_erase('0);
+    status = lbo_model_probe_cluster(bank, hand_s, kstar, kstar_np, clusters, improved, combined,
+                                     comb_weight, delta_cs, delta_comb, situations);
+    $display("PROBE %s: status %0d k* %0d K* %0d clusters %0d improved %0d combined %0d weight %0d",
+             what, status, kstar, kstar_np, clusters, improved, combined, comb_weight);
+    $display("PROBE %s: cs delta %0d combination delta %0d situations %h", what, delta_cs,
+             delta_comb, situations);
+    if (!hand_consistent) begin
+      if (status != 5 || kstar != -1)
+        sb.fail($sformatf("%s: probe status %0d k* %0d, the syndrome is inconsistent", what,
+                          status, kstar));
+      return situations;
+    end
+    if (status != 1 || kstar != hand_kstar || kstar_np != hand_kstar_np ||
+        clusters != hand_clusters || combined != int'(hand_comb[hand_groups-1]))
+      sb.fail($sformatf(
+              "%s: probe status %0d k* %0d K* %0d clusters %0d combined %0d, the case gives 1 %0d %0d %0d %0d",
+              what, status, kstar, kstar_np, clusters, combined, hand_kstar, hand_kstar_np,
+              hand_clusters, hand_comb[hand_groups-1]));
+    for (int x = 0; x < hand_groups; x++) begin
+      int delta;
+      int mask;
+      combined = lbo_model_probe_merge(x, delta, mask);
+      if (combined != int'(hand_comb[x]) || delta != hand_cost[x] - hand_cost0)
+        sb.fail($sformatf("%s: after merge %0d the probe gives combined %0d delta %0d, the case %0d %0d",
+                          what, x, combined, delta, hand_comb[x], hand_cost[x] - hand_cost0));
+    end
+    if ((situations & want) != want)
+      sb.fail($sformatf("%s: situations %h lack %h", what, situations, want));
+    return situations;
+  endfunction
+
+  // Status, scored and correction of a packet against the case's outcome after a merge, or
+  // OSD-0 for merge -1
+  task hand_expect(lbo_tb_frame f, int merge, string what);
+    logic [63:0] h;
+    int          status;
+    if (!sb.header_of.exists(f.job_id)) begin
+      sb.fail($sformatf("%s: job %0d has no packet", what, f.job_id));
+      return;
+    end
+    h = sb.header_of[f.job_id];
+    if (!hand_consistent) status = 5;
+    else if (merge < 0) status = 3;
+    else if (merge == hand_groups - 1) status = 1;
+    else status = 2;
+    if (hdr_status(h) != status)
+      sb.fail($sformatf("%s: status %0d, the specification gives %0d", what, hdr_status(h),
+                        status));
+    if (!hand_consistent || merge < 0) return;
+    if (hdr_scored(h) != hand_scored[merge])
+      sb.fail($sformatf("%s: scored %0d, the specification gives %0d", what, hdr_scored(h),
+                        hand_scored[merge]));
+    if (correction_sent(f) != hand_e[merge])
+      sb.fail($sformatf("%s: correction %h, the specification gives %h", what,
+                        correction_sent(f), hand_e[merge]));
+  endtask
+
+  // One complete decode of a named syndrome on the active hand bank
+  task hand_decode(lbo_tb_case c, string case_name, string syn_name, int want = 0);
+    lbo_tb_frame f;
+    string       what;
+    what = {case_name, " ", syn_name};
+    hand_read(case_name, syn_name);
+    if (aborted) return;
+    void'(hand_probe(hand_bank, what, want));
+    f = make_frame(c, hand_s);
+    send(f);
+    drain();
+    expect_headers(f, 1, what);
+    hand_expect(f, hand_groups - 1, what);
+  endtask
+
+  // Merge x of a cluster bank, from the decision beat with both engines free
+  function int rel_cluster_merge(lbo_tb_case c, int group);
+    return rel_osd0(c) + 15 + group;
+  endfunction
+
+  // SEARCH ON THE BUILD'S CODES
+  // A syndrome, with soft values on a soft bank, whose sweep on the bank ends with the result
+  // wanted (1 the combination, 0 the OSD-CS best with a cluster improved) and the situations
+  // given. The map, when not zero, is the frame's erasure map.
+  function bit find_cluster(int bank, lbo_tb_case c, int want_combined, int want,
+                            output bit [255:0] s, output bit [2047:0] values,
+                            input bit [511:0] map = '0, input int tries_max = 600);
+    int kstar;
+    int kstar_np;
+    int clusters;
+    int improved;
+    int combined;
+    int comb_weight;
+    int delta_cs;
+    int delta_comb;
+    int situations;
+    values = '0;
+    for (int tries = 0; tries < tries_max; tries++) begin
+      s = c.syndrome_of(c.random_error(2 + tries % (c.n / 3 + 1)));
+      if (s == '0) continue;
+      if (sb.soft_on[bank]) begin
+        values = soft_values(c, s, random_checks(c, tries % 3), 1, 128, 1, 12);
+        lbo_model_set_soft(values);
+      end
+      lbo_model_set_erase(map);
+      if (lbo_model_probe_cluster(bank, s, kstar, kstar_np, clusters, improved, combined,
+                                  comb_weight, delta_cs, delta_comb, situations) != 1)
+        continue;
+      if (combined != want_combined || (situations & want) != want) continue;
+      if (!want_combined && improved == 0) continue;
+      $display("FOUND bank %0d: k* %0d K* %0d clusters %0d improved %0d combined %0d weight %0d deltas %0d %0d situations %h",
+               bank, kstar, kstar_np, clusters, improved, combined, comb_weight, delta_cs,
+               delta_comb, situations);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function lbo_tb_frame cluster_frame(int bank, lbo_tb_case c, bit [255:0] s,
+                                      bit [2047:0] values, bit [511:0] map);
+    lbo_tb_frame f;
+    f = sb.soft_on[bank] ? soft_frame(c, values) : make_frame(c, s);
+    if (sb.erase_on[bank]) begin
+      f.erase_map = map;
+      f.map_beats = c.correction_beats();
+    end
+    return f;
+  endfunction
+
+  // Frames of both results on the bank, each decoded in full and then cut one cycle after
+  // its first merge
+  task decode_found(int bank, lbo_tb_case c, int frames, string what, bit with_map = 0);
+    int combined_seen;
+    int extra;
+    extra = sb.soft_on[bank] ? c.soft_beats() - c.syndrome_beats() : 0;
+    if (sb.erase_on[bank]) extra += c.correction_beats();
+    combined_seen = 0;
+    for (int k = 0; k < frames; k++) begin
+      bit          [255:0] s;
+      bit          [2047:0] values;
+      bit          [511:0] map;
+      lbo_tb_frame         f;
+      int                  want;
+      want = (k % 2 == 0);
+      map  = with_map ? c.random_error($urandom_range(1, c.n / 8 + 1)) : '0;
+      if (!find_cluster(bank, c, want, want ? CL_MULTI : 0, s, values, map)) begin
+        sb.fail($sformatf("%s: no frame found whose result is %s", what,
+                          want ? "the combination of two clusters or more" :
+                          "the OSD-CS best with a cluster improved"));
+        continue;
+      end
+      combined_seen += want;
+      wr(REG_DELAY, delay_full_bank(c, bank) + extra, OKAY);
+      f = cluster_frame(bank, c, s, values, map);
+      send(f);
+      drain();
+      expect_headers(f, 1, what);
+      expect_sweep(f, 1, cs_candidates(c), what);
+
+      wr(REG_DELAY, delay_for_cutoff(c, rel_cluster_merge(c, 0) + 1) + extra, OKAY);
+      f = cluster_frame(bank, c, s, values, map);
+      send(f);
+      drain();
+      expect_sweep(f, 2, 1 + ((c.n - c.rank < 8) ? c.n - c.rank : 8),
+                   {what, ", cut after the first merge"});
+    end
+    measure({what, "_combination_frames"}, combined_seen);
+  endtask
+
+  // TWO CLUSTERS
   task test_cluster_two();
-    sb.fail("test cluster_two is not written");
+    lbo_tb_case c;
+    hand_use("cl_two", c);
+    if (aborted) return;
+    hand_decode(c, "cl_two", "two_chains", CL_MULTI);
+    hand_decode(c, "cl_two", "one_chain");
+    hand_use("cl_two_single", c);
+    if (aborted) return;
+    hand_decode(c, "cl_two_single", "two_triangles", CL_MULTI);
+    expect_count("packets", sb.packets, 3);
   endtask
 
+  // MORE THAN EIGHT COMPONENTS, AND IDS FREED BY MERGES
   task test_cluster_many();
-    sb.fail("test cluster_many is not written");
+    lbo_tb_case c;
+    hand_use("cl_many", c);
+    if (aborted) return;
+    hand_decode(c, "cl_many", "eleven_components", CL_SHARED | CL_MULTI);
+    hand_decode(c, "cl_many", "last_three", CL_SHARED);
+    hand_use("cl_reuse", c);
+    if (aborted) return;
+    hand_decode(c, "cl_reuse", "freed_ids", CL_MERGE | CL_MULTI);
   endtask
 
+  // A LATER REGION COLUMN MERGES TWO CLUSTERS
   task test_cluster_merge();
-    sb.fail("test cluster_merge is not written");
+    lbo_tb_case c;
+    hand_use("cl_merge", c);
+    if (aborted) return;
+    hand_decode(c, "cl_merge", "joined", CL_MERGE | CL_MULTI);
+    hand_decode(c, "cl_merge", "joined_bridge", CL_MERGE | CL_MULTI);
   endtask
 
+  // COLUMNS AFTER K* THAT WOULD JOIN TWO CLUSTERS
   task test_cluster_past_kstar();
-    sb.fail("test cluster_past_kstar is not written");
+    lbo_tb_case c;
+    hand_use("cl_past_kstar", c);
+    if (aborted) return;
+    hand_decode(c, "cl_past_kstar", "six_checks", CL_PAST_JOIN | CL_MULTI);
   endtask
 
+  // WEIGHT-2 PAIRS ACROSS CLUSTERS
   task test_cluster_split_pairs();
-    sb.fail("test cluster_split_pairs is not written");
+    lbo_tb_case c;
+    hand_use("cl_split", c);
+    if (aborted) return;
+    hand_decode(c, "cl_split", "three_and_copy", CL_CROSS_PAIR | CL_CROSS_BELOW | CL_MULTI);
+    hand_decode(c, "cl_split", "two_and_copy", CL_CROSS_PAIR | CL_CROSS_BELOW);
   endtask
 
+  // A FLIP PAST THE REGION
   task test_cluster_vs_cs();
-    sb.fail("test cluster_vs_cs is not written");
+    lbo_tb_case c;
+    hand_use("cl_vs_cs", c);
+    if (aborted) return;
+    hand_decode(c, "cl_vs_cs", "past_region", CL_CS_OUTSIDE | CL_CS_KEPT);
   endtask
 
+  // TIES INSIDE A CLUSTER, AND BETWEEN THE COMBINATION AND THE OSD-CS BEST
   task test_cluster_ties();
-    sb.fail("test cluster_ties is not written");
+    lbo_tb_case c;
+    hand_use("cl_tie_cluster", c);
+    if (aborted) return;
+    hand_decode(c, "cl_tie_cluster", "tie_in_cluster", CL_TIE | CL_MULTI);
+    hand_use("cl_tie_cs", c);
+    if (aborted) return;
+    hand_decode(c, "cl_tie_cs", "tie_with_cs", CL_CS_OUTSIDE | CL_CS_KEPT);
+    if (hand_cost[hand_groups-1] - hand_cost0 != -6)
+      sb.fail("tie_with_cs: the case no longer ties at a cost change of -6");
   endtask
 
+  // CUTOFFS BETWEEN MERGES
+  // Group 0 improves cluster 0, group 1 cluster 2, so the result changes from the OSD-CS
+  // best to the combination and back to an equal OSD-CS best at group 2.
   task test_cluster_cutoff();
-    sb.fail("test cluster_cutoff is not written");
+    lbo_tb_case  c;
+    lbo_tb_frame f;
+    int          full;
+    hand_use("cl_cutoff", c);
+    if (aborted) return;
+    full = delay_full_bank(c, hand_bank);
+    hand_read("cl_cutoff", "staggered");
+    if (aborted) return;
+    void'(hand_probe(hand_bank, "staggered", 0));
+    if (hand_comb[0] || !hand_comb[1] || hand_comb[2])
+      sb.fail("staggered: the case no longer changes result at merges 1 and 2");
+    for (int x = 0; x < 4; x++) begin
+      send_cut(c, hand_s, rel_cluster_merge(c, x));
+      f = last_frame;
+      drain();
+      hand_expect(f, x - 1, $sformatf("cutoff on merge %0d", x));
+      send_cut(c, hand_s, rel_cluster_merge(c, x) + 1);
+      f = last_frame;
+      drain();
+      hand_expect(f, x, $sformatf("cutoff after merge %0d", x));
+    end
+
+    // The last merge, on it and after it
+    send_cut(c, hand_s, rel_cluster_merge(c, hand_groups - 1));
+    f = last_frame;
+    drain();
+    hand_expect(f, hand_groups - 2, "cutoff on the last merge");
+    send_cut(c, hand_s, rel_cluster_merge(c, hand_groups - 1) + 1);
+    f = last_frame;
+    drain();
+    hand_expect(f, hand_groups - 1, "cutoff after the last merge");
+    wr(REG_DELAY, full, OKAY);
   endtask
 
+  // EMPTY REGION, INCONSISTENT SYNDROME, LAMBDA ABOVE K*, CLUSTER WITH OSD_E
   task test_cluster_edges();
-    sb.fail("test cluster_edges is not written");
+    lbo_tb_case c;
+    int         situations;
+    hand_use("cl_edges", c);
+    if (aborted) return;
+    hand_decode(c, "cl_edges", "zero", CL_EMPTY);
+    if (hand_kstar != 0) sb.fail("zero: the case no longer has an empty region");
+    hand_decode(c, "cl_edges", "one_np");
+    if (c.lambda <= hand_kstar_np) sb.fail("one_np: lambda is not above K*");
+    hand_decode(c, "cl_edges", "inconsistent");
+    hand_decode(c, "cl_edges", "all_region");
+
+    // CLUSTER with OSD_E is refused and the bank keeps its PARAM3
+    write_params3_fields(1 - hand_bank, 0, 1, 2, 1, 1, SLVERR);
+    write_params3_fields(1 - hand_bank, 0, 0, 0, 1, 1, OKAY);
+    write_params3_fields(1 - hand_bank, 0, 1, 0, 1, 1, SLVERR);
+    if (!sb.cluster_on[1-hand_bank] || sb.osd_e_on[1-hand_bank])
+      sb.fail("PARAM3 changed after a refused write");
+    expect_count("PARAM3 refusals", sb.params3_refused, 2);
   endtask
 
+  // SOFT FRAMES
+  // The build's code with SOFT and CLUSTER set, frames found through the probe
   task test_cluster_soft();
-    sb.fail("test cluster_soft is not written");
+    lbo_tb_case c;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_params3_fields(1, 1, 0, 0, 1, 1);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    decode_found(1, c, 4, "soft");
   endtask
 
+  // A LAYERED BANK IN CLUSTER MODE
   task test_cluster_layered();
-    sb.fail("test cluster_layered is not written");
+    lbo_tb_case c;
+    lbo_tb_case hand;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_layers(1, 4, c.even_bounds(4), 0, 1);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    hand_bank = 1;
+    decode_found(1, c, 4, "layered");
+
+    // A hand case on three layers, whose messages are zero, decodes as when flooding
+    hand_use("cl_two", hand, 1, 3);
+    if (aborted) return;
+    hand_decode(hand, "cl_two", "two_chains", CL_MULTI);
   endtask
 
+  // ERASURE MAPS
   task test_cluster_erase();
-    sb.fail("test cluster_erase is not written");
+    lbo_tb_case c;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_params2(1, 1, 0, 0);
+    write_params3_fields(1, 0, 0, 0, 1, 1);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    decode_found(1, c, 4, "erase", 1);
   endtask
 
+  // UNCORRECTABLE ERRORS IN THE DENSE IMAGE OF A CLUSTER BANK
+  // An injected error is stored before the job, so the load sees it ahead of the labelling
+  // and the job takes the act of the load. A single error in a region column is read by
+  // both and counts once.
   task test_cluster_ue();
-    sb.fail("test cluster_ue is not written");
+    lbo_tb_case  c;
+    lbo_tb_frame f;
+    int          region_column;
+    int          past_column;
+    hand_use("cl_split", c);
+    if (aborted) return;
+    hand_read("cl_split", "three_and_copy");
+    if (aborted) return;
+    void'(hand_probe(hand_bank, "three_and_copy", CL_MULTI));
+    region_column = 4;  // the second pivot of the second triangle
+    past_column   = 10;  // the cheaper copy of the tail, after the region
+
+    // Double error in a region column
+    inject_aside_bank(c, RAM_DENSE, region_column, 0, 3, 20);
+    f = make_frame(c, hand_s);
+    send(f);
+    drain();
+    expect_mem("double error in a region column", 1, 0, 1);
+    expect_headers(f, 1, "double error in a region column");
+    expect_status(f, 4, "double error in a region column");
+
+    // Single error in the same column, corrected
+    rewrite_aside_bank(c, RAM_DENSE, region_column, 0);
+    inject_aside_bank(c, RAM_DENSE, region_column, 0, 7);
+    f = make_frame(c, hand_s);
+    send(f);
+    drain();
+    expect_mem("single error in a region column", 1, 1, 1);
+    hand_expect(f, hand_groups - 1, "single error in a region column");
+    check_mem_regs();
+
+    // Double error past the region
+    rewrite_aside_bank(c, RAM_DENSE, region_column, 0);
+    inject_aside_bank(c, RAM_DENSE, past_column, 0, 1, 2);
+    f = make_frame(c, hand_s);
+    send(f);
+    drain();
+    expect_mem("double error past the region", 2, 1, 2);
+    expect_status(f, 4, "double error past the region");
+    rewrite_aside_bank(c, RAM_DENSE, past_column, 0);
+    f = make_frame(c, hand_s);
+    send(f);
+    drain();
+    hand_expect(f, hand_groups - 1, "after the rewrite");
+    check_mem_regs();
   endtask
 
+  task expect_status(lbo_tb_frame f, int status, string what);
+    if (sb.header_of.exists(f.job_id) && hdr_status(sb.header_of[f.job_id]) != status)
+      sb.fail($sformatf("%s: status %0d, the specification gives %0d", what,
+                        hdr_status(sb.header_of[f.job_id]), status));
+  endtask
+
+  // Injects into the active hand bank with the other bank selected for the write
+  task inject_aside_bank(lbo_tb_case c, int ram, int word, int chunk, int bit0, int bit1 = -1);
+    use_bank(1 - hand_bank);
+    inject_word(c, hand_bank, ram, word, chunk, bit0, bit1);
+    use_bank(hand_bank);
+  endtask
+
+  task rewrite_aside_bank(lbo_tb_case c, int ram, int word, int chunk);
+    use_bank(1 - hand_bank);
+    rewrite_unit(c, hand_bank, ram, word, chunk);
+    use_bank(hand_bank);
+  endtask
+
+  // BANK SWITCH BETWEEN AN OSD-CS BANK AND A CLUSTER BANK, WITH A JOB IN FLIGHT
+  // Both banks hold the same hand case, on which the combination and the OSD-CS best
+  // differ, so each packet shows the mode of the bank it was bound to.
   task test_cluster_switch();
-    sb.fail("test cluster_switch is not written");
+    lbo_tb_case      code[2];
+    lbo_tb_frame     sent[$];
+    int              bound[$];
+    int              full;
+    int              from;
+    longint unsigned b;
+    lbo_tb_case      c;
+    hand_use("cl_two", c, 0);
+    if (aborted) return;
+    code[hand_bank] = c;
+    hand_use("cl_two", c, 1);
+    if (aborted) return;
+    code[hand_bank] = c;
+    hand_read("cl_two", "two_chains");
+    if (aborted) return;
+    full = 2 * delay_full_bank(c, hand_bank);
+    wr(REG_DELAY, full, OKAY);
+    from = hand_bank;
+    for (int round = 0; round < 4; round++) begin
+      lbo_tb_frame f;
+      int          to;
+      to = 1 - from;
+      b  = now() + 300;
+      wr(REG_SWITCH_LO, b[31:0], OKAY);
+      wr(REG_SWITCH_HI, b[63:32], OKAY);
+      wr(REG_SWITCH_ARM, 1, OKAY);
+      wait_until(b - 2);
+      f = switch_frame(code[from], from, hand_s, b - 12);
+      sent.push_back(f);
+      bound.push_back(from);
+      send(f);
+      wait_until(b + 1);
+      f = switch_frame(code[to], to, hand_s, b);
+      sent.push_back(f);
+      bound.push_back(to);
+      send(f);
+      drain();
+      from = to;
+    end
+    foreach (sent[k]) begin
+      bit [511:0] e;
+      expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
+      if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != bound[k])
+        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
+                          sb.bank_of[sent[k].job_id], bound[k]));
+      e = correction_sent(sent[k]);
+      if (sb.cluster_on[bound[k]] != (e == hand_e[hand_groups-1]))
+        sb.fail($sformatf("switch frame %0d on bank %0d: the correction is %s the combination",
+                          k, bound[k], sb.cluster_on[bound[k]] ? "not" : ""));
+    end
+    expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
   endtask
 
+  // ONE FRAME PER 2,048 CYCLES IN CLUSTER MODE
   task test_rate_2048_cluster();
-    sb.fail("test rate_2048_cluster is not written");
+    lbo_tb_case c;
+    int         jobs;
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_params3_fields(1, 0, 0, 0, 1, 1);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_DELAY, 3072, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    frames_at_rate(c, 0, jobs);
+    drain();
+    expect_count("complete sweeps", sb.status_seen[1], jobs);
+    expect_count("release error", sb.max_release_error, 0);
+    measure("cluster_jobs", jobs);
   endtask
 
+  // WORST CASE AT FULL SIZE IN CLUSTER MODE
+  // The last merge comes two cycles after that of OSD-CS. Complete with the cutoff one cycle
+  // after it, partial on it, and complete at D = 3,072.
   task test_full_latency_cluster();
-    sb.fail("test full_latency_cluster is not written");
+    lbo_tb_case         c;
+    bit         [255:0] hard;
+    bit         [2047:0] values;
+    int                 last_merge;
+    if (lbo_pkg::N_MAX != 512) begin
+      sb.fail("full_latency_cluster needs the full build");
+      aborted = 1;
+      return;
+    end
+    load_case(1, "qc256", c);
+    if (aborted) return;
+    write_params3_fields(1, 0, 0, 0, 1, 1);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
+    if (find_cluster(1, c, 1, CL_MULTI, hard, values, '0, 200)) measure("combination_frames", 3);
+    else hard = hard_syndrome(1, c);
+    last_merge = rel_complete_bank(c, 1);
+    if (last_merge != rel_cluster_merge(c, groups(c) - 1))
+      sb.fail("the last merge of the helpers and of the specification differ");
+    send_cut(c, hard, last_merge + 1);
+    drain();
+    send_cut(c, hard, last_merge);
+    drain();
+    send_d(c, hard, 3072);
+    drain();
+    expect_count("complete sweeps", sb.status_seen[1], 2);
+    expect_count("partial sweeps", sb.status_seen[2], 1);
+    expect_count("accepted", sb.accepted, 3);
+    expect_count("release error", sb.max_release_error, 0);
+    measure("last_beat_to_ready_cycles", last_merge);
+    measure("over_osd_cs_cycles", last_merge - rel_complete(c));
+    measure("min_r_minus_tl_complete", last_merge + 9);
+    if (last_merge - rel_complete(c) != 2)
+      sb.fail($sformatf("cluster mode ends %0d cycles after OSD-CS, the specification gives 2",
+                        last_merge - rel_complete(c)));
+    if (last_merge + 9 > 3072 - 4 - c.syndrome_beats())
+      sb.fail($sformatf("worst-case latency %0d does not fit D = 3072", last_merge + 9));
+  endtask
+
+  // A frame with the kind bits of a soft bank with ERASE set and a body of the beats given
+  function lbo_tb_frame overlong_frame(lbo_tb_case c, bit [255:0] s, int body_beats);
+    lbo_tb_frame f;
+    f             = make_frame(c, s);
+    f.beats       = body_beats;
+    f.kind_forced = 1;
+    f.kind_soft   = 1;
+    f.kind_map    = 1;
+    return f;
+  endfunction
+
+  // FRAMES FAR PAST THE LONGEST FRAME
+  // Lengths just past each power of two up to 2^16 beats, so that a beat counter of any
+  // width up to 16 bits saturates. Each frame must be rejected once, and the next frame
+  // must be framed from its own header.
+  task test_frame_overlong();
+    lbo_tb_case          c;
+    lbo_tb_frame         f;
+    bit          [255:0] hard;
+    bit          [2047:0] values;
+    int                  longest;
+    int                  lengths[$];
+    int                  expected;
+    longest = lbo_pkg::SOFT_BEATS_MAX + lbo_pkg::ERASE_BEATS_MAX;
+    for (int w = 6; w <= 12; w++) lengths.push_back((1 << w) + longest + 1);
+    lengths.push_back((1 << 16) + longest + 1);
+    load_case(1, default_case(), c);
+    if (aborted) return;
+    write_params2(1, 1, 0, 0);
+    write_params3_fields(1, 1, 0, 0, 1, 1);
+    wr(REG_DELAY, delay_full_bank(c, 1) + c.soft_beats() + c.correction_beats(), OKAY);
+    hard = hard_syndrome(1, c);
+
+    // Disabled
+    foreach (lengths[k]) send(overlong_frame(c, hard, lengths[k]));
+    cycles(20);
+    expect_count("disabled rejections", sb.rejected[1], lengths.size());
+    check_records();
+
+    // Enabled, bank 1 valid: decided at the expected last beat, the rest dropped
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+    expected = c.soft_beats() + c.correction_beats();
+    foreach (lengths[k]) begin
+      send(overlong_frame(c, hard, lengths[k] + expected));
+      values = soft_values(c, hard, '0, 20, 60);
+      f = soft_map_frame(c, values, c.random_error(2));
+      send(f);
+      drain();
+      expect_headers(f, 1, $sformatf("frame after one of %0d beats", lengths[k] + expected));
+    end
+    expect_count("framing rejections", sb.rejected[3], lengths.size());
+    measure("longest_frame_beats", lengths[$] + expected);
   endtask
