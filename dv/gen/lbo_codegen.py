@@ -51,10 +51,27 @@ CASES = {
     "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122,
                        erasure_seed=222, soft_seed=242),
     "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131,
-                       erasure_seed=231),
+                       erasure_seed=231, soft_seed=251),
     "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132,
                      erasure_seed=232, soft_seed=252),
 }
+
+# Layered copies keep the code, priors and erasure seed of their case and have no soft samples.
+LAYER_COUNTS = (2, 4)
+LAYERED_CASES = ("small/qc32", "small/hgp", "small/tiny", "layout/qc64", "layout/hgp",
+                 "full/qc256", "full/hgp")
+
+
+def layered_cases():
+    cases = {}
+    for name in LAYERED_CASES:
+        for layers in LAYER_COUNTS:
+            spec = {key: value for key, value in CASES[name].items() if key != "soft_seed"}
+            cases[f"{name}_g{layers}"] = dict(spec, layers=layers)
+    return cases
+
+
+CASES.update(layered_cases())
 
 
 # GF(2) HELPERS
@@ -202,6 +219,39 @@ def make_code(spec):
     else:
         raise CodeError(f"unknown code kind {kind}")
     return hx.astype(np.uint8), hz.astype(np.uint8), text
+
+
+# LAYERS
+
+def layer_order(h, layers):
+    # DSatur: the next check is the one whose placed neighbours fill the most layers. It goes
+    # to the layer where it meets the fewest of them, then to the smallest layer.
+    m = h.shape[0]
+    overlap = (h.astype(np.int64) @ h.T.astype(np.int64)) > 0
+    np.fill_diagonal(overlap, False)
+    neighbours = [np.flatnonzero(overlap[i]).tolist() for i in range(m)]
+    layer_of = [-1] * m
+    seen = [set() for _ in range(m)]
+    sizes = [0] * layers
+
+    for _ in range(m):
+        check = max((i for i in range(m) if layer_of[i] < 0),
+                    key=lambda i: (len(seen[i]), len(neighbours[i]), -i))
+        meets = [0] * layers
+        for other in neighbours[check]:
+            if layer_of[other] >= 0:
+                meets[layer_of[other]] += 1
+        layer = min(range(layers), key=lambda g: (meets[g], sizes[g], g))
+        layer_of[check] = layer
+        sizes[layer] += 1
+        for other in neighbours[check]:
+            seen[other].add(layer)
+
+    order = [i for g in range(layers) for i in range(m) if layer_of[i] == g]
+    bounds = [sum(sizes[:g]) for g in range(1, layers)]
+    bounds += [m] * (lbo_tables.BOUNDS - len(bounds))
+    shared = sum(1 for i in range(m) for k in neighbours[i] if k > i and layer_of[k] == layer_of[i])
+    return order, sizes, bounds, shared
 
 
 # PRIORS
@@ -379,8 +429,16 @@ def write_matrix(path, header, matrix):
             handle.write("".join("1" if b else "0" for b in row) + "\n")
 
 
-def write_case(folder, name, spec, build, command):
+def write_case(folder, name, spec, build, command, with_soft=True):
     hx, hz, text = make_code(spec)
+    layers = spec.get("layers", 1)
+    if not 1 <= layers <= lbo_tables.LAYERS_MAX + 1:
+        raise CodeError(f"{name}: {layers} layers, the block takes 1 to 8")
+    layering = None
+    if layers > 1:
+        order, sizes, bounds, shared = layer_order(hx, layers)
+        hx = hx[order]
+        layering = dict(sizes=sizes, bounds=bounds, shared=shared)
     rank_x, rank_z, row_weight, col_weight = check_code(name, hx, hz, build)
     check_osd0(hx, rank_x, np.random.default_rng(spec.get("code_seed", 0) + 7), name)
 
@@ -402,8 +460,15 @@ def write_case(folder, name, spec, build, command):
         handle.write(f"# {text}\n")
         handle.write(f"# rank {rank_x}, k = {n - rank_x - rank_z}, "
                      f"row weight {row_weight}, column weight {col_weight}\n")
+        if layering:
+            handle.write(f"# checks reordered into {layers} layers of "
+                         f"{', '.join(str(size) for size in layering['sizes'])} by greedy "
+                         f"colouring, {layering['shared']} pairs in one layer share a column\n")
         handle.write("# N M L ALPHA ITERS LAMBDA\n")
         handle.write(f"{n} {m} {sched_len} {params['alpha']} {params['iters']} {params['lam']}\n")
+        if layering:
+            handle.write("# LAYERS B1 B2 B3 B4 B5 B6 B7\n")
+            handle.write(f"{layers - 1} {' '.join(str(bound) for bound in layering['bounds'])}\n")
     write_matrix(os.path.join(folder, "h.txt"), header, hx)
     write_matrix(os.path.join(folder, "hother.txt"), header, hz)
     with open(os.path.join(folder, "priors.txt"), "w") as handle:
@@ -422,7 +487,7 @@ def write_case(folder, name, spec, build, command):
                      f"{ERASURE_SAMPLES}\n")
 
     soft = None
-    if "soft_seed" in spec:
+    if with_soft and "soft_seed" in spec:
         soft = write_soft(os.path.join(folder, "soft.txt"), header, hx,
                           spec.get("soft_p", SOFT_P), spec.get("soft_sigma", SOFT_SIGMA),
                           spec["soft_seed"], SOFT_SAMPLES)
@@ -430,16 +495,41 @@ def write_case(folder, name, spec, build, command):
     lbo_tables.write_tables(folder, lbo_tables.build_from_name(build), command)
     return dict(name=name, n=n, m=m, rank=rank_x, rank_z=rank_z, k=n - rank_x - rank_z,
                 sched_len=sched_len, row_weight=row_weight, col_weight=col_weight,
-                cycles=four_cycles(hx), priors=(min(priors), max(priors)), soft=soft)
+                cycles=four_cycles(hx), priors=(min(priors), max(priors)), soft=soft,
+                layering=layering)
+
+
+def write_soft_sets(root, command):
+    # The soft samples of the listed cases are large, so they are made where they are used.
+    header = f"# generated by dv/gen/lbo_codegen.py, command: {command}\n"
+    summary = []
+    for name, spec in CASES.items():
+        if "soft_seed" not in spec:
+            continue
+        hx, _, _ = make_code(spec)
+        folder = os.path.join(root, name)
+        os.makedirs(folder, exist_ok=True)
+        soft = write_soft(os.path.join(folder, "soft.txt"), header, hx, spec.get("soft_p", SOFT_P),
+                          spec.get("soft_sigma", SOFT_SIGMA), spec["soft_seed"], SOFT_SAMPLES)
+        summary.append(dict(name=name, soft=soft))
+    return summary
 
 
 def report(summary):
-    print(f"{'case':18} {'N':>4} {'M':>4} {'rank':>4} {'k':>3} {'L':>3} {'row':>3} "
-          f"{'col':>3} {'4cyc':>5} priors")
-    for s in summary:
+    codes = [s for s in summary if "n" in s]
+    if codes:
+        print(f"{'case':18} {'N':>4} {'M':>4} {'rank':>4} {'k':>3} {'L':>3} {'row':>3} "
+              f"{'col':>3} {'4cyc':>5} priors")
+    for s in codes:
         print(f"{s['name']:18} {s['n']:4} {s['m']:4} {s['rank']:4} {s['k']:3} {s['sched_len']:3} "
               f"{s['row_weight']:3} {s['col_weight']:3} {s['cycles']:5} "
               f"{s['priors'][0]}..{s['priors'][1]}")
+    for s in codes:
+        if s["layering"]:
+            layering = s["layering"]
+            print(f"{s['name']:18} layers of {', '.join(str(size) for size in layering['sizes'])} "
+                  f"checks, boundaries {layering['bounds']}, {layering['shared']} pairs in one "
+                  f"layer share a column")
     for s in summary:
         if s["soft"]:
             soft = s["soft"]
@@ -454,8 +544,9 @@ def report(summary):
 def parse():
     parser = argparse.ArgumentParser(
         description="Generate and check the test codes and compile their bank tables.")
-    parser.add_argument("--out", required=True,
-                        help="root of the case folders, or the folder of one extra case")
+    target = parser.add_mutually_exclusive_group(required=True)
+    target.add_argument("--out", help="root of the case folders, or the folder of one extra case")
+    target.add_argument("--soft-out", help="root of the soft samples of the listed cases")
     parser.add_argument("--case", help="start the extra case from a listed case, such as small/qc32")
     parser.add_argument("--kind", choices=["qc", "hgp", "surface"], help="code family of an extra case")
     parser.add_argument("--circulant", type=int, help="qc: circulant size l")
@@ -472,6 +563,7 @@ def parse():
     parser.add_argument("--soft-seed", type=int, help="write soft readout samples with this seed")
     parser.add_argument("--soft-p", type=float, help="error probability of the soft samples")
     parser.add_argument("--soft-sigma", type=float, help="readout noise of the soft samples")
+    parser.add_argument("--layers", type=int, help="reorder the checks into this many layers")
     parser.add_argument("--alpha", type=int)
     parser.add_argument("--iters", type=int)
     parser.add_argument("--lambda", dest="lam", type=int)
@@ -489,7 +581,7 @@ def extra_spec(args):
         raise CodeError("an extra case needs --case or --kind")
     if args.kind and args.kind != spec.get("kind"):
         spec = {"kind": args.kind}
-    for key in ("circulant", "distance", "alpha", "iters", "lam"):
+    for key in ("circulant", "distance", "alpha", "iters", "lam", "layers"):
         if getattr(args, key) is not None:
             spec[key] = getattr(args, key)
     if args.weights:
@@ -532,22 +624,27 @@ def main():
     args = parse()
     words = sys.argv[1:]
     for i in range(1, len(words)):
-        if words[i - 1] == "--out":
+        if words[i - 1] in ("--out", "--soft-out"):
             words[i] = lbo_tables.repo_relative(words[i])
     command = " ".join(["python3 dv/gen/lbo_codegen.py"] + words)
     single = any(getattr(args, key) is not None for key in (
         "case", "kind", "circulant", "weights", "classical", "distance", "build", "code_seed",
         "prior_seed", "erasure_seed", "soft_seed", "soft_p", "soft_sigma", "p", "p_range",
-        "alpha", "iters", "lam"))
+        "alpha", "iters", "lam", "layers"))
     try:
-        if single:
+        if args.soft_out:
+            if single:
+                raise CodeError("--soft-out takes no case options")
+            summary = write_soft_sets(args.soft_out, command)
+        elif single:
             spec, build = extra_spec(args)
             summary = [write_case(args.out, args.out, spec, build, command)]
         else:
             summary = []
             for name, spec in CASES.items():
                 build = name.split("/")[0]
-                summary.append(write_case(os.path.join(args.out, name), name, spec, build, command))
+                summary.append(write_case(os.path.join(args.out, name), name, spec, build, command,
+                                          with_soft=False))
     except (CodeError, lbo_tables.TableError) as error:
         sys.exit(f"lbo_codegen: {error}")
     report(summary)

@@ -7,6 +7,8 @@ BUILDS = {"small": (64, 32), "layout": (128, 64), "full": (512, 256)}
 
 # TABLE MAP
 PARAM_BASE = 0x0000
+PARAM3_OFFSET = 0x0010
+PARAM4_OFFSET = 0x0018
 PRIOR_BASE = 0x1000
 ADJ_BASE = 0x2000
 SCHED_BASE = 0x3000
@@ -27,6 +29,10 @@ ALPHA_MAX = 16
 LAMBDA_MAX = 16
 PRIOR_MIN = -128
 PRIOR_MAX = 127
+LAYERS_MAX = 7
+LAYERS_SHIFT = 12
+BOUNDS = 7
+BOUND_BITS = 9
 
 
 class TableError(Exception):
@@ -78,10 +84,20 @@ def data_lines(path):
 class Case:
     def __init__(self, folder):
         params = data_lines(os.path.join(folder, "params.txt"))
-        if len(params) != 1 or len(params[0].split()) != 6:
+        if len(params) not in (1, 2) or len(params[0].split()) != 6:
             raise TableError(f"{folder}/params.txt: expected one line N M L ALPHA ITERS LAMBDA")
         self.n, self.m, self.sched_len, self.alpha, self.iters, self.lam = (
             int(field) for field in params[0].split())
+
+        # Layered folders add a second line
+        self.layers, self.bounds = 0, [0] * BOUNDS
+        if len(params) == 2:
+            fields = params[1].split()
+            if len(fields) != 1 + BOUNDS:
+                raise TableError(f"{folder}/params.txt: expected a second line LAYERS B1 .. B7")
+            self.layers = int(fields[0])
+            self.bounds = [int(field) for field in fields[1:]]
+        self.layered = len(params) == 2
 
         rows = data_lines(os.path.join(folder, "h.txt"))
         if len(rows) != self.m:
@@ -117,6 +133,9 @@ def check_limits(case, build):
         need(len(checks) <= COL_WEIGHT_MAX, f"column {j} has weight {len(checks)} above {COL_WEIGHT_MAX}")
     for j, prior in enumerate(case.priors):
         need(PRIOR_MIN <= prior <= PRIOR_MAX, f"prior {prior} of column {j} is not 8-bit signed")
+    need(0 <= case.layers <= LAYERS_MAX, f"LAYERS = {case.layers} outside 0..{LAYERS_MAX}")
+    need(all(0 <= bound < 1 << BOUND_BITS for bound in case.bounds), "boundary outside 9 bits")
+    need(case.bounds == sorted(case.bounds), f"boundaries {case.bounds} decrease")
 
 
 # EDGE COLOURING
@@ -282,6 +301,13 @@ def degrees(case, build):
 
 # WORD IMAGE
 
+def param4(bounds):
+    word = 0
+    for g, bound in enumerate(bounds):
+        word |= bound << (BOUND_BITS * g)
+    return word
+
+
 def table_words(case, build):
     check_limits(case, build)
     lane_degree, bank_degree = degrees(case, build)
@@ -293,6 +319,9 @@ def table_words(case, build):
     param = (case.n | case.m << 16 | case.sched_len << 32 | case.alpha << 40
              | case.iters << 48 | case.lam << 56)
     words.append((PARAM_BASE, param))
+    if case.layered:
+        words.append((PARAM_BASE + PARAM3_OFFSET, case.layers << LAYERS_SHIFT))
+        words.append((PARAM_BASE + PARAM4_OFFSET, param4(case.bounds)))
 
     for w in range(build.n_max // 8):
         word = 0
@@ -354,6 +383,14 @@ def verify(case, build, words):
               (param >> 40) & 0x1F, (param >> 48) & 0x3F, (param >> 56) & 0x1F]
     if fields != [case.n, case.m, case.sched_len, case.alpha, case.iters, case.lam]:
         raise TableError(f"PARAM reads back as {fields}")
+    if case.layered:
+        if PARAM_BASE + PARAM3_OFFSET not in image or PARAM_BASE + PARAM4_OFFSET not in image:
+            raise TableError("PARAM3 or PARAM4 of a layered case missing")
+        layers = (image[PARAM_BASE + PARAM3_OFFSET] >> LAYERS_SHIFT) & LAYERS_MAX
+        word = image[PARAM_BASE + PARAM4_OFFSET]
+        bounds = [(word >> (BOUND_BITS * g)) & ((1 << BOUND_BITS) - 1) for g in range(BOUNDS)]
+        if layers != case.layers or bounds != case.bounds:
+            raise TableError(f"PARAM3 and PARAM4 read back as LAYERS {layers}, boundaries {bounds}")
 
     prior = table(PRIOR_BASE, build.n_max // 8, 1)
     for j in range(case.n):
