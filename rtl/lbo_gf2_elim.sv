@@ -16,7 +16,8 @@ module lbo_gf2_elim
     output logic [ M_MAX-1:0] o_retire_col,
     output logic [ M_MAX-1:0] o_pivot_rows,
     output logic [MCNT_W-1:0] o_rank,
-    output logic [ M_MAX-1:0] o_syndrome
+    output logic [ M_MAX-1:0] o_syndrome,
+    output logic              o_in_span
 );
 
   function automatic logic [M_MAX-1:0] first_one(input logic [M_MAX-1:0] bits);
@@ -188,6 +189,24 @@ module lbo_gf2_elim
     end
   end
 
+  // SPAN OF THE RETIRED COLUMNS
+  // s' lies in the span of the retired columns once the syndrome column has no
+  // one off their pivot rows, and stays there. The rows are gathered from the
+  // retire register rather than pivoted_r, which belongs to the loop, so both
+  // operands cover the columns retired up to the cycle before.
+  logic [M_MAX-1:0] span_rows_r;
+  logic             in_span_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      span_rows_r <= '0;
+      in_span_r   <= 1'b0;
+    end else begin
+      if (retire_valid_r) span_rows_r <= span_rows_r | retire_oh_r;
+      in_span_r <= (syn_r & ~span_rows_r) == '0;
+    end
+  end
+
   assign o_retire_valid  = retire_valid_r;
   assign o_retire_pivot  = retire_pivot_r;
   assign o_retire_row    = encode(retire_oh_r);
@@ -196,6 +215,7 @@ module lbo_gf2_elim
   assign o_pivot_rows    = pivoted_r;
   assign o_rank          = rank_r;
   assign o_syndrome      = syn_r;
+  assign o_in_span       = in_span_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -229,6 +249,10 @@ module lbo_gf2_elim
   a_shift_no_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift |-> !pending_r && !i_step)
   else $error("column loaded while elimination is in progress");
+
+  a_span_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_span_r && !i_start |=> in_span_r)
+  else $error("syndrome left the span of the retired columns");
 
   // The antecedent repeats the reset because a one-cycle reset is over before
   // the consequent is checked, and the step it catches is cleared.
