@@ -14,9 +14,11 @@ lbo_bp_router.sv
 lbo_bp_engine.sv
 lbo_cs_eval.sv
 lbo_cs_gen.sv
+lbo_cluster_best.sv
 lbo_osd_cs.sv
 lbo_sorter.sv
 lbo_gf2_elim.sv
+lbo_cluster_label.sv
 lbo_osd0.sv
 lbo_osd_engine.sv
 lbo_egress.sv
