@@ -30,6 +30,7 @@ class Code:
         self.checks_of = []
         self.priors = []
         self.m = 0
+        self.erase_llr = 0
         self.syndromes = []
 
     def column(self, checks, prior):
@@ -38,8 +39,8 @@ class Code:
         self.m = max([self.m] + [i + 1 for i in checks])
         return len(self.checks_of) - 1
 
-    def syndrome(self, name, checks):
-        self.syndromes.append((name, sorted(set(checks))))
+    def syndrome(self, name, checks, erased=()):
+        self.syndromes.append((name, sorted(set(checks)), sorted(set(erased))))
 
     @property
     def n(self):
@@ -67,9 +68,10 @@ def sort_bin(value):
     return max(-32, min(31, value // 4)) + 32
 
 
-def decode(code, syndrome):
+def decode(code, syndrome, erased=()):
     n = code.n
-    perm = sorted(range(n), key=lambda j: (sort_bin(code.priors[j]), j))
+    prior = [code.erase_llr if j in erased else code.priors[j] for j in range(n)]
+    perm = sorted(range(n), key=lambda j: (sort_bin(prior[j]), j))
 
     # Elimination in sorted order, with the expansion of every non-pivot
     basis = {}  # leading row -> (vector, pivot columns as a mask)
@@ -110,7 +112,7 @@ def decode(code, syndrome):
         e0 ^= basis[lead][1]
 
     def cost(e):
-        return sum(code.priors[j] for j in range(n) if e >> j & 1)
+        return sum(prior[j] for j in range(n) if e >> j & 1)
 
     def flip(flips):
         e = e0
@@ -311,6 +313,15 @@ def build_cases():
     code.syndrome("staggered", s + [3])
     cases.append(code)
 
+    code = Code("cl_erase", "a tail first in index order, moved last by the erasure map", 1)
+    code.erase_llr = 100
+    code.column([9], 20)
+    s = triangle(code, 0, 20) + triangle(code, 3, 20) + [9]
+    code.syndrome("tail_first", s)
+    code.syndrome("tail_erased", s, [0])
+    code.syndrome("pivot_erased", s, [0, 2])
+    cases.append(code)
+
     code = Code("cl_edges", "a negative prior, a redundant check and one region non-pivot", 16)
     code.column([0, 1], -12)
     code.column([0, 1], 10)
@@ -360,18 +371,20 @@ def write_case(folder, code, build, command):
     with open(os.path.join(folder, "syndromes.txt"), "w") as handle:
         handle.write(header)
         handle.write("# NAME SYNDROME CONSISTENT KSTAR KSTAR_NONPIVOTS CLUSTERS MERGED CAPPED "
-                     "GROUPS COST0\n")
+                     "GROUPS COST0 MAP ERASE_LLR\n")
         handle.write("# then per merge: MERGE COMBINATION COST SCORED CORRECTION\n")
-        for name, checks in code.syndromes:
+        for name, checks, erased in code.syndromes:
             syndrome = sum(1 << i for i in checks)
-            result = decode(code, syndrome)
+            erase_map = hex_of(sum(1 << j for j in erased), 512)
+            result = decode(code, syndrome, erased)
             if not result["consistent"]:
-                handle.write(f"{name} {hex_of(syndrome, 256)} 0 0 0 0 0 0 0 0\n")
+                handle.write(f"{name} {hex_of(syndrome, 256)} 0 0 0 0 0 0 0 0 {erase_map} "
+                             f"{code.erase_llr}\n")
                 continue
             handle.write(f"{name} {hex_of(syndrome, 256)} 1 {result['kstar']} "
                          f"{result['region_nonpivots']} {result['clusters']} "
                          f"{int(result['merged'])} {int(result['capped'])} {result['groups']} "
-                         f"{result['cost0']}\n")
+                         f"{result['cost0']} {erase_map} {code.erase_llr}\n")
             for x, (combined, e, cost, scored) in enumerate(result["results"]):
                 handle.write(f"merge {x} {combined} {cost} {scored} {hex_of(e, 512)}\n")
     return code
@@ -389,8 +402,8 @@ def main():
         for code in build_cases():
             write_case(os.path.join(args.out, code.name), code, build, command)
             if args.show:
-                for name, checks in code.syndromes:
-                    result = decode(code, sum(1 << i for i in checks))
+                for name, checks, erased in code.syndromes:
+                    result = decode(code, sum(1 << i for i in checks), erased)
                     print(code.name, name, {k: v for k, v in result.items() if k != "results"})
                     if result["consistent"]:
                         for x, entry in enumerate(result["results"]):

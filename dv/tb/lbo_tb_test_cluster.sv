@@ -41,6 +41,7 @@
   string       hand_dir;
   int          hand_bank = -1;  // bank that holds the last hand case, active
   bit  [255:0] hand_s;
+  bit  [511:0] hand_map;
   bit          hand_consistent;
   int          hand_kstar;
   int          hand_kstar_np;
@@ -80,6 +81,7 @@
     string line;
     string token;
     int    fields[9];
+    int    erase_llr;
     bit    found;
     fd = $fopen({hand_dir, "/", case_name, "/syndromes.txt"}, "r");
     if (fd == 0) begin
@@ -111,8 +113,12 @@
       end else if (found) begin
         break;
       end else if (token == syn_name) begin
-        void'($sscanf(line, "%s %h %d %d %d %d %d %d %d %d", token, hand_s, fields[0], fields[1],
-                      fields[2], fields[3], fields[4], fields[5], fields[6], fields[7]));
+        void'($sscanf(line, "%s %h %d %d %d %d %d %d %d %d %h %d", token, hand_s, fields[0],
+                      fields[1], fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
+                      hand_map, erase_llr));
+        if (hand_map != '0 && (hand_bank < 0 || !sb.erase_on[hand_bank] ||
+                               sb.erase_llr[hand_bank] != erase_llr))
+          sb.fail({syn_name, ": the bank does not have the case's ERASE_LLR"});
         hand_consistent = fields[0][0];
         hand_kstar      = fields[1];
         hand_kstar_np   = fields[2];
@@ -131,7 +137,9 @@
 
   // Loads a hand case into the inactive bank with CLUSTER set, or clear, and makes it active
   task hand_use(string case_name, output lbo_tb_case c, input bit cluster = 1,
-                input int layer_count = 1);
+                input int layer_count = 1, input bit with_soft = 0, input bit erase = 0,
+                input int erase_llr = 0);
+    int extra;
     string saved;
     int    bank;
     hand_cases();
@@ -142,10 +150,14 @@
     load_case(bank, case_name, c);
     cases_dir = saved;
     if (aborted) return;
-    if (layer_count > 1) write_layers(bank, layer_count, c.even_bounds(layer_count), 0, cluster);
-    else write_params3_fields(bank, 0, 0, 0, cluster, 1);
+    write_params2(bank, erase, erase_llr, 0);
+    if (layer_count > 1)
+      write_layers(bank, layer_count, c.even_bounds(layer_count), with_soft, cluster);
+    else write_params3_fields(bank, with_soft, 0, 0, cluster, 1);
     use_bank(bank);
-    wr(REG_DELAY, delay_full_bank(c, bank), OKAY);
+    extra = with_soft ? c.soft_beats() - c.syndrome_beats() : 0;
+    if (erase) extra += c.correction_beats();
+    wr(REG_DELAY, delay_full_bank(c, bank) + extra, OKAY);
     hand_bank = bank;
   endtask
 
@@ -161,7 +173,7 @@
     int delta_comb;
     int situations;
     int status;
-    lbo_model_set_erase('0);
+    lbo_model_set_erase(hand_map);
     status = lbo_model_probe_cluster(bank, hand_s, kstar, kstar_np, clusters, improved, combined,
                                      comb_weight, delta_cs, delta_comb, situations);
     $display("PROBE %s: status %0d k* %0d K* %0d clusters %0d improved %0d combined %0d weight %0d",
@@ -221,13 +233,16 @@
 
   // One complete decode of a named syndrome on the active hand bank
   task hand_decode(lbo_tb_case c, string case_name, string syn_name, int want = 0);
-    lbo_tb_frame f;
+    lbo_tb_frame         f;
+    bit          [2047:0] values;
     string       what;
     what = {case_name, " ", syn_name};
     hand_read(case_name, syn_name);
     if (aborted) return;
+    values = soft_values(c, hand_s, '0, 1, 127);
+    f = cluster_frame(hand_bank, c, hand_s, values, hand_map);
+    lbo_model_set_soft(values);
     void'(hand_probe(hand_bank, what, want));
-    f = make_frame(c, hand_s);
     send(f);
     drain();
     expect_headers(f, 1, what);
@@ -240,9 +255,9 @@
   endfunction
 
   // SEARCH ON THE BUILD'S CODES
-  // A syndrome, with soft values on a soft bank, whose sweep on the bank ends with the result
-  // wanted (1 the combination, 0 the OSD-CS best with a cluster improved) and the situations
-  // given. The map, when not zero, is the frame's erasure map.
+  // A syndrome, with soft values on a soft bank, whose sweep on the bank improves a cluster
+  // and ends with the result wanted (1 the combination, 0 the OSD-CS best, -1 either) and the
+  // situations given. The map, when not zero, is the frame's erasure map.
   function bit find_cluster(int bank, lbo_tb_case c, int want_combined, int want,
                             output bit [255:0] s, output bit [2047:0] values,
                             input bit [511:0] map = '0, input int tries_max = 600);
@@ -267,8 +282,9 @@
       if (lbo_model_probe_cluster(bank, s, kstar, kstar_np, clusters, improved, combined,
                                   comb_weight, delta_cs, delta_comb, situations) != 1)
         continue;
-      if (combined != want_combined || (situations & want) != want) continue;
-      if (!want_combined && improved == 0) continue;
+      if ((want_combined >= 0 && combined != want_combined) || (situations & want) != want ||
+          improved == 0)
+        continue;
       $display("FOUND bank %0d: k* %0d K* %0d clusters %0d improved %0d combined %0d weight %0d deltas %0d %0d situations %h",
                bank, kstar, kstar_np, clusters, improved, combined, comb_weight, delta_cs,
                delta_comb, situations);
@@ -288,10 +304,20 @@
     return f;
   endfunction
 
-  // Frames of both results on the bank, each decoded in full and then cut one cycle after
-  // its first merge
+  // Frames that improve a cluster on the bank, each decoded in full and then cut one cycle
+  // after its first merge. The regions of the build's codes are rarely split, so the
+  // combination itself is left to the hand cases.
   task decode_found(int bank, lbo_tb_case c, int frames, string what, bit with_map = 0);
     int combined_seen;
+    int kstar;
+    int kstar_np;
+    int clusters;
+    int improved;
+    int combined;
+    int comb_weight;
+    int delta_cs;
+    int delta_comb;
+    int situations;
     int extra;
     extra = sb.soft_on[bank] ? c.soft_beats() - c.syndrome_beats() : 0;
     if (sb.erase_on[bank]) extra += c.correction_beats();
@@ -302,15 +328,18 @@
       bit          [511:0] map;
       lbo_tb_frame         f;
       int                  want;
-      want = (k % 2 == 0);
+      want = (k % 2 == 0) ? -1 : 0;
       map  = with_map ? c.random_error($urandom_range(1, c.n / 8 + 1)) : '0;
-      if (!find_cluster(bank, c, want, want ? CL_MULTI : 0, s, values, map)) begin
-        sb.fail($sformatf("%s: no frame found whose result is %s", what,
-                          want ? "the combination of two clusters or more" :
-                          "the OSD-CS best with a cluster improved"));
+      if (!find_cluster(bank, c, want, 0, s, values, map)) begin
+        sb.fail($sformatf("%s: no frame found that improves a cluster%s", what,
+                          want == 0 ? " and releases the OSD-CS best" : ""));
         continue;
       end
-      combined_seen += want;
+      lbo_model_set_erase(map);
+      if (sb.soft_on[bank]) lbo_model_set_soft(values);
+      combined_seen += (lbo_model_probe_cluster(bank, s, kstar, kstar_np, clusters, improved,
+                                                combined, comb_weight, delta_cs, delta_comb,
+                                                situations) == 1 && combined == 1);
       wr(REG_DELAY, delay_full_bank(c, bank) + extra, OKAY);
       f = cluster_frame(bank, c, s, values, map);
       send(f);
@@ -461,15 +490,24 @@
   endtask
 
   // SOFT FRAMES
-  // The build's code with SOFT and CLUSTER set, frames found through the probe
+  // The build's code with SOFT and CLUSTER set, frames found through the probe, then hand
+  // cases. Their messages are zero, so their soft frames take no flips.
   task test_cluster_soft();
     lbo_tb_case c;
+    lbo_tb_case hand;
     load_case(1, default_case(), c);
     if (aborted) return;
     write_params3_fields(1, 1, 0, 0, 1, 1);
     wr(REG_BANK_CTRL, 32'h32, OKAY);
     wr(REG_CTRL, 1, OKAY);
+    hand_bank = 1;
     decode_found(1, c, 4, "soft");
+    hand_use("cl_two", hand, 1, 1, 1);
+    if (aborted) return;
+    hand_decode(hand, "cl_two", "two_chains", CL_MULTI);
+    hand_use("cl_many", hand, 1, 1, 1);
+    if (aborted) return;
+    hand_decode(hand, "cl_many", "eleven_components", CL_SHARED | CL_MULTI);
   endtask
 
   // A LAYERED BANK IN CLUSTER MODE
@@ -491,15 +529,24 @@
   endtask
 
   // ERASURE MAPS
+  // Frames found through the probe on the build's code, then a hand case whose map moves a
+  // column from the front of the sorted order to its end, and so lengthens the region.
   task test_cluster_erase();
     lbo_tb_case c;
+    lbo_tb_case hand;
     load_case(1, default_case(), c);
     if (aborted) return;
     write_params2(1, 1, 0, 0);
     write_params3_fields(1, 0, 0, 0, 1, 1);
     wr(REG_BANK_CTRL, 32'h32, OKAY);
     wr(REG_CTRL, 1, OKAY);
+    hand_bank = 1;
     decode_found(1, c, 4, "erase", 1);
+    hand_use("cl_erase", hand, 1, 1, 0, 1, 100);
+    if (aborted) return;
+    hand_decode(hand, "cl_erase", "tail_first", CL_CS_KEPT);
+    hand_decode(hand, "cl_erase", "tail_erased", CL_MULTI);
+    hand_decode(hand, "cl_erase", "pivot_erased", CL_CS_KEPT);
   endtask
 
   // UNCORRECTABLE ERRORS IN THE DENSE IMAGE OF A CLUSTER BANK
