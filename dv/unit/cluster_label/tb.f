@@ -1,0 +1,1 @@
+tb_lbo_cluster_label.sv
