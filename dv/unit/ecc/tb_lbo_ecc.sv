@@ -1,6 +1,5 @@
 // Unit testbench of the SECDED encoder, decoder and RAM wrapper.
 module tb_lbo_ecc;
-  timeunit 1ns; timeprecision 1ps;
 
   import lbo_pkg::*;
   import lbo_ecc_ref_pkg::*;
