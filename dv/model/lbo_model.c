@@ -20,6 +20,8 @@ typedef int llr_t;
 #define SW ((LBO_N_LIMIT + 1 + 63) / 64)  /* words of a sorted row with the syndrome column */
 #define MSG_MAX 63
 #define FLIPS_MAX 4
+#define CLUSTERS 8
+#define COMB_MAX (2 * CLUSTERS)  /* flipped columns of a cluster combination */
 #define GROUPS_MAX 315   /* exhaustive sweep at lambda 16 and w 4, above OSD-CS's N / 8 + 15 */
 #define SYN_NODE (-2)    /* idx of a check whose min1 is its syndrome node */
 
@@ -48,6 +50,20 @@ typedef struct {
   int group_weight[GROUPS_MAX];                  /* its flipped columns, 0 for OSD-0 */
   int group_scored[GROUPS_MAX];
   llr_t group_cost[GROUPS_MAX];
+  int region, region_np;                         /* k* (-1 for none) and K* */
+  int np_cluster[LBO_N_LIMIT];                   /* cluster of u[a], -1 past the region */
+  int cluster_live;                              /* ids live after the labelling */
+  uint64_t cluster_checks[CLUSTERS][LBO_MW];
+  int situations;                                /* LBO_CL_* of the labelling and sweep */
+  int cluster_sweep;                             /* the sweep kept cluster bests */
+  int res_set[GROUPS_MAX][COMB_MAX];             /* result after each merge */
+  int res_weight[GROUPS_MAX];
+  int res_comb[GROUPS_MAX];                      /* the result is the combination */
+  int res_improved[GROUPS_MAX];                  /* clusters whose best changed there */
+  llr_t res_cost[GROUPS_MAX];
+  int best_weight[CLUSTERS];                     /* cluster bests after the last merge */
+  int best_set[CLUSTERS][2];
+  llr_t best_cost[CLUSTERS];
 } decoder_t;
 
 static decoder_t dec;
@@ -233,6 +249,21 @@ static void sort_columns(int n, const int *post)
 #endif
 
 /* ELIMINATION AND OSD-0 */
+static int syndrome_nonzero(const uint64_t *syndrome, int m)
+{
+  for (int i = 0; i < m; i++)
+    if (bit_get(syndrome, i)) return 1;
+  return 0;
+}
+
+/* s' lies in the span of the columns retired so far when no row without a pivot holds it. */
+static int syndrome_spanned(const int *order, int rank, int m, int n)
+{
+  for (int t = rank; t < m; t++)
+    if (bit_get(elim_rows[order[t]], n)) return 0;
+  return 1;
+}
+
 static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
 {
   static int order[LBO_M_LIMIT];
@@ -247,12 +278,15 @@ static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
     int c = dec.perm[k];
     for (int t = 0; t < code->col_deg[c]; t++) bit_set(elim_rows[code->col_row[c][t]], k);
   }
+  dec.region = -1;
   for (int i = 0; i < m; i++) {
     if (bit_get(syndrome, i)) bit_set(elim_rows[i], n);
     order[i] = i;
   }
+  if (!(syndrome_nonzero(syndrome, m))) dec.region = 0;
 
   for (int k = 0; k < n; k++) {
+    if (k > 0 && dec.region < 0 && syndrome_spanned(order, rank, m, n)) dec.region = k;
     int w = k >> 6;
     uint64_t mask = (uint64_t)1 << (k & 63);
     int found = -1;
@@ -278,6 +312,7 @@ static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
     rank++;
   }
 
+  if (dec.region < 0 && syndrome_spanned(order, rank, m, n)) dec.region = n;
   dec.rank = rank;
   dec.k_nonpivot = k_count;
   dec.inconsistent = 0;
@@ -296,6 +331,89 @@ static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
     dec.nonpivot_pos[a] = k;
     dec.nonpivot[a] = dec.perm[k];
   }
+  if (dec.inconsistent) dec.region = -1;
+  dec.region_np = 0;
+  while (dec.region_np < k_count && dec.nonpivot_pos[dec.region_np] < dec.region) dec.region_np++;
+}
+
+/* CLUSTER LABELLING */
+static int uf_parent[LBO_N_LIMIT];
+
+static int uf_find(int x)
+{
+  while (uf_parent[x] != x) {
+    uf_parent[x] = uf_parent[uf_parent[x]];
+    x = uf_parent[x];
+  }
+  return x;
+}
+
+static int overlaps(const uint64_t *a, const uint64_t *b)
+{
+  for (int x = 0; x < LBO_MW; x++)
+    if (a[x] & b[x]) return 1;
+  return 0;
+}
+
+/* Union-find over the region's sorted positions, with the ids of the live clusters on top:
+   a new component takes the smallest free id, or joins id 7 when all eight are live, and
+   a column that touches several clusters merges them into the smallest id. */
+static void label_region(const lbo_code_t *code)
+{
+  int root[CLUSTERS];
+  int live = 0;
+  int cluster_of_root[LBO_N_LIMIT];
+
+  memset(dec.cluster_checks, 0, sizeof(dec.cluster_checks));
+  for (int k = 0; k < dec.region; k++) {
+    const uint64_t *checks = code->col_bits[dec.perm[k]];
+    int touched = 0;
+    uf_parent[k] = k;
+    for (int id = 0; id < CLUSTERS; id++)
+      if (live >> id & 1 && overlaps(dec.cluster_checks[id], checks)) touched |= 1 << id;
+
+    int target;
+    if (!touched) {
+      if (live == (1 << CLUSTERS) - 1) {
+        target = CLUSTERS - 1;
+        uf_parent[k] = uf_find(root[target]);
+        dec.situations |= LBO_CL_SHARED;
+      } else {
+        target = __builtin_ctz(~live & ((1 << CLUSTERS) - 1));
+        live |= 1 << target;
+        root[target] = k;
+      }
+    } else {
+      target = __builtin_ctz(touched);
+      uf_parent[k] = uf_find(root[target]);
+      for (int id = target + 1; id < CLUSTERS; id++) {
+        if (!(touched >> id & 1)) continue;
+        uf_parent[uf_find(root[id])] = uf_find(root[target]);
+        for (int x = 0; x < LBO_MW; x++) dec.cluster_checks[target][x] |= dec.cluster_checks[id][x];
+        memset(dec.cluster_checks[id], 0, sizeof(dec.cluster_checks[id]));
+        live &= ~(1 << id);
+        dec.situations |= LBO_CL_MERGE;
+      }
+    }
+    for (int x = 0; x < LBO_MW; x++) dec.cluster_checks[target][x] |= checks[x];
+  }
+  dec.cluster_live = live;
+
+  /* cluster of each region non-pivot */
+  for (int id = 0; id < CLUSTERS; id++)
+    if (live >> id & 1) cluster_of_root[uf_find(root[id])] = id;
+  for (int a = 0; a < dec.k_nonpivot; a++)
+    dec.np_cluster[a] = a < dec.region_np ? cluster_of_root[uf_find(dec.nonpivot_pos[a])] : -1;
+
+  /* columns past the region that touch two clusters */
+  for (int k = dec.region; k < code->n; k++) {
+    int touched = 0;
+    for (int id = 0; id < CLUSTERS; id++)
+      if (live >> id & 1 && overlaps(dec.cluster_checks[id], code->col_bits[dec.perm[k]]))
+        touched++;
+    if (touched > 1) dec.situations |= LBO_CL_PAST_JOIN;
+  }
+  if (dec.region == 0) dec.situations |= LBO_CL_EMPTY;
 }
 
 /* SWEEP LISTS */
@@ -452,6 +570,46 @@ static void cost_base(const llr_t *prior, llr_t *delta)
   }
 }
 
+/* Cluster that a candidate counts for, -1 for none. */
+static int candidate_cluster(const int *set, int weight)
+{
+  int t = dec.np_cluster[set[0]];
+  if (set[0] >= dec.region_np || t < 0) return -1;
+  for (int f = 1; f < weight; f++)
+    if (set[f] >= dec.region_np || dec.np_cluster[set[f]] != t) return -1;
+  return t;
+}
+
+/* After the merge of group g the cluster bests take their group picks at a strictly lower
+   cost, and the result is their combination when it is strictly below the OSD-CS best. */
+static void close_clusters(int g, const pick_t *picks, const pick_t *best)
+{
+  int improved = 0;
+  llr_t comb = dec.cost0;
+  int weight = 0;
+  for (int t = 0; t < CLUSTERS; t++) {
+    if (picks[t].weight > 0 && picks[t].cost < dec.best_cost[t]) {
+      dec.best_weight[t] = picks[t].weight;
+      memcpy(dec.best_set[t], picks[t].set, sizeof(int) * (size_t)picks[t].weight);
+      dec.best_cost[t] = picks[t].cost;
+      improved |= 1 << t;
+    }
+    comb += dec.best_cost[t] - dec.cost0;
+  }
+  dec.res_improved[g] = improved;
+  dec.res_comb[g] = comb < best->cost;
+  if (dec.res_comb[g]) {
+    for (int t = 0; t < CLUSTERS; t++)
+      for (int f = 0; f < dec.best_weight[t]; f++) dec.res_set[g][weight++] = dec.best_set[t][f];
+    dec.res_cost[g] = comb;
+  } else {
+    memcpy(dec.res_set[g], best->set, sizeof(int) * (size_t)best->weight);
+    weight = best->weight;
+    dec.res_cost[g] = best->cost;
+  }
+  dec.res_weight[g] = weight;
+}
+
 static void sweep(const lbo_code_t *code, const llr_t *prior)
 {
   static llr_t delta[LBO_M_LIMIT];
@@ -462,16 +620,28 @@ static void sweep(const lbo_code_t *code, const llr_t *prior)
 
   cost_base(prior, delta);
   best.cost = dec.cost0;
+  for (int t = 0; t < CLUSTERS; t++) {
+    dec.best_weight[t] = 0;
+    dec.best_cost[t] = dec.cost0;
+  }
   for (int g = 0; g < groups; g++) {
     pick_t group = {-1, {0}, 0};
+    pick_t picks[CLUSTERS];
+    for (int t = 0; t < CLUSTERS; t++) picks[t].weight = -1;
     for (int e = 0; e < 8; e++) {
       int set[FLIPS_MAX];
       int weight = group_entry(code, k_count, g, e, set);
       if (!weight) continue;
-      pick_lower(&group, set, weight, candidate_cost(prior, delta, set, weight));
+      llr_t cost = candidate_cost(prior, delta, set, weight);
+      pick_lower(&group, set, weight, cost);
+      if (dec.cluster_sweep) {
+        int t = candidate_cluster(set, weight);
+        if (t >= 0) pick_lower(&picks[t], set, weight, cost);
+      }
       scored++;
     }
     close_group(g, &group, &best, scored);
+    if (dec.cluster_sweep) close_clusters(g, picks, &best);
   }
   dec.groups = groups;
 }
@@ -504,6 +674,10 @@ static void osd_run(const lbo_code_t *code, const llr_t *prior, const llr_t *pos
   sort_columns(code->n, post);
   eliminate(code, syndrome);
   dec.groups = 0;
+  dec.situations = 0;
+  dec.cluster_live = 0;
+  dec.cluster_sweep = code->cluster && !code->osd_e && !dec.inconsistent;
+  if (dec.cluster_sweep) label_region(code);
   if (!dec.inconsistent) sweep(code, prior);
 }
 
@@ -523,6 +697,9 @@ static void fill_osd_result(const lbo_code_t *code, const llr_t *prior, lbo_resu
   result->iters = code->iters;
   result->groups = dec.groups;
   memcpy(result->flips, dec.flips[dec.passes], sizeof(result->flips));
+  result->region = dec.region;
+  result->region_nonpivot = dec.region_np;
+  result->clusters = __builtin_popcount((unsigned)dec.cluster_live);
   if (dec.inconsistent) {
     result->status = LBO_ST_OSD_INCONSISTENT;
     result->scored = 0;
@@ -543,6 +720,12 @@ static void fill_osd_result(const lbo_code_t *code, const llr_t *prior, lbo_resu
   }
   int last = dec.groups - 1;
   result->scored = dec.group_scored[last];
+  if (dec.cluster_sweep) {
+    candidate_vector(dec.res_set[last], dec.res_weight[last], result->cor);
+    result->cost = (double)dec.res_cost[last];
+    result->combined = dec.res_comb[last];
+    return;
+  }
   candidate_vector(dec.group_set[last], dec.group_weight[last], result->cor);
   result->cost = (double)dec.group_cost[last];
 }
@@ -567,6 +750,7 @@ void CORE(decode_soft)(const lbo_code_t *code, const llr_t *prior, const uint64_
   uint64_t corrected[LBO_MW];
   memset(result, 0, sizeof(*result));
   result->conv = bp_run(code, prior, code->soft ? mu : NULL, syndrome, LBO_ITER_LIMIT);
+  result->region = -1;
   if (result->conv >= 0) {
     result->status = LBO_ST_BP_CONVERGED;
     result->iters = result->conv;
@@ -1120,9 +1304,10 @@ static void event_take(mem_event_t *ev, int *best_key, int key, int ram, int ban
 
 /* First CE and first UE among the counted chunks of the dense image or the adjacency, for
    the job's bank and code. The order key follows the reads: dense columns in sorted order,
-   adjacency words in address order, then the chunk. */
+   adjacency words in address order, then the chunk. Only dense columns at sorted positions
+   below reach are read. */
 static void table_events(int ram, int bank, const lbo_code_t *code, const int *sorted_pos,
-                         mem_event_t *ce, mem_event_t *ue)
+                         int reach, mem_event_t *ce, mem_event_t *ue)
 {
   int ce_key = 0, ue_key = 0;
   memset(ce, 0, sizeof(*ce));
@@ -1132,7 +1317,8 @@ static void table_events(int ram, int bank, const lbo_code_t *code, const int *s
     int key;
     if (x->ram != ram || x->bank != bank) continue;
     if (ram == RAM_DENSE) {
-      if (x->word >= code->n || 64 * x->chunk >= code->m) continue;
+      if (x->word >= code->n || 64 * x->chunk >= code->m || sorted_pos[x->word] >= reach)
+        continue;
       key = sorted_pos[x->word] * 8 + x->chunk;
     } else {
       if (8 * x->word + x->chunk >= code->n) continue;
@@ -1328,7 +1514,7 @@ static void schedule_job(job_t *j)
   j->report_count = 0;
   memset(j->mark, 0, sizeof(j->mark));
   inject_release(j->serial, 0);
-  table_events(RAM_ADJ, j->bank, code, NULL, &j->adj_ce, &j->adj_ue);
+  table_events(RAM_ADJ, j->bank, code, NULL, 0, &j->adj_ce, &j->adj_ue);
   job_take_bp(j, 0);
   if (start >= cut) return;
 
@@ -1392,19 +1578,34 @@ static void schedule_job(job_t *j)
     return;
   }
 
-  /* The load reads the dense image in sorted order and acts at E0 */
+  /* The load reads the dense image in sorted order, the labelling then the region columns
+     again, and both act at E0 as one act */
   for (int k = 0; k < code->n; k++) sorted_pos[dec.perm[k]] = k;
-  table_events(RAM_DENSE, j->bank, code, sorted_pos, &ce, &ue);
+  table_events(RAM_DENSE, j->bank, code, sorted_pos, code->n, &ce, &ue);
+  int label_ue = 0;
+  if (dec.cluster_sweep && dec.region > 0) {
+    mem_event_t label_ce, label_ue_ev;
+    table_events(RAM_DENSE, j->bank, code, sorted_pos, dec.region, &label_ce, &label_ue_ev);
+    if (!ce.valid) ce = label_ce;
+    if (!ue.valid) {
+      ue = label_ue_ev;
+      label_ue = ue.valid;
+    }
+  }
   job_act(j, osd0, &ce, &ue);
-  if (ue.valid) {
+  if (ue.valid && !label_ue) {
     j->mem_flag = 1;
     j->osd_out = osd0 + 1;
     return;
   }
+  if (label_ue) j->mem_flag = 1;
+  int combine = dec.cluster_sweep && !label_ue;
+
   /* An empty sweep takes the time of one merge */
   u64 merges = dec.groups ? (u64)dec.groups : 1;
+  u64 first_merge = dec.cluster_sweep ? 15 : 13;
   j->rank = dec.rank;
-  j->sweep_end = dec.inconsistent ? osd0 : osd0 + 12 + merges;
+  j->sweep_end = dec.inconsistent ? osd0 : osd0 + first_merge - 1 + merges;
   if (dec.inconsistent) {
     j->status = LBO_ST_OSD_INCONSISTENT;
     j->osd_out = osd0 + 1;
@@ -1415,9 +1616,9 @@ static void schedule_job(job_t *j)
      exhaustive sweep reads no RAM. */
   int merged = 0;
   int ew = cstore_entry_w();
-  j->osd_out = min_u64(osd0 + 13 + merges, cut + 1);
-  while (merged < dec.groups && osd0 + 13 + (u64)merged < cut) {
-    u64 merge = osd0 + 13 + (u64)merged;
+  j->osd_out = min_u64(osd0 + first_merge + merges, cut + 1);
+  while (merged < dec.groups && osd0 + first_merge + (u64)merged < cut) {
+    u64 merge = osd0 + first_merge + (u64)merged;
     if (merged < words && !code->osd_e) {
       int live = k_count - 8 * merged < 8 ? k_count - 8 * merged : 8;
       int bit = 0;
@@ -1450,7 +1651,10 @@ static void schedule_job(job_t *j)
   } else {
     j->status = merged == dec.groups ? LBO_ST_SWEEP_COMPLETE : LBO_ST_SWEEP_PARTIAL;
     j->scored = dec.group_scored[merged - 1];
-    candidate_vector(dec.group_set[merged - 1], dec.group_weight[merged - 1], j->cor);
+    if (combine)
+      candidate_vector(dec.res_set[merged - 1], dec.res_weight[merged - 1], j->cor);
+    else
+      candidate_vector(dec.group_set[merged - 1], dec.group_weight[merged - 1], j->cor);
   }
 }
 
@@ -2300,6 +2504,11 @@ int lbo_model_cost(int bank, const svBitVecVal *correction)
   return (int)vector_cost(code, ep, v);
 }
 
+/* Code of the last cluster probe, and its merges for lbo_model_probe_merge. */
+static lbo_code_t probe_code;
+static int probe_groups;
+static int probe_comb[GROUPS_MAX], probe_improved[GROUPS_MAX], probe_delta[GROUPS_MAX];
+
 int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
                     int *winner_weight, int *k_nonpivot, int *candidates, int *tie)
 {
@@ -2346,8 +2555,19 @@ int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, i
                             int *clusters, int *improved, int *combined, int *comb_weight,
                             int *cost_delta_cs, int *cost_delta_comb, int *situations)
 {
-  int index, weight, k_nonpivot, candidates, tie;
-  int status = lbo_model_probe(bank, syndrome, &index, &weight, &k_nonpivot, &candidates, &tie);
+  uint64_t syn[LBO_MW];
+  static int ep[LBO_N_LIMIT];
+  static int delta[LBO_M_LIMIT];
+  lbo_code_t *code = &probe_code;
+  lbo_result_t result;
+
+  /* the bank as it stands, in cluster mode */
+  *code = g.bank[bank & 1].code;
+  code->cluster = 1;
+  code->osd_e = 0;
+  const int *mu = offline_inputs(code, syndrome, syn);
+  lbo_effective_prior(code, g.erase_pending, ep);
+  lbo_fx_decode_soft(code, ep, syn, mu, &result);
   *kstar = -1;
   *kstar_np = 0;
   *clusters = 0;
@@ -2357,15 +2577,66 @@ int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, i
   *cost_delta_cs = 0;
   *cost_delta_comb = 0;
   *situations = 0;
-  return status;
+  probe_groups = 0;
+  if (result.status != LBO_ST_SWEEP_COMPLETE) return result.status;
+
+  int last = dec.groups - 1;
+  int comb = dec.cost0;
+  for (int t = 0; t < CLUSTERS; t++) {
+    comb += dec.best_cost[t] - dec.cost0;
+    if (dec.best_weight[t]) {
+      (*improved)++;
+      *comb_weight += dec.best_weight[t];
+    }
+  }
+  *kstar = dec.region;
+  *kstar_np = dec.region_np;
+  *clusters = __builtin_popcount((unsigned)dec.cluster_live);
+  *combined = dec.res_comb[last];
+  *cost_delta_cs = dec.group_cost[last] - dec.cost0;
+  *cost_delta_comb = comb - dec.cost0;
+  probe_groups = dec.groups;
+  for (int x = 0; x < dec.groups; x++) {
+    probe_comb[x] = dec.res_comb[x];
+    probe_improved[x] = dec.res_improved[x];
+    probe_delta[x] = dec.res_cost[x] - dec.cost0;
+  }
+
+  /* situations of the sweep, from a second walk over the candidates */
+  int found = dec.situations;
+  for (int f = 0; f < dec.group_weight[last]; f++)
+    if (dec.group_set[last][f] >= dec.region_np) found |= LBO_CL_CS_OUTSIDE;
+  if (*improved && !*combined) found |= LBO_CL_CS_KEPT;
+  if (*improved > 1 && *combined) found |= LBO_CL_MULTI;
+  cost_base(ep, delta);
+  for (int x = 0; x < dec.groups; x++)
+    for (int e = 0; e < 8; e++) {
+      int set[FLIPS_MAX];
+      int weight = group_entry(code, dec.k_nonpivot, x, e, set);
+      if (!weight) continue;
+      int cost = candidate_cost(ep, delta, set, weight);
+      int t = candidate_cluster(set, weight);
+      if (t >= 0 && dec.best_weight[t] && cost == dec.best_cost[t] &&
+          (weight != dec.best_weight[t] || memcmp(set, dec.best_set[t], sizeof(int) * (size_t)weight)))
+        found |= LBO_CL_TIE;
+      if (weight == 2 && t < 0 && set[1] < dec.region_np) {
+        int t0 = dec.np_cluster[set[0]], t1 = dec.np_cluster[set[1]];
+        found |= LBO_CL_CROSS_PAIR;
+        if (cost < dec.best_cost[t0] && cost < dec.best_cost[t1]) found |= LBO_CL_CROSS_BELOW;
+      }
+    }
+  *situations = found;
+  return result.status;
 }
 
 int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask)
 {
-  (void)group;
   *cost_delta = 0;
   *improved_mask = 0;
-  return -1;
+  if (group < 0 || group >= probe_groups) return -1;
+  *cost_delta = probe_delta[group];
+  *improved_mask = probe_improved[group];
+  return probe_comb[group];
 }
 
 #endif

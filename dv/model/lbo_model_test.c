@@ -2012,6 +2012,524 @@ static void test_budget(const char *dir, int n_max, int m_max)
   }
 }
 
+/* LAYERED SCHEDULE */
+/* Layered min-sum written from the pass rules with one message per edge and the extrinsic
+   minimum taken directly, so it shares no state layout with the model. Runs until
+   convergence or the given number of passes and leaves the posteriors, hard decision and
+   flips as they stand. Returns the convergence pass or -1. */
+static int ref_layered(const lbo_code_t *c, const int *ep, const int *mu, const uint64_t *s,
+                       int layer_count, const int *bounds, const int *alpha_k, int passes,
+                       int *post, uint64_t *hd, uint64_t *flips)
+{
+  static int msg[LBO_M_LIMIT][64];
+  int edge[LBO_M_LIMIT][64];
+  int layer[LBO_M_LIMIT];
+  int start[9];
+
+  start[0] = 0;
+  for (int g = 1; g < layer_count; g++) start[g] = bounds[g - 1];
+  start[layer_count] = 512;
+  for (int i = 0; i < c->m; i++)
+    for (int g = 0; g < layer_count; g++)
+      if (start[g] <= i && i < start[g + 1]) layer[i] = g;
+  memset(msg, 0, sizeof(msg));
+  memset(flips, 0, sizeof(uint64_t) * LBO_MW);
+  for (int i = 0; i < c->m; i++)
+    for (int j = 0; j < c->n; j++) edge[i][j] = (int)(c->col_bits[j][0] >> i & 1);
+  for (int j = 0; j < c->n; j++) post[j] = ep[j];
+
+  for (int k = 0;; k++) {
+    int ok = 1;
+    memset(hd, 0, sizeof(uint64_t) * LBO_NW);
+    for (int j = 0; j < c->n; j++)
+      if (post[j] < 0) hd[0] |= (uint64_t)1 << j;
+    for (int i = 0; i < c->m; i++) {
+      int parity = (int)(flips[0] >> i & 1);
+      for (int j = 0; j < c->n; j++) parity ^= edge[i][j] & (int)(hd[0] >> j & 1);
+      if (parity != (int)(s[0] >> i & 1)) ok = 0;
+    }
+    if (ok) return k;
+    if (k == c->iters || k == passes) return -1;
+
+    int alpha = alpha_k[k];
+    static int next[LBO_M_LIMIT][64];
+    memcpy(next, msg, sizeof(next));
+    for (int i = 0; i < c->m; i++) {
+      if (layer[i] != k % layer_count) continue;
+      int q[64];
+      for (int j = 0; j < c->n; j++) {
+        int x = post[j] - msg[i][j];
+        q[j] = x > 63 ? 63 : (x < -63 ? -63 : x);
+      }
+      for (int j = 0; j < c->n; j++) {
+        if (!edge[i][j]) continue;
+        int mag = mu ? mu[i] : 63;
+        int sign = (int)(s[0] >> i & 1);
+        for (int o = 0; o < c->n; o++) {
+          if (o == j || !edge[i][o]) continue;
+          int a = q[o] < 0 ? -q[o] : q[o];
+          if (a < mag) mag = a;
+          sign ^= q[o] < 0;
+        }
+        int v = alpha * mag / 16;
+        next[i][j] = sign ? -v : v;
+      }
+      if (mu) {
+        int mag = 63;
+        int sign = (int)(s[0] >> i & 1);
+        for (int o = 0; o < c->n; o++) {
+          if (!edge[i][o]) continue;
+          int a = q[o] < 0 ? -q[o] : q[o];
+          if (a < mag) mag = a;
+          sign ^= q[o] < 0;
+        }
+        int v = alpha * mag / 16;
+        if (mu[i] + (sign ? -v : v) < 0)
+          flips[0] |= (uint64_t)1 << i;
+        else
+          flips[0] &= ~((uint64_t)1 << i);
+      }
+    }
+    memcpy(msg, next, sizeof(msg));
+    for (int j = 0; j < c->n; j++) {
+      post[j] = ep[j];
+      for (int i = 0; i < c->m; i++)
+        if (edge[i][j]) post[j] += msg[i][j];
+    }
+  }
+}
+
+static unsigned long long param4_word(const int *bounds)
+{
+  unsigned long long word = 0;
+  for (int b = 0; b < 7; b++) word |= (unsigned long long)bounds[b] << (9 * b);
+  return word;
+}
+
+/* A random code of n columns and m checks, each column on up to max_weight checks and no
+   row over twelve. */
+static void random_rows(int n, int m, int max_weight, char rows[][65])
+{
+  for (int i = 0; i < m; i++) {
+    memset(rows[i], '0', (size_t)n);
+    rows[i][n] = 0;
+  }
+  int row_weight[32] = {0};
+  for (int j = 0; j < n; j++) {
+    int weight = 1 + (int)(rng_next() % (uint64_t)max_weight);
+    for (int w = 0; w < weight; w++) {
+      int i = (int)(rng_next() % (uint64_t)m);
+      if (rows[i][j] == '1' || row_weight[i] == 12) continue;
+      rows[i][j] = '1';
+      row_weight[i]++;
+    }
+  }
+}
+
+/* Random layered banks through the DPI, traced pass by pass against ref_layered. */
+static void test_layered_trace(void)
+{
+  static svBitVecVal hd_sv[16], post_sv[160];
+  static char row_text[32][65];
+  const char *rows[32];
+  char dir[4200];
+  int bad = 0, runs = 0, converged = 0, empty_layers = 0;
+  snprintf(dir, sizeof(dir), "%s_layered", case_dir);
+
+  for (int run = 0; run < 300; run++) {
+    int n = 6 + (int)(rng_next() % 19);
+    int m = 3 + (int)(rng_next() % 10);
+    int iters = 1 + (int)(rng_next() % 16);
+    int alpha = (int)(rng_next() % 17);
+    int layer_count = 1 + (int)(rng_next() % 8);
+    int soft = (int)(rng_next() % 2);
+    int asched = (int)(rng_next() % 3) == 0;
+    int prior[64], bounds[7], alpha_k[LBO_ITER_LIMIT], values[32], mu[32];
+    uint64_t s[LBO_MW] = {0};
+
+    random_rows(n, m, 3, row_text);
+    for (int i = 0; i < m; i++) rows[i] = row_text[i];
+    for (int j = 0; j < n; j++) prior[j] = (int)(rng_next() % 61) - 12;
+    for (int b = 0; b < 7; b++) bounds[b] = (int)(rng_next() % (uint64_t)(m + 3));
+    for (int b = 1; b < 7; b++)
+      for (int x = b; x > 0 && bounds[x] < bounds[x - 1]; x--) {
+        int tmp = bounds[x];
+        bounds[x] = bounds[x - 1];
+        bounds[x - 1] = tmp;
+      }
+    for (int k = 0; k < LBO_ITER_LIMIT; k++)
+      alpha_k[k] = asched ? (int)(rng_next() % 17) : alpha;
+    for (int i = 0; i < m; i++) {
+      values[i] = (int)(rng_next() % 256) - 128;
+      if (!soft) values[i] = rng_next() % 3 == 0 ? -1 : 1;
+      int mag = values[i] < 0 ? -values[i] : values[i];
+      mu[i] = mag > 63 ? 63 : mag;
+      if (values[i] < 0) s[0] |= (uint64_t)1 << i;
+    }
+
+    char params[64];
+    snprintf(params, sizeof(params), "%d %d 1 %d %d 4", n, m, alpha, iters);
+    if (write_case(dir, params, rows, m, prior, n)) {
+      CHECK(0, "cannot write %s", dir);
+      return;
+    }
+    lbo_model_init(64, 32);
+    if (lbo_model_load_bank(0, dir)) {
+      CHECK(0, "layered run %d: load", run);
+      continue;
+    }
+    lbo_model_set_params2(0, 0, 0, asched);
+    set_table(alpha_k);
+    CHECK(lbo_model_set_param4_word(0, param4_word(bounds)) == 0, "layered run %d: PARAM4",
+          run);
+    CHECK(lbo_model_set_param3_word(0, (unsigned long long)soft |
+                                           (unsigned long long)(layer_count - 1) << 12) == 0,
+          "layered run %d: PARAM3", run);
+    if (soft) set_soft(values, m);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    syn_sv[0] = (svBitVecVal)s[0];
+
+    int post[64], full_post[64];
+    uint64_t hd[LBO_NW], flips[LBO_MW], full_hd[LBO_NW], full_flips[LBO_MW];
+    make_code(n, m, rows, prior, alpha, iters, 4);
+    int full = ref_layered(&code, prior, soft ? mu : NULL, s, layer_count, bounds, alpha_k,
+                           LBO_ITER_LIMIT, full_post, full_hd, full_flips);
+    if (full >= 0) converged++;
+    for (int k = 0; k <= iters; k++) {
+      ref_layered(&code, prior, soft ? mu : NULL, s, layer_count, bounds, alpha_k, k, post, hd,
+                  flips);
+      int got = lbo_model_bp_trace(0, syn_sv, k, hd_sv, post_sv);
+      lbo_model_trace_flips(flips_sv);
+      int same = got == full && flips_sv[0] == (svBitVecVal)flips[0] && flips_sv[1] == 0;
+      for (int j = 0; j < n && same; j++) {
+        int v = 0;
+        for (int b = 0; b < 10; b++)
+          v |= (int)(post_sv[(10 * j + b) >> 5] >> ((10 * j + b) & 31) & 1) << b;
+        if (v >= 512) v -= 1024;
+        same = v == post[j] && (int)(hd_sv[0] >> j & 1) == (post[j] < 0);
+      }
+      if (!same && bad++ < 4)
+        printf("layered run %d pass %d: n %d m %d G %d soft %d conv %d against %d\n", run, k, n,
+               m, layer_count, soft, got, full);
+    }
+
+    /* the core decode agrees on convergence and iterations */
+    make_code(n, m, rows, prior, alpha, iters, 4);
+    code.soft = soft;
+    code.asched = asched;
+    code.layers = layer_count - 1;
+    memcpy(code.bounds, bounds, sizeof(bounds));
+    memcpy(code.alpha_sched, alpha_k, sizeof(alpha_k));
+    lbo_fx_decode_soft(&code, code.prior, s, soft ? mu : NULL, &res);
+    if (res.conv != full || res.flips[0] != full_flips[0] ||
+        (full >= 0 && (res.iters != full || res.cor[0] != full_hd[0])))
+      bad++;
+    if (layer_count > 1 && bounds[layer_count - 2] >= m) empty_layers++;
+    runs++;
+  }
+  CHECK(bad == 0, "layered trace: %d of %d runs differ from the pass rules", bad, runs);
+  CHECK(converged > 10 && empty_layers > 10,
+        "layered trace: only %d runs converged and %d had an empty last layer", converged,
+        empty_layers);
+}
+
+/* CLUSTER-LOCAL OSD */
+/* A code given column by column, each a list of checks ending in -1. */
+static void make_columns(int n, int m, const int (*cols)[7], const int *prior, int lambda)
+{
+  static char row_text[LBO_M_LIMIT][65];
+  static const char *rows[LBO_M_LIMIT];
+  for (int i = 0; i < m; i++) {
+    memset(row_text[i], '0', (size_t)n);
+    row_text[i][n] = 0;
+    rows[i] = row_text[i];
+  }
+  for (int j = 0; j < n; j++)
+    for (int t = 0; cols[j][t] >= 0; t++) row_text[cols[j][t]][j] = '1';
+  make_code(n, m, rows, prior, 16, 1, lambda);
+  code.cluster = 1;
+}
+
+/* OSD alone on posteriors 4 j, so the sorted order is the column order. */
+static void cluster_osd(uint64_t syndrome)
+{
+  int post[64];
+  uint64_t s[LBO_MW] = {syndrome};
+  for (int j = 0; j < code.n; j++) post[j] = 4 * j;
+  lbo_fx_osd(&code, code.prior, post, s, &res);
+}
+
+static int cor_bits(const int *cols)
+{
+  uint64_t v = 0;
+  for (int t = 0; cols[t] >= 0; t++) v |= (uint64_t)1 << cols[t];
+  return res.cor[0] == v;
+}
+
+static void test_cluster_cases(void)
+{
+  /* Region and clusters that a column after the region would join: k* = 5, clusters
+     {c0, c1}, {c2, c3}, {c4}, and the combination flips c1 and c3 */
+  static const int split[6][7] = {{0, 1, -1}, {0, 1, -1}, {2, 3, -1},
+                                  {2, 3, -1}, {4, 5, -1}, {1, 2, -1}};
+  make_columns(6, 6, split, (const int[]){10, 2, 10, 3, 1, 20}, 0);
+  cluster_osd(0x3f);
+  CHECK(res.status == 1 && res.region == 5 && res.region_nonpivot == 2 && res.clusters == 3 &&
+            res.combined == 1 && res.cost == 6 && cor_bits((const int[]){1, 3, 4, -1}),
+        "split: k* %d K* %d clusters %d combined %d cost %g", res.region, res.region_nonpivot,
+        res.clusters, res.combined, res.cost);
+  code.cluster = 0;
+  cluster_osd(0x3f);
+  CHECK(res.cost == 13 && cor_bits((const int[]){1, 2, 4, -1}), "split, OSD-CS: cost %g",
+        res.cost);
+
+  /* the pair across the two clusters is scored by OSD-CS only, and equals the combination,
+     which is then not strictly lower */
+  code.cluster = 1;
+  code.lambda = 2;
+  cluster_osd(0x3f);
+  CHECK(res.combined == 0 && res.cost == 6 && cor_bits((const int[]){1, 3, 4, -1}),
+        "split, lambda 2: combined %d cost %g", res.combined, res.cost);
+
+  /* Ids freed by merges: c0 to c7 open 0 to 7, c8 merges 1 to 5 into 0, c9 merges 6 and 7
+     into 0, the isolated c10 opens id 1 and its copy c11 joins it, c12 (a copy of c1) and
+     c13 join 0 */
+  static const int reuse[14][7] = {
+      {0, 1, -1},   {2, 3, -1},   {4, 5, -1},   {6, 7, -1},   {8, 9, -1},
+      {10, 11, -1}, {12, 13, -1}, {14, 15, -1}, {1, 3, 5, 7, 9, 11, -1},
+      {0, 13, 15, -1}, {16, 17, -1}, {16, 17, -1}, {2, 3, -1}, {0, 18, -1}};
+  int reuse_prior[14];
+  for (int j = 0; j < 14; j++) reuse_prior[j] = 20;
+  reuse_prior[1] = 10;
+  reuse_prior[10] = 10;
+  reuse_prior[11] = 4;
+  reuse_prior[12] = 3;
+  reuse_prior[13] = 5;
+  make_columns(14, 19, reuse, reuse_prior, 0);
+  uint64_t s = 1u << 16 | 1u << 17 | 1u << 2 | 1u << 3 | 1u << 0 | 1u << 18;
+  cluster_osd(s);
+  CHECK(res.region == 14 && res.region_nonpivot == 2 && res.clusters == 2 && res.combined == 1 &&
+            res.cost == 12 && cor_bits((const int[]){11, 12, 13, -1}),
+        "id reuse: k* %d clusters %d combined %d cost %g", res.region, res.clusters,
+        res.combined, res.cost);
+
+  /* Nine components: c8 finds every id live and joins cluster 7, so the copies c9 of c7
+     and c10 of c8 share one best */
+  static const int nine[12][7] = {
+      {0, 1, -1},   {2, 3, -1},   {4, 5, -1},   {6, 7, -1},   {8, 9, -1},   {10, 11, -1},
+      {12, 13, -1}, {14, 15, -1}, {16, 17, -1}, {14, 15, -1}, {16, 17, -1}, {0, 18, -1}};
+  int nine_prior[12];
+  for (int j = 0; j < 12; j++) nine_prior[j] = 20;
+  nine_prior[7] = 10;
+  nine_prior[8] = 10;
+  nine_prior[9] = 3;
+  nine_prior[10] = 4;
+  nine_prior[11] = 5;
+  make_columns(12, 19, nine, nine_prior, 0);
+  s = 0xfu << 14 | 1u << 0 | 1u << 18;
+  cluster_osd(s);
+  CHECK(res.region == 12 && res.clusters == 8 && res.combined == 0 && res.cost == 18 &&
+            cor_bits((const int[]){8, 9, 11, -1}),
+        "shared id 7: clusters %d combined %d cost %g", res.clusters, res.combined, res.cost);
+  code.lambda = 2;
+  cluster_osd(s);
+  CHECK(res.combined == 0 && res.cost == 12 && cor_bits((const int[]){9, 10, 11, -1}),
+        "shared id 7, lambda 2: combined %d cost %g", res.combined, res.cost);
+
+  /* A weight-1 flip past the region beats the combination, so the OSD-CS best stays:
+     k* = 3 with c1 its only non-pivot, and c3 lies after it */
+  static const int past[4][7] = {{0, 1, -1}, {0, 1, -1}, {2, 3, -1}, {2, 3, -1}};
+  make_columns(4, 4, past, (const int[]){10, 8, 10, 2}, 0);
+  cluster_osd(0xf);
+  CHECK(res.region == 3 && res.region_nonpivot == 1 && res.clusters == 2 && res.combined == 0 &&
+            res.cost == 12 && cor_bits((const int[]){0, 3, -1}),
+        "past the region: k* %d combined %d cost %g", res.region, res.combined, res.cost);
+
+  /* k* = 0: s' = 0 has an empty region, and the OSD-CS best is released */
+  static const int zero[2][7] = {{0, -1}, {0, -1}};
+  make_columns(2, 1, zero, (const int[]){-5, -3}, 0);
+  cluster_osd(0);
+  CHECK(res.region == 0 && res.clusters == 0 && res.combined == 0 && res.cost == -8 &&
+            cor_bits((const int[]){0, 1, -1}),
+        "empty region: k* %d cost %g", res.region, res.cost);
+
+  /* inconsistent: no region */
+  make_columns(2, 2, zero, (const int[]){5, 3}, 0);
+  cluster_osd(2);
+  CHECK(res.status == 5 && res.region == -1 && res.clusters == 0, "inconsistent: k* %d",
+        res.region);
+}
+
+/* Plain cluster-local OSD for codes of up to 64 columns and checks: prefix ranks for k*,
+   components by repeated relabelling, and every candidate solved on its own. Returns 0
+   when more than eight components were open at once, where the id cap applies. */
+static int plain_cluster(const lbo_code_t *c, const int *post, uint64_t s, int *region,
+                         int *region_np, int *components, int *cost, int *combined)
+{
+  int perm[64], u[64], u_pos[64], pivots[64], comp[64];
+  uint64_t basis[64], mix_of[64], lead[64];
+  int rank = 0, k_count = 0, n = c->n;
+
+  int sorted = 0;
+  for (int bin = 0; bin < 64; bin++)
+    for (int j = 0; j < n; j++)
+      if (plain_bin(post[j]) == bin) perm[sorted++] = j;
+
+  *region = s ? -1 : 0;
+  for (int p = 0; p < n; p++) {
+    uint64_t v = c->col_bits[perm[p]][0], mix = 0;
+    for (int r = 0; r < rank; r++)
+      if (v & lead[r]) {
+        v ^= basis[r];
+        mix ^= mix_of[r];
+      }
+    if (v) {
+      basis[rank] = v;
+      lead[rank] = v & -v;
+      mix_of[rank] = mix | (uint64_t)1 << rank;
+      pivots[rank++] = perm[p];
+    } else {
+      u_pos[k_count] = p;
+      u[k_count++] = perm[p];
+    }
+    uint64_t t = s;
+    for (int r = 0; r < rank; r++)
+      if (t & lead[r]) t ^= basis[r];
+    if (!t && *region < 0) *region = p + 1;
+  }
+  if (*region < 0) return 0;
+
+  /* components of the region, and the most open at once */
+  int open_most = 0;
+  for (int p = 0; p < *region; p++) {
+    comp[p] = p;
+    for (int q = 0; q < p; q++)
+      if (c->col_bits[perm[p]][0] & c->col_bits[perm[q]][0] && comp[q] != comp[p]) {
+        int old = comp[q];
+        for (int x = 0; x < p; x++)
+          if (comp[x] == old) comp[x] = comp[p];
+      }
+    int open = 0;
+    for (int x = 0; x <= p; x++) {
+      int first = 1;
+      for (int y = 0; y < x; y++)
+        if (comp[y] == comp[x]) first = 0;
+      open += first;
+    }
+    if (open > open_most) open_most = open;
+    if (p == *region - 1) *components = open;
+  }
+  if (*region == 0) *components = 0;
+  *region_np = 0;
+  while (*region_np < k_count && u_pos[*region_np] < *region) (*region_np)++;
+
+  int lam = c->lambda < k_count ? c->lambda : k_count;
+  int cost0 = 0, cs = 0, best[64];
+  for (int x = 0; x < 64; x++) best[x] = 0;
+  for (int w = 0; w <= 2; w++) {
+    int count = w == 0 ? 1 : (w == 1 ? k_count : 120);
+    for (int t = 0; t < count; t++) {
+      int set[2] = {t, 0};
+      if (w == 2) {
+        int a = 0, rest = t;
+        while (rest >= 15 - a) {
+          rest -= 15 - a;
+          a++;
+        }
+        set[0] = a;
+        set[1] = a + 1 + rest;
+        if (set[1] >= lam) continue;
+      }
+      uint64_t target = s, e = 0, mix = 0;
+      for (int f = 0; f < w; f++) {
+        target ^= c->col_bits[u[set[f]]][0];
+        e |= (uint64_t)1 << u[set[f]];
+      }
+      for (int r = 0; r < rank; r++)
+        if (target & lead[r]) {
+          target ^= basis[r];
+          mix ^= mix_of[r];
+        }
+      for (int r = 0; r < rank; r++)
+        if (mix >> r & 1) e |= (uint64_t)1 << pivots[r];
+      int value = 0;
+      for (int j = 0; j < n; j++)
+        if (e >> j & 1) value += c->prior[j];
+      if (w == 0) {
+        cost0 = cs = value;
+        continue;
+      }
+      if (value < cs) cs = value;
+      int home = comp[u_pos[set[0]]];
+      int inside = set[w - 1] < *region_np && (w == 1 || comp[u_pos[set[1]]] == home);
+      if (inside && set[0] < *region_np && value - cost0 < best[home]) best[home] = value - cost0;
+    }
+  }
+  int comb = cost0;
+  for (int x = 0; x < 64; x++) comb += best[x];
+  *combined = comb < cs;
+  *cost = *combined ? comb : cs;
+  return open_most <= 8;
+}
+
+/* Random small codes in cluster mode against plain_cluster, with the released vector's
+   own cost and syndrome. */
+static void test_cluster_random(void)
+{
+  static char row_text[32][65];
+  const char *rows[32];
+  int checked = 0, bad = 0, combined_count = 0, capped = 0;
+  for (int run = 0; run < 3000; run++) {
+    int m = 12 + (int)(rng_next() % 20);
+    int n = m + (int)(rng_next() % 20);
+    int prior[64], post[64];
+    random_rows(n, m, 2, row_text);
+    for (int i = 0; i < m; i++) rows[i] = row_text[i];
+    uint64_t e = 0, s[LBO_MW] = {0};
+    for (int j = 0; j < n; j++) {
+      int error = rng_next() % 6 == 0;
+      if (error) e |= (uint64_t)1 << j;
+      prior[j] = (int)(rng_next() % 50) - 8;
+      post[j] = (int)(rng_next() % 120) - (run & 1 && error ? 60 : 30);
+    }
+    make_code(n, m, rows, prior, 16, 1, run % 3 ? 0 : (int)(rng_next() % 17));
+    uint64_t ev[LBO_NW] = {e};
+    parity_of(&code, ev, s);
+    code.cluster = 1;
+    lbo_fx_osd(&code, code.prior, post, s, &res);
+    int region = 0, region_np = 0, components = 0, cost = 0, combined = 0;
+    uint64_t parity[LBO_MW];
+    parity_of(&code, res.cor, parity);
+    int own = 0;
+    for (int j = 0; j < n; j++)
+      if (res.cor[0] >> j & 1) own += prior[j];
+    if (!plain_cluster(&code, post, s[0], &region, &region_np, &components, &cost, &combined)) {
+      /* past the cap only the cost rules are checked */
+      lbo_result_t plain;
+      code.cluster = 0;
+      lbo_fx_osd(&code, code.prior, post, s, &plain);
+      if (own != res.cost || res.cost > plain.cost || parity[0] != s[0]) bad++;
+      capped++;
+      continue;
+    }
+    if (res.region != region || res.region_nonpivot != region_np ||
+        res.clusters != components || res.combined != combined || res.cost != cost ||
+        own != cost || parity[0] != s[0]) {
+      if (bad++ < 4)
+        printf("cluster run %d: k* %d/%d K* %d/%d clusters %d/%d combined %d/%d cost %g/%d own %d\n",
+               run, res.region, region, res.region_nonpivot, region_np, res.clusters, components,
+               res.combined, combined, res.cost, cost, own);
+    }
+    checked++;
+    combined_count += combined;
+  }
+  CHECK(bad == 0, "cluster random: %d of %d runs differ", bad, checked);
+  CHECK(combined_count > 50, "cluster random: only %d runs released the combination",
+        combined_count);
+  printf("cluster random: %d runs, %d released the combination, %d skipped for the id cap\n",
+         checked, combined_count, capped);
+}
+
 static int walk_cases(const char *root)
 {
   int found = 0, augmented = 0;
@@ -2081,6 +2599,9 @@ int main(int argc, char **argv)
   test_soft_jobs();
   test_sweep_jobs();
   test_probe();
+  test_layered_trace();
+  test_cluster_cases();
+  test_cluster_random();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
