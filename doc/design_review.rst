@@ -483,3 +483,90 @@ specification.
      - An empty sweep completes at the cycle of the first merge with status
        1 and scored 1, and the engine frees the cycle after.
      - osde_short (small, layout, full), osde_orders
+
+Review of the layered-BP and cluster-local OSD plan
+---------------------------------------------------
+
+Release 1.4 adds a layered BP schedule and cluster-local OSD. A reviewer who
+had no part in the plan read it against the requirements, the architecture and
+the 1.3 plan. It worked the layered numerics through a six-check code in two
+layers, hard and soft, and found them exact in 10 bits with flips and
+convergence paired as in flooding. It also found the cost changes of the
+clusters additive, H.e xor f = s, the second dense read free of the loader,
+and the budgets unchanged. Three findings are serious, all in the labeller.
+Each row is fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - U1
+     - A plain label loop ANDs the column with every check's id, ORs over 256
+       checks, picks an id and relabels every check, about 20 gate levels
+       against the 13 of the elimination loop. At two cycles a column and
+       k* = 512 the labels are ready about 508 cycles after elimination, and
+       the worst case grows to about 3,170 cycles.
+     - serious
+     - A one-column lookahead: the ids that column c + 1 touches are formed a
+       cycle early against the state before c, and whether c and c + 1 share
+       a check comes from the two columns, so the loop only remaps an 8-bit
+       id set. The labeller was synthesized alone before the sweep side was
+       built on it.
+     - make synth-unit UNIT=lbo_cluster_label, make synth
+   * - U2
+     - Sorted columns c0{0,1}, c1{0,1}, c2{2,3}, c3{2,3}, c4{4,5}, c5{1,2},
+       s' on all six checks. k* = 5 with clusters {c0,c1}, {c2,c3}, {c4}, and
+       the result flips c1 and c3. k* is known a few cycles after c4 retires,
+       and a labeller in step with the elimination has merged the first two
+       clusters through c5 by then, so only one of c1 and c3 is flipped.
+     - serious
+     - The labeller runs behind the retire position by at least the latency
+       of the k* detection, reads only region columns and stops at k*.
+     - cluster_past_kstar, model self-test
+   * - U3
+     - c0 to c7 take ids 0 to 7, c8 merges 1 to 5 into 0, c9 merges 6 and 7
+       into 0, then an isolated c10 and its copy c11 form a second group.
+       With ids never reused c10 joins cluster 0 and one flip is made, while
+       a union-find makes two.
+     - serious
+     - An id is freed when its cluster is merged away, a new component takes
+       the smallest free id, and only with all eight live does it join
+       cluster 7. The model applies the same rule on top of its union-find.
+     - cluster_many, model self-test
+   * - U4
+     - c0{0,1} pivot, c1{0,1} non-pivot, c2{2,3} pivot, s' on checks 0 to 3,
+       so k* = 3. c3{2,3} lies past the region with a lower weight than c2,
+       so OSD-CS flips it and cluster mode cannot.
+     - minor
+     - The OSD-CS best is kept beside the cluster bests, and the combination
+       is released only when its cost is strictly lower.
+     - cluster_vs_cs, cluster_ties
+   * - U5
+     - I = 32 and G_L = 4 update each check 8 times in the cycles in which
+       flooding updates it 32 times.
+     - minor
+     - Not changed. Every lane takes one edge per cycle, and a layer cannot
+       start before the one before it has been scattered, so per-layer
+       schedule slices would still cost G_L times 2w slots. The LFR runs
+       report both schedules at the same pass count.
+     - make lfr (layered runs), rate_2048_layered, full_latency_layered
+   * - U6
+     - LAYERS set with PARAM4 at reset wastes passes, and a full layer decode
+       in every lane is large.
+     - minor
+     - A PARAM4 word with decreasing boundaries gets SLVERR, the reset case
+       is defined, and the router sends each pass's active range so that a
+       lane makes two compares.
+     - param4_errors, layered_empty
+   * - U7
+     - An uncorrectable error on a label read had no outcome.
+     - minor
+     - The combination is dropped, the sweep releases the OSD-CS best, and
+       the header's memory bit is set. The labeller reads only region
+       columns, so an error past k* is never seen.
+     - cluster_ue

@@ -829,7 +829,10 @@ column store at  the merge of group x does not     the sweep ends, and the
 group x          happen. The record keeps the      OSD engine is free from
                  best candidate of groups 0 to     the merge cycle plus one
                  x - 1 and its status (OSD-0 when
-                 x = 0, else sweep partial)
+                 x = 0, else sweep partial). On a
+                 bank with CLUSTER set it keeps
+                 the result after the merge of
+                 group x - 1
 column adjacency the packet has left. The check    unchanged
                  is void and counts no mismatch
 ================ ================================= ==========================
