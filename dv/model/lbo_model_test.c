@@ -2530,6 +2530,97 @@ static void test_cluster_random(void)
          checked, combined_count, capped);
 }
 
+/* DOUBLE BUILD AGAINST THE FIXED BUILD */
+/* Inputs on which both builds must agree bit for bit: priors, ERASE_LLR and mu are
+   multiples of 4 with priors and ERASE_LLR within 8, alpha is 16, every check has no edge or
+   at least two, columns have at most two checks, and I is 1 or 2. Then no message or q
+   reaches the saturation limit, scaling takes no floor, posteriors stay multiples of 4
+   below 64, so the bins sort as the exact values do, and every cost is an integer. */
+static int same_result(const lbo_result_t *a, const lbo_result_t *b)
+{
+  return a->status == b->status && a->conv == b->conv && a->iters == b->iters &&
+         a->rank == b->rank && a->k_nonpivot == b->k_nonpivot &&
+         a->candidates == b->candidates && a->scored == b->scored && a->groups == b->groups &&
+         a->cost == b->cost && a->cost_osd0 == b->cost_osd0 &&
+         !memcmp(a->cor, b->cor, sizeof(a->cor)) && !memcmp(a->flips, b->flips, sizeof(a->flips)) &&
+         a->region == b->region && a->region_nonpivot == b->region_nonpivot &&
+         a->clusters == b->clusters && a->combined == b->combined;
+}
+
+static void test_double_build(void)
+{
+  static char row_text[32][65];
+  const char *rows[32];
+  static lbo_result_t fixed, real;
+  int bad = 0, runs = 0, modes[4] = {0, 0, 0, 0}, swept = 0, soft_runs = 0, layered = 0;
+
+  for (int run = 0; run < 4000; run++) {
+    int m = 6 + (int)(rng_next() % 20);
+    int n = 8 + (int)(rng_next() % 33);
+    int ok = 0;
+    while (!ok) {
+      random_rows(n, m, 2, row_text);
+      ok = 1;
+      for (int i = 0; i < m; i++) {
+        int weight = 0;
+        for (int j = 0; j < n; j++) weight += row_text[i][j] == '1';
+        if (weight == 1) ok = 0;
+      }
+    }
+    for (int i = 0; i < m; i++) rows[i] = row_text[i];
+    int prior[64];
+    for (int j = 0; j < n; j++) prior[j] = 4 * (int)(rng_next() % 5) - 8;
+    make_code(n, m, rows, prior, 16, 1 + (int)(rng_next() % 2), (int)(rng_next() % 17));
+
+    /* sweep mode, schedule, layers, erasures and soft checks at random */
+    int mode = (int)(rng_next() % 4);
+    code.osd_e = mode == 1 || mode == 2;
+    code.order = mode == 1 ? 1 + (int)(rng_next() % 2) : (mode == 2 ? 3 + (int)(rng_next() % 2) : 0);
+    code.cluster = mode == 3;
+    code.asched = (int)(rng_next() % 2);
+    for (int k = 0; k < LBO_ITER_LIMIT; k++) code.alpha_sched[k] = 16;
+    code.layers = rng_next() % 2 ? (int)(rng_next() % 8) : 0;
+    for (int b = 0; b < 7; b++) code.bounds[b] = b == 0 ? 0 : code.bounds[b - 1] + (int)(rng_next() % 6);
+    code.erase = (int)(rng_next() % 2);
+    code.erase_llr = 4 * (int)(rng_next() % 5) - 8;
+    code.soft = (int)(rng_next() % 2);
+    uint64_t erase[LBO_NW] = {rng_next()};
+    int ep[LBO_N_LIMIT], mu[LBO_M_LIMIT];
+    double ep_real[LBO_N_LIMIT], mu_real[LBO_M_LIMIT];
+    lbo_effective_prior(&code, erase, ep);
+    for (int j = 0; j < n; j++) ep_real[j] = ep[j];
+    for (int i = 0; i < m; i++) {
+      mu[i] = 4 * (int)(rng_next() % 16);
+      mu_real[i] = mu[i];
+    }
+    uint64_t e[LBO_NW] = {0}, s[LBO_MW] = {0};
+    for (int j = 0; j < n; j++)
+      if (rng_next() % 6 == 0) e[0] |= (uint64_t)1 << j;
+    parity_of(&code, e, s);
+    if (code.soft) s[0] ^= rng_next() & rng_next() & (((uint64_t)1 << m) - 1);
+
+    lbo_fx_decode_soft(&code, ep, s, code.soft ? mu : NULL, &fixed);
+    lbo_dbl_decode_soft(&code, ep_real, s, code.soft ? mu_real : NULL, &real);
+    if (!same_result(&fixed, &real) && bad++ < 4)
+      printf("double run %d: mode %d soft %d layers %d status %d/%d cost %g/%g\n", run, mode,
+             code.soft, code.layers, fixed.status, real.status, fixed.cost, real.cost);
+    runs++;
+    if (fixed.status == 1) {
+      swept++;
+      modes[mode]++;
+    }
+    soft_runs += code.soft;
+    layered += code.layers > 0;
+  }
+  CHECK(bad == 0, "double build: %d of %d runs differ from the fixed build", bad, runs);
+  CHECK(modes[0] > 100 && modes[1] > 100 && modes[2] > 100 && modes[3] > 100 &&
+            soft_runs > 1000 && layered > 1000,
+        "double build: too few sweeps (%d %d %d %d), soft or layered runs", modes[0], modes[1],
+        modes[2], modes[3]);
+  printf("double build: %d runs agree, %d complete sweeps, %d soft, %d layered\n", runs - bad,
+         swept, soft_runs, layered);
+}
+
 static int walk_cases(const char *root)
 {
   int found = 0, augmented = 0;
@@ -2602,6 +2693,7 @@ int main(int argc, char **argv)
   test_layered_trace();
   test_cluster_cases();
   test_cluster_random();
+  test_double_build();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
@@ -2612,3 +2704,9 @@ int main(int argc, char **argv)
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
+
+/* DOUBLE-PRECISION CORE */
+/* The build links this program with the fixed-point model only, so the double core is
+   compiled in here. Its definitions are static apart from the lbo_dbl_ entry points. */
+#define LBO_MODEL_DOUBLE
+#include "lbo_model.c"
