@@ -13,7 +13,7 @@ RAM_MACROS := $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/config.m
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci ci-steps lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr synth synth-unit pnr pnr-unit equiv gates clean
+.PHONY: ci ci-steps python-env lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr synth synth-unit pnr pnr-unit equiv gates clean
 
 # CI
 # The steps run side by side under one make job server of JOBS slots. Every
@@ -26,6 +26,26 @@ ci:
 	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target LFR_JOBS=1 ci-steps
 
 ci-steps: formal mutants coverage test lint elab
+
+# PYTHON ENVIRONMENT
+# The generator and the scripts run in a virtual environment of their own, because pip
+# refuses to install into a Python that the distribution manages.
+PYTHON_PACKAGES := numpy galois
+HOST_PYTHON ?= python3
+VENV := $(OUT)/venv
+PYTHON := $(abspath $(VENV))/bin/python
+
+python-env: $(VENV)/ready
+
+$(VENV)/ready:
+	rm -rf $(VENV)
+	$(HOST_PYTHON) -m venv $(VENV)
+	$(PYTHON) -m pip install --quiet --no-cache-dir --disable-pip-version-check $(PYTHON_PACKAGES)
+	touch $@
+
+# Every target that runs Python finds the environment first on its path.
+lfr coverage mutants: export PATH := $(abspath $(VENV))/bin:$(PATH)
+lfr coverage mutants: | $(VENV)/ready
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -120,7 +140,7 @@ LFR_JOBS ?= $(JOBS)
 
 lfr:
 	@mkdir -p $(OUT)/model
-	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model LFR_JOBS=$(LFR_JOBS) lfr
+	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model LFR_JOBS=$(LFR_JOBS) PYTHON=$(PYTHON) lfr
 
 # SYNTHESIS AND TIMING, FULL SIZE
 SYNTH_BUILD ?= full
