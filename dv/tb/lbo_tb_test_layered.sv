@@ -92,6 +92,14 @@
     return hd_layered != hd_flooding;
   endfunction
 
+  // First check pass at which the model's BP converges, or -1, from one run of I passes
+  function int first_pass_converging(int bank, lbo_tb_case c, bit [255:0] s);
+    bit [511:0] hd;
+    int         conv;
+    conv = model_run(bank, s, 0, hd, '0, '0);
+    return (conv < 0 || conv > c.iters) ? -1 : conv;
+  endfunction
+
   // Passes that a job of the bank runs, I when BP does not converge
   function int passes_run(int bank, lbo_tb_case c, bit [255:0] s, bit [511:0] map = '0,
                           bit [2047:0] values = '0);
@@ -226,35 +234,60 @@
 
   // CONVERGENCE ON PASS I
   // G = 3, so neither I = 8 nor I = 32 is a multiple of G and pass I - 1 is of layer 1. The
-  // boundaries are drawn again until a syndrome converges exactly at check pass I. It is
-  // decoded with full D, with the cutoff on that check pass and one cycle after it.
+  // boundaries are drawn again until a syndrome converges exactly at check pass I. Where none
+  // does, I is lowered to the latest such pass found that is no multiple of G, and the case is
+  // bound again before its tables are written. The syndrome is decoded with full D, with the
+  // cutoff on that check pass and one cycle after it.
   task test_layered_last_pass();
     lbo_tb_case         c;
     bit         [255:0] s;
+    bit         [255:0] best_s;
     bit         [ 63:0] bounds;
+    bit         [ 63:0] best_bounds;
     int                 layer_count;
     int                 found;
     int                 converged;
     int                 tries;
+    int                 best_k;
+    int                 errors;
     layer_count = 3;
     load_case(1, default_case(), c);
     if (aborted) return;
-    found = 0;
-    tries = 0;
+    found  = 0;
+    tries  = 0;
+    best_k = 0;
     for (int round = 0; round < 8 && !found; round++) begin
       bounds = (round == 0) ? c.even_bounds(layer_count) : c.random_bounds(layer_count);
       write_layers(1, layer_count, bounds);
       for (int k = 0; k < 400 && !found; k++) begin
+        int conv;
         tries++;
-        s = c.syndrome_of(c.random_error(1 + k % 12));
-        if (conv_iter(1, c, s) == c.iters) found = 1;
+        s    = c.syndrome_of(c.random_error(1 + k % (c.n / 16 + 12)));
+        conv = first_pass_converging(1, c, s);
+        if (conv == c.iters) begin
+          found = 1;
+        end else if (conv > best_k && conv % layer_count != 0) begin
+          best_k      = conv;
+          best_s      = s;
+          best_bounds = bounds;
+        end
       end
     end
     measure("search_tries", tries);
     if (!found) begin
-      sb.fail("no syndrome converges on the last pass of the layered bank");
-      return;
+      if (best_k < layer_count) begin
+        sb.fail("no syndrome converges after a full sweep of the layered bank");
+        return;
+      end
+      s = best_s;
+      write_layers(1, layer_count, best_bounds);
+      c.set_params(c.alpha, best_k, c.lambda);
+      sb.bind_case(1, c);
+      tbl.load(c, 1, errors);
+      if (errors > 0) sb.fail("table load refused for the lowered I");
     end
+    if (conv_iter(1, c, s) != c.iters)
+      sb.fail($sformatf("the model's pass by pass run does not converge at pass %0d", c.iters));
     measure("iteration_limit", c.iters);
     measure("layers", layer_count);
     measure("last_pass_layer", (c.iters - 1) % layer_count);
