@@ -28,6 +28,7 @@ module lbo_code_store
     output logic         [           1:0][      N_MAX-1:0][PRIOR_W-1:0] o_bank_prior,
     output bank_param2_t [           1:0]                               o_bank_param2,
     output bank_param3_t [           1:0]                               o_bank_param3,
+    output bank_param4_t [           1:0]                               o_bank_param4,
     output alpha_sched_t [           1:0]                               o_bank_alpha,
     output logic         [           1:0]                               o_bank_valid,
     output logic         [           1:0]                               o_bank_lock,
@@ -104,6 +105,7 @@ module lbo_code_store
   bank_param_t                                               wr_param_word;
   bank_param2_t                                              wr_param2_word;
   bank_param3_t                                              wr_param3_word;
+  bank_param4_t                                              wr_param4_word;
 
   // READ PORTS
   logic         [         1:0]                               sched_rd;
@@ -135,6 +137,7 @@ module lbo_code_store
   bank_param_t  [         1:0]                               param_r;
   bank_param2_t [         1:0]                               param2_r;
   bank_param3_t [         1:0]                               param3_r;
+  bank_param4_t [         1:0]                               param4_r;
   alpha_sched_t [         1:0]                               alpha_r;
   logic         [         1:0][      N_MAX-1:0][PRIOR_W-1:0] prior_r;
 
@@ -209,10 +212,10 @@ module lbo_code_store
 
   assign o_bank_lock = bank_lock;
 
-  // PARAM, PARAM2, PARAM3, ALPHA AND PRIOR FLOPS
+  // PARAM WORDS, ALPHA AND PRIOR FLOPS
   // Table contents survive reset, as the bank valid bits guard their use.
-  // PARAM2 and PARAM3 are the exception and are cleared, so that software
-  // which never writes them decodes as in the release before each.
+  // PARAM2, PARAM3 and PARAM4 are the exception and are cleared, so that
+  // software which never writes them decodes as in the release before each.
   assign wr_param_word.n = NCNT_W'(wr_data[0][9:0]);
   assign wr_param_word.m = MCNT_W'(wr_data[0][25:16]);
   assign wr_param_word.sched_len = wr_data[0][35:32];
@@ -227,11 +230,13 @@ module lbo_code_store
   assign wr_param3_word.order = wr_data[0][10:8];
   assign wr_param3_word.cluster = wr_data[0][2];
   assign wr_param3_word.layers = wr_data[0][14:12];
+  assign wr_param4_word = bank_param4_t'(wr_data[0][LAYER_BOUNDS*LAYER_BOUND_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       param2_r <= '0;
       param3_r <= '0;
+      param4_r <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(1))) begin
@@ -239,6 +244,9 @@ module lbo_code_store
         end
         if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(2))) begin
           param3_r[b] <= wr_param3_word;
+        end
+        if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(3))) begin
+          param4_r[b] <= wr_param4_word;
         end
       end
     end
@@ -270,6 +278,7 @@ module lbo_code_store
   assign o_bank_prior  = prior_r;
   assign o_bank_param2 = param2_r;
   assign o_bank_param3 = param3_r;
+  assign o_bank_param4 = param4_r;
   assign o_bank_alpha  = alpha_r;
 
   // RAM ACCESS
@@ -529,6 +538,30 @@ module lbo_code_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (param3_r[0].order <= ORDER_W'(ORDER_MAX)) && (param3_r[1].order <= ORDER_W'(ORDER_MAX)))
   else $error("bank holds a PARAM3 ORDER above its limit");
+  a_param3_modes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(param3_r[0].cluster && param3_r[0].osd_e) && !(param3_r[1].cluster && param3_r[1].osd_e))
+  else $error("bank holds a PARAM3 with both CLUSTER and OSD_E");
+  a_param4_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (param4_r == '0))
+  else $error("PARAM4 not cleared by reset");
+
+  function automatic logic bounds_rising(input bank_param4_t bounds);
+    bounds_rising = 1'b1;
+    for (int g = 1; g < LAYER_BOUNDS; g++) begin
+      if (bounds[g] < bounds[g-1]) begin
+        bounds_rising = 1'b0;
+      end
+    end
+  endfunction
+
+  a_param4_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bounds_rising(
+      param4_r[0]
+  ) && bounds_rising(
+      param4_r[1]
+  ))
+  else $error("bank holds a PARAM4 with a decreasing boundary");
   a_inject_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {sched_inject, dense_inject, adj_inject}

@@ -133,6 +133,7 @@ module lbo_tbl_axi
   logic                                  unit_good;
   logic                                  param_ok;
   logic                                  param3_ok;
+  logic                                  param4_ok;
   logic                                  alpha_ok;
   logic                                  word_ok;
   logic                                  wr_any;
@@ -254,10 +255,26 @@ module lbo_tbl_axi
     end
   endfunction
 
-  assign alpha_ok  = alpha_word_ok(i_tbl_wdata);
-  assign param3_ok = (i_tbl_wdata[10:8] <= ORDER_LIMIT);
+  // Every boundary is checked, also those above the bank's layer count.
+  function automatic logic bounds_word_ok(input bank_param4_t bounds);
+    bounds_word_ok = 1'b1;
+    for (int g = 1; g < LAYER_BOUNDS; g++) begin
+      if (bounds[g] < bounds[g-1]) begin
+        bounds_word_ok = 1'b0;
+      end
+    end
+  endfunction
 
-  // PARAM, PARAM3 and every ALPHA word are range-checked, PARAM2 takes any
+  function automatic logic param3_word_ok(input logic [ORDER_W-1:0] order, input logic osd_e,
+                                          input logic cluster);
+    return (order <= ORDER_LIMIT) && !(osd_e && cluster);
+  endfunction
+
+  assign alpha_ok  = alpha_word_ok(i_tbl_wdata);
+  assign param3_ok = param3_word_ok(i_tbl_wdata[10:8], i_tbl_wdata[1], i_tbl_wdata[2]);
+  assign param4_ok = bounds_word_ok(i_tbl_wdata[LAYER_BOUNDS*LAYER_BOUND_W-1:0]);
+
+  // PARAM, PARAM3, PARAM4 and every ALPHA word are checked, PARAM2 takes any
   // value.
   always_comb begin
     case (table_r)
@@ -265,6 +282,7 @@ module lbo_tbl_axi
         case (unit_addr_r[1:0])
           2'd0: word_ok = param_ok;
           2'd2: word_ok = param3_ok;
+          2'd3: word_ok = param4_ok;
           default: word_ok = 1'b1;
         endcase
       end
@@ -512,8 +530,16 @@ module lbo_tbl_axi
   else $error("PARAM or ALPHA write past its table");
   a_param3_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_wr_param && (o_wr_addr == COL_W'(2))) |-> (o_wr_data[0][10:8] <= ORDER_LIMIT))
-  else $error("PARAM3 with ORDER above its limit written");
+    (o_wr_param && (o_wr_addr == COL_W'(2))) |-> param3_word_ok(
+      o_wr_data[0][10:8], o_wr_data[0][1], o_wr_data[0][2]
+  ))
+  else $error("PARAM3 with ORDER above its limit, or CLUSTER with OSD_E, written");
+  a_param4_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wr_param && (o_wr_addr == COL_W'(3))) |-> bounds_word_ok(
+      o_wr_data[0][LAYER_BOUNDS*LAYER_BOUND_W-1:0]
+  ))
+  else $error("PARAM4 with a decreasing boundary written");
   a_alpha_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_alpha |-> alpha_word_ok(
       o_wr_data[0]
