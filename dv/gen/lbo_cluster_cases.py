@@ -376,6 +376,12 @@ def write_case(folder, code, build, command):
         for name, checks, erased in code.syndromes:
             syndrome = sum(1 << i for i in checks)
             erase_map = hex_of(sum(1 << j for j in erased), 512)
+            hard = 0
+            for j in range(code.n):
+                if (code.erase_llr if j in erased else code.priors[j]) < 0:
+                    hard ^= code.mask(j)
+            if hard == syndrome:
+                raise CaseError(f"{code.name} {name}: BP converges on the hard decision of the priors")
             result = decode(code, syndrome, erased)
             if not result["consistent"]:
                 handle.write(f"{name} {hex_of(syndrome, 256)} 0 0 0 0 0 0 0 0 {erase_map} "
