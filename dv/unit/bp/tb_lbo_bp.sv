@@ -2,8 +2,6 @@
 `include "lbo_model_dpi.svh"
 
 module tb_lbo_bp;
-  timeunit 1ns; timeprecision 1ps;
-
   import lbo_pkg::*;
 
   localparam int SYN_BITS = 256;

@@ -2,8 +2,6 @@
 module tb_lbo_osd_cs;
   import lbo_pkg::*;
 
-  timeunit 1ns; timeprecision 1ps;
-
   localparam int TRIALS = 60;
   localparam int E_TRIALS = 120;
   localparam int SUBSETS_MAX = 1820;  // C(16, 4)
@@ -46,7 +44,7 @@ module tb_lbo_osd_cs;
   int                                             errors = 0;
   longint                                         cycle = 0;
 
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   lbo_osd_cs u_dut (
@@ -290,7 +288,7 @@ module tb_lbo_osd_cs;
       // wait for the merge of group x at start + CS_LAT + x
       forever begin
         abort = (cut >= 0) && (cycle == t0 + cut);
-        #0.1;
+        #1;
         if (cycle == t0 + CS_LAT + x) break;
         if (best_wr || mem_ev || done) begin
           $display("ERROR trial %0d: merge at %0d, expected group %0d at %0d", trial, cycle - t0,
@@ -639,7 +637,7 @@ module tb_lbo_osd_cs;
           rst_n = 1'b0;
           @(negedge clk);
           rst_n = 1'b1;
-          #0.1;
+          #1;
           if (busy || best_wr || done || rd_en || mem_ev) begin
             $display("ERROR E trial %0d: busy %0b or output active after a reset", trial, busy);
             errors++;
@@ -649,7 +647,7 @@ module tb_lbo_osd_cs;
           return;
         end
 
-        #0.1;
+        #1;
         if (rd_en || mem_ev) begin
           $display("ERROR E trial %0d: column store read %0b or memory event %0b", trial, rd_en,
                    mem_ev);
