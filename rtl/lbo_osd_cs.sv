@@ -12,12 +12,10 @@ module lbo_osd_cs
     input  logic          [      ORDER_W-1:0]              i_order,
     input  logic          [        M_MAX-1:0][DELTA_W-1:0] i_delta,
     input  logic          [        M_MAX-1:0]              i_sol0,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                                           i_cluster_mode,
     input  logic                                           i_cluster_ok,
     input  logic          [       NCNT_W-1:0]              i_region_np,
     input  logic          [        N_MAX-1:0][CLUSTER_ID_W-1:0] i_np_cluster,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                                           o_cstore_rd_en,
     output logic          [        COL_W-4:0]              o_cstore_rd_addr,
     output logic          [CSTORE_CHUNKS-1:0]              o_cstore_rd_use,
@@ -47,6 +45,9 @@ module lbo_osd_cs
   localparam int COUNT_W = LANE_W + 1;
   localparam int ISSUE_DELAY = 3;  // start to first column store read
   localparam int LIVE_W = LANE_W + 1;  // live entries of a word, 1..8
+  localparam int CLUSTER_LAT = CS_LAT + 2;  // start to first merge in cluster mode
+  localparam int PICK_FLIPS = 2;
+  localparam int COMB_W = COST_W + $clog2(CLUSTER_MAX);
 
   // PAIR TABLE
   // Pairs a < b < LAMBDA_MAX in lexicographic order; entry p of group y is lane p - 8y.
@@ -94,6 +95,8 @@ module lbo_osd_cs
   typedef struct packed {
     logic                                 valid;
     logic                                 buffered;
+    logic                                 counts;   // counts for a cluster
+    logic [CLUSTER_ID_W-1:0]              cluster;
     logic [FLIPS_MAX-1:0]                 flip_valid;
     logic [FLIPS_MAX-1:0][PAIR_IDX_W-1:0] flip_ref;
   } lane_tag_t;
@@ -108,6 +111,8 @@ module lbo_osd_cs
   logic        [    GROUP_W-1:0]            e_last_group;
   logic        [    GROUP_W-1:0]            last_group;
   logic                                     exhaustive_r;
+  logic                                     cluster_r;
+  logic                                     cluster_ok_r;
   logic        [     NCNT_W-1:0]            nonpivots_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff_r;
   logic        [      M_MAX-1:0]            sol0_r;
@@ -158,8 +163,12 @@ module lbo_osd_cs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       exhaustive_r <= 1'b0;
+      cluster_r    <= 1'b0;
+      cluster_ok_r <= 1'b0;
     end else if (i_start) begin
       exhaustive_r <= i_osd_e;
+      cluster_r    <= i_cluster_mode;
+      cluster_ok_r <= i_cluster_ok;
     end
   end
 
@@ -243,6 +252,8 @@ module lbo_osd_cs
   logic [EVALUATORS-1:0][ FLIPS_MAX-1:0]                 sel_flip_valid_r;
   logic [EVALUATORS-1:0][LAMBDA_MAX-1:0]                 sel_set_r;
   logic [EVALUATORS-1:0]                                 sel_ok_r;
+  logic [EVALUATORS-1:0]                                 sel_counts_r;
+  logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0]               sel_cluster_r;
 
   assign pair_group    = look_group_r - w1_groups_r;
   assign look_buffered = exhaustive_r || (look_group_r >= w1_groups_r);
@@ -256,11 +267,35 @@ module lbo_osd_cs
     logic [       FLIPS_MAX-1:0]                 flip_valid;
     logic                                        ok;
     logic [      LAMBDA_MAX-1:0]                 set;
+    logic [    CLUSTER_ID_W-1:0]                 first_cluster;
+    logic [    CLUSTER_ID_W-1:0]                 second_cluster;
+    logic [    CLUSTER_ID_W-1:0]                 single_cluster;
+    logic                                        counts;
+    logic [    CLUSTER_ID_W-1:0]                 cluster;
 
     assign pair_index = $clog2(W2_PAIRS)'({pair_group, LANE_W'(i)});
     assign first = PAIR_A[pair_index];
     assign second = PAIR_B[pair_index];
     assign position = {look_group_r, LANE_W'(i)};
+
+    // A pair counts when both columns are region non-pivots of one cluster,
+    // and b < K* covers a < K*.
+    assign first_cluster = i_np_cluster[first];
+    assign second_cluster = i_np_cluster[second];
+    assign single_cluster = i_np_cluster[COL_W'(position)];
+
+    always_comb begin
+      if (!cluster_r || exhaustive_r) begin
+        counts  = 1'b0;
+        cluster = '0;
+      end else if (look_buffered) begin
+        counts  = (NCNT_W'(second) < i_region_np) && (first_cluster == second_cluster);
+        cluster = first_cluster;
+      end else begin
+        counts  = (GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(i_region_np);
+        cluster = single_cluster;
+      end
+    end
 
     always_comb begin
       if (exhaustive_r) begin
@@ -289,6 +324,8 @@ module lbo_osd_cs
       sel_flip_valid_r[i] <= flip_valid;
       sel_set_r[i]        <= set;
       sel_ok_r[i]         <= ok;
+      sel_counts_r[i]     <= counts;
+      sel_cluster_r[i]    <= cluster;
     end
   end
 
@@ -334,6 +371,8 @@ module lbo_osd_cs
       end
       lane_tag[i].valid      = sel_valid_r && sel_ok_r[i];
       lane_tag[i].buffered   = sel_buffered_r;
+      lane_tag[i].counts     = sel_counts_r[i];
+      lane_tag[i].cluster    = sel_cluster_r[i];
       lane_tag[i].flip_valid = sel_flip_valid_r[i];
       if (sel_buffered_r) begin
         for (int r = 0; r < M_MAX; r++) begin
@@ -558,24 +597,22 @@ module lbo_osd_cs
   // MERGE
   // Strictly lower cost only, so the best so far, an earlier candidate, keeps a
   // tie. A group whose read was uncorrectable is not merged and ends the
-  // sweep, and the groups behind it in the pipeline are dropped with it.
-  logic merge;
-  logic improve;
+  // sweep, and the groups behind it in the pipeline are dropped with it. In
+  // cluster mode this merge only moves the OSD-CS best, and the record is
+  // written two cycles later by the cluster merge below.
+  logic                            merge;
+  logic                            take;
+  logic                            improve;
+  logic [M_MAX-1:0]                osd_sol;
+  logic                            cluster_merge;
+  logic                            cluster_stop;
 
-  assign merge             = win_valid_r && run_r && !i_abort;
-  assign stop              = merge && win_flag_r.ue.valid;
-  assign improve           = win_valid_r && win_ok_r && win_below_r;
-  assign best_moves        = o_best_wr && improve;
-  assign o_best_wr         = merge && !win_flag_r.ue.valid;
-  assign o_best_complete   = o_best_wr && win_last_r;
-  assign o_best_sol        = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
-  assign o_best_flip_valid = REC_FLIPS_MAX'(improve ? win_flip_valid_r : best_flip_valid_r);
-  assign o_best_flip_col   = (REC_FLIPS_MAX * COL_W)'(improve ? win_flip_col_r : best_flip_col_r);
-  assign o_best_scored     = scored_r + SCORED_W'(win_count_r);
-  assign o_mem_ev          = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
-  assign o_mem_flag        = win_flag_r;
-  assign o_done            = o_best_complete || stop;
-  assign o_busy            = run_r;
+  assign merge       = win_valid_r && run_r && !i_abort;
+  assign take        = merge && !win_flag_r.ue.valid;
+  assign stop        = cluster_r ? cluster_stop : (merge && win_flag_r.ue.valid);
+  assign improve     = win_valid_r && win_ok_r && win_below_r;
+  assign best_moves  = take && improve;
+  assign osd_sol     = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -584,16 +621,137 @@ module lbo_osd_cs
       best_flip_valid_r <= '0;
       best_flip_col_r   <= '0;
       scored_r          <= SCORED_W'(1);
-    end else if (o_best_wr) begin
-      scored_r <= o_best_scored;
+    end else if (take) begin
+      scored_r <= scored_r + SCORED_W'(win_count_r);
       if (improve) begin
         best_cost_r       <= win_cost_r;
-        best_sol_r        <= o_best_sol;
+        best_sol_r        <= osd_sol;
         best_flip_valid_r <= win_flip_valid_r;
         best_flip_col_r   <= win_flip_col_r;
       end
     end
   end
+
+  // CLUSTER LANES
+  // The cost stage hands every lane to the cluster bests, with its flipped
+  // columns as original indices.
+  logic [EVALUATORS-1:0]                                  lane_counts;
+  logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0]                lane_cluster;
+  logic [EVALUATORS-1:0][  PICK_FLIPS-1:0]                lane_flip_valid;
+  logic [EVALUATORS-1:0][  PICK_FLIPS-1:0][COL_W-1:0]     lane_flip_col;
+  logic signed [COMB_W-1:0]                               comb_cost;
+  logic [M_MAX-1:0]                                       comb_sol;
+  logic [REC_FLIPS_MAX-1:0]                               comb_flip_valid;
+  logic [REC_FLIPS_MAX-1:0][COL_W-1:0]                    comb_flip_col;
+
+  always_comb begin
+    for (int i = 0; i < EVALUATORS; i++) begin
+      lane_counts[i]  = pipe_tag_r[COST_STAGE][i].valid && pipe_tag_r[COST_STAGE][i].counts;
+      lane_cluster[i] = pipe_tag_r[COST_STAGE][i].cluster;
+      for (int j = 0; j < PICK_FLIPS; j++) begin
+        lane_flip_valid[i][j] = pipe_tag_r[COST_STAGE][i].flip_valid[j];
+        if (!pipe_tag_r[COST_STAGE][i].flip_valid[j]) begin
+          lane_flip_col[i][j] = '0;
+        end else if (pipe_tag_r[COST_STAGE][i].buffered) begin
+          lane_flip_col[i][j] = i_lbuf[pipe_tag_r[COST_STAGE][i].flip_ref[j]].idx;
+        end else begin
+          lane_flip_col[i][j] = COL_W'(pipe_tag_r[COST_STAGE][i].flip_ref);
+        end
+      end
+    end
+  end
+
+  lbo_cluster_best u_cluster (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_start),
+      .i_sol0           (sol0_r),
+      .i_valid          (pipe_valid_r[COST_STAGE] && cluster_r),
+      .i_lane_counts    (lane_counts),
+      .i_lane_cluster   (lane_cluster),
+      .i_lane_cost      (cost_r),
+      .i_lane_mask      (pipe_mask_r[COST_STAGE]),
+      .i_lane_flip_valid(lane_flip_valid),
+      .i_lane_flip_col  (lane_flip_col),
+      .o_cost           (comb_cost),
+      .o_sol            (comb_sol),
+      .o_flip_valid     (comb_flip_valid),
+      .o_flip_col       (comb_flip_col)
+  );
+
+  // CLUSTER MERGE
+  // The combination of group x and the OSD-CS best after group x both stand
+  // in flops one cycle after the OSD-CS merge, so the choice between them is
+  // registered with the record and the merge cycle has no compare.
+  logic                                 rec_valid_r;
+  logic                                 rec_last_r;
+  mem_flag_t                            rec_flag_r;
+  logic                                 out_valid_r;
+  logic                                 out_last_r;
+  mem_flag_t                            out_flag_r;
+  logic                                 use_comb;
+  logic [        M_MAX-1:0]             out_sol_r;
+  logic [REC_FLIPS_MAX-1:0]             out_flip_valid_r;
+  logic [REC_FLIPS_MAX-1:0][ COL_W-1:0] out_flip_col_r;
+  logic [     SCORED_W-1:0]             out_scored_r;
+
+  always_ff @(posedge i_clk) begin
+    if (flush) begin
+      rec_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      rec_valid_r <= win_valid_r && cluster_r;
+      out_valid_r <= rec_valid_r;
+    end
+    rec_last_r <= win_last_r;
+    rec_flag_r <= win_flag_r;
+    out_last_r <= rec_last_r;
+    out_flag_r <= rec_flag_r;
+  end
+
+  assign use_comb = cluster_ok_r && (comb_cost < COMB_W'(best_cost_r));
+
+  always_ff @(posedge i_clk) begin
+    out_scored_r <= scored_r;
+    if (use_comb) begin
+      out_sol_r        <= comb_sol;
+      out_flip_valid_r <= comb_flip_valid;
+      out_flip_col_r   <= comb_flip_col;
+    end else begin
+      out_sol_r        <= best_sol_r;
+      out_flip_valid_r <= REC_FLIPS_MAX'(best_flip_valid_r);
+      out_flip_col_r   <= (REC_FLIPS_MAX * COL_W)'(best_flip_col_r);
+    end
+  end
+
+  assign cluster_merge = out_valid_r && run_r && !i_abort;
+  assign cluster_stop  = cluster_merge && out_flag_r.ue.valid;
+
+  // RECORD WRITE
+  always_comb begin
+    if (cluster_r) begin
+      o_best_wr         = cluster_merge && !out_flag_r.ue.valid;
+      o_best_complete   = o_best_wr && out_last_r;
+      o_best_sol        = out_sol_r;
+      o_best_flip_valid = out_flip_valid_r;
+      o_best_flip_col   = out_flip_col_r;
+      o_best_scored     = out_scored_r;
+      o_mem_ev          = cluster_merge && (out_flag_r.ce.valid || out_flag_r.ue.valid);
+      o_mem_flag        = out_flag_r;
+    end else begin
+      o_best_wr         = take;
+      o_best_complete   = take && win_last_r;
+      o_best_sol        = osd_sol;
+      o_best_flip_valid = REC_FLIPS_MAX'(improve ? win_flip_valid_r : best_flip_valid_r);
+      o_best_flip_col   = (REC_FLIPS_MAX * COL_W)'(improve ? win_flip_col_r : best_flip_col_r);
+      o_best_scored     = scored_r + SCORED_W'(win_count_r);
+      o_mem_ev          = merge && (win_flag_r.ce.valid || win_flag_r.ue.valid);
+      o_mem_flag        = win_flag_r;
+    end
+  end
+
+  assign o_done = o_best_complete || stop;
+  assign o_busy = run_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -634,7 +792,7 @@ module lbo_osd_cs
   a_ue_ends_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop |=> !run_r && !issue_r && !look_valid_r && !sel_valid_r && pipe_valid_r == '0
-        && !min_valid_r && !win_valid_r)
+        && !min_valid_r && !win_valid_r && !rec_valid_r && !out_valid_r)
   else $error("sweep still running after an uncorrectable group");
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
@@ -662,7 +820,7 @@ module lbo_osd_cs
   else $error("empty sweep did not end with OSD-0 at the first merge");
   a_flips_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_best_wr |-> ((o_best_flip_valid + 1'b1) & o_best_flip_valid) == '0)
+    o_best_wr && !cluster_r |-> ((o_best_flip_valid + 1'b1) & o_best_flip_valid) == '0)
   else $error("flipped columns not packed from slot 0");
   a_scored_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -670,8 +828,35 @@ module lbo_osd_cs
   else $error("more candidates scored than the sweep holds");
   a_merge_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    i_start && !i_abort |-> ##CS_LAT o_best_wr || o_done)
+    i_start && !i_abort && !i_cluster_mode |-> ##CS_LAT o_best_wr || o_done)
   else $error("first merge off its cycle");
+
+  // Cluster mode
+  a_cluster_not_exhaustive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !(i_cluster_mode && i_osd_e))
+  else $error("cluster mode with the exhaustive sweep");
+  a_cluster_inputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (run_r && !i_start && cluster_r) |-> $stable({i_region_np, i_np_cluster}))
+  else $error("region or cluster ids changed during the sweep");
+  a_region_within_nonpivots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && i_cluster_mode |-> i_region_np <= i_nonpivots)
+  else $error("more region non-pivots than non-pivots");
+  a_cluster_merge_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    i_start && !i_abort && i_cluster_mode |-> ##CLUSTER_LAT o_best_wr || o_done)
+  else $error("first cluster merge off its cycle");
+  a_cluster_no_early_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cluster_r && (o_best_wr || o_mem_ev || o_done) |-> out_valid_r)
+  else $error("record write in cluster mode away from a cluster merge");
+  a_cluster_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_best_wr && cluster_r |->
+        (o_best_flip_valid & ~{o_best_flip_valid[REC_FLIPS_MAX-2:0], 1'b1}
+         & {(REC_FLIPS_MAX / 2) {2'b10}}) == '0)
+  else $error("second column of a cluster best without the first");
 `endif
 
 endmodule

@@ -150,7 +150,33 @@ module tb_lbo_osd_cs;
     return sum;
   endfunction
 
-  task automatic run_trial(input int trial);
+  // CLUSTER REFERENCE STATE
+  // Rows are dealt to clusters, and a region non-pivot of cluster t has its
+  // reduced column on rows of t only, as elimination leaves it. Columns past
+  // the region take any rows.
+  localparam int CL_LAT = CS_LAT + 2;
+  int     row_cluster     [M_MAX];
+  longint cl_change       [CLUSTER_MAX];
+  logic   [M_MAX-1:0]     cl_vec          [CLUSTER_MAX];
+  int     cl_cols         [CLUSTER_MAX][$];
+  int     cl_trials = 0;
+  int     cl_comb_wins = 0;
+  int     cl_osd_wins = 0;
+  int     cl_multi = 0;
+  int     cl_ties = 0;
+  int     cl_equal = 0;
+
+  function automatic bit counts_for(input int a, input int b, output int t);
+    // a single flip has b < 0
+    int top;
+    top = (b < 0) ? a : b;
+    t = int'(np_cluster[a]);
+    if (!cluster_mode || top >= int'(region_np)) return 1'b0;
+    if (b >= 0 && np_cluster[b] != np_cluster[a]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic run_trial(input int trial, input bit cl);
     int k;
     int lam_eff;
     int groups_w1;
@@ -164,6 +190,13 @@ module tb_lbo_osd_cs;
     int cut;
     int plant_x;
     bit stopped;
+    int lat;
+    int profile;
+    int kstar;
+    int clusters_live;
+
+    lat = cl ? CL_LAT : CS_LAT;
+    profile = cl ? (trial % 7) : -1;
 
     k = (trial % 5 == 0) ? $urandom_range(0, 20) : $urandom_range(0, N_MAX - 1);
     nonpivots = NCNT_W'(k);
@@ -183,8 +216,66 @@ module tb_lbo_osd_cs;
       store[c].idx = COL_W'($urandom);
       store[c].weight = (trial % 7 == 3) ? PRIOR_W'(0) : PRIOR_W'($urandom);
     end
+
+    // Cluster profiles: 0 random, 1 one cluster id for all, 2 ties within
+    // clusters, 3 the labelling failed, 4 an empty region, 5 cheap columns
+    // past the region, 6 a combination that only equals the OSD-CS best
+    cluster_mode = cl;
+    cluster_ok = cl && profile != 3;
+    kstar = 0;
+    region_np = '0;
+    np_cluster = '0;
+    if (cl) begin
+      if (profile == 0 || profile == 5) k = $urandom_range(LAMBDA_MAX, N_MAX - 1);
+      nonpivots = NCNT_W'(k);
+      trial_k = k;
+      kstar = (profile == 4) ? 0 : $urandom_range(0, k);
+      if (trial % 3 == 0) kstar = (k < LAMBDA_MAX + 4) ? k : $urandom_range(LAMBDA_MAX - 4, LAMBDA_MAX + 4);
+      region_np = NCNT_W'(kstar);
+      clusters_live = (profile == 1) ? 1 : $urandom_range(2, CLUSTER_MAX);
+      for (int r = 0; r < M_MAX; r++) row_cluster[r] = $urandom_range(0, clusters_live - 1);
+      for (int a = 0; a < N_MAX; a++) begin
+        np_cluster[a] = CLUSTER_ID_W'($urandom_range(0, clusters_live - 1));
+      end
+      if (profile == 6) begin
+        k = $urandom_range(LAMBDA_MAX + 1, N_MAX - 1);
+        nonpivots = NCNT_W'(k);
+        trial_k = k;
+        kstar = $urandom_range(2, LAMBDA_MAX);
+        region_np = NCNT_W'(kstar);
+        np_cluster[0] = CLUSTER_ID_W'(0);
+        np_cluster[1] = CLUSTER_ID_W'(1);
+      end
+      for (int a = 0; a < kstar; a++) begin
+        for (int r = 0; r < M_MAX; r++) begin
+          if (row_cluster[r] != int'(np_cluster[a])) store[a].col[r] = 1'b0;
+        end
+      end
+      if (profile == 2) begin
+        for (int r = 0; r < M_MAX; r++) delta[r] = '0;
+        for (int c = 0; c < N_MAX; c++) store[c].weight = PRIOR_W'($signed($urandom_range(0, 2)) - 2);
+      end
+      if (profile == 5) begin
+        for (int c = kstar; c < N_MAX; c++) store[c].weight = PRIOR_W'(-100);
+      end
+      // u0 and u1 each lower the cost by 3 in clusters 0 and 1, and a single
+      // flip past lambda and the region by 6
+      if (profile == 6) begin
+        for (int r = 0; r < M_MAX; r++) delta[r] = '0;
+        for (int c = 0; c < N_MAX; c++) store[c].weight = '0;
+        store[0].weight = PRIOR_W'(-3);
+        store[1].weight = PRIOR_W'(-3);
+        store[k-1].weight = PRIOR_W'(-6);
+      end
+    end
     for (int l = 0; l < LAMBDA_MAX; l++) lbuf[l] = store[l];
-    cut = (trial % 6 == 5) ? $urandom_range(3, 40) : -1;
+    cut = (cl ? (trial % 5 == 4) : (trial % 6 == 5)) ? $urandom_range(3, 40) : -1;
+    for (int t = 0; t < CLUSTER_MAX; t++) begin
+      cl_change[t] = 0;
+      cl_vec[t] = '0;
+      cl_cols[t] = {};
+    end
+    if (cl) cl_trials++;
 
     lam_eff = (lambda < k) ? lambda : k;
     groups_w1 = (k + EVALUATORS - 1) / EVALUATORS;
@@ -239,6 +330,10 @@ module tb_lbo_osd_cs;
       logic [M_MAX-1:0] gmask[EVALUATORS];
       logic [1:0][COL_W-1:0] gcol[EVALUATORS];
       logic [1:0] gfv[EVALUATORS];
+      longint gcost[EVALUATORS];
+      bit gok[EVALUATORS];
+      int gcl[EVALUATORS];
+      bit gcounts[EVALUATORS];
       gbest   = 0;
       glane   = -1;
       count   = 0;
@@ -249,6 +344,7 @@ module tb_lbo_osd_cs;
         bit ok;
         if (x < groups_w1) begin
           ok = (x * EVALUATORS + i) < k;
+          gcounts[i] = counts_for(x * EVALUATORS + i, -1, gcl[i]);
           gmask[i] = store[x*EVALUATORS+i].col;
           gfv[i] = 2'b01;
           gcol[i] = {COL_W'(0), store[x*EVALUATORS+i].idx};
@@ -271,11 +367,14 @@ module tb_lbo_osd_cs;
             n++;
           end
           ok = b < lam_eff;
+          gcounts[i] = counts_for(a, b, gcl[i]);
           gmask[i] = lbuf[a].col ^ lbuf[b].col;
           gfv[i] = 2'b11;
           gcol[i] = {lbuf[b].idx, lbuf[a].idx};
           c = cost_of(gmask[i], signed'(lbuf[a].weight) + signed'(lbuf[b].weight));
         end
+        gcost[i] = c;
+        gok[i] = ok;
         if (ok) begin
           count++;
           if (glane < 0 || c < gbest) begin
@@ -285,19 +384,19 @@ module tb_lbo_osd_cs;
         end
       end
 
-      // wait for the merge of group x at start + CS_LAT + x
+      // wait for the merge of group x at start + lat + x
       forever begin
         abort = (cut >= 0) && (cycle == t0 + cut);
         #1;
-        if (cycle == t0 + CS_LAT + x) break;
+        if (cycle == t0 + lat + x) break;
         if (best_wr || mem_ev || done) begin
           $display("ERROR trial %0d: merge at %0d, expected group %0d at %0d", trial, cycle - t0,
-                   x, CS_LAT + x);
+                   x, lat + x);
           errors++;
         end
         @(negedge clk);
       end
-      if (cut >= 0 && cut <= CS_LAT + x) begin
+      if (cut >= 0 && cut <= lat + x) begin
         if (best_wr || mem_ev || done) begin
           $display("ERROR trial %0d: merge in or after the abort cycle", trial);
           errors++;
@@ -327,7 +426,71 @@ module tb_lbo_osd_cs;
         exp_fv = gfv[glane];
         exp_fc = gcol[glane];
       end
-      if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
+
+      // Cluster bests: the earliest lowest candidate of the group that counts
+      // for the cluster, taken on a strictly lower change
+      if (cl) begin
+        int improved;
+        improved = 0;
+        for (int t = 0; t < CLUSTER_MAX; t++) begin
+          int pick;
+          pick = -1;
+          for (int i = 0; i < EVALUATORS; i++) begin
+            if (gok[i] && gcounts[i] && gcl[i] == t) begin
+              if (pick >= 0 && gcost[i] == gcost[pick] && gcost[i] - cost0 < cl_change[t]) cl_ties++;
+              if (pick < 0 || gcost[i] < gcost[pick]) pick = i;
+            end
+          end
+          if (pick >= 0 && gcost[pick] - cost0 < cl_change[t]) begin
+            cl_change[t] = gcost[pick] - cost0;
+            cl_vec[t] = gmask[pick];
+            cl_cols[t] = {int'(gcol[pick][0])};
+            if (gfv[pick][1]) cl_cols[t].push_back(int'(gcol[pick][1]));
+            improved++;
+          end
+        end
+        if (improved > 1) cl_multi++;
+      end
+      if (cl) begin
+        longint comb;
+        logic [M_MAX-1:0] comb_sol;
+        int exp_cols[$];
+        int got_cols[$];
+        bit last;
+        comb = 0;
+        comb_sol = sol0;
+        exp_cols = {};
+        for (int t = 0; t < CLUSTER_MAX; t++) begin
+          comb += cl_change[t];
+          comb_sol ^= cl_vec[t];
+          for (int j = 0; j < cl_cols[t].size(); j++) exp_cols.push_back(cl_cols[t][j]);
+        end
+        if (x == groups - 1 && cluster_ok && comb == best - cost0 && comb < 0) cl_equal++;
+        if (cluster_ok && comb < best - cost0) begin
+          if (x == groups - 1) cl_comb_wins++;
+        end else begin
+          if (x == groups - 1) cl_osd_wins++;
+          comb_sol = exp_sol;
+          exp_cols = {};
+          if (exp_fv[0]) exp_cols.push_back(int'(exp_fc[0]));
+          if (exp_fv[1]) exp_cols.push_back(int'(exp_fc[1]));
+        end
+        got_cols = {};
+        for (int j = 0; j < REC_FLIPS_MAX; j++)
+        if (best_flip_valid[j]) got_cols.push_back(int'(best_flip_col[j]));
+        got_cols.sort();
+        exp_cols.sort();
+        last = x == groups - 1;
+        if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != comb_sol
+            || got_cols != exp_cols || best_complete != last || done != last) begin
+          $display("ERROR C trial %0d (profile %0d, K %0d, K* %0d) group %0d of %0d: wr %0b",
+                   trial, profile, k, kstar, x, groups, best_wr,
+                   " scored %0d/%0d cols %p/%p sol %0s complete %0b done %0b", best_scored,
+                   exp_scored, got_cols, exp_cols, (best_sol == comb_sol) ? "ok" : "differs",
+                   best_complete, done);
+          errors++;
+        end
+      end else if (!best_wr || best_scored != SCORED_W'(exp_scored) || best_sol != exp_sol
           || best_flip_valid != REC_FLIPS_MAX'(exp_fv)
           || (exp_fv[0] && best_flip_col[0] != exp_fc[0])
           || (exp_fv[1] && best_flip_col[1] != exp_fc[1])
@@ -355,7 +518,7 @@ module tb_lbo_osd_cs;
       $display("ERROR trial %0d: busy in the cycle after a UE merge", trial);
       errors++;
     end
-    repeat (CS_LAT + 3) begin
+    repeat (lat + 3) begin
       if (best_wr || mem_ev || done) begin
         $display("ERROR trial %0d: merge or event after the sweep ended", trial);
         errors++;
@@ -440,6 +603,8 @@ module tb_lbo_osd_cs;
     bit reset_cut;
 
     profile = trial % 8;
+    cluster_mode = 1'b0;
+    cluster_ok = 1'b0;
     reset_cut = (profile == 7) && ((trial / 8) % 2 == 1);
     w = (trial / 8) % (ORDER_MAX + 1);
     lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
@@ -743,12 +908,22 @@ module tb_lbo_osd_cs;
 
     // The modes alternate in blocks, so each mode starts after the other
     for (int t = 0; t < TRIALS; t++) begin
-      run_trial(t);
+      run_trial(t, 1'b0);
+      run_trial(t, 1'b1);
       run_e_trial(2 * t);
       run_e_trial(2 * t + 1);
     end
     $display("%0d CE merges, %0d UE stops, %0d errors in uncounted chunks", ce_merges, ue_stops,
              unused_plants);
+    $display("cluster: %0d trials, final result %0d combination and %0d OSD-CS, %0d merges with",
+             cl_trials, cl_comb_wins, cl_osd_wins, cl_multi,
+             " several clusters improving, %0d ties inside a cluster, %0d equal costs", cl_ties,
+             cl_equal);
+    if (cl_comb_wins == 0 || cl_osd_wins == 0 || cl_multi == 0 || cl_ties == 0 || cl_equal == 0)
+    begin
+      $display("ERROR a cluster case was never reached");
+      errors++;
+    end
     $display("exhaustive: winners by weight %p, %0d empty, %0d cut, %0d reset, %0d tie cases",
              e_winner_weight, e_empty, e_cuts, e_resets, e_ties);
     if (ce_merges == 0 || ue_stops == 0 || unused_plants == 0) begin
