@@ -167,7 +167,8 @@ void lbo_model_trace_flips(svBitVecVal *flips);
    PARAM, PARAM2, PARAM3, the erasure map and soft values as they stand, for tests that
    search for a case. Returns the status and gives the winner's candidate index (0 for
    OSD-0 or a BP result), its number of flipped columns, K, the candidate count, and tie 1
-   when a later candidate has the winner's cost. */
+   when a later candidate has the winner's cost. On a bank with CLUSTER set the winner is the
+   OSD-CS best, which lbo_model_probe_cluster compares with the combination. */
 int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
                     int *winner_weight, int *k_nonpivot, int *candidates, int *tie);
 

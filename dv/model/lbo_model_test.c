@@ -2621,6 +2621,257 @@ static void test_double_build(void)
          swept, soft_runs, layered);
 }
 
+/* LAYERED AND CLUSTER BANKS THROUGH THE TESTBENCH INTERFACE */
+static void cluster_job(int delay, packet_t *p)
+{
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 1;
+  lbo_model_set_delay(delay);
+  CHECK(lbo_model_frame(9, 1000, 1000, 1001, 0, syn_sv) == 0, "cluster job D %d admitted",
+        delay);
+  CHECK(pop(p) == 1, "cluster job D %d: no packet", delay);
+}
+
+/* PARAM3 and PARAM4 words: refusals keep the bank's word, reset clears both, a table load
+   keeps them. CLUSTER shows in the merge cycles of the wide code, E0 + 15 + x. */
+static void test_param_words(void)
+{
+  packet_t p;
+  const unsigned long long cluster = 4, osd_e = 2;
+
+  /* S = 1004, E0 = 1163, merge x at 1178 + x, G = 17 */
+  const struct {
+    int delay, status, scored;
+  } merges[] = {{186, 3, 1}, {187, 2, 9}, {188, 2, 12}, {202, 2, 18}, {203, 1, 18}};
+  setup_wide();
+  CHECK(lbo_model_set_param3_word(0, cluster) == 0, "CLUSTER word stored");
+  for (size_t c = 0; c < sizeof(merges) / sizeof(merges[0]); c++) {
+    setup_wide();
+    lbo_model_set_param3_word(0, cluster);
+    cluster_job(merges[c].delay, &p);
+    CHECK(p.status == merges[c].status && p.scored == merges[c].scored && p.rank == 1,
+          "cluster merges, D %d: status %d scored %d", merges[c].delay, p.status, p.scored);
+  }
+
+  /* refused words, and the old PARAM3 call that would set OSD_E beside CLUSTER */
+  setup_wide();
+  lbo_model_set_param3_word(0, cluster);
+  CHECK(lbo_model_set_param3_word(0, osd_e | cluster) == 1, "OSD_E with CLUSTER refused");
+  CHECK(lbo_model_set_param3_word(0, 5ull << 8) == 1, "ORDER 5 refused");
+  CHECK(lbo_model_set_param3_word(0, 7ull << 8 | 7ull << 12) == 1, "ORDER 7 refused");
+  lbo_model_set_params3(0, 0, 1, 2);
+  cluster_job(186, &p);
+  CHECK(p.status == 3 && p.scored == 1, "refused words keep CLUSTER: status %d", p.status);
+
+  /* bits outside the fields are ignored, and clearing CLUSTER restores E0 + 13 */
+  setup_wide();
+  lbo_model_set_param3_word(0, cluster);
+  CHECK(lbo_model_set_param3_word(0, 0x8000000000008888ull) == 0, "bits outside PARAM3 fields");
+  cluster_job(186, &p);
+  CHECK(p.status == 2 && p.scored == 12, "CLUSTER clear: status %d scored %d", p.status,
+        p.scored);
+  CHECK(lbo_model_set_param3_word(0, osd_e | 4ull << 8 | 7ull << 12) == 0,
+        "OSD_E with ORDER 4 and LAYERS 7 stored");
+
+  /* reset clears PARAM3, a table load keeps it */
+  setup_wide();
+  lbo_model_set_param3_word(0, cluster);
+  CHECK(lbo_model_load_bank(0, case_dir) == 0, "reload bank 0");
+  cluster_job(186, &p);
+  CHECK(p.status == 3, "a table load keeps CLUSTER: status %d", p.status);
+  setup_wide();
+  cluster_job(186, &p);
+  CHECK(p.status == 2, "reset clears CLUSTER: status %d", p.status);
+
+  /* PARAM4: every boundary checked, equal ones stored, bit 63 ignored */
+  int bounds[7] = {1, 2, 3, 4, 5, 6, 7};
+  CHECK(lbo_model_set_param4_word(0, param4_word(bounds)) == 0, "rising boundaries stored");
+  bounds[6] = 5;
+  CHECK(lbo_model_set_param4_word(0, param4_word(bounds)) == 1, "B7 below B6 refused");
+  bounds[6] = 6;
+  bounds[1] = 0;
+  CHECK(lbo_model_set_param4_word(0, param4_word(bounds)) == 1, "B2 below B1 refused");
+  for (int b = 0; b < 7; b++) bounds[b] = 511;
+  CHECK(lbo_model_set_param4_word(0, param4_word(bounds) | 1ull << 63) == 0,
+        "equal boundaries with bit 63 stored");
+  CHECK(lbo_model_set_param4_word(1, 0) == 0, "reset value stored");
+}
+
+/* A layered bank with PARAM4 at reset holds every check in its last layer, so flooding
+   iteration t is pass t G + G - 1. With every boundary at or above M every check is in layer
+   0, and iteration t is pass t G. LAYERS 0 floods whatever PARAM4 holds. */
+static void test_layered_equivalence(void)
+{
+  static svBitVecVal hd_sv[16], post_sv[160], flood_sv[160];
+  static char row_text[32][65];
+  const char *rows[32];
+  char dir[4200];
+  int bad = 0, conv_checked = 0;
+  snprintf(dir, sizeof(dir), "%s_stretch", case_dir);
+
+  for (int run = 0; run < 60; run++) {
+    int n = 8 + (int)(rng_next() % 17), m = 4 + (int)(rng_next() % 9);
+    int layer_count = 2 + (int)(rng_next() % 7);
+    int flood_iters = 32 / layer_count - 1;
+    int prior[64];
+    random_rows(n, m, 3, row_text);
+    for (int i = 0; i < m; i++) rows[i] = row_text[i];
+    for (int j = 0; j < n; j++) prior[j] = (int)(rng_next() % 50) - 10;
+    char params[64];
+    snprintf(params, sizeof(params), "%d %d 1 12 32 4", n, m);
+    if (write_case(dir, params, rows, m, prior, n)) {
+      CHECK(0, "cannot write %s", dir);
+      return;
+    }
+    lbo_model_init(64, 32);
+    lbo_model_load_bank(0, dir);
+    lbo_model_load_bank(1, dir);
+    lbo_model_set_params(1, 12, flood_iters, 4);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    syn_sv[0] = (svBitVecVal)(rng_next() & ((1u << m) - 1));
+    int flood_conv = lbo_model_bp_trace(1, syn_sv, 0, hd_sv, flood_sv);
+
+    for (int side = 0; side < 2; side++) {
+      int bounds[7];
+      for (int b = 0; b < 7; b++) bounds[b] = side ? m + (int)(rng_next() % 3) : 0;
+      for (int b = 1; b < 7; b++)
+        if (bounds[b] < bounds[b - 1]) bounds[b] = bounds[b - 1];
+      lbo_model_set_param4_word(0, param4_word(bounds));
+      lbo_model_set_param3_word(0, (unsigned long long)(layer_count - 1) << 12);
+      for (int t = 0; t <= flood_iters; t++) {
+        int pass = side ? t * layer_count : t * layer_count + layer_count - 1;
+        if (flood_conv >= 0 && t > flood_conv) break;
+        lbo_model_bp_trace(1, syn_sv, t, hd_sv, flood_sv);
+        int conv = lbo_model_bp_trace(0, syn_sv, t == 0 ? 0 : pass, hd_sv, post_sv);
+        if (memcmp(post_sv, flood_sv, sizeof(post_sv))) bad++;
+        if (t == 0 && flood_conv >= 0 && flood_conv < flood_iters) {
+          int expect = flood_conv == 0 ? 0 : (side ? (flood_conv - 1) * layer_count + 1
+                                                    : flood_conv * layer_count);
+          if (conv != expect) bad++;
+          conv_checked++;
+        }
+      }
+    }
+
+    /* LAYERS 0 ignores PARAM4 */
+    lbo_model_set_param3_word(0, 0);
+    lbo_model_set_params(0, 12, flood_iters, 4);
+    for (int t = 0; t <= flood_iters; t++) {
+      int a = lbo_model_bp_trace(1, syn_sv, t, hd_sv, flood_sv);
+      int b = lbo_model_bp_trace(0, syn_sv, t, hd_sv, post_sv);
+      if (a != b || memcmp(post_sv, flood_sv, sizeof(post_sv))) bad++;
+    }
+  }
+  CHECK(bad == 0 && conv_checked > 20,
+        "layered against stretched flooding: %d mismatches, %d convergences checked", bad,
+        conv_checked);
+}
+
+/* The review's split case through the probe, on a bank with alpha 0 so that the posteriors
+   are the priors: bins put the columns in index order, and a copy has the lower prior. */
+static void test_cluster_probe(void)
+{
+  static const char *const split_rows[] = {"110000", "110001", "001101",
+                                           "001100", "000010", "000010"};
+  char dir[4200];
+  int kstar, kstar_np, clusters, improved, combined, weight, delta_cs, delta_comb, found;
+  int delta, mask;
+  packet_t p;
+  snprintf(dir, sizeof(dir), "%s_split", case_dir);
+  CHECK(write_case(dir, "6 6 1 0 1 0", split_rows, 6, (const int[]){7, 4, 11, 8, 13, 40}, 6) == 0,
+        "write split case");
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "load split case");
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 0x3f;
+  int status = lbo_model_probe_cluster(0, syn_sv, &kstar, &kstar_np, &clusters, &improved,
+                                       &combined, &weight, &delta_cs, &delta_comb, &found);
+  CHECK(status == 1 && kstar == 5 && kstar_np == 2 && clusters == 3 && improved == 2 &&
+            combined == 1 && weight == 2 && delta_cs == -3 && delta_comb == -6 &&
+            found == (LBO_CL_PAST_JOIN | LBO_CL_MULTI),
+        "split probe: status %d k* %d K* %d clusters %d improved %d combined %d weight %d "
+        "deltas %d %d situations %x",
+        status, kstar, kstar_np, clusters, improved, combined, weight, delta_cs, delta_comb,
+        found);
+  CHECK(lbo_model_probe_merge(0, &delta, &mask) == 1 && delta == -6 && mask == 3,
+        "split merge 0: delta %d mask %x", delta, mask);
+  CHECK(lbo_model_probe_merge(15, &delta, &mask) == 1 && delta == -6 && mask == 0,
+        "split merge 15: delta %d mask %x", delta, mask);
+  CHECK(lbo_model_probe_merge(16, &delta, &mask) == -1, "split has 16 groups");
+
+  /* the job releases the combination, c1, c3 and c4 */
+  lbo_model_set_param3_word(0, 4);
+  lbo_model_set_bank_valid(0, 1);
+  lbo_model_set_enable(1);
+  lbo_model_set_delay(400);
+  CHECK(lbo_model_frame(3, 1000, 1000, 1001, 0, syn_sv) == 0, "split job admitted");
+  CHECK(pop(&p) == 1 && p.status == 1 && p.rank == 4 && sv_is(cor_sv, "010110"),
+        "split job: status %d rank %d", p.status, p.rank);
+
+  /* lambda 2 scores the pair across the clusters, which only OSD-CS may take */
+  lbo_model_set_params(0, 0, 1, 2);
+  status = lbo_model_probe_cluster(0, syn_sv, &kstar, &kstar_np, &clusters, &improved,
+                                   &combined, &weight, &delta_cs, &delta_comb, &found);
+  CHECK(status == 1 && combined == 0 && delta_cs == -6 && delta_comb == -6 &&
+            found == (LBO_CL_PAST_JOIN | LBO_CL_CS_KEPT | LBO_CL_CROSS_PAIR | LBO_CL_CROSS_BELOW),
+        "split probe, lambda 2: combined %d deltas %d %d situations %x", combined, delta_cs,
+        delta_comb, found);
+
+  /* a tie within one cluster: c1 and c2 both copy c0 at the same prior */
+  static const char *const tie_rows[] = {"1110", "1111", "0001"};
+  snprintf(dir, sizeof(dir), "%s_tie", case_dir);
+  CHECK(write_case(dir, "4 3 1 0 1 0", tie_rows, 3, (const int[]){11, 8, 8, 14}, 4) == 0,
+        "write tie case");
+  lbo_model_init(64, 32);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "load tie case");
+  syn_sv[0] = 5;
+  status = lbo_model_probe_cluster(0, syn_sv, &kstar, &kstar_np, &clusters, &improved,
+                                   &combined, &weight, &delta_cs, &delta_comb, &found);
+  CHECK(status == 1 && kstar == 4 && kstar_np == 2 && clusters == 1 && improved == 1 &&
+            combined == 0 && weight == 1 && delta_cs == -3 && delta_comb == -3 &&
+            found == (LBO_CL_CS_KEPT | LBO_CL_TIE),
+        "tie probe: k* %d clusters %d improved %d combined %d situations %x", kstar, clusters,
+        improved, combined, found);
+
+  /* s' = 0 on a soft bank converges, so the probe reports no region */
+  syn_sv[0] = 0;
+  status = lbo_model_probe_cluster(0, syn_sv, &kstar, &kstar_np, &clusters, &improved,
+                                   &combined, &weight, &delta_cs, &delta_comb, &found);
+  CHECK(status == 0 && kstar == -1 && found == 0, "converged probe: k* %d", kstar);
+}
+
+/* Memory on a cluster bank: the labelling re-reads region columns after the load, and one
+   act at E0 reports each kind once. The wide code has k* = 1, its region column 0. */
+static void test_cluster_memory(void)
+{
+  packet_t p;
+  int flag, adj_void, reason, id, info, addr;
+
+  /* a double error in region column 0: the load sees it first, so there is no OSD-0 */
+  setup_wide();
+  lbo_model_set_param3_word(0, 4);
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(1, 0, 0, 0, 1));
+  lbo_model_table_store(11, 0, 0x4000, 1);
+  wide_job(5, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 4 && p.iters == 1 && flag == 1, "cluster dense UE: status %d", p.status);
+  CHECK(next_rec(&reason, &id) == 1162 && reason == 11 && lbo_model_mem_count(5000, 1) == 1,
+        "cluster dense UE record");
+  CHECK(lbo_model_mem_capture(5000, 1, &info, &addr) == 1 && addr == 0, "cluster capture %d",
+        addr);
+
+  /* a single error in region column 0 is read twice and counted once */
+  setup_wide();
+  lbo_model_set_param3_word(0, 4);
+  lbo_model_forget_faults();
+  lbo_model_inject(10, inject_word(1, 0, 0, 5, -1));
+  lbo_model_table_store(11, 0, 0x4000, 1);
+  wide_job(6, 400, &p, &flag, &adj_void);
+  CHECK(p.status == 1 && flag == 0 && lbo_model_mem_count(5000, 0) == 1,
+        "cluster dense CE: status %d count %d", p.status, lbo_model_mem_count(5000, 0));
+  lbo_model_forget_faults();
+}
+
 static int walk_cases(const char *root)
 {
   int found = 0, augmented = 0;
@@ -2694,6 +2945,10 @@ int main(int argc, char **argv)
   test_cluster_cases();
   test_cluster_random();
   test_double_build();
+  test_param_words();
+  test_layered_equivalence();
+  test_cluster_probe();
+  test_cluster_memory();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
