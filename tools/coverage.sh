@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point coverage of the RTL in Verilator.
-# usage: coverage.sh [JOBS], with BUILD (default small), COV_OUT, TEST_TIMEOUT and
-# MIXED_SEEDS (extra seeds of the mixed test, default 80) as overrides.
+# usage: coverage.sh [JOBS], with BUILD (default small), OUT (build folder, default build),
+# COV_OUT, TEST_TIMEOUT and MIXED_SEEDS (extra seeds of the mixed test, default 80) as overrides.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${1:-2}
 build=${BUILD:-small}
-out=${COV_OUT:-$root/build/coverage}
+base=${OUT:-build}
+[ "${base#/}" != "$base" ] || base=$root/$base
+out=${COV_OUT:-$base/coverage}
 limit=${TEST_TIMEOUT:-600}
 mixed_seeds=${MIXED_SEEDS:-80}
 waivers=$root/dv/tests/coverage_waivers.txt

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Runs mutant rows against their tests on mutated copies of rtl/.
 # usage: mutants.sh [--all] [--table FILE] [ID ...], by default the rows of dv/mutants/ci_units.txt.
+# Copies and logs go to OUT/mutants, with OUT the build folder (default build).
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 ci_units=$root/dv/mutants/ci_units.txt
 equivalent=$root/dv/mutants/equivalent.tsv
-out=$root/build/mutants
+base=${OUT:-build}
+[ "${base#/}" != "$base" ] || base=$root/$base
+out=$base/mutants
 jobs=${JOBS:-2}
 limit=${MUTANT_TIMEOUT:-600}
 all=0
