@@ -16,6 +16,7 @@ module lbo_bp_engine
     input  logic         [     N_MAX-1:0]              i_erase,
     input  logic         [     M_MAX-1:0][   MU_W-1:0] i_mu,
     input  bank_param3_t                               i_param3,
+    input  bank_param4_t                               i_param4,
     output logic                                       o_sched_rd_en,
     output logic         [    SLOT_W-1:0]              o_sched_rd_addr,
     output logic                                       o_sched_rd_use,
@@ -55,8 +56,17 @@ module lbo_bp_engine
   logic flip_load;
   logic load;
   logic [ALPHA_W-1:0] alpha;
+  logic [LAYER_BOUND_W-1:0] check_lo;
+  logic [LAYER_BOUND_W:0] check_hi;
   logic [NCNT_W-1:0] n;
   logic all_ok;
+  // Only SOFT and LAYERS of the third parameter word reach the router and
+  // the lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_param3_t param3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign param3 = i_param3;
 
   lbo_bp_router #(
       .NET_LATENCY(NET_LATENCY)
@@ -70,6 +80,8 @@ module lbo_bp_engine
       .i_param        (i_param),
       .i_asched       (i_param2.asched),
       .i_alpha_sched  (i_alpha_sched),
+      .i_layers       (param3.layers),
+      .i_bounds       (i_param4),
       .i_all_ok       (all_ok),
       .o_sched_rd_en  (o_sched_rd_en),
       .o_sched_rd_addr(o_sched_rd_addr),
@@ -89,6 +101,8 @@ module lbo_bp_engine
       .o_flip_load    (flip_load),
       .o_load         (load),
       .o_alpha        (alpha),
+      .o_check_lo     (check_lo),
+      .o_check_hi     (check_hi),
       .o_n            (n),
       .o_busy         (o_busy),
       .o_tag          (o_tag),
@@ -154,15 +168,11 @@ module lbo_bp_engine
 
   // CHECK-NODE LANES
   logic [M_MAX-1:0] lane_ok;
-  // Only SOFT of the third parameter word reaches the lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  bank_param3_t param3;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign param3 = i_param3;
 
   for (genvar l = 0; l < M_MAX; l++) begin : g_lane
-    lbo_cnp u_cnp (
+    lbo_cnp #(
+        .INDEX(l)
+    ) u_cnp (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_idle       (!o_busy),
@@ -171,6 +181,8 @@ module lbo_bp_engine
         .i_mu         (i_mu[l]),
         .i_begin      (begin_pass),
         .i_first      (first),
+        .i_check_lo   (check_lo),
+        .i_check_hi   (check_hi),
         .i_old_slot   (old_slot),
         .i_post       (lane_post[l]),
         .i_update     (update),
@@ -262,14 +274,24 @@ module lbo_bp_engine
   logic [M_MAX-1:0][MU_W-1:0] start_mu;
   logic start_soft;
   logic [MCNT_W-1:0] start_m;
+  logic [LAYERS_W-1:0] start_layers;
+  bank_param4_t start_bounds;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      start_mu   <= i_mu;
-      start_soft <= param3.soft_syn;
-      start_m    <= i_param.m;
+      start_mu     <= i_mu;
+      start_soft   <= param3.soft_syn;
+      start_m      <= i_param.m;
+      start_layers <= param3.layers;
+      start_bounds <= i_param4;
     end
   end
+
+  a_layer_inputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !i_start && !i_abort |-> (param3.layers == start_layers) &&
+        (i_param4 == start_bounds))
+  else $error("LAYERS or the boundaries of a job changed while it runs");
 
   a_soft_inputs_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,45 +2,50 @@
 module lbo_bp_router
   import lbo_pkg::*;
 #(
-    parameter int NET_LATENCY = 3
+    parameter  int NET_LATENCY = 3,
+    localparam int CHECK_W     = LAYER_BOUND_W + 1  // check index, 512 ends the last layer
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_start,
-    input  job_tag_t                   i_tag,
-    input  logic                       i_abort,
-    input  logic                       i_release,
-    input  bank_param_t                i_param,
-    input  logic                       i_asched,
-    input  alpha_sched_t               i_alpha_sched,
-    input  logic                       i_all_ok,
-    output logic                       o_sched_rd_en,
-    output logic         [ SLOT_W-1:0] o_sched_rd_addr,
-    output logic                       o_sched_rd_use,
-    input  mem_flag_t                  i_sched_rd_flag,
-    output logic                       o_capture,
-    output logic                       o_send,
-    output logic         [ SLOT_W-1:0] o_msg_slot,
-    output logic         [ SLOT_W-1:0] o_old_slot,
-    output logic                       o_add,
-    output logic                       o_update,
-    output logic                       o_direct,
-    output logic         [ SLOT_W-1:0] o_update_slot,
-    output logic                       o_begin,
-    output logic                       o_first,
-    output logic                       o_finish,
-    output logic                       o_flip_load,
-    output logic                       o_load,
-    output logic         [ALPHA_W-1:0] o_alpha,
-    output logic         [ NCNT_W-1:0] o_n,
-    output logic                       o_busy,
-    output job_tag_t                   o_tag,
-    output logic                       o_hd_wr,
-    output logic         [ ITER_W-1:0] o_iters,
-    output logic                       o_conv,
-    output logic                       o_done,
-    output logic                       o_mem_ev,
-    output mem_flag_t                  o_mem_flag
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_start,
+    input  job_tag_t                         i_tag,
+    input  logic                             i_abort,
+    input  logic                             i_release,
+    input  bank_param_t                      i_param,
+    input  logic                             i_asched,
+    input  alpha_sched_t                     i_alpha_sched,
+    input  logic         [     LAYERS_W-1:0] i_layers,
+    input  bank_param4_t                     i_bounds,
+    input  logic                             i_all_ok,
+    output logic                             o_sched_rd_en,
+    output logic         [       SLOT_W-1:0] o_sched_rd_addr,
+    output logic                             o_sched_rd_use,
+    input  mem_flag_t                        i_sched_rd_flag,
+    output logic                             o_capture,
+    output logic                             o_send,
+    output logic         [       SLOT_W-1:0] o_msg_slot,
+    output logic         [       SLOT_W-1:0] o_old_slot,
+    output logic                             o_add,
+    output logic                             o_update,
+    output logic                             o_direct,
+    output logic         [       SLOT_W-1:0] o_update_slot,
+    output logic                             o_begin,
+    output logic                             o_first,
+    output logic                             o_finish,
+    output logic                             o_flip_load,
+    output logic                             o_load,
+    output logic         [      ALPHA_W-1:0] o_alpha,
+    output logic         [LAYER_BOUND_W-1:0] o_check_lo,
+    output logic         [      CHECK_W-1:0] o_check_hi,
+    output logic         [       NCNT_W-1:0] o_n,
+    output logic                             o_busy,
+    output job_tag_t                         o_tag,
+    output logic                             o_hd_wr,
+    output logic         [       ITER_W-1:0] o_iters,
+    output logic                             o_conv,
+    output logic                             o_done,
+    output logic                             o_mem_ev,
+    output mem_flag_t                        o_mem_flag
 );
 
   // Cycles from a schedule read to the stages that use it. Every pass but the
@@ -62,6 +67,7 @@ module lbo_bp_router
   localparam logic [CYC_W-1:0] CP_LAST = CYC_W'(CP_FILL - 1);
   localparam logic [CYC_W-1:0] VP_DECIDE = CYC_W'(VP_FILL - 2);
   localparam logic [CYC_W-1:0] VP_LAST = CYC_W'(VP_FILL - 1);
+  localparam logic [CHECK_W-1:0] CHECK_END = CHECK_W'(1 << LAYER_BOUND_W);
 
   typedef enum logic [1:0] {
     PH_IDLE,
@@ -258,6 +264,58 @@ module lbo_bp_router
     end
   end
 
+  // LAYER OF THE NEXT PASS
+  // The layer count wraps at G - 1, and the check range of the layer is
+  // registered with it in the variable pass before, where alpha_k+1 is
+  // loaded. The lanes use the range from the begin of the check pass to its
+  // flips. The boundaries are read live, as the ALPHA table is.
+  logic [LAYERS_W-1:0] layers_r;
+  logic [LAYERS_W-1:0] layer_r;
+  logic [LAYERS_W-1:0] layer_nxt;
+  logic [LAYER_BOUND_W-1:0] check_lo_r;
+  logic [CHECK_W-1:0] check_hi_r;
+
+  function automatic logic [LAYER_BOUND_W-1:0] layer_lo(input logic [LAYERS_W-1:0] layer,
+                                                        input bank_param4_t bounds);
+    layer_lo = '0;
+    for (int g = 1; g < LAYERS_MAX; g++) begin
+      if (layer == LAYERS_W'(g)) begin
+        layer_lo = bounds[g-1];
+      end
+    end
+  endfunction
+
+  function automatic logic [CHECK_W-1:0] layer_hi(input logic [LAYERS_W-1:0] layer,
+                                                  input logic [LAYERS_W-1:0] layers,
+                                                  input bank_param4_t bounds);
+    layer_hi = CHECK_END;
+    for (int g = 0; g < LAYER_BOUNDS; g++) begin
+      if ((layer == LAYERS_W'(g)) && (layer != layers)) begin
+        layer_hi = {1'b0, bounds[g]};
+      end
+    end
+  endfunction
+
+  assign layer_nxt = (layer_r == layers_r) ? '0 : layer_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      layers_r   <= '0;
+      layer_r    <= '0;
+      check_lo_r <= '0;
+      check_hi_r <= CHECK_END;
+    end else if (i_start) begin
+      layers_r   <= i_layers;
+      layer_r    <= '0;
+      check_lo_r <= '0;
+      check_hi_r <= layer_hi('0, i_layers, i_bounds);
+    end else if (iter_step) begin
+      layer_r    <= layer_nxt;
+      check_lo_r <= layer_lo(layer_nxt, i_bounds);
+      check_hi_r <= layer_hi(layer_nxt, layers_r, i_bounds);
+    end
+  end
+
   // MEMORY FLAGS
   // A flag comes with its row and is gathered into the pass it belongs to.
   // No row of a pass arrives in its decision cycle, so the gather is cleared
@@ -327,6 +385,8 @@ module lbo_bp_router
   assign o_flip_load = (phase_r == PH_CHECK) && (cyc_r == cp_last);
   assign o_load = i_start || ((phase_r == PH_VAR) && (cyc_r == '0));
   assign o_alpha = alpha_r;
+  assign o_check_lo = check_lo_r;
+  assign o_check_hi = check_hi_r;
   assign o_n = n_r;
 
   assign o_busy = (phase_r != PH_IDLE);
@@ -420,6 +480,26 @@ module lbo_bp_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_finish && asched_r && (iter_r < iters_r) |-> (alpha_r == i_alpha_sched[iter_r[ITER_W-2:0]]))
   else $error("check pass k does not scale with alpha_k");
+  a_layer_of_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_begin |-> (int'(layer_r) == int'(iter_r) % (int'(layers_r) + 1)))
+  else $error("check pass k does not process layer k mod G");
+  a_range_of_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_begin |-> (check_lo_r == layer_lo(
+      layer_r, i_bounds
+  )) && (check_hi_r == layer_hi(
+      layer_r, layers_r, i_bounds
+  )))
+  else $error("check range differs from the boundaries of the layer");
+  a_range_in_check_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_CHECK) |=> $stable(
+      {check_lo_r, check_hi_r}
+  ))
+  else $error("check range changed inside a check pass");
+  a_flooding_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && (layers_r == '0) |-> (check_lo_r == '0) && (check_hi_r == CHECK_END))
+  else $error("flooding job with a check range short of every lane");
   a_flip_after_finish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip_load |-> $past(o_finish))
   else $error("lane flips taken other than the cycle after finish");

@@ -1,27 +1,32 @@
 // Check-node lane: compressed min-sum state and messages of one check.
 module lbo_cnp
   import lbo_pkg::*;
-(
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_idle,
-    input  logic               i_syndrome,
-    input  logic               i_soft,
-    input  logic [   MU_W-1:0] i_mu,
-    input  logic               i_begin,
-    input  logic               i_first,
-    input  logic [ SLOT_W-1:0] i_old_slot,
-    input  logic [   POST_W:0] i_post,         // {valid, posterior}
-    input  logic               i_update,
-    input  logic               i_direct,
-    input  logic [ SLOT_W-1:0] i_update_slot,
-    input  logic               i_finish,
-    input  logic [ALPHA_W-1:0] i_alpha,
-    input  logic [ SLOT_W-1:0] i_msg_slot,
-    input  logic               i_flip_load,
-    output logic [  MSG_W-1:0] o_msg,
-    output logic               o_ok,
-    output logic               o_flip
+#(
+    parameter  int INDEX   = 0,                 // check index of the lane
+    localparam int CHECK_W = LAYER_BOUND_W + 1  // check index, 512 ends the last layer
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_idle,
+    input  logic                     i_syndrome,
+    input  logic                     i_soft,
+    input  logic [         MU_W-1:0] i_mu,
+    input  logic                     i_begin,
+    input  logic                     i_first,
+    input  logic [LAYER_BOUND_W-1:0] i_check_lo,
+    input  logic [      CHECK_W-1:0] i_check_hi,
+    input  logic [       SLOT_W-1:0] i_old_slot,
+    input  logic [         POST_W:0] i_post,         // {valid, posterior}
+    input  logic                     i_update,
+    input  logic                     i_direct,
+    input  logic [       SLOT_W-1:0] i_update_slot,
+    input  logic                     i_finish,
+    input  logic [      ALPHA_W-1:0] i_alpha,
+    input  logic [       SLOT_W-1:0] i_msg_slot,
+    input  logic                     i_flip_load,
+    output logic [        MSG_W-1:0] o_msg,
+    output logic                     o_ok,
+    output logic                     o_flip
 );
 
   localparam int DIFF_W = POST_W + 1;
@@ -29,6 +34,7 @@ module lbo_cnp
   // The syndrome node holds a slot index that no schedule slot uses, so that
   // every data edge takes min1 while it holds min1.
   localparam logic [SLOT_W-1:0] SYN_SLOT = SLOT_W'((1 << SLOT_W) - 1);
+  localparam logic [CHECK_W-1:0] CHECK = CHECK_W'(INDEX);
 
   function automatic logic [MSG_W-1:0] message(
       input logic [MAG_W-1:0] min1, input logic [MAG_W-1:0] min2, input logic [SLOT_W-1:0] idx,
@@ -86,6 +92,12 @@ module lbo_cnp
   logic [MAG_W-1:0] syn_mag;
   logic flip_nxt;
   logic parity_toggle;
+  logic active;
+
+  // LAYER
+  // A lane outside the check range of the pass still forms its parity, but
+  // keeps its state, and so its messages and its flip.
+  assign active = ({1'b0, i_check_lo} <= CHECK) && (CHECK < i_check_hi);
 
   // EXTRINSIC INPUT
   always_comb begin
@@ -137,24 +149,36 @@ module lbo_cnp
     sign_nxt = sign_r;
     parity_nxt = parity_r;
     if (i_begin) begin
-      min1_nxt = i_soft ? MAG_W'(i_mu) : MAG_W'(MSG_MAX);
-      min2_nxt = MAG_W'(MSG_MAX);
-      idx_nxt = i_soft ? SYN_SLOT : '0;
-      sgn_nxt = 1'b0;
-      sign_nxt = '0;
       parity_nxt = 1'b0;
-    end else if (i_update && q_valid_now) begin
-      sign_nxt[i_update_slot] = q_now[MSG_W-1];
-      sgn_nxt = sgn_r ^ q_now[MSG_W-1];
-      parity_nxt = parity_r ^ q_hd_now;
-      if (q_mag < min1_r) begin
-        min1_nxt = q_mag;
-        min2_nxt = min1_r;
-        idx_nxt  = i_update_slot;
-      end else if (q_mag < min2_r) begin
-        min2_nxt = q_mag;
+      if (active) begin
+        min1_nxt = i_soft ? MAG_W'(i_mu) : MAG_W'(MSG_MAX);
+        min2_nxt = MAG_W'(MSG_MAX);
+        idx_nxt  = i_soft ? SYN_SLOT : '0;
+        sgn_nxt  = 1'b0;
+        sign_nxt = '0;
+      end else if (i_first) begin
+        // A lane whose layer has not run yet sends 0, and its first check
+        // pass subtracts 0, so it starts the job with both minima at 0.
+        min1_nxt = '0;
+        min2_nxt = '0;
+        idx_nxt  = '0;
+        sgn_nxt  = 1'b0;
+        sign_nxt = '0;
       end
-    end else if (i_finish) begin
+    end else if (i_update && q_valid_now) begin
+      parity_nxt = parity_r ^ q_hd_now;
+      if (active) begin
+        sign_nxt[i_update_slot] = q_now[MSG_W-1];
+        sgn_nxt = sgn_r ^ q_now[MSG_W-1];
+        if (q_mag < min1_r) begin
+          min1_nxt = q_mag;
+          min2_nxt = min1_r;
+          idx_nxt  = i_update_slot;
+        end else if (q_mag < min2_r) begin
+          min2_nxt = q_mag;
+        end
+      end
+    end else if (i_finish && active) begin
       min1_nxt = scale(min1_r, i_alpha);
       min2_nxt = scale(min2_r, i_alpha);
       sgn_nxt  = sgn_r ^ syn_r;
@@ -192,7 +216,7 @@ module lbo_cnp
   always_ff @(posedge i_clk) begin
     if (i_begin && i_first) begin
       target_r <= syn_r;
-    end else if (i_flip_load) begin
+    end else if (i_flip_load && active) begin
       target_r <= syn_r ^ flip_nxt;
     end
   end
@@ -250,10 +274,25 @@ module lbo_cnp
   else $error("flip on a hard lane");
   a_soft_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_begin && i_soft) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
+    (i_begin && i_soft && active) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
       i_mu
   ))) && (min2_r == MAG_W'(MSG_MAX)))
   else $error("soft lane state does not start at the syndrome node");
+  a_rest_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_begin && !i_first) || i_update || i_finish) && !active |=> $stable(
+      {min1_r, min2_r, idx_r, sgn_r, sign_r}
+  ))
+  else $error("lane outside the check range changed its state");
+  a_rest_flip_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_load && !active |=> $stable(
+      target_r
+  ))
+  else $error("lane outside the check range took a flip");
+  a_rest_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_begin && i_first && !active) |=> (min1_r == '0) && (min2_r == '0))
+  else $error("lane outside the first layer does not start with zero messages");
   a_syn_slot_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_update || i_finish) && (idx_r == SYN_SLOT) |-> i_soft)

@@ -75,6 +75,7 @@ module lbo_top
   bank_param_t [           1:0]                               bank_param;
   bank_param2_t [          1:0]                               bank_param2;
   bank_param3_t [          1:0]                               bank_param3;
+  bank_param4_t [          1:0]                               bank_param4;
   alpha_sched_t [          1:0]                               bank_alpha;
   logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] bank_prior;
   logic        [           1:0]                               bank_valid;
@@ -372,6 +373,7 @@ module lbo_top
       .i_erase        (bp_erase),
       .i_mu           (bp_mu),
       .i_param3       (bank_param3[bp_bank]),
+      .i_param4       (bank_param4[bp_bank]),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -498,6 +500,7 @@ module lbo_top
       .o_bank_prior      (bank_prior),
       .o_bank_param2     (bank_param2),
       .o_bank_param3     (bank_param3),
+      .o_bank_param4     (bank_param4),
       .o_bank_alpha      (bank_alpha),
       .o_bank_valid      (bank_valid),
       .o_bank_lock       (bank_lock),

@@ -2,6 +2,7 @@
 `include "lbo_model_dpi.svh"
 
 module tb_lbo_bp;
+
   import lbo_pkg::*;
 
   localparam int SYN_BITS = 256;
@@ -27,6 +28,8 @@ module tb_lbo_bp;
   bank_param3_t param3;
   logic [M_MAX-1:0][MU_W-1:0] mu_in;
   bank_param3_t param3_in;
+  bank_param4_t param4;  // of the next job
+  bank_param4_t param4_in;
   logic sched_rd_en;
   logic [SLOT_W-1:0] sched_rd_addr;
   logic sched_rd_use;
@@ -77,6 +80,9 @@ module tb_lbo_bp;
   int jobs_flipped = 0;
   int jobs_flip_conv = 0;
   int jobs_empty_row = 0;
+  int jobs_layered = 0;
+  int jobs_layered_apart = 0;
+  int jobs_layered_soft = 0;
   int cases_run = 0;
   int case_iter_time;
   int iter_time_l12 = -1;
@@ -121,6 +127,7 @@ module tb_lbo_bp;
       .i_erase        (erase),
       .i_mu           (mu_in),
       .i_param3       (param3_in),
+      .i_param4       (param4_in),
       .o_sched_rd_en  (sched_rd_en),
       .o_sched_rd_addr(sched_rd_addr),
       .o_sched_rd_use (sched_rd_use),
@@ -304,8 +311,9 @@ module tb_lbo_bp;
 
   // The model takes the ALPHA table as its four table words and the map as sent.
   function automatic void model_setup(input int alpha, input int iters);
-    bit [ITER_MAX*8-1:0] table_words;
-    bit [  COL_BITS-1:0] map;
+    bit              [ITER_MAX*8-1:0] table_words;
+    bit              [  COL_BITS-1:0] map;
+    longint unsigned                  word3;
     table_words = '0;
     for (int k = 0; k < ITER_MAX; k++) table_words[8*k+:8] = 8'(alpha_sched[k]);
     map = COL_BITS'(erase);
@@ -314,7 +322,10 @@ module tb_lbo_bp;
                           int'(param2.asched));
     lbo_model_set_alpha(0, table_words);
     lbo_model_set_erase(map);
-    lbo_model_set_params3(0, int'(param3.soft_syn), int'(param3.osd_e), int'(param3.order));
+    word3 = 64'(param3.soft_syn) | (64'(param3.osd_e) << 1) | (64'(param3.cluster) << 2) |
+        (64'(param3.order) << 8) | (64'(param3.layers) << 12);
+    if (lbo_model_set_param3_word(0, word3) != 0) fail("model refused PARAM3");
+    if (lbo_model_set_param4_word(0, 64'(param4)) != 0) fail("model refused PARAM4");
     lbo_model_set_soft(SOFT_BITS'(soft_value));
   endfunction
 
@@ -486,6 +497,7 @@ module tb_lbo_bp;
     tag = job_tag;
     mu_in = mu;
     param3_in = param3;
+    param4_in = param4;
     syndrome = s;
     param.n = NCNT_W'(case_n);
     param.m = MCNT_W'(case_m);
@@ -657,6 +669,10 @@ module tb_lbo_bp;
       if (t == end_cycle) break;
     end
     jobs++;
+    if (param3.layers != '0) begin
+      jobs_layered++;
+      if (param3.soft_syn) jobs_layered_soft++;
+    end
     if (param2.asched) jobs_sched++;
     if (param2.erase && erase != '0) jobs_erase++;
     if (param3.soft_syn) begin
@@ -678,6 +694,7 @@ module tb_lbo_bp;
     param2 = '0;
     erase = '0;
     param3 = '0;
+    param4 = '0;
     soft_value = '0;
     for (int i = 0; i < M_MAX; i++) mu[i] = MU_W'(MU_MAX);
     for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
@@ -1106,6 +1123,162 @@ module tb_lbo_bp;
     plain_decode();
   endtask
 
+  // LAYERED SCHEDULE
+  // Boundaries are drawn up to M, with one in six up to 511, and sorted, so
+  // layers can be empty and can start at or above M.
+  function automatic bank_param4_t random_bounds();
+    bank_param4_t bounds;
+    logic [LAYER_BOUND_W-1:0] value;
+    int top;
+    for (int g = 0; g < LAYER_BOUNDS; g++) begin
+      top = ($urandom_range(0, 5) == 0) ? (1 << LAYER_BOUND_W) - 1 : case_m;
+      bounds[g] = LAYER_BOUND_W'($urandom_range(0, top));
+    end
+    for (int a = 0; a < LAYER_BOUNDS; a++) begin
+      for (int b = 0; b + 1 < LAYER_BOUNDS - a; b++) begin
+        if (bounds[b] > bounds[b+1]) begin
+          value = bounds[b];
+          bounds[b] = bounds[b+1];
+          bounds[b+1] = value;
+        end
+      end
+    end
+    return bounds;
+  endfunction
+
+  // G layers of equal size over M, and the unused boundaries at random above
+  // the last one.
+  function automatic bank_param4_t even_bounds(input int layers);
+    bank_param4_t bounds;
+    for (int g = 0; g < LAYER_BOUNDS; g++) begin
+      if (g + 1 < layers) bounds[g] = LAYER_BOUND_W'((g + 1) * case_m / layers);
+      else bounds[g] = LAYER_BOUND_W'($urandom_range(case_m, (1 << LAYER_BOUND_W) - 1));
+    end
+    for (int g = layers; g < LAYER_BOUNDS; g++) begin
+      if (bounds[g] < bounds[g-1]) bounds[g] = bounds[g-1];
+    end
+    return bounds;
+  endfunction
+
+  // A layered job, counted as apart when the flooding decode of the same
+  // syndrome converges in another pass or ends with other posteriors.
+  task automatic run_layered_job(input logic [M_MAX-1:0] s, input int iters, input int abort_at,
+                                 input int hold, input int reset_at);
+    bit [SYN_BITS-1:0] s_wide;
+    bit [COL_BITS-1:0] hd_model;
+    bit [POST_BITS-1:0] post_layered;
+    bit [POST_BITS-1:0] post_flooding;
+    int conv_layered;
+    int conv_flooding;
+    logic [LAYERS_W-1:0] layers;
+    s_wide = SYN_BITS'(s);
+    model_setup(case_alpha, iters);
+    conv_layered = lbo_model_bp_trace(0, s_wide, iters, hd_model, post_layered);
+    layers = param3.layers;
+    param3.layers = '0;
+    model_setup(case_alpha, iters);
+    conv_flooding = lbo_model_bp_trace(0, s_wide, iters, hd_model, post_flooding);
+    param3.layers = layers;
+    if (conv_layered != conv_flooding || post_layered != post_flooding) jobs_layered_apart++;
+    run_job(s, case_alpha, iters, abort_at, hold, reset_at);
+  endtask
+
+  task automatic run_layered_cases();
+    logic [M_MAX-1:0] s;
+    logic [M_MAX-1:0][7:0] value;
+    logic [N_MAX-1:0] error;
+    int iters;
+
+    // Boundaries without LAYERS change nothing.
+    plain_decode();
+    s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+    save_run();
+    param4 = random_bounds();
+    run_job(s, case_alpha, case_iters, -1, 1, -1);
+    compare_runs("boundaries on a flooding job");
+
+    // G from 2 to 8, in even layers and at random
+    for (int g = 2; g <= LAYERS_MAX; g++) begin
+      plain_decode();
+      param3.layers = LAYERS_W'(g - 1);
+      for (int r = 0; r < 2; r++) begin
+        param4 = (r == 0) ? even_bounds(g) : random_bounds();
+        s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+        iters = (g == LAYERS_MAX && r == 1) ? ITER_MAX : case_iters;
+        run_layered_job(s, iters, -1, $urandom_range(0, 2), -1);
+      end
+    end
+
+    // LAYERS set and PARAM4 at reset, so every check is in the last layer
+    plain_decode();
+    param3.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX - 1));
+    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+
+    // one check in a layer of its own, first and last
+    plain_decode();
+    param3.layers = 2;
+    param4 = '1;
+    param4[0] = LAYER_BOUND_W'($urandom_range(0, case_m - 1));
+    param4[1] = param4[0] + 1'b1;
+    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+    param3.layers = 1;
+    param4 = '1;
+    param4[0] = LAYER_BOUND_W'(case_m - 1);
+    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+
+    // convergence in the last allowed pass
+    plain_decode();
+    param3.layers = LAYERS_W'($urandom_range(1, 3));
+    param4 = even_bounds(int'(param3.layers) + 1);
+    run_last_pass(1);
+
+    // with a scaling schedule and with an erasure map
+    param2.asched = 1'b1;
+    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+    param2.erase = 1'b1;
+    param2.erase_llr = '0;
+    erase = random_map($urandom_range(1, 1 + case_n / 6));
+    s = syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 8)));
+    run_layered_job(s, case_iters, -1, 1, -1);
+
+    // soft jobs with measurement errors, one with a schedule
+    for (int r = 0; r < 3; r++) begin
+      plain_decode();
+      param3.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX - 1));
+      param4 = (r == 0) ? even_bounds(int'(param3.layers) + 1) : random_bounds();
+      if (r == 2) begin
+        param2.asched = 1'b1;
+        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(4, ALPHA_MAX));
+      end
+      error = random_map($urandom_range(0, 1 + case_n / 10));
+      value = soft_values(error, random_checks($urandom_range(1, 3)), 8, 12, 127);
+      run_layered_job(soft_apply(value), case_iters, -1, 1, -1);
+    end
+
+    // An abort and a reset in mid-job, each followed by a flooding job and a
+    // layered one, whose lanes must start from zero messages again.
+    for (int r = 0; r < 2; r++) begin
+      plain_decode();
+      param3.layers = 3;
+      param4 = even_bounds(4);
+      s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+      if (r == 0) begin
+        run_layered_job(s, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+      end else begin
+        run_layered_job(s, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
+      end
+      plain_decode();
+      run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 0,
+              -1);
+      param3.layers = 1;
+      param4 = even_bounds(2);
+      run_layered_job(s, case_iters, -1, 0, -1);
+    end
+    plain_decode();
+  endtask
+
   // ONE CASE
   task automatic run_case();
     int random_jobs;
@@ -1216,6 +1389,7 @@ module tb_lbo_bp;
     run_schedule_cases();
     run_erasure_cases();
     run_soft_cases();
+    run_layered_cases();
     plain_decode();
 
     if (case_iter_time < 0) begin
@@ -1238,6 +1412,7 @@ module tb_lbo_bp;
     plain_decode();
     mu_in = mu;
     param3_in = param3;
+    param4_in = param4;
     lbo_model_init(N_MAX, M_MAX);
     if (!$value$plusargs("CASES=%s", cases_dir)) begin
       fail("no +CASES folder given");
@@ -1265,6 +1440,8 @@ module tb_lbo_bp;
     if (jobs_soft == 0 || jobs_soft_sched == 0 || jobs_flipped == 0 || jobs_flip_conv == 0)
       fail("soft cases missing");
     if (jobs_empty_row == 0) fail("no soft job with a check that has no edge");
+    if (jobs_layered == 0 || jobs_layered_soft == 0 || jobs_layered_apart == 0)
+      fail("layered cases missing");
     if (jobs_sched == 0 || jobs_erase == 0 || jobs_same == 0)
       fail("schedule or erasure cases missing");
     if (iter_time_l12 < 0) begin
@@ -1281,6 +1458,8 @@ module tb_lbo_bp;
     $display("soft %0d (with a schedule %0d, with flips %0d, converged through a flip %0d,",
              jobs_soft, jobs_soft_sched, jobs_flipped, jobs_flip_conv);
     $display("with an empty check %0d),", jobs_empty_row);
+    $display("layered %0d (soft %0d, decoded apart from flooding %0d),", jobs_layered,
+             jobs_layered_soft, jobs_layered_apart);
     $display("with a schedule %0d, with a map %0d, matched to a plain run %0d,", jobs_sched,
              jobs_erase, jobs_same);
     $display("cycles %0d", cycle);
