@@ -72,6 +72,7 @@ module lbo_osd_engine
   logic     [LAMBDA_W-1:0] lambda_r;
   logic                    osd_e_r;
   logic     [ ORDER_W-1:0] order_r;
+  logic                    cluster_r;
   logic     [   M_MAX-1:0] row_mask;
   logic                    phase_end;
   logic                    e0;
@@ -115,11 +116,12 @@ module lbo_osd_engine
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      tag_r    <= i_tag;
-      n_r      <= i_param.n;
-      lambda_r <= i_param.lambda;
-      osd_e_r  <= i_param3.osd_e;
-      order_r  <= i_param3.order;
+      tag_r     <= i_tag;
+      n_r       <= i_param.n;
+      lambda_r  <= i_param.lambda;
+      osd_e_r   <= i_param3.osd_e;
+      order_r   <= i_param3.order;
+      cluster_r <= i_param3.cluster;
     end
   end
 
@@ -162,6 +164,9 @@ module lbo_osd_engine
   logic [     M_MAX-1:0] shift_col_r;
   logic [     M_MAX-1:0] row_mask_r;
   logic [DENSE_UNIT-1:0] dense_use;
+  logic                  label_issue;
+  logic [     COL_W-1:0] label_pos;
+  logic                  label_rd_r;
 
   assign load_issue = phase_r == PH_LOAD && cnt_r < LOAD_COLUMNS;
 
@@ -175,11 +180,13 @@ module lbo_osd_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_start) begin
       rd_en_r      <= 1'b0;
+      label_rd_r   <= 1'b0;
       wait_valid_r <= 1'b0;
       data_valid_r <= 1'b0;
       shift_r      <= 1'b0;
     end else begin
       rd_en_r      <= load_issue;
+      label_rd_r   <= label_issue;
       wait_valid_r <= rd_en_r;
       data_valid_r <= wait_valid_r;
       shift_r      <= data_valid_r;
@@ -192,15 +199,19 @@ module lbo_osd_engine
       rd_addr_r <= perm[cnt_r[COL_W-1:0]];
       rd_keep_r <= NCNT_W'(cnt_r) < n_r;
       rd_use_r  <= (NCNT_W'(cnt_r) < n_r) ? dense_use : '0;
+    end else if (label_issue) begin
+      rd_addr_r <= perm[label_pos];
+      rd_keep_r <= 1'b1;
+      rd_use_r  <= dense_use;
     end
     wait_keep_r <= rd_keep_r;
     data_keep_r <= wait_keep_r;
     shift_col_r <= data_keep_r ? (i_dense_rd_data & row_mask_r) : '0;
   end
 
-  assign o_dense_rd_en   = rd_en_r;
+  assign o_dense_rd_en   = rd_en_r || label_rd_r;
   assign o_dense_rd_addr = rd_addr_r;
-  assign o_dense_rd_use  = rd_en_r ? rd_use_r : '0;
+  assign o_dense_rd_use  = (rd_en_r || label_rd_r) ? rd_use_r : '0;
 
   // DENSE FLAGS
   // The first CE and the first UE of the load, by read order, are kept for the
@@ -219,8 +230,25 @@ module lbo_osd_engine
     end
   end
 
+  // LABEL FLAGS
+  // Label reads join the load's act at E0, behind the load's reads. With an
+  // inconsistent syndrome there is no region, so the speculative reads of
+  // that job are dropped.
+  mem_flag_t label_flag;
+  logic      label_done;
+  logic      label_counts;
+  mem_flag_t e0_flag;
+
+  assign label_counts = cluster_r && !o_inconsistent;
+
+  always_comb begin
+    e0_flag = dense_flag_r;
+    if (!dense_flag_r.ce.valid && label_counts) e0_flag.ce = label_flag.ce;
+    if (!dense_flag_r.ue.valid && label_counts) e0_flag.ue = label_flag.ue;
+  end
+
   assign dense_ue = dense_flag_r.ue.valid;
-  assign dense_ev = e0 && (dense_flag_r.ce.valid || dense_flag_r.ue.valid);
+  assign dense_ev = e0 && (e0_flag.ce.valid || e0_flag.ue.valid);
 
   // ELIMINATION
   logic              elim_start;
@@ -233,6 +261,7 @@ module lbo_osd_engine
   logic [ M_MAX-1:0] pivot_rows;
   logic [MCNT_W-1:0] elim_rank;
   logic [ M_MAX-1:0] reduced_syndrome;
+  logic              in_span;
 
   assign elim_start = i_start;
   assign step       = phase_r == PH_ELIM && NCNT_W'(cnt_r) < n_r;
@@ -252,8 +281,37 @@ module lbo_osd_engine
       .o_retire_col   (retire_col),
       .o_pivot_rows   (pivot_rows),
       .o_rank         (elim_rank),
-      .o_syndrome     (reduced_syndrome)
+      .o_syndrome     (reduced_syndrome),
+      .o_in_span      (in_span)
   );
+
+  // CLUSTER LABELLER
+  // Label reads take the loader's read port and permutation lookup, which are
+  // idle during elimination, and their columns come back through shift_col_r.
+  logic                                   cluster_ok;
+  logic [NCNT_W-1:0]                      region_np;
+  logic [ N_MAX-1:0][CLUSTER_ID_W-1:0]    np_cluster;
+
+  lbo_cluster_label u_label (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (i_start),
+      .i_abort       (i_abort),
+      .i_enable      (cluster_r),
+      .i_retire_valid(retire_valid),
+      .i_retire_pivot(retire_pivot),
+      .i_in_span     (in_span),
+      .o_rd_issue    (label_issue),
+      .o_rd_pos      (label_pos),
+      .i_rd_flag     (i_dense_rd_flag),
+      .i_col         (shift_col_r),
+      .o_done        (label_done),
+      .o_flag        (label_flag),
+      .o_region_np   (region_np),
+      .o_np_cluster  (np_cluster)
+  );
+
+  assign cluster_ok = cluster_r && label_done && !label_flag.ue.valid;
 
   // RETIRING COLUMN INDEX AND EFFECTIVE PRIOR
   // The lookup of sorted column k starts a cycle before its step, so the index
@@ -364,10 +422,10 @@ module lbo_osd_engine
       .i_order          (order_r),
       .i_delta          (delta),
       .i_sol0           (o_sol0),
-      .i_cluster_mode   (1'b0),
-      .i_cluster_ok     (1'b0),
-      .i_region_np      ('0),
-      .i_np_cluster     ('0),
+      .i_cluster_mode   (cluster_r),
+      .i_cluster_ok     (cluster_ok),
+      .i_region_np      (region_np),
+      .i_np_cluster     (np_cluster),
       .o_cstore_rd_en   (cstore_rd_en),
       .o_cstore_rd_addr (cstore_rd_addr),
       .o_cstore_rd_use  (cstore_rd_use),
@@ -401,7 +459,7 @@ module lbo_osd_engine
   assign o_best_complete = cs_best_complete && sweep_r;
   assign o_mem_ev        = dense_ev || (cs_mem_ev && sweep_r);
   assign o_mem_ram       = e0 ? RAM_DENSE : RAM_CSTORE;
-  assign o_mem_flag      = e0 ? dense_flag_r : cs_mem_flag;
+  assign o_mem_flag      = e0 ? e0_flag : cs_mem_flag;
   assign o_done          = (e0 && (o_inconsistent || dense_ue)) || (cs_done && sweep_r);
   assign o_busy          = phase_r != PH_IDLE || sweep_r;
   assign o_tag           = tag_r;
@@ -457,6 +515,18 @@ module lbo_osd_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     e0 && dense_ue |-> o_done && o_mem_ev && !o_osd0_wr && !cs_start)
   else $error("dense UE at E0 did not stop the job");
+
+  // The labelling completes at most N + 9 cycles after the first step, ten
+  // cycles before E0, and its flags are in by then.
+  a_label_before_e0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    e0 && cluster_r && !o_inconsistent |-> label_done)
+  else $error("labelling not complete at E0");
+
+  a_label_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    label_rd_r |-> !rd_en_r && o_dense_rd_use == dense_use)
+  else $error("label read off the free port or with a wrong use mask");
 
   a_dense_ue_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e0 && dense_ue |=> !o_busy)
