@@ -107,6 +107,7 @@ module lbo_egress
   map_entry_t [    AXIS_W-1:0] sample_map;
   logic       [    AXIS_W-1:0] sample_hd;
   logic       [    AXIS_W-1:0] sample_flip;
+  logic       [REC_FLIPS_MAX-1:0] flip_here;  // flipped column in the gathered beat
   logic       [    AXIS_W-1:0] sample_in_range;
   logic                        gather_stop;
   logic       [     SLOTS-1:0] committed_r;  // header decided, packet goes ahead
@@ -123,9 +124,21 @@ module lbo_egress
       sample_map[i]      = i_rec_map[gather_slot_r][col];
       sample_hd[i]       = gather_rec.hd[col];
       sample_in_range[i] = ({1'b0, col} < gather_n);
-      sample_flip[i]     = 1'b0;
-      for (int k = 0; k < REC_FLIPS_MAX; k++) begin
-        if (gather_rec.flip_valid[k] && (gather_rec.flip_col[k] == col)) sample_flip[i] = 1'b1;
+    end
+  end
+
+  // FLIPPED COLUMNS OF THE BEAT
+  // Each flipped column is matched against the beat once and then decoded to
+  // its bit, so a bit sees a 16-input OR rather than 16 column compares.
+  always_comb begin
+    sample_flip = '0;
+    for (int k = 0; k < REC_FLIPS_MAX; k++) begin
+      flip_here[k] = gather_rec.flip_valid[k]
+          && ((gather_rec.flip_col[k] >> BEAT_SHIFT) == COL_W'(gather_beat_r));
+      for (int i = 0; i < AXIS_W; i++) begin
+        if (flip_here[k] && (gather_rec.flip_col[k][BEAT_SHIFT-1:0] == BEAT_SHIFT'(i))) begin
+          sample_flip[i] = 1'b1;
+        end
       end
     end
   end

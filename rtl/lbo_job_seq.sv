@@ -299,7 +299,9 @@ module lbo_job_seq
   assign osd_done_take = i_osd_done && osd_event_ok;
 
   // A UE act stops the engine's work on the job. The BP engine frees itself
-  // from the next cycle, and the OSD engine signals it with o_done.
+  // from the next cycle, and the OSD engine signals it with o_done. A UE of
+  // the cluster labelling alone comes with the OSD-0 write and no o_done,
+  // and the job keeps the engine for its sweep.
   assign bp_ue_take = i_bp_mem_ev && i_bp_mem_flag.ue.valid && bp_event_ok;
   assign osd_ue_take = i_osd_mem_ev && i_osd_mem_flag.ue.valid && osd_event_ok;
 
@@ -599,16 +601,23 @@ module lbo_job_seq
 
   a_osd_ue_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_osd_mem_ev && i_osd_mem_flag.ue.valid) |-> (i_osd_done && !i_osd0_wr && !i_best_wr))
-  else $error("OSD UE act without o_done or with a result write");
+    (i_osd_mem_ev && i_osd_mem_flag.ue.valid) |-> !i_best_wr
+        && (i_osd_done ? (!i_osd0_wr || i_osd0_inconsistent)
+                       : (i_osd0_wr && (i_osd_mem_ram == RAM_DENSE))))
+  else $error("OSD UE act neither ending the job nor a labelling act at the OSD-0 write");
 
   a_bp_ue_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bp_ue_take |=> !bp_busy_r)
   else $error("BP engine still held after a UE");
 
   a_osd_ue_frees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_ue_take |=> !osd_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_ue_take && i_osd_done |=> !osd_busy_r)
   else $error("OSD engine still held after a UE");
+
+  a_label_ue_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    osd_ue_take && !i_osd_done && !o_osd_abort |=> osd_busy_r && rec[osd_owner_r].mem_error)
+  else $error("OSD engine dropped or memory flag clear after a labelling UE");
 
   a_no_handover_after_ue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
