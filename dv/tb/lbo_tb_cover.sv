@@ -91,6 +91,18 @@ module lbo_tb_cover
   logic       osde_empty = '0;
   logic [4:1] osde_winner = '0;
   logic [4:1] osde_cut = '0;
+  logic [8:2] layered_g = '0;
+  logic       layered_empty_pass = '0;
+  logic       layered_converged_late_layer = '0;
+  logic       layered_last_pass = '0;
+  logic       layered_cutoff = '0;
+  logic       param4_slverr = '0;
+  logic       param3_cluster_slverr = '0;
+  logic       cluster_empty_region = '0;
+  logic       cluster_shared_id = '0;
+  logic       cluster_combined = '0;
+  logic       cluster_cs_kept = '0;
+  logic       cluster_label_ue = '0;
 
   // HISTORY
   longint unsigned cycle = 0;
@@ -112,6 +124,8 @@ module lbo_tb_cover
   int              prev_locked_refusals = 0;
   int              prev_packets = 0;
   int              prev_kind_pairs[4][4] = '{default: 0};
+  int              prev_params4_refused = 0;
+  int              prev_cluster_refused = 0;
 
   // PHASE TIMES OF A JOB THAT FINDS BOTH ENGINES FREE, FROM ITS DECISION BEAT
   function automatic int check_pass_end(lbo_tb_case c, int k);
@@ -138,7 +152,8 @@ module lbo_tb_cover
   // Last merge of the bank's sweep, or the completion of an empty exhaustive sweep
   function automatic int last_merge(lbo_tb_case c, int bank);
     int groups;
-    if (!sb.osd_e_on[bank]) return osd0_ready(c) + 12 + (c.n - c.rank + 7) / 8 + 15;
+    if (!sb.osd_e_on[bank])
+      return osd0_ready(c) + 12 + (c.n - c.rank + 7) / 8 + 15 + (sb.cluster_on[bank] ? 2 : 0);
     groups = 0;
     for (int k = 1; k <= sb.order[bank]; k++)
       groups += (binomial(sweep_lambda(c, c.rank), k) + 7) / 8;
@@ -177,6 +192,44 @@ module lbo_tb_cover
     count = 0;
     foreach (c.nonpivot[k]) if (e[c.nonpivot[k]]) count++;
     return count;
+  endfunction
+
+  // Bits of the situations that the model's cluster probe reports
+  localparam int CL_SHARED = 1 << 0;  // a component joined cluster 7 with every id live
+  localparam int CL_CS_KEPT = 1 << 4;  // a cluster improved, yet the OSD-CS best won
+
+  // LAYERED AND CLUSTER JOBS
+  // The bank keeps its PARAM3 and PARAM4 while the job is bound, which lasts past its header.
+  function automatic void layered_header(int bank, int status, int iter, lbo_tb_case c);
+    int layer_count;
+    layer_count = sb.layers[bank];
+    if (layer_count < 2) return;
+    layered_g[layer_count] = 1'b1;
+    for (int k = 0; k < iter; k++)
+    if (sb.layer_empty(bank, k % layer_count)) layered_empty_pass = 1'b1;
+    layered_converged_late_layer = (status == 0) && (iter >= 1) && ((iter - 1) % layer_count != 0);
+    layered_last_pass = (status == 0) && (iter == c.iters);
+    layered_cutoff = (status == 4) && (iter >= 1);
+  endfunction
+
+  // The model's view of a complete cluster sweep of the job on the port
+  function automatic void cluster_header(int bank, int status, logic [63:0] hdr, lbo_tb_case c);
+    bit [255:0] s;
+    int kstar, kstar_np, clusters, improved, combined, comb_weight;
+    int cost_delta_cs, cost_delta_comb, situations;
+    if (!sb.cluster_on[bank] || !sb.pkt_active || status != 1) return;
+    cluster_label_ue = hdr_mem(hdr) != 0;
+    s = '0;
+    for (int i = 0; i < c.m; i++) s[i] = sb.pkt_entry.syndrome[i];
+    lbo_model_set_erase(sb.pkt_entry.erase);
+    lbo_model_set_soft(sb.pkt_entry.soft_values);
+    if (lbo_model_probe_cluster(bank, s, kstar, kstar_np, clusters, improved, combined,
+                                comb_weight, cost_delta_cs, cost_delta_comb, situations) != 1)
+      return;
+    cluster_empty_region = (kstar == 0);
+    cluster_shared_id    = (situations & CL_SHARED) != 0;
+    cluster_combined     = (combined != 0) && !hdr_mem(hdr);
+    cluster_cs_kept      = (situations & CL_CS_KEPT) != 0;
   endfunction
 
   // JOBS IN FLIGHT
@@ -265,6 +318,8 @@ module lbo_tb_cover
     osde_empty = sb.osd_e_on[bank] && (status == 1) && (scored == 1);
     if (sb.osd_e_on[bank] && status == 2 && cut_weight(c, rank, scored) > 0)
       osde_cut[cut_weight(c, rank, scored)] = 1'b1;
+    layered_header(bank, status, iter, c);
+    cluster_header(bank, status, hdr, c);
     mask = '0;
     for (int i = 0; i < c.m; i++) mask[i] = 1'b1;
     converged_last_iteration = (status == 0) && (iter == c.iters);
@@ -367,6 +422,18 @@ module lbo_tb_cover
     osde_empty               = 0;
     osde_winner              = '0;
     osde_cut                 = '0;
+    layered_g                = '0;
+    layered_empty_pass       = 0;
+    layered_converged_late_layer = 0;
+    layered_last_pass        = 0;
+    layered_cutoff           = 0;
+    param4_slverr            = 0;
+    param3_cluster_slverr    = 0;
+    cluster_empty_region     = 0;
+    cluster_shared_id        = 0;
+    cluster_combined         = 0;
+    cluster_cs_kept          = 0;
+    cluster_label_ue         = 0;
   endfunction
 
   // EVERY CYCLE
@@ -459,6 +526,12 @@ module lbo_tb_cover
       prev_map_missing     = sb.map_missing;
       prev_alpha_refused   = sb.alpha_refused;
       prev_locked_refusals = sb.locked_refusals;
+
+      // PARAM3 and PARAM4 refusals of release 1.4
+      param4_slverr         = (sb.params4_refused > prev_params4_refused);
+      param3_cluster_slverr = (sb.cluster_refused > prev_cluster_refused);
+      prev_params4_refused  = sb.params4_refused;
+      prev_cluster_refused  = sb.cluster_refused;
 
       // Frame kinds against the bound bank
       for (int b = 0; b < 4; b++)
@@ -578,6 +651,26 @@ module lbo_tb_cover
   c_osde_cut_weight2 : cover property (@(posedge clk) osde_cut[2]);
   c_osde_cut_weight3 : cover property (@(posedge clk) osde_cut[3]);
   c_osde_cut_weight4 : cover property (@(posedge clk) osde_cut[4]);
+
+  c_layered_g2 : cover property (@(posedge clk) layered_g[2]);
+  c_layered_g3 : cover property (@(posedge clk) layered_g[3]);
+  c_layered_g4 : cover property (@(posedge clk) layered_g[4]);
+  c_layered_g5 : cover property (@(posedge clk) layered_g[5]);
+  c_layered_g6 : cover property (@(posedge clk) layered_g[6]);
+  c_layered_g7 : cover property (@(posedge clk) layered_g[7]);
+  c_layered_g8 : cover property (@(posedge clk) layered_g[8]);
+  c_layered_empty_pass : cover property (@(posedge clk) layered_empty_pass);
+  c_layered_converged_late_layer : cover property (@(posedge clk) layered_converged_late_layer);
+  c_layered_last_pass : cover property (@(posedge clk) layered_last_pass);
+  c_layered_cutoff : cover property (@(posedge clk) layered_cutoff);
+  c_param4_slverr : cover property (@(posedge clk) param4_slverr);
+  c_param3_cluster_slverr : cover property (@(posedge clk) param3_cluster_slverr);
+
+  c_cluster_empty_region : cover property (@(posedge clk) cluster_empty_region);
+  c_cluster_shared_id : cover property (@(posedge clk) cluster_shared_id);
+  c_cluster_combined : cover property (@(posedge clk) cluster_combined);
+  c_cluster_cs_kept : cover property (@(posedge clk) cluster_cs_kept);
+  c_cluster_label_ue : cover property (@(posedge clk) cluster_label_ue);
 
 endmodule
 

@@ -34,7 +34,8 @@ module lbo_tb_cover_mixed
     return (mon.cb.cor_tuser == 4'd0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
   endfunction
 
-  // Kinds of a job, OSD_E taken from its bank, which keeps its PARAM3 while the job is bound
+  // Kinds of a job, OSD_E, LAYERS and CLUSTER taken from its bank, which keeps its PARAM3
+  // while the job is bound
   function automatic int kinds_of(lbo_tb_scoreboard::job_t job);
     int kinds;
     kinds = 0;
@@ -42,6 +43,8 @@ module lbo_tb_cover_mixed
     if (job.asched) kinds |= 1 << MIX_JOB_ASCHED;
     if (job.soft_job) kinds |= 1 << MIX_JOB_SOFT;
     if (sb.osd_e_on[job.bank&1]) kinds |= 1 << MIX_JOB_OSDE;
+    if (sb.layers[job.bank&1] > 1) kinds |= 1 << MIX_JOB_LAYERED;
+    if (sb.cluster_on[job.bank&1]) kinds |= 1 << MIX_JOB_CLUSTER;
     return kinds;
   endfunction
 
@@ -138,7 +141,9 @@ module lbo_tb_cover_mixed
   c_``name``_on_erase : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_ERASE]); \
   c_``name``_on_asched : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_ASCHED]); \
   c_``name``_on_soft : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_SOFT]); \
-  c_``name``_on_osde : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_OSDE]);
+  c_``name``_on_osde : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_OSDE]); \
+  c_``name``_on_layered : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_LAYERED]); \
+  c_``name``_on_cluster : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_CLUSTER]);
 
   `LBO_LANDINGS(step_forward, MIX_STEP_FORWARD)
   `LBO_LANDINGS(step_back, MIX_STEP_BACK)

@@ -66,6 +66,7 @@ class lbo_tb_scoreboard;
   int                   params3_refused;  // ORDER above 4, or CLUSTER with OSD_E
   int                   params4_writes;
   int                   params4_refused;  // decreasing boundaries
+  int                   cluster_refused;  // PARAM3 with CLUSTER and OSD_E
   int                   model_refusal_mismatches;
 
   // REGISTER SHADOW
@@ -997,6 +998,7 @@ class lbo_tb_scoreboard;
     if (unit_in_range(0, offset, word)) return;  // refused for its strobes
     if (offset == 16) begin
       params3_refused++;
+      if (word[1] && word[2]) cluster_refused++;
       model_refuses = lbo_model_set_param3_word(bank, word);
     end else if (offset == 24) begin
       params4_refused++;

@@ -31,7 +31,9 @@ localparam int MIX_JOB_ERASE = 0;  // a job of an ERASE bank in flight
 localparam int MIX_JOB_ASCHED = 1;  // a job of an ASCHED bank in flight
 localparam int MIX_JOB_SOFT = 2;  // a job of a SOFT bank in flight
 localparam int MIX_JOB_OSDE = 3;  // a job of an OSD_E bank in flight
-localparam int MIX_JOB_KINDS = 4;
+localparam int MIX_JOB_LAYERED = 4;  // a job of a bank with LAYERS set in flight
+localparam int MIX_JOB_CLUSTER = 5;  // a job of a CLUSTER bank in flight
+localparam int MIX_JOB_KINDS = 6;
 
 class lbo_tb_mixed;
 
@@ -66,6 +68,9 @@ class lbo_tb_mixed;
   bit stop_watch;
   int params2_loads;  // background passes that rewrote PARAM2
   int params3_loads;  // background passes that rewrote PARAM3
+  int layered_loads;  // PARAM3 loads with LAYERS set
+  int cluster_loads;  // PARAM3 loads with CLUSTER set
+  int param_refusals;  // PARAM3 or PARAM4 words sent to be refused
   int mixed_switches;  // switches armed between banks of different kinds
   int kind_faults;  // frames sent with the wrong kind bits
 
@@ -95,8 +100,10 @@ class lbo_tb_mixed;
     case (kind)
       MIX_JOB_ERASE:  return "erase";
       MIX_JOB_ASCHED: return "asched";
-      MIX_JOB_SOFT:   return "soft";
-      default:        return "osde";
+      MIX_JOB_SOFT:    return "soft";
+      MIX_JOB_OSDE:    return "osde";
+      MIX_JOB_LAYERED: return "layered";
+      default:         return "cluster";
     endcase
   endfunction
 
@@ -453,9 +460,16 @@ class lbo_tb_mixed;
     return cycle > last_header_cycle[bank] + longint'(margin);
   endfunction
 
-  // OSD_E, SOFT, ASCHED and ERASE of a bank, 0 for a plain one
+  // CLUSTER, layers, OSD_E, SOFT, ASCHED and ERASE of a bank, 0 for a plain one
   function int bank_kind(int bank);
-    return {t.sb.osd_e_on[bank], t.sb.soft_on[bank], t.sb.asched_on[bank], t.sb.erase_on[bank]};
+    return {
+      t.sb.cluster_on[bank],
+      t.sb.layers[bank] > 1,
+      t.sb.osd_e_on[bank],
+      t.sb.soft_on[bank],
+      t.sb.asched_on[bank],
+      t.sb.erase_on[bank]
+    };
   endfunction
 
   // Half of the passes also give the bank a new PARAM2, mostly of the other kind than the
@@ -490,25 +504,69 @@ class lbo_tb_mixed;
   endtask
 
   // Half of the passes also give the bank a new PARAM3: SOFT, OSD_E and ORDER at random,
-  // with both features off one time in four.
+  // with both features off one time in four. Half of those set LAYERS, after a PARAM4 of
+  // random boundaries, and a third set CLUSTER in place of OSD_E. One load in eight first
+  // sends a word that must be refused: decreasing boundaries, or CLUSTER with OSD_E.
   task reload_params3(int bank, ref int errors);
     bit   [63:0] words[$];
     logic [ 1:0] resp;
     bit          soft_syn;
     bit          osd_e;
+    bit          cluster;
     int          order;
+    int          layer_count;
     if ($urandom_range(1) == 0) return;
-    soft_syn = $urandom_range(1);
-    osd_e    = $urandom_range(1);
-    order    = $urandom_range(lbo_pkg::ORDER_MAX);
+    soft_syn    = $urandom_range(1);
+    osd_e       = $urandom_range(1);
+    order       = $urandom_range(lbo_pkg::ORDER_MAX);
+    cluster     = 0;
+    layer_count = 1;
     if ($urandom_range(3) == 0) begin
       soft_syn = 0;
       osd_e    = 0;
     end
-    words = '{t.params3_word(soft_syn, osd_e, order)};
+    if ($urandom_range(2) == 0) begin
+      cluster = 1;
+      osd_e   = 0;
+    end
+    if ($urandom_range(1)) layer_count = $urandom_range(2, lbo_pkg::LAYERS_MAX);
+    if ($urandom_range(7) == 0) refused_param(bank, errors);
+    if (t.tbl.reset_cut) return;
+    if (layer_count > 1) begin
+      words = '{code[bank].random_bounds(layer_count, ($urandom_range(3) == 0) ? 511 : -1)};
+      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h18, words, resp);
+      if (resp != 2'd0) errors++;
+      if (t.tbl.reset_cut) return;
+      layered_loads++;
+    end
+    if (cluster) cluster_loads++;
+    words = '{t.params3_fields(soft_syn, osd_e, order, cluster, layer_count)};
     t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
     if (resp != 2'd0) errors++;
     params3_loads++;
+  endtask
+
+  // A PARAM4 word with one boundary below the one before it, or a PARAM3 word with CLUSTER
+  // and OSD_E. The bank keeps its words, which the scoreboard checks through the model.
+  task refused_param(int bank, ref int errors);
+    bit   [63:0] words[$];
+    logic [ 1:0] resp;
+    if ($urandom_range(1)) begin
+      bit [63:0] bounds;
+      int        g;
+      bounds = code[bank].random_bounds(lbo_pkg::LAYERS_MAX, 511);
+      g      = $urandom_range(1, lbo_pkg::LAYER_BOUNDS - 1);
+      if (bounds[9*(g-1)+:9] == 0) bounds[9*(g-1)+:9] = 9'd1;
+      bounds[9*g+:9] = bounds[9*(g-1)+:9] - 9'd1;
+      words = '{bounds};
+      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h18, words, resp);
+    end else begin
+      words = '{t.params3_fields($urandom_range(1), 1, $urandom_range(lbo_pkg::ORDER_MAX), 1,
+                                 $urandom_range(1, lbo_pkg::LAYERS_MAX))};
+      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
+    end
+    if (resp != 2'd2 && !t.tbl.reset_cut) errors++;
+    param_refusals++;
   endtask
 
   task tables(ref bit done);
@@ -646,6 +704,9 @@ class lbo_tb_mixed;
     t.measure("inject_missed", missed);
     t.measure("params2_loads", params2_loads);
     t.measure("params3_loads", params3_loads);
+    t.measure("layered_loads", layered_loads);
+    t.measure("cluster_loads", cluster_loads);
+    t.measure("param_refusals", param_refusals);
     t.measure("mixed_switches", mixed_switches);
     t.measure("erase_frames", t.sb.erase_frames);
     t.measure("soft_frames", t.sb.soft_frames);
@@ -682,15 +743,26 @@ class lbo_tb_mixed;
     t.step_time(t.now() + 2, 64'h100_0000_0000);
     t.bring_up_two_banks(code[1], code[0], full);
     if (t.aborted) return;
+
+    // A cluster bank merges two cycles later, and full D lets its sweep complete too
+    full += 2;
+    t.wr(lbo_tb_test::REG_DELAY, full, lbo_tb_test::OKAY);
     t.write_alpha(0, t.alpha_random());
     t.write_params2(0, 1, $urandom_range(255) - 128, $urandom_range(1));
 
-    // Bank 0 also takes SOFT, OSD_E or both, and half of the runs start on it
+    // Bank 0 also takes SOFT, OSD_E or both, or one run in three layers with CLUSTER, and
+    // half of the runs start on it
     begin
       bit soft_syn;
+      int layer_count;
       soft_syn = $urandom_range(1);
-      t.write_params3(0, soft_syn, !soft_syn || $urandom_range(1),
-                      $urandom_range(lbo_pkg::ORDER_MAX));
+      if ($urandom_range(2) == 0) begin
+        layer_count = $urandom_range(2, lbo_pkg::LAYERS_MAX);
+        t.write_layers(0, layer_count, code[0].random_bounds(layer_count), soft_syn, 1);
+      end else begin
+        t.write_params3(0, soft_syn, !soft_syn || $urandom_range(1),
+                        $urandom_range(lbo_pkg::ORDER_MAX));
+      end
       if ($urandom_range(1)) t.use_bank(0);
     end
     t.wr(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, lbo_tb_test::OKAY);
