@@ -130,13 +130,13 @@ def review_u3(m):
 
 
 def many_components(m, count):
-    """count single-check components, then a column on two of them and a fresh one."""
+    """count single-check components with copies, a merge of clusters 0 and 7, freed ids reused."""
     cols = [column([i]) for i in range(count)]
+    cols += [column([1]), column([5]), column([count - 1])]
     cols.append(column([count]))
     cols.append(column([0, count - 1]))
-    cols.append(column([count + 1]))
-    syn = column(range(count + 2))
-    return cols, syn
+    cols += [column([count + 1]), column([count + 1]), column([count + 2])]
+    return cols, column(range(count + 3))
 
 
 def zero_columns(m):
@@ -149,8 +149,8 @@ def build_cases(rng, n_max, m_max, count):
     cases.append(("review U2", *review_u2(m_max)))
     if m_max >= 20:
         cases.append(("review U3", *review_u3(m_max)))
-    for components in (8, 9, min(m_max - 2, 14)):
-        if components + 2 <= m_max:
+    for components in sorted({8, 9, min(m_max - 3, 14), min(m_max - 3, 40)}):
+        if components + 3 <= m_max:
             cases.append(("{} single-check components".format(components),
                           *many_components(m_max, components)))
     cases.append(("zero columns", *zero_columns(m_max)))

@@ -97,6 +97,7 @@ module tb_lbo_cluster_label;
   int step_first;
   int done_cycle;
   int reads[$];
+  int read_cycles[$];
   int span_rise;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -117,7 +118,10 @@ module tb_lbo_cluster_label;
     read_valid <= {read_valid[3:1], rd_issue && rst_n};
     read_pos[1] <= rd_pos;
     for (int s = 2; s <= 4; s++) read_pos[s] <= read_pos[s-1];
-    if (rst_n && rd_issue) reads.push_back(int'(rd_pos));
+    if (rst_n && rd_issue) begin
+      reads.push_back(int'(rd_pos));
+      read_cycles.push_back(cycle);
+    end
     label_col <= read_valid[3] ? case_col[read_pos[3]] : M_MAX'({$urandom, $urandom, $urandom, $urandom,
                                                                $urandom, $urandom, $urandom, $urandom});
   end
@@ -194,8 +198,9 @@ module tb_lbo_cluster_label;
   // The array is loaded with every position, as the engine pads it, and then
   // stepped over the N columns.
   task automatic run_case(input bit with_enable);
-    reads  = {};
-    enable = with_enable;
+    reads       = {};
+    read_cycles = {};
+    enable      = with_enable;
     @(negedge clk);
     start    = 1'b1;
     syndrome = case_syn;
@@ -245,11 +250,13 @@ module tb_lbo_cluster_label;
       return;
     end
 
-    // Reads: exactly the region, in sorted order.
+    // Reads: exactly the region, in sorted order, each issued two cycles after
+    // the step of its column.
     if (reads.size() != reach) fail($sformatf("%0d label reads, expected %0d", reads.size(), reach));
     foreach (reads[r]) begin
-      if (reads[r] != r) begin
-        fail($sformatf("label read %0d is of position %0d", r, reads[r]));
+      if (reads[r] != r || read_cycles[r] != step_first + r + 2) begin
+        fail($sformatf("label read %0d is of position %0d, %0d cycles after the first step", r, reads[r],
+                       read_cycles[r] - step_first));
         break;
       end
     end
