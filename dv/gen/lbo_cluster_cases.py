@@ -186,7 +186,10 @@ def decode(code, syndrome, erased=()):
             results.append((1, flip(flips), combined, scored))
         else:
             results.append((0, flip(best[1]), best[0], scored))
+    improved_count = sum(1 for change, _ in cluster_best.values() if change < 0)
+    comb_weight = sum(len(chosen) for _, chosen in cluster_best.values())
     return dict(consistent=True, kstar=kstar, region_nonpivots=len(region_nonpivots),
+                improved_count=improved_count, comb_weight=comb_weight,
                 big_k=big_k, clusters=len(set(cluster_of[c] for c in region)), merged=merged,
                 capped=capped, e0=e0, cost0=cost0, results=results, improved=improved,
                 groups=len(groups))
@@ -235,6 +238,18 @@ def build_cases():
     code = Code("cl_two_single", "two triangles and a tail, no weight-2 candidates", 1)
     s = triangle(code, 0) + triangle(code, 3) + copies(code, 6, [10])
     code.syndrome("two_triangles", s)
+    cases.append(code)
+
+    code = Code("cl_sixteen", "eight clusters whose best flips two cheaper copies each", 16)
+    s = []
+    for t in range(8):
+        code.column([3 * t, 3 * t + 2], 11)
+        code.column([3 * t, 3 * t + 2], 8)
+        code.column([3 * t + 1, 3 * t + 2], 11)
+        code.column([3 * t + 1, 3 * t + 2], 8)
+        s += [3 * t, 3 * t + 1]
+    s += copies(code, 24, [11])
+    code.syndrome("sixteen_flips", s)
     cases.append(code)
 
     code = Code("cl_many", "ten triangles and a tail, more components than ids", 16)
@@ -297,6 +312,15 @@ def build_cases():
     code.column([3], 11)
     code.column([2, 3], 16)
     code.syndrome("tie_with_cs", range(4))
+    cases.append(code)
+
+    code = Code("cl_tie_groups", "equal flips of one cluster in two weight-1 groups", 0)
+    copies(code, 0, [11, 8])
+    copies(code, 1, [10] * 8)
+    copies(code, 0, [8])
+    copies(code, 2, [11, 8])
+    copies(code, 3, [10])
+    code.syndrome("tie_across_groups", range(4))
     cases.append(code)
 
     code = Code("cl_tie_cluster", "two equal flips in one cluster", 0)
@@ -385,12 +409,13 @@ def write_case(folder, code, build, command):
             result = decode(code, syndrome, erased)
             if not result["consistent"]:
                 handle.write(f"{name} {hex_of(syndrome, 256)} 0 0 0 0 0 0 0 0 {erase_map} "
-                             f"{code.erase_llr}\n")
+                             f"{code.erase_llr} 0 0\n")
                 continue
             handle.write(f"{name} {hex_of(syndrome, 256)} 1 {result['kstar']} "
                          f"{result['region_nonpivots']} {result['clusters']} "
                          f"{int(result['merged'])} {int(result['capped'])} {result['groups']} "
-                         f"{result['cost0']} {erase_map} {code.erase_llr}\n")
+                         f"{result['cost0']} {erase_map} {code.erase_llr} "
+                         f"{result['improved_count']} {result['comb_weight']}\n")
             for x, (combined, e, cost, scored) in enumerate(result["results"]):
                 handle.write(f"merge {x} {combined} {cost} {scored} {hex_of(e, 512)}\n")
     return code

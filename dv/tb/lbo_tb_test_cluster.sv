@@ -46,6 +46,8 @@
   int          hand_kstar;
   int          hand_kstar_np;
   int          hand_clusters;
+  int          hand_improved;
+  int          hand_comb_weight;
   int          hand_groups;
   int          hand_cost0;
   bit          hand_comb[$];  // per merge, the combination is the result
@@ -113,9 +115,9 @@
       end else if (found) begin
         break;
       end else if (token == syn_name) begin
-        void'($sscanf(line, "%s %h %d %d %d %d %d %d %d %d %h %d", token, hand_s, fields[0],
-                      fields[1], fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
-                      hand_map, erase_llr));
+        void'($sscanf(line, "%s %h %d %d %d %d %d %d %d %d %h %d %d %d", token, hand_s,
+                      fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
+                      fields[7], hand_map, erase_llr, hand_improved, hand_comb_weight));
         if (hand_map != '0 && (hand_bank < 0 || !sb.erase_on[hand_bank] ||
                                sb.erase_llr[hand_bank] != erase_llr))
           sb.fail({syn_name, ": the bank does not have the case's ERASE_LLR"});
@@ -187,11 +189,13 @@
       return situations;
     end
     if (status != 1 || kstar != hand_kstar || kstar_np != hand_kstar_np ||
-        clusters != hand_clusters || combined != int'(hand_comb[hand_groups-1]))
+        clusters != hand_clusters || combined != int'(hand_comb[hand_groups-1]) ||
+        improved != hand_improved || comb_weight != hand_comb_weight)
       sb.fail($sformatf(
-              "%s: probe status %0d k* %0d K* %0d clusters %0d combined %0d, the case gives 1 %0d %0d %0d %0d",
-              what, status, kstar, kstar_np, clusters, combined, hand_kstar, hand_kstar_np,
-              hand_clusters, hand_comb[hand_groups-1]));
+              "%s: probe status %0d k* %0d K* %0d clusters %0d combined %0d improved %0d weight %0d, the case gives 1 %0d %0d %0d %0d %0d %0d",
+              what, status, kstar, kstar_np, clusters, combined, improved, comb_weight, hand_kstar,
+              hand_kstar_np, hand_clusters, hand_comb[hand_groups-1], hand_improved,
+              hand_comb_weight));
     for (int x = 0; x < hand_groups; x++) begin
       int delta;
       int mask;
@@ -380,6 +384,13 @@
     hand_use("cl_reuse", c);
     if (aborted) return;
     hand_decode(c, "cl_reuse", "freed_ids", CL_MERGE | CL_MULTI);
+
+    // Eight clusters of two flips each fill the record's 16 columns
+    hand_use("cl_sixteen", c);
+    if (aborted) return;
+    hand_decode(c, "cl_sixteen", "sixteen_flips", CL_SHARED | CL_MULTI);
+    if (hand_comb_weight != lbo_pkg::REC_FLIPS_MAX)
+      sb.fail("sixteen_flips: the combination no longer fills the record");
   endtask
 
   // A LATER REGION COLUMN MERGES TWO CLUSTERS
@@ -422,6 +433,9 @@
     hand_use("cl_tie_cluster", c);
     if (aborted) return;
     hand_decode(c, "cl_tie_cluster", "tie_in_cluster", CL_TIE | CL_MULTI);
+    hand_use("cl_tie_groups", c);
+    if (aborted) return;
+    hand_decode(c, "cl_tie_groups", "tie_across_groups", CL_TIE | CL_MULTI);
     hand_use("cl_tie_cs", c);
     if (aborted) return;
     hand_decode(c, "cl_tie_cs", "tie_with_cs", CL_CS_OUTSIDE | CL_CS_KEPT);
@@ -465,6 +479,54 @@
     drain();
     hand_expect(f, hand_groups - 1, "cutoff after the last merge");
     wr(REG_DELAY, full, OKAY);
+    waiting_sweep(c, full);
+  endtask
+
+  // A second job whose OSD waits for the engine, which the first job's cluster sweep holds
+  // until E0 + 15 + G. The second job's cutoff is swept across its own first merges, so an
+  // engine freed two cycles early or late changes its result.
+  task waiting_sweep(lbo_tb_case c, int full);
+    lbo_tb_frame first;
+    lbo_tb_frame second;
+    int          gap;
+    int          wait_rel;
+    int          statuses[6];
+    wr(REG_DELAY, full, OKAY);
+    first = make_frame(c, hand_s);
+    send(first);
+    wr(REG_DELAY, full, OKAY);
+    second = make_frame(c, hand_s);
+    send(second);
+    drain();
+    gap = int'(second.t_last - first.t_last);
+    measure("second_frame_gap", gap);
+
+    // First merge of the second job, relative to its decision beat, when it waits
+    wait_rel = rel_osd0(c) + 15 + hand_groups + 5 * lbo_pkg::N_MAX / 4 + c.n + 40 + 15 - gap;
+    if (wait_rel < rel_cluster_merge(c, 0))
+      sb.fail($sformatf("the second job does not wait for the OSD engine (gap %0d)", gap));
+    foreach (statuses[k]) statuses[k] = 0;
+    for (int offset = -4; offset <= 12; offset++) begin
+      int delay;
+      wr(REG_DELAY, full, OKAY);
+      first = make_frame(c, hand_s);
+      send(first);
+      delay = delay_for_cutoff(c, wait_rel + offset);
+      wr(REG_DELAY, delay, OKAY);
+      second = make_frame(c, hand_s);
+      send(second);
+      drain();
+      if (int'(second.t_last - first.t_last) != gap)
+        sb.note($sformatf("frame gap %0d instead of %0d", second.t_last - first.t_last, gap));
+      if (sb.header_of.exists(second.job_id))
+        statuses[hdr_status(sb.header_of[second.job_id])]++;
+    end
+    wr(REG_DELAY, full, OKAY);
+    measure("waiting_osd0_results", statuses[3]);
+    measure("waiting_partial_results", statuses[2]);
+    if (statuses[3] == 0 || statuses[2] == 0)
+      sb.fail($sformatf("waiting job: %0d OSD-0 and %0d partial results, both expected",
+                        statuses[3], statuses[2]));
   endtask
 
   // EMPTY REGION, INCONSISTENT SYNDROME, LAMBDA ABOVE K*, CLUSTER WITH OSD_E
@@ -479,6 +541,15 @@
     if (c.lambda <= hand_kstar_np) sb.fail("one_np: lambda is not above K*");
     hand_decode(c, "cl_edges", "inconsistent");
     hand_decode(c, "cl_edges", "all_region");
+
+    // BP converges at check pass 0 on the syndrome of the negative prior, as without CLUSTER
+    begin
+      lbo_tb_frame f;
+      f = make_frame(c, 256'h3);
+      send(f);
+      drain();
+      expect_status(f, 0, "syndrome of the prior's hard decision");
+    end
 
     // CLUSTER with OSD_E is refused and the bank keeps its PARAM3
     write_params3_fields(1 - hand_bank, 0, 1, 2, 1, 1, SLVERR);
@@ -574,6 +645,14 @@
     expect_mem("double error in a region column", 1, 0, 1);
     expect_headers(f, 1, "double error in a region column");
     expect_status(f, 4, "double error in a region column");
+
+    // The same job cut off at E0, where the act would be: dropped, so nothing is counted
+    send_cut(c, hand_s, rel_osd0(c));
+    f = last_frame;
+    drain();
+    expect_mem("double error, cut off at E0", 1, 0, 1);
+    expect_status(f, 4, "double error, cut off at E0");
+    wr(REG_DELAY, delay_full_bank(c, hand_bank), OKAY);
 
     // Single error in the same column, corrected
     rewrite_aside_bank(c, RAM_DENSE, region_column, 0);
