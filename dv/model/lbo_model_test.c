@@ -2364,7 +2364,8 @@ static void test_cluster_cases(void)
    components by repeated relabelling, and every candidate solved on its own. Returns 0
    when more than eight components were open at once, where the id cap applies. */
 static int plain_cluster(const lbo_code_t *c, const int *post, uint64_t s, int *region,
-                         int *region_np, int *components, int *cost, int *combined)
+                         int *region_np, int *components, int *cost, int *combined,
+                         uint64_t *vector)
 {
   int perm[64], u[64], u_pos[64], pivots[64], comp[64];
   uint64_t basis[64], mix_of[64], lead[64];
@@ -2425,6 +2426,7 @@ static int plain_cluster(const lbo_code_t *c, const int *post, uint64_t s, int *
 
   int lam = c->lambda < k_count ? c->lambda : k_count;
   int cost0 = 0, cs = 0, best[64];
+  uint64_t e0 = 0, cs_vector = 0, best_vector[64];
   for (int x = 0; x < 64; x++) best[x] = 0;
   for (int w = 0; w <= 2; w++) {
     int count = w == 0 ? 1 : (w == 1 ? k_count : 120);
@@ -2457,18 +2459,31 @@ static int plain_cluster(const lbo_code_t *c, const int *post, uint64_t s, int *
         if (e >> j & 1) value += c->prior[j];
       if (w == 0) {
         cost0 = cs = value;
+        e0 = cs_vector = e;
         continue;
       }
-      if (value < cs) cs = value;
+      if (value < cs) {
+        cs = value;
+        cs_vector = e;
+      }
       int home = comp[u_pos[set[0]]];
       int inside = set[w - 1] < *region_np && (w == 1 || comp[u_pos[set[1]]] == home);
-      if (inside && set[0] < *region_np && value - cost0 < best[home]) best[home] = value - cost0;
+      if (inside && set[0] < *region_np && value - cost0 < best[home]) {
+        best[home] = value - cost0;
+        best_vector[home] = e;
+      }
     }
   }
   int comb = cost0;
-  for (int x = 0; x < 64; x++) comb += best[x];
+  uint64_t comb_vector = e0;
+  for (int x = 0; x < 64; x++)
+    if (best[x] < 0) {
+      comb += best[x];
+      comb_vector ^= best_vector[x] ^ e0;
+    }
   *combined = comb < cs;
   *cost = *combined ? comb : cs;
+  *vector = *combined ? comb_vector : cs_vector;
   return open_most <= 8;
 }
 
@@ -2503,7 +2518,9 @@ static void test_cluster_random(void)
     int own = 0;
     for (int j = 0; j < n; j++)
       if (res.cor[0] >> j & 1) own += prior[j];
-    if (!plain_cluster(&code, post, s[0], &region, &region_np, &components, &cost, &combined)) {
+    uint64_t vector = 0;
+    if (!plain_cluster(&code, post, s[0], &region, &region_np, &components, &cost, &combined,
+                       &vector)) {
       /* past the cap only the cost rules are checked */
       lbo_result_t plain;
       code.cluster = 0;
@@ -2514,7 +2531,7 @@ static void test_cluster_random(void)
     }
     if (res.region != region || res.region_nonpivot != region_np ||
         res.clusters != components || res.combined != combined || res.cost != cost ||
-        own != cost || parity[0] != s[0]) {
+        own != cost || parity[0] != s[0] || res.cor[0] != vector) {
       if (bad++ < 4)
         printf("cluster run %d: k* %d/%d K* %d/%d clusters %d/%d combined %d/%d cost %g/%d own %d\n",
                run, res.region, region, res.region_nonpivot, region_np, res.clusters, components,
