@@ -292,8 +292,8 @@ module lbo_cluster_label
 
   a_target_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[LOOP_STAGE] && touched != '0 |-> (target & touched) != '0)
-  else $error("joining column left its touched ids");
+    valid_r[LOOP_STAGE] && touched != '0 |-> (target & touched) != '0 && (touched & (target - 1'b1)) == '0)
+  else $error("joining column did not take its smallest touched id");
 
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
