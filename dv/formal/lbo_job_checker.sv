@@ -440,7 +440,7 @@ module lbo_job_checker
 
   always_ff @(posedge i_clk) begin
     bp_ue_take_r  <= live && bp_take && i_bp_mem_ue;
-    osd_ue_take_r <= live && osd_take && i_osd_mem_ue;
+    osd_ue_take_r <= live && osd_take && i_osd_mem_ue && i_osd_done;
   end
 
   // A job stopped in BP keeps its slot, with status BP hard decision, until
@@ -620,8 +620,8 @@ module lbo_job_checker
 
   a_mem_osd_free :
   assert property (@(posedge i_clk) disable iff (!checked)
-    (osd_take && i_osd_mem_ue) |=> (!i_osd_busy && (i_osd_start == (|osd_wait_now))))
-  else $error("OSD engine not free in the cycle after a UE act");
+    (osd_take && i_osd_mem_ue && i_osd_done) |=> (!i_osd_busy && (i_osd_start == (|osd_wait_now))))
+  else $error("OSD engine not free in the cycle after a UE act that ended the job");
 
   a_mem_header :
   assert property (@(posedge i_clk) disable iff (!checked)

@@ -24,6 +24,9 @@ module lbo_job_formal
 
     // REGISTERS AND CODE STORE
     input bank_param_t [           1:0]             i_bank_param,
+    input bank_param2_t [          1:0]             i_bank_param2,
+    input bank_param3_t [          1:0]             i_bank_param3,
+    input bank_param4_t [          1:0]             i_bank_param4,  // read by no unit of the harness
     input logic                                     i_enable,
     input logic [   DELAY_W-1:0]                    i_delay,
     input logic                                     i_sw_flush,
@@ -43,6 +46,7 @@ module lbo_job_formal
     input job_tag_t                  i_bp_tag,
     input logic                      i_bp_hd_wr,
     input logic        [N_MAX-1:0]   i_bp_hd,
+    input logic        [M_MAX-1:0]   i_bp_flips,
     input logic        [ITER_W-1:0]  i_bp_iters,
     input logic                      i_bp_conv,
     input logic                      i_bp_done,
@@ -80,6 +84,9 @@ module lbo_job_formal
   logic        [TIME_W-1:0] time_prev_r;
   bank_param_t [       1:0] bank_param;
   bank_param_t [       1:0] bank_param_prev_r;
+  bank_param2_t [      1:0] bank_param2_prev_r;
+  bank_param3_t [      1:0] bank_param3_prev_r;
+  bank_param4_t [      1:0] bank_param4_prev_r;
   logic        [DELAY_W-1:0] delay_prev_r;
   logic                     body_beat_r;  // next beat is a syndrome beat
   logic                     syn_tready;
@@ -104,6 +111,9 @@ module lbo_job_formal
     started_r <= 1'b1;
     time_prev_r <= i_time_base;
     bank_param_prev_r <= i_bank_param;
+    bank_param2_prev_r <= i_bank_param2;
+    bank_param3_prev_r <= i_bank_param3;
+    bank_param4_prev_r <= i_bank_param4;
     delay_prev_r <= i_delay;
     deep_r <= i_deep;
     if (!started_r) begin
@@ -129,10 +139,16 @@ module lbo_job_formal
     if (TIME_FIXED && !started_r) assume (i_time_base == TIME_START);
     if (started_r && !TIME_STEPS) assume (i_time_base == time_prev_r + 1'b1);
     // both banks stay loaded, and no table write reaches a bound bank
-    if (started_r) assume (i_bank_param == bank_param_prev_r);
+    if (started_r) begin
+      assume (i_bank_param == bank_param_prev_r);
+      assume (i_bank_param2 == bank_param2_prev_r);
+      assume (i_bank_param3 == bank_param3_prev_r);
+      assume (i_bank_param4 == bank_param4_prev_r);
+    end
     // Header checks do not read correction bits, so a task may fix them.
     if (DATA_FIXED || deep) begin
       assume (i_bp_hd == '0);
+      assume (i_bp_flips == '0);
       assume (i_osd0_sol == '0);
       assume (i_best_sol == '0);
       assume (i_best_flip_valid == '0);
@@ -151,7 +167,16 @@ module lbo_job_formal
       if (started_r) assume (i_delay == delay_prev_r);
       assume (i_syn_tlast == body_beat_r);
       if (!body_beat_r) assume (i_syn_tdata == i_time_base);
-      if (!body_beat_r) assume (i_syn_tuser[SYN_KIND_MAP:SYN_KIND_SOFT] == '0);
+      // A soft frame of at most eight checks also has one syndrome beat, and
+      // no frame carries a map.
+      for (int b = 0; b < 2; b++) begin
+        assume (!i_bank_param2[b].erase);
+        if (i_bank_param3[b].soft_syn) assume (bank_param[b].m <= MCNT_W'(8));
+      end
+      if (!body_beat_r) begin
+        assume (!i_syn_tuser[SYN_KIND_MAP]);
+        assume (i_syn_tuser[SYN_KIND_SOFT] == i_bank_param3[i_bind_old].soft_syn);
+      end
     end
     // A split run chooses once between the full environment, cut short at
     // SPLIT steps, and the deep restrictions with frames back to back.
@@ -169,6 +194,9 @@ module lbo_job_formal
       assume (bank_param[b].iters >= 1 && bank_param[b].iters <= ITER_MAX);
       assume (bank_param[b].alpha <= ALPHA_MAX);
       assume (bank_param[b].lambda <= LAMBDA_MAX);
+      assume (i_bank_param3[b].order <= ORDER_W'(ORDER_MAX));
+      assume (!(i_bank_param3[b].cluster && i_bank_param3[b].osd_e));
+      for (int g = 1; g < LAYER_BOUNDS; g++) assume (i_bank_param4[b][g] >= i_bank_param4[b][g-1]);
     end
   end
 
@@ -180,6 +208,7 @@ module lbo_job_formal
   logic       [  TIME_W-1:0]   adm_release;
   logic       [   M_MAX-1:0]   adm_syndrome;
   logic       [   M_MAX-1:0][MU_W-1:0] adm_mu;
+  logic       [   N_MAX-1:0]   adm_erase;
   logic                        adm_soft;
   logic                        rej_valid;
   err_rec_t                    rej_rec;
@@ -232,6 +261,7 @@ module lbo_job_formal
   logic     bp_busy_r;
   logic     bp_done_r;
   job_tag_t bp_tag_r;
+  logic     bp_bank_r;
   logic [1:0] bp_age_r;  // busy cycles since the start, saturating
   logic     bp_ue;  // UE act of the running job
 
@@ -245,6 +275,7 @@ module lbo_job_formal
       bp_busy_r <= 1'b1;
       bp_done_r <= 1'b0;
       bp_tag_r  <= bp_tag_in;
+      bp_bank_r <= bp_bank;
       bp_age_r  <= 2'd1;
     end else begin
       if (bp_age_r != 2'd3) bp_age_r <= bp_age_r + 1'b1;
@@ -263,6 +294,11 @@ module lbo_job_formal
         if (bp_busy_r) assume (i_bp_tag != bp_tag_r);
       end else if (i_bp_hd_wr || i_bp_conv || i_bp_done || i_bp_mem_ev) begin
         assume (bp_busy_r && !bp_done_r && (i_bp_tag == bp_tag_r));
+      end
+      // Flips of the running job lie below its M, and a hard job has none.
+      if (i_bp_hd_wr && !i_bp_stray) begin
+        assume ((i_bp_flips >> bank_param[bp_bank_r].m) == '0);
+        if (!i_bank_param3[bp_bank_r].soft_syn) assume (i_bp_flips == '0);
       end
       // A pass that ends with a UE gives no result, and the engine is free
       // from the next cycle.
@@ -319,18 +355,22 @@ module lbo_job_formal
         end
         if (i_osd_map_wr || i_osd0_wr) assume (!osd_zero_r);
         if (i_best_wr) assume (osd_zero_r && !osd_inconsistent_r);
-        // The load acts at E0 with OSD-0, or in its place with a UE, and a
-        // group of the sweep acts with its merge, or in its place with a UE.
+        // The load and the labelling act at E0 with OSD-0. A UE of the load
+        // comes in place of OSD-0, and one of the labelling alone with a
+        // consistent OSD-0 that keeps the job on the engine. The harness
+        // allows the labelling act on every bank. A group of the sweep acts
+        // with its merge, or in its place with a UE.
         if (i_osd_mem_ev && (i_osd_mem_ram == RAM_DENSE)) begin
           assume (!osd_zero_r && !i_osd_map_wr && !i_best_wr);
-          assume (i_osd0_wr == !i_osd_mem_flag.ue.valid);
+          if (!i_osd_mem_flag.ue.valid) assume (i_osd0_wr);
         end
         if (i_osd_mem_ev && (i_osd_mem_ram == RAM_CSTORE)) begin
           assume (osd_zero_r && !osd_inconsistent_r && !i_osd_map_wr && !i_osd0_wr);
           assume (i_best_wr == !i_osd_mem_flag.ue.valid);
         end
         assume (i_osd_done == ((i_best_wr && i_best_complete) || (i_osd0_wr && i_osd0_inconsistent)
-                               || (i_osd_mem_ev && i_osd_mem_flag.ue.valid)));
+                               || (i_osd_mem_ev && i_osd_mem_flag.ue.valid
+                                   && !(i_osd0_wr && !i_osd0_inconsistent))));
       end
       // Likewise OSD-0 and the map come in the second OSD cycle and the sweep
       // in the third.
@@ -384,8 +424,8 @@ module lbo_job_formal
       .i_delay         (i_delay),
       .i_bank_valid    (i_bank_valid),
       .i_bank_param    (bank_param),
-      .i_bank_param2   ('0),
-      .i_bank_param3   ('0),
+      .i_bank_param2   (i_bank_param2),
+      .i_bank_param3   (i_bank_param3),
       .i_bind_split    (i_bind_split),
       .i_bind_old      (i_bind_old),
       .i_bind_new      (i_bind_new),
@@ -403,7 +443,7 @@ module lbo_job_formal
       .o_adm_syndrome  (adm_syndrome),
       .o_adm_mu        (adm_mu),
       .o_adm_soft      (adm_soft),
-      .o_adm_erase     (),
+      .o_adm_erase     (adm_erase),
       .o_rej_valid     (rej_valid),
       .o_rej_rec       (rej_rec)
   );
@@ -421,12 +461,12 @@ module lbo_job_formal
       .i_adm_capture      (adm_capture),
       .i_adm_release      (adm_release),
       .i_adm_syndrome     (adm_syndrome),
-      .i_adm_erase        ('0),
+      .i_adm_erase        (adm_erase),
       .i_adm_mu           (adm_mu),
       .i_adm_soft         (adm_soft),
       .i_bank_param       (bank_param),
       .i_bank_prior       (i_bank_prior),
-      .i_bank_param2      ('0),
+      .i_bank_param2      (i_bank_param2),
       .i_sw_flush         (i_sw_flush),
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
@@ -445,7 +485,7 @@ module lbo_job_formal
       .i_bp_tag           (i_bp_tag),
       .i_bp_hd_wr         (i_bp_hd_wr),
       .i_bp_hd            (i_bp_hd),
-      .i_bp_flips         ('0),
+      .i_bp_flips         (i_bp_flips),
       .i_bp_iters         (i_bp_iters),
       .i_bp_conv          (i_bp_conv),
       .i_bp_done          (i_bp_done),
@@ -578,8 +618,10 @@ module lbo_job_formal
   logic [1:0] admitted_r;
   logic       checked_r;  // an H.e check has ended
   logic       flushed_r;
+  logic       soft_checked_r;  // the H.e check of a soft job has ended
   logic       both_held;
   logic       bp_ue_r;  // UE act of the running BP job in the cycle before
+  logic       label_ue_r;  // UE act of the labelling that kept the job on OSD
   logic [HDR_STATUS_W-1:0] header_status;
 
   assign live = i_rst_n && rst_n_r;
@@ -590,13 +632,21 @@ module lbo_job_formal
       admitted_r <= '0;
       checked_r  <= 1'b0;
       flushed_r  <= 1'b0;
+      soft_checked_r <= 1'b0;
     end else begin
       if (cor_tvalid && (cor_tuser == '0) && (headers_r != '1)) headers_r <= headers_r + 1'b1;
       if (adm_valid && (admitted_r != '1)) admitted_r <= admitted_r + 1'b1;
       if (free_valid) checked_r <= 1'b1;
+      if (free_valid && rec[free_slot].soft_syn) soft_checked_r <= 1'b1;
       if (flush) flushed_r <= 1'b1;
     end
     bp_ue_r <= live && bp_ue;
+    if (!live || osd_start) begin
+      label_ue_r <= 1'b0;
+    end else if (i_osd_mem_ev && i_osd_mem_flag.ue.valid && i_osd0_wr && !i_osd0_inconsistent
+                 && !i_osd_stray) begin
+      label_ue_r <= 1'b1;
+    end
   end
 
   assign header_status = cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W];
@@ -614,12 +664,23 @@ module lbo_job_formal
   c_reuse : cover property (@(posedge i_clk) live && adm_valid && (admitted_r == 2'd2)
       && checked_r && !flushed_r);
   c_third_header : cover property (@(posedge i_clk) live && (headers_r == 2'd3) && !flushed_r);
+  // soft jobs, whose packets carry a flip beat after the one data beat
+  c_soft_flip_beat : cover property (@(posedge i_clk) live && cor_tvalid && cor_tlast
+      && (cor_tuser == BEAT_IDX_W'(2)));
+  c_soft_reuse : cover property (@(posedge i_clk) live && adm_valid && (admitted_r == 2'd2)
+      && soft_checked_r && !flushed_r);
+  c_soft_third_header : cover property (@(posedge i_clk) live && (headers_r == 2'd3)
+      && soft_checked_r && !flushed_r);
   // memory-error acts
   c_mem_bp_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
       && cor_tdata[HDR_MEM_LSB] && (header_status == ST_BP_HD));
   c_mem_osd_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
       && cor_tdata[HDR_MEM_LSB] && (header_status == ST_SWEEP_PARTIAL));
   c_mem_bp_regrant : cover property (@(posedge i_clk) live && bp_ue_r && bp_start);
+  c_mem_label_merge : cover property (@(posedge i_clk) live && label_ue_r && i_best_wr
+      && !i_osd_stray);
+  c_mem_label_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
+      && cor_tdata[HDR_MEM_LSB] && (header_status == ST_SWEEP_COMPLETE));
   c_mem_egress_ue : cover property (@(posedge i_clk) live && egr_mem_ev && egr_mem_flag.ue.valid);
 `endif
 
