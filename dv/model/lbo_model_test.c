@@ -1964,51 +1964,65 @@ static void test_soft_transactions(const char *dir)
 /* The exhaustive sweep of order 4 on a generated case, decided at T_L = 5000: the last merge
    is at T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + 13 + G (G 1 for an empty sweep), so R = last merge + 9 completes and
    R = last merge + 8 does not. At full size with lambda' 16 that merge is T_L + 2,822. */
+/* A job whose R is one cycle short of, or exactly at, the budget's last merge plus the
+   cutoff lead, in the exhaustive mode at order 4 and in cluster mode, where merges start two
+   cycles later. */
 static void test_budget(const char *dir, int n_max, int m_max)
 {
   static lbo_code_t c;
   packet_t p;
   uint64_t s[LBO_MW];
-  int found = 0;
   if (lbo_load_code(&c, dir) || c.n > n_max || c.m > m_max) return;
-  c.osd_e = 1;
-  c.order = 4;
-  for (int attempt = 0; attempt < 200 && !found; attempt++) {
-    uint64_t e[LBO_NW] = {0};
-    for (int x = 0; x < 2 + attempt / 4; x++) {
-      int j = (int)(rng_next() % (uint64_t)c.n);
-      e[j >> 6] |= (uint64_t)1 << (j & 63);
-    }
-    parity_of(&c, e, s);
-    lbo_fx_decode(&c, c.prior, s, &res);
-    found = res.status == 1;
-  }
-  CHECK(found, "%s: no syndrome reaches the sweep", dir);
-  if (!found) return;
 
-  unsigned long long t_l = 5000;
-  unsigned long long bp = (unsigned long long)c.iters * (2 * c.sched_len + 16) + c.sched_len + 8;
-  unsigned long long last = t_l + 2 + bp + 5 * (unsigned long long)n_max / 4 + c.n + 40 + 13 +
-                            (res.groups ? res.groups : 1);
-  int lam = c.lambda < res.k_nonpivot ? c.lambda : res.k_nonpivot;
-  if (n_max == 512 && lam == 16 && c.iters == 32 && c.sched_len == 12 && c.n == 512)
-    CHECK(last - t_l == 2822, "%s: last merge at T_L + %llu", dir, last - t_l);
-  memset(syn_sv, 0, sizeof(syn_sv));
-  for (int i = 0; i < c.m; i++)
-    if (s[i >> 6] >> (i & 63) & 1) syn_sv[i >> 5] |= (svBitVecVal)1 << (i & 31);
-  for (int lead = 8; lead <= 9; lead++) {
-    unsigned long long capture = t_l - 4;
-    lbo_model_init(n_max, m_max);
-    CHECK(lbo_model_load_bank(0, dir) == 0, "%s: load", dir);
-    lbo_model_set_params3(0, 0, 1, 4);
-    lbo_model_set_bank_valid(0, 1);
-    lbo_model_set_enable(1);
-    lbo_model_set_delay((int)(last + (unsigned long long)lead - capture));
-    int want = lead == 9 ? 1 : (res.groups ? 2 : 3);
-    CHECK(lbo_model_frame(1, capture, capture, t_l, 0, syn_sv) == 0 && pop(&p) == 1 &&
-              p.status == want && (lead == 8 || p.scored == res.scored),
-          "%s: R = last merge + %d gives status %d scored %d, G %d", dir, lead, p.status,
-          p.scored, res.groups);
+  for (int cluster = 0; cluster < 2; cluster++) {
+    int found = 0;
+    c.osd_e = !cluster;
+    c.order = cluster ? 0 : 4;
+    c.cluster = cluster;
+    for (int attempt = 0; attempt < 200 && !found; attempt++) {
+      uint64_t e[LBO_NW] = {0};
+      for (int x = 0; x < 2 + attempt / 4; x++) {
+        int j = (int)(rng_next() % (uint64_t)c.n);
+        e[j >> 6] |= (uint64_t)1 << (j & 63);
+      }
+      parity_of(&c, e, s);
+      lbo_fx_decode(&c, c.prior, s, &res);
+      found = res.status == 1;
+    }
+    CHECK(found, "%s: no syndrome reaches the sweep", dir);
+    if (!found) return;
+
+    unsigned long long t_l = 5000;
+    unsigned long long bp =
+        (unsigned long long)c.iters * (2 * c.sched_len + 16) + c.sched_len + 8;
+    unsigned long long last = t_l + 2 + bp + 5 * (unsigned long long)n_max / 4 + c.n + 40 +
+                              (cluster ? 15 : 13) + (res.groups ? res.groups : 1);
+    int lam = c.lambda < res.k_nonpivot ? c.lambda : res.k_nonpivot;
+    if (!cluster && n_max == 512 && lam == 16 && c.iters == 32 && c.sched_len == 12 &&
+        c.n == 512)
+      CHECK(last - t_l == 2822, "%s: last merge at T_L + %llu", dir, last - t_l);
+    if (cluster && n_max == 512 && c.iters == 32 && c.sched_len == 12 && c.n == 512)
+      CHECK(last - t_l - (unsigned long long)res.groups + 79 == 2588,
+            "%s: cluster sweep with G 79 ends at T_L + %llu", dir,
+            last - t_l - (unsigned long long)res.groups + 79);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    for (int i = 0; i < c.m; i++)
+      if (s[i >> 6] >> (i & 63) & 1) syn_sv[i >> 5] |= (svBitVecVal)1 << (i & 31);
+    for (int lead = 8; lead <= 9; lead++) {
+      unsigned long long capture = t_l - 4;
+      lbo_model_init(n_max, m_max);
+      CHECK(lbo_model_load_bank(0, dir) == 0, "%s: load", dir);
+      CHECK(lbo_model_set_param3_word(0, cluster ? 4 : 2 | 4 << 8) == 0, "%s: PARAM3", dir);
+      lbo_model_set_bank_valid(0, 1);
+      lbo_model_set_enable(1);
+      lbo_model_set_delay((int)(last + (unsigned long long)lead - capture));
+      int want = lead == 9 ? 1 : (res.groups ? 2 : 3);
+      CHECK(lbo_model_frame(1, capture, capture, t_l, 0, syn_sv) == 0 && pop(&p) == 1 &&
+                p.status == want && (lead == 8 || p.scored == res.scored) &&
+                (lead == 8 || !memcmp(cor_sv, res.cor, (size_t)(n_max / 8))),
+            "%s: cluster %d, R = last merge + %d gives status %d scored %d, G %d", dir, cluster,
+            lead, p.status, p.scored, res.groups);
+    }
   }
 }
 
