@@ -272,6 +272,18 @@ def build_cases():
     code.syndrome("freed_ids", [0, 1, 2, 3, 4, 5, 8, 9, 10])
     cases.append(code)
 
+    code = Code("cl_free_next", "an id freed by a merge is taken by the next column", 0)
+    for i in range(7):
+        code.column([i], 10)
+    code.column([7], 11)
+    code.column([0, 1], 10)
+    code.column([8], 11)
+    code.column([8], 8)
+    code.column([7], 8)
+    code.column([9], 10)
+    code.syndrome("freed_then_taken", [7, 8, 9])
+    cases.append(code)
+
     code = Code("cl_merge", "two triangles joined by a later region column, a third apart", 1)
     s = triangle(code, 0) + triangle(code, 3)
     code.column([2, 3], 10)
@@ -405,7 +417,7 @@ def write_case(folder, code, build, command):
                 if (code.erase_llr if j in erased else code.priors[j]) < 0:
                     hard ^= code.mask(j)
             if hard == syndrome:
-                raise CaseError(f"{code.name} {name}: BP converges on the hard decision of the priors")
+                raise CaseError(f"{code.name} {name}: BP converges on the priors")
             result = decode(code, syndrome, erased)
             if not result["consistent"]:
                 handle.write(f"{name} {hex_of(syndrome, 256)} 0 0 0 0 0 0 0 0 {erase_map} "

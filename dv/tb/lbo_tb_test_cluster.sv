@@ -191,18 +191,21 @@
     if (status != 1 || kstar != hand_kstar || kstar_np != hand_kstar_np ||
         clusters != hand_clusters || combined != int'(hand_comb[hand_groups-1]) ||
         improved != hand_improved || comb_weight != hand_comb_weight)
-      sb.fail($sformatf(
-              "%s: probe status %0d k* %0d K* %0d clusters %0d combined %0d improved %0d weight %0d, the case gives 1 %0d %0d %0d %0d %0d %0d",
-              what, status, kstar, kstar_np, clusters, combined, improved, comb_weight, hand_kstar,
-              hand_kstar_np, hand_clusters, hand_comb[hand_groups-1], hand_improved,
-              hand_comb_weight));
+      sb.fail({
+              $sformatf("%s: probe status %0d k* %0d K* %0d clusters %0d combined %0d", what,
+                        status, kstar, kstar_np, clusters, combined),
+              $sformatf(" improved %0d weight %0d, the case gives 1 %0d %0d %0d %0d %0d %0d",
+                        improved, comb_weight, hand_kstar, hand_kstar_np, hand_clusters,
+                        hand_comb[hand_groups-1], hand_improved, hand_comb_weight)
+              });
     for (int x = 0; x < hand_groups; x++) begin
       int delta;
       int mask;
       combined = lbo_model_probe_merge(x, delta, mask);
       if (combined != int'(hand_comb[x]) || delta != hand_cost[x] - hand_cost0)
-        sb.fail($sformatf("%s: after merge %0d the probe gives combined %0d delta %0d, the case %0d %0d",
-                          what, x, combined, delta, hand_comb[x], hand_cost[x] - hand_cost0));
+        sb.fail($sformatf("%s: after merge %0d the probe gives combined %0d delta %0d, %s %0d %0d",
+                          what, x, combined, delta, "the case", hand_comb[x],
+                          hand_cost[x] - hand_cost0));
     end
     if ((situations & want) != want)
       sb.fail($sformatf("%s: situations %h lack %h", what, situations, want));
@@ -289,9 +292,10 @@
       if ((want_combined >= 0 && combined != want_combined) || (situations & want) != want ||
           improved == 0)
         continue;
-      $display("FOUND bank %0d: k* %0d K* %0d clusters %0d improved %0d combined %0d weight %0d deltas %0d %0d situations %h",
-               bank, kstar, kstar_np, clusters, improved, combined, comb_weight, delta_cs,
-               delta_comb, situations);
+      $display("FOUND bank %0d: k* %0d K* %0d clusters %0d improved %0d combined %0d",
+               bank, kstar, kstar_np, clusters, improved, combined);
+      $display("FOUND bank %0d: weight %0d deltas %0d %0d situations %h", bank, comb_weight,
+               delta_cs, delta_comb, situations);
       return 1;
     end
     return 0;
@@ -384,6 +388,9 @@
     hand_use("cl_reuse", c);
     if (aborted) return;
     hand_decode(c, "cl_reuse", "freed_ids", CL_MERGE | CL_MULTI);
+    hand_use("cl_free_next", c);
+    if (aborted) return;
+    hand_decode(c, "cl_free_next", "freed_then_taken", CL_MERGE | CL_SHARED | CL_MULTI);
 
     // Eight clusters of two flips each fill the record's 16 columns
     hand_use("cl_sixteen", c);
