@@ -283,7 +283,7 @@ static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
     if (bit_get(syndrome, i)) bit_set(elim_rows[i], n);
     order[i] = i;
   }
-  if (!(syndrome_nonzero(syndrome, m))) dec.region = 0;
+  if (!syndrome_nonzero(syndrome, m)) dec.region = 0;
 
   for (int k = 0; k < n; k++) {
     if (k > 0 && dec.region < 0 && syndrome_spanned(order, rank, m, n)) dec.region = k;
