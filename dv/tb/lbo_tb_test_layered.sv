@@ -92,6 +92,25 @@
     return hd_layered != hd_flooding;
   endfunction
 
+  // The model's result differs when ALPHA is taken by sweep (entry k / G at pass k) instead
+  // of by pass, so the job tells the two apart. The table is put back at once.
+  function bit alpha_by_pass_matters(int bank, lbo_tb_case c, bit [255:0] s);
+    bit [255:0] by_sweep;
+    bit [511:0] hd_pass;
+    bit [511:0] hd_sweep;
+    int         conv_pass;
+    int         conv_sweep;
+    for (int k = 0; k < 32; k++)
+      by_sweep[8*k+:8] = sb.alpha_table[bank][8*(k/sb.layers[bank])+:8];
+    conv_pass = model_run(bank, s, c.iters, hd_pass, '0, '0);
+    lbo_model_set_alpha(bank, by_sweep);
+    conv_sweep = model_run(bank, s, c.iters, hd_sweep, '0, '0);
+    lbo_model_set_alpha(bank, sb.alpha_table[bank]);
+    if (conv_pass > c.iters) conv_pass = -1;
+    if (conv_sweep > c.iters) conv_sweep = -1;
+    return conv_pass != conv_sweep || hd_pass != hd_sweep;
+  endfunction
+
   // First check pass at which the model's BP converges, or -1, from one run of I passes
   function int first_pass_converging(int bank, lbo_tb_case c, bit [255:0] s);
     bit [511:0] hd;
@@ -127,10 +146,10 @@
   endfunction
 
   // A syndrome drawn as one of the usual kinds
-  function bit [255:0] some_syndrome(lbo_tb_case c, int kind);
+  function bit [255:0] some_syndrome(int bank, lbo_tb_case c, int kind);
     case (kind % 4)
       0, 1:    return c.syndrome_of(c.random_error($urandom_range(1, c.n / 8 + 1)));
-      2:       return hard_syndrome(1, c);
+      2:       return hard_syndrome(bank, c);
       default: return c.random_syndrome();
     endcase
   endfunction
@@ -155,6 +174,7 @@
     int          full;
     int          differs;
     int          deep;
+    string       folders[2] = '{"_g2", "_g4"};
     bring_up_full(c, full);
     if (aborted) return;
     differs = 0;
@@ -167,7 +187,7 @@
       differs_here = 0;
       for (int k = 0; k < 6; k++) begin
         bit [255:0] s;
-        s = some_syndrome(c, k);
+        s = some_syndrome(1, c, k);
         if (differs_from_flooding(1, c, s)) differs_here++;
         if (passes_run(1, c, s) >= 2) deep++;
         frames.push_back(make_frame(c, s));
@@ -175,6 +195,33 @@
       send_pairs(frames);
       measure($sformatf("g%0d_differs_from_flooding", g), differs_here);
       differs += differs_here;
+    end
+
+    // The generator's layered folders, whose tables carry PARAM3 and PARAM4, in bank 0
+    foreach (folders[n]) begin
+      lbo_tb_case cg;
+      bit [63:0]  word;
+      int         differs_here;
+      load_case(0, {default_case(), folders[n]}, cg);
+      if (aborted) return;
+      if (!cg.table_word(16, word)) sb.fail({"no PARAM3 in the tables of ", folders[n]});
+      if (sb.layers[0] != int'(word[14:12]) + 1)
+        sb.fail($sformatf("bank 0 has G = %0d after loading %s", sb.layers[0], folders[n]));
+      use_bank(0);
+      wr(REG_DELAY, delay_full(cg), OKAY);
+      frames.delete();
+      differs_here = 0;
+      for (int k = 0; k < 6; k++) begin
+        bit [255:0] s;
+        s = some_syndrome(0, cg, k);
+        if (differs_from_flooding(0, cg, s)) differs_here++;
+        frames.push_back(make_frame(cg, s));
+      end
+      send_pairs(frames);
+      measure($sformatf("folder%s_differs_from_flooding", folders[n]), differs_here);
+      differs += differs_here;
+      use_bank(1);
+      wr(REG_DELAY, full, OKAY);
     end
     measure("jobs_past_pass_1", deep);
     if (differs == 0) sb.fail("no job decodes differently from flooding, so no layer was tested");
@@ -211,7 +258,7 @@
       empty_runs = 0;
       for (int k = 0; k < 4; k++) begin
         bit [255:0] s;
-        s = some_syndrome(c, (k == 3) ? 2 : k);
+        s = some_syndrome(1, c, (k == 3) ? 2 : k);
         if (runs_empty_layer(1, passes_run(1, c, s))) empty_runs++;
         frames.push_back(make_frame(c, s));
       end
@@ -228,7 +275,8 @@
     enable_bank1(full);
     if (sb.param4_word[1] != '0) sb.fail("PARAM4 of bank 1 is not clear after reset");
     frames.delete();
-    for (int k = 0; k < 4; k++) frames.push_back(make_frame(c, some_syndrome(c, (k == 3) ? 2 : k)));
+    for (int k = 0; k < 4; k++)
+      frames.push_back(make_frame(c, some_syndrome(1, c, (k == 3) ? 2 : k)));
     send_pairs(frames);
   endtask
 
@@ -345,9 +393,8 @@
         drain();
         cuts++;
         if (status_of(last_frame) != 4 || iters_of(last_frame) != expected[r])
-          sb.fail($sformatf(
-                  "cutoff %0d cycles after the decision beat: status %0d after %0d passes, expected 4 after %0d",
-                  rel[r], status_of(last_frame), iters_of(last_frame), expected[r]));
+          sb.fail($sformatf("cutoff at %0d: status %0d after %0d passes, expected 4 after %0d",
+                            rel[r], status_of(last_frame), iters_of(last_frame), expected[r]));
       end
     end
 
@@ -436,27 +483,32 @@
     lbo_tb_frame         frames[$];
     bit          [255:0] alphas;
     int                  deep;
+    int                  indexed;
     int                  layer_count;
     alphas          = alpha_random();
     alphas[7:0]     = 8'd16;
     alphas[15:8]    = 8'd5;
     bring_up_params2(default_case(), c, 0, 0, 1, alphas);
     if (aborted) return;
-    deep = 0;
+    deep    = 0;
+    indexed = 0;
     for (int round = 0; round < 3; round++) begin
       layer_count = (round == 0) ? 2 : $urandom_range(3, lbo_pkg::LAYERS_MAX);
       layers_aside(1, layer_count, c.random_bounds(layer_count));
       frames.delete();
       for (int k = 0; k < 4; k++) begin
         bit [255:0] s;
-        s = some_syndrome(c, k);
+        s = some_syndrome(1, c, k);
         if (passes_run(1, c, s) >= 2) deep++;
+        if (alpha_by_pass_matters(1, c, s)) indexed++;
         frames.push_back(make_frame(c, s));
       end
       send_pairs(frames);
     end
     measure("jobs_past_pass_1", deep);
+    measure("jobs_unlike_alpha_by_sweep", indexed);
     if (deep == 0) sb.fail("no ASCHED job ran two passes or more");
+    if (indexed == 0) sb.fail("no ASCHED job tells ALPHA by pass from ALPHA by sweep");
   endtask
 
   // BANK SWITCH BETWEEN FLOODING AND LAYERS
@@ -663,7 +715,7 @@
   function bit [255:0] layered_syndrome(int bank, lbo_tb_case c);
     bit [255:0] s;
     for (int tries = 0; tries < 40; tries++) begin
-      s = some_syndrome(c, tries);
+      s = some_syndrome(bank, c, tries);
       if (differs_from_flooding(bank, c, s)) return s;
     end
     return s;
