@@ -54,12 +54,13 @@ module lbo_cluster_label
   logic             slot_pivot_r;
   logic [COL_W-1:0] pos_r;
   logic             stop_r;
+  logic             halt_r;
   logic             issue;
 
-  assign issue = i_enable && slot_r && !stop_r && !i_in_span;
+  assign issue = i_enable && slot_r && !stop_r && !halt_r && !i_in_span;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort || i_start) begin
+    if (!i_rst_n || i_start) begin
       slot_r <= 1'b0;
       pos_r  <= '0;
       stop_r <= 1'b0;
@@ -67,6 +68,17 @@ module lbo_cluster_label
       slot_r <= i_retire_valid;
       if (slot_r) pos_r <= pos_r + 1'b1;
       if (slot_r && i_in_span) stop_r <= 1'b1;
+    end
+  end
+
+  // The elimination still retires the column of the abort cycle, and the
+  // engine's bank may be written from then on, so an aborted job issues no
+  // further read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      halt_r <= 1'b0;
+    end else if (i_abort) begin
+      halt_r <= 1'b1;
     end
   end
 
@@ -265,7 +277,7 @@ module lbo_cluster_label
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_start) begin
       done_r <= 1'b0;
-    end else if (i_enable && i_in_span && !issue && valid_r == '0) begin
+    end else if (i_enable && i_in_span && !halt_r && valid_r == '0) begin
       done_r <= 1'b1;
     end
   end
@@ -277,6 +289,10 @@ module lbo_cluster_label
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_no_issue_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> !o_rd_issue && !done_r)
+  else $error("label read or done after an abort");
+
   a_issue_in_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_issue |-> !i_in_span && !done_r)
   else $error("label read of a column past the region");
