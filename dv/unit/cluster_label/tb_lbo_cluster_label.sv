@@ -15,6 +15,7 @@ module tb_lbo_cluster_label;
   logic shift;
   logic [M_MAX-1:0] shift_col;
   logic step;
+  logic abort;
   logic enable;
 
   logic retire_valid;
@@ -59,7 +60,7 @@ module tb_lbo_cluster_label;
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_start       (start),
-      .i_abort       (1'b0),
+      .i_abort       (abort),
       .i_enable      (enable),
       .i_retire_valid(retire_valid),
       .i_retire_pivot(retire_pivot),
@@ -196,8 +197,10 @@ module tb_lbo_cluster_label;
 
   // ONE JOB
   // The array is loaded with every position, as the engine pads it, and then
-  // stepped over the N columns.
-  task automatic run_case(input bit with_enable);
+  // stepped over the N columns. An abort comes with a step, as in the engine,
+  // and ends the steps.
+  task automatic run_case(input bit with_enable, input int abort_step = -1);
+    int abort_cycle;
     reads       = {};
     read_cycles = {};
     enable      = with_enable;
@@ -219,10 +222,23 @@ module tb_lbo_cluster_label;
     repeat (LOAD_GAP) @(negedge clk);
     step_first = cycle;
     for (int k = 0; k < case_n; k++) begin
-      step = 1'b1;
+      step  = 1'b1;
+      abort = k == abort_step;
+      abort_cycle = cycle;
       @(negedge clk);
+      if (abort) break;
     end
-    step = 1'b0;
+    step  = 1'b0;
+    if (abort) begin
+      abort = 1'b0;
+      repeat (20) @(negedge clk);
+      foreach (read_cycles[r]) begin
+        if (read_cycles[r] > abort_cycle) fail($sformatf("label read %0d cycles after the abort",
+                                                         read_cycles[r] - abort_cycle));
+      end
+      if (done) fail("labelling done after an abort");
+      return;
+    end
     while (cycle < step_first + case_n + E0_AFTER_STEP) @(negedge clk);
     check_case(with_enable);
     repeat (3) @(negedge clk);
@@ -300,6 +316,7 @@ module tb_lbo_cluster_label;
     start     = 1'b0;
     shift     = 1'b0;
     step      = 1'b0;
+    abort     = 1'b0;
     enable    = 1'b0;
     syndrome  = '0;
     shift_col = '0;
@@ -314,6 +331,8 @@ module tb_lbo_cluster_label;
     forever begin
       read_case(more);
       if (!more) break;
+      // Every seventh case is first aborted in the middle of its region.
+      if (case_id % 7 == 3 && exp_kstar > 1) run_case(1'b1, exp_kstar / 2);
       run_case(1'b1);
       cases_run++;
       // Every fifth case runs again with the labeller off.
