@@ -858,15 +858,6 @@ int lbo_load_code(lbo_code_t *code, const char *case_dir)
   int got = next_line(f, line, sizeof(line)) &&
             sscanf(line, "%d %d %d %d %d %d", &n, &m, &code->sched_len, &code->alpha,
                    &code->iters, &code->lambda) == 6;
-
-  /* a layered folder adds LAYERS B1 .. B7 */
-  if (got && next_line(f, line, sizeof(line))) {
-    int *b = code->bounds;
-    got = sscanf(line, "%d %d %d %d %d %d %d %d", &code->layers, &b[0], &b[1], &b[2], &b[3],
-                 &b[4], &b[5], &b[6]) == 8 && code->layers >= 0 && code->layers <= 7;
-    for (int g = 0; g < 7; g++)
-      if (b[g] < (g ? b[g - 1] : 0) || b[g] > 511) got = 0;
-  }
   fclose(f);
   if (!got || n < 1 || n > LBO_N_LIMIT || m < 1 || m > LBO_M_LIMIT || code->iters < 1 ||
       code->iters > LBO_ITER_LIMIT || code->alpha < 0 || code->alpha > 16 ||
