@@ -91,26 +91,26 @@ module lbo_egress
   endfunction
 
   // GATHER SAMPLE STAGE
-  logic                        gather_active_r;
-  logic                        gather_active_nxt;
-  logic       [SLOT_IDX_W-1:0] gather_slot_r;
-  logic       [SLOT_IDX_W-1:0] gather_slot_nxt;
-  logic       [BEAT_SEL_W-1:0] gather_beat_r;
-  logic       [BEAT_SEL_W-1:0] gather_beat_nxt;
+  logic                           gather_active_r;
+  logic                           gather_active_nxt;
+  logic       [   SLOT_IDX_W-1:0] gather_slot_r;
+  logic       [   SLOT_IDX_W-1:0] gather_slot_nxt;
+  logic       [   BEAT_SEL_W-1:0] gather_beat_r;
+  logic       [   BEAT_SEL_W-1:0] gather_beat_nxt;
   // The egress reads only some fields of the slot record.
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_rec_t                   gather_rec;
+  slot_rec_t                      gather_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [    NCNT_W-1:0] gather_n;
-  logic       [BEAT_CNT_W-1:0] gather_nb;
-  logic                        gather_last;
-  map_entry_t [    AXIS_W-1:0] sample_map;
-  logic       [    AXIS_W-1:0] sample_hd;
-  logic       [    AXIS_W-1:0] sample_flip;
+  logic       [       NCNT_W-1:0] gather_n;
+  logic       [   BEAT_CNT_W-1:0] gather_nb;
+  logic                           gather_last;
+  map_entry_t [       AXIS_W-1:0] sample_map;
+  logic       [       AXIS_W-1:0] sample_hd;
+  logic       [       AXIS_W-1:0] sample_flip;
   logic       [REC_FLIPS_MAX-1:0] flip_here;  // flipped column in the gathered beat
-  logic       [    AXIS_W-1:0] sample_in_range;
-  logic                        gather_stop;
-  logic       [     SLOTS-1:0] committed_r;  // header decided, packet goes ahead
+  logic       [       AXIS_W-1:0] sample_in_range;
+  logic                           gather_stop;
+  logic       [        SLOTS-1:0] committed_r;  // header decided, packet goes ahead
 
   always_comb begin
     gather_rec  = i_rec[gather_slot_r];

@@ -2,103 +2,103 @@
 module lbo_slot_rec
   import lbo_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic       [   TIME_W-1:0]            i_time_base,
-    input  logic                                  i_step_now,
-    input  logic                                  i_admit,
-    input  logic       [ JOB_ID_W-1:0]            i_adm_job_id,
-    input  logic                                  i_adm_bank,
-    input  logic       [   TIME_W-1:0]            i_adm_capture,
-    input  logic       [   TIME_W-1:0]            i_adm_release,
-    input  logic       [    M_MAX-1:0]            i_adm_syndrome,
-    input  logic       [    M_MAX-1:0][ MU_W-1:0] i_adm_mu,
-    input  logic                                  i_adm_soft,
-    input  logic       [    N_MAX-1:0]            i_adm_erase,
-    input  logic       [    N_MAX-1:0]            i_adm_hd,
-    input  logic       [    TAG_W-1:0]            i_adm_tag,
-    input  logic                                  i_hd_wr,
-    input  logic       [    N_MAX-1:0]            i_hd,
-    input  logic       [    M_MAX-1:0]            i_flips,
-    input  logic       [   ITER_W-1:0]            i_iters,
-    input  logic                                  i_conv,
-    input  logic                                  i_map_wr,
-    input  logic       [    COL_W-1:0]            i_map_col,
-    input  map_entry_t                            i_map_entry,
-    input  logic                                  i_osd0_wr,
-    input  logic       [   MCNT_W-1:0]            i_osd0_rank,
-    input  logic                                  i_osd0_inconsistent,
-    input  logic       [    M_MAX-1:0]            i_osd0_sol,
-    input  logic                                  i_best_wr,
-    input  logic       [    M_MAX-1:0]            i_best_sol,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic       [       TIME_W-1:0]            i_time_base,
+    input  logic                                      i_step_now,
+    input  logic                                      i_admit,
+    input  logic       [     JOB_ID_W-1:0]            i_adm_job_id,
+    input  logic                                      i_adm_bank,
+    input  logic       [       TIME_W-1:0]            i_adm_capture,
+    input  logic       [       TIME_W-1:0]            i_adm_release,
+    input  logic       [        M_MAX-1:0]            i_adm_syndrome,
+    input  logic       [        M_MAX-1:0][ MU_W-1:0] i_adm_mu,
+    input  logic                                      i_adm_soft,
+    input  logic       [        N_MAX-1:0]            i_adm_erase,
+    input  logic       [        N_MAX-1:0]            i_adm_hd,
+    input  logic       [        TAG_W-1:0]            i_adm_tag,
+    input  logic                                      i_hd_wr,
+    input  logic       [        N_MAX-1:0]            i_hd,
+    input  logic       [        M_MAX-1:0]            i_flips,
+    input  logic       [       ITER_W-1:0]            i_iters,
+    input  logic                                      i_conv,
+    input  logic                                      i_map_wr,
+    input  logic       [        COL_W-1:0]            i_map_col,
+    input  map_entry_t                                i_map_entry,
+    input  logic                                      i_osd0_wr,
+    input  logic       [       MCNT_W-1:0]            i_osd0_rank,
+    input  logic                                      i_osd0_inconsistent,
+    input  logic       [        M_MAX-1:0]            i_osd0_sol,
+    input  logic                                      i_best_wr,
+    input  logic       [        M_MAX-1:0]            i_best_sol,
     input  logic       [REC_FLIPS_MAX-1:0]            i_best_flip_valid,
     input  logic       [REC_FLIPS_MAX-1:0][COL_W-1:0] i_best_flip_col,
-    input  logic       [ SCORED_W-1:0]            i_best_scored,
-    input  logic                                  i_best_complete,
-    input  logic                                  i_mem_error,
-    input  logic       [     RAMS-1:0]            i_mark_ce,
-    input  logic       [     RAMS-1:0]            i_mark_ue,
-    input  logic                                  i_cut,
-    input  logic                                  i_released,
-    input  logic                                  i_free,
-    output slot_rec_t                             o_rec,
-    output map_entry_t [    N_MAX-1:0]            o_map,
-    output logic       [    N_MAX-1:0]            o_erase,
-    output logic       [    M_MAX-1:0][ MU_W-1:0] o_mu,
-    output logic       [    M_MAX-1:0]            o_osd_syndrome,
-    output logic       [    TAG_W-1:0]            o_tag,
-    output logic       [     RAMS-1:0]            o_mark_ce,
-    output logic       [     RAMS-1:0]            o_mark_ue,
-    output logic                                  o_cut_done,
-    output logic                                  o_cut_hit
+    input  logic       [     SCORED_W-1:0]            i_best_scored,
+    input  logic                                      i_best_complete,
+    input  logic                                      i_mem_error,
+    input  logic       [         RAMS-1:0]            i_mark_ce,
+    input  logic       [         RAMS-1:0]            i_mark_ue,
+    input  logic                                      i_cut,
+    input  logic                                      i_released,
+    input  logic                                      i_free,
+    output slot_rec_t                                 o_rec,
+    output map_entry_t [        N_MAX-1:0]            o_map,
+    output logic       [        N_MAX-1:0]            o_erase,
+    output logic       [        M_MAX-1:0][ MU_W-1:0] o_mu,
+    output logic       [        M_MAX-1:0]            o_osd_syndrome,
+    output logic       [        TAG_W-1:0]            o_tag,
+    output logic       [         RAMS-1:0]            o_mark_ce,
+    output logic       [         RAMS-1:0]            o_mark_ue,
+    output logic                                      o_cut_done,
+    output logic                                      o_cut_hit
 );
 
   localparam int HALF_W = TIME_W / 2;
   localparam logic [HALF_W:0] LEAD = (HALF_W + 1)'(CUTOFF_LEAD + 1);  // decided a cycle ahead
 
   // CONTROL
-  logic                                  busy_r;
-  logic                                  busy_nxt;
-  logic                                  released_r;
-  logic                                  released_nxt;
-  logic                                  cut_r;
-  logic                                  cut_nxt;
-  logic                                  arm_pending_r;
-  logic                                  armed_r;
-  logic                                  cut_hit_r;
+  logic                                      busy_r;
+  logic                                      busy_nxt;
+  logic                                      released_r;
+  logic                                      released_nxt;
+  logic                                      cut_r;
+  logic                                      cut_nxt;
+  logic                                      arm_pending_r;
+  logic                                      armed_r;
+  logic                                      cut_hit_r;
 
   // RECORD FIELDS
-  logic       [ JOB_ID_W-1:0]            job_id_r;
-  logic                                  bank_r;
-  logic       [   TIME_W-1:0]            release_r;
-  logic       [   TIME_W-1:0]            capture_r;
-  status_e                               status_r;
-  logic       [   ITER_W-1:0]            iters_r;
-  logic       [   MCNT_W-1:0]            rank_r;
-  logic       [ SCORED_W-1:0]            scored_r;
-  logic       [    N_MAX-1:0]            hd_r;
-  logic       [    M_MAX-1:0]            sol_r;
+  logic       [     JOB_ID_W-1:0]            job_id_r;
+  logic                                      bank_r;
+  logic       [       TIME_W-1:0]            release_r;
+  logic       [       TIME_W-1:0]            capture_r;
+  status_e                                   status_r;
+  logic       [       ITER_W-1:0]            iters_r;
+  logic       [       MCNT_W-1:0]            rank_r;
+  logic       [     SCORED_W-1:0]            scored_r;
+  logic       [        N_MAX-1:0]            hd_r;
+  logic       [        M_MAX-1:0]            sol_r;
   logic       [REC_FLIPS_MAX-1:0]            flip_valid_r;
   logic       [REC_FLIPS_MAX-1:0][COL_W-1:0] flip_col_r;
-  logic       [    M_MAX-1:0]            syndrome_r;
-  logic                                  soft_r;
-  logic       [    M_MAX-1:0][ MU_W-1:0] mu_r;
-  logic       [    M_MAX-1:0]            flips_r;
-  logic       [    M_MAX-1:0]            osd_syndrome_r;  // syndrome xor flips
-  logic       [    N_MAX-1:0]            erase_r;
-  logic       [    TAG_W-1:0]            tag_r;
-  map_entry_t [    N_MAX-1:0]            map_r;
+  logic       [        M_MAX-1:0]            syndrome_r;
+  logic                                      soft_r;
+  logic       [        M_MAX-1:0][ MU_W-1:0] mu_r;
+  logic       [        M_MAX-1:0]            flips_r;
+  logic       [        M_MAX-1:0]            osd_syndrome_r;  // syndrome xor flips
+  logic       [        N_MAX-1:0]            erase_r;
+  logic       [        TAG_W-1:0]            tag_r;
+  map_entry_t [        N_MAX-1:0]            map_r;
 
   // MEMORY ERROR STATE
-  logic                                  mem_error_r;
-  logic       [     RAMS-1:0]            mark_ce_r;
-  logic       [     RAMS-1:0]            mark_ue_r;
+  logic                                      mem_error_r;
+  logic       [         RAMS-1:0]            mark_ce_r;
+  logic       [         RAMS-1:0]            mark_ue_r;
 
   // CUTOFF DECISION TIME, R - CUTOFF_LEAD - 1 IN TWO HALVES
-  logic       [     HALF_W:0]            cut_lo_diff;
-  logic       [   HALF_W-1:0]            cut_lo_r;
-  logic                                  cut_borrow_r;
-  logic       [   HALF_W-1:0]            cut_hi_r;
+  logic       [         HALF_W:0]            cut_lo_diff;
+  logic       [       HALF_W-1:0]            cut_lo_r;
+  logic                                      cut_borrow_r;
+  logic       [       HALF_W-1:0]            cut_hi_r;
 
   // SLOT STATE
   always_comb begin
