@@ -1,25 +1,29 @@
-// Per-cluster best candidates of the sweep and their combination.
+// Per-cluster best candidates of the sweep, their combination and the record choice.
 module lbo_cluster_best
   import lbo_pkg::*;
 #(
     localparam int PICK_FLIPS = 2,  // flipped columns of an OSD-CS candidate
-    localparam int SUM_W      = COST_W + $clog2(CLUSTER_MAX)
+    localparam int SUM_W = COST_W + $clog2(CLUSTER_MAX)
 ) (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
-    input  logic                                                     i_start,
-    input  logic        [        M_MAX-1:0]                          i_sol0,
-    input  logic                                                     i_valid,
-    input  logic        [   EVALUATORS-1:0]                          i_lane_counts,
-    input  logic        [   EVALUATORS-1:0][CLUSTER_ID_W-1:0]        i_lane_cluster,
-    input  logic signed [       COST_W-1:0]                          i_lane_cost   [EVALUATORS],
-    input  logic        [   EVALUATORS-1:0][       M_MAX-1:0]        i_lane_mask,
-    input  logic        [   EVALUATORS-1:0][  PICK_FLIPS-1:0]        i_lane_flip_valid,
-    input  logic        [   EVALUATORS-1:0][  PICK_FLIPS-1:0][COL_W-1:0] i_lane_flip_col,
-    output logic signed [        SUM_W-1:0]                          o_cost,
-    output logic        [        M_MAX-1:0]                          o_sol,
-    output logic        [REC_FLIPS_MAX-1:0]                          o_flip_valid,
-    output logic        [REC_FLIPS_MAX-1:0][       COL_W-1:0]        o_flip_col
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+    input logic [M_MAX-1:0] i_sol0,
+    input logic i_valid,
+    input logic [EVALUATORS-1:0] i_lane_counts,
+    input logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0] i_lane_cluster,
+    input logic signed [COST_W-1:0] i_lane_cost[EVALUATORS],
+    input logic [EVALUATORS-1:0][M_MAX-1:0] i_lane_mask,
+    input logic [EVALUATORS-1:0][PICK_FLIPS-1:0] i_lane_flip_valid,
+    input logic [EVALUATORS-1:0][PICK_FLIPS-1:0][COL_W-1:0] i_lane_flip_col,
+    input logic i_cluster_ok,
+    input logic signed [COST_W-1:0] i_osd_cost,
+    input logic [M_MAX-1:0] i_osd_sol,
+    input logic [FLIPS_MAX-1:0] i_osd_flip_valid,
+    input logic [FLIPS_MAX-1:0][COL_W-1:0] i_osd_flip_col,
+    output logic [M_MAX-1:0] o_sol,
+    output logic [REC_FLIPS_MAX-1:0] o_flip_valid,
+    output logic [REC_FLIPS_MAX-1:0][COL_W-1:0] o_flip_col
 );
 
   // LANE WINNERS
@@ -47,11 +51,11 @@ module lbo_cluster_best
     end
   end
 
-  logic        [CLUSTER_MAX-1:0][EVALUATORS-1:0]                 pick_r;
-  logic signed [     COST_W-1:0]                                 lane_cost_r [EVALUATORS];
-  logic        [ EVALUATORS-1:0][     M_MAX-1:0]                 lane_mask_r;
-  logic        [ EVALUATORS-1:0][PICK_FLIPS-1:0]                 lane_flip_valid_r;
-  logic        [ EVALUATORS-1:0][PICK_FLIPS-1:0][     COL_W-1:0] lane_flip_col_r;
+  logic        [CLUSTER_MAX-1:0][EVALUATORS-1:0]            pick_r;
+  logic signed [     COST_W-1:0]                            lane_cost_r       [EVALUATORS];
+  logic        [ EVALUATORS-1:0][     M_MAX-1:0]            lane_mask_r;
+  logic        [ EVALUATORS-1:0][PICK_FLIPS-1:0]            lane_flip_valid_r;
+  logic        [ EVALUATORS-1:0][PICK_FLIPS-1:0][COL_W-1:0] lane_flip_col_r;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < CLUSTER_MAX; t++) begin
@@ -68,6 +72,19 @@ module lbo_cluster_best
   // CLUSTER BESTS
   // The pick of a cluster is one-hot, so its cost, vector and columns are an
   // AND-OR of the lanes. A cluster takes it on a strictly lower cost change.
+  // The bests are cleared a cycle after the start, from a local flop, to keep
+  // the sweep's start net off their wide enables. The first group arrives
+  // eleven cycles later.
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= i_start;
+    end
+  end
+
   logic signed [COST_W-1:0] best_cost_r[CLUSTER_MAX];
   logic [CLUSTER_MAX-1:0][M_MAX-1:0] best_vec_r;
   logic [CLUSTER_MAX-1:0][PICK_FLIPS-1:0] best_flip_valid_r;
@@ -98,7 +115,7 @@ module lbo_cluster_best
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < CLUSTER_MAX; t++) begin
-      if (i_start) begin
+      if (clear_r) begin
         best_cost_r[t]       <= '0;
         best_vec_r[t]        <= '0;
         best_flip_valid_r[t] <= '0;
@@ -127,11 +144,36 @@ module lbo_cluster_best
     end
   end
 
+  logic signed [        SUM_W-1:0]            comb_cost_r;
+  logic        [        M_MAX-1:0]            comb_sol_r;
+  logic        [REC_FLIPS_MAX-1:0]            comb_flip_valid_r;
+  logic        [REC_FLIPS_MAX-1:0][COL_W-1:0] comb_flip_col_r;
+
   always_ff @(posedge i_clk) begin
-    o_cost       <= cost_sum;
-    o_sol        <= vec_sum;
-    o_flip_valid <= best_flip_valid_r;
-    o_flip_col   <= best_flip_col_r;
+    comb_cost_r       <= cost_sum;
+    comb_sol_r        <= vec_sum;
+    comb_flip_valid_r <= best_flip_valid_r;
+    comb_flip_col_r   <= best_flip_col_r;
+  end
+
+  // RECORD CHOICE
+  // The combination of a group and the OSD-CS best after the same group
+  // stand in flops together, so the choice is registered and the merge
+  // cycle drives the record with no compare in it.
+  logic use_comb;
+
+  assign use_comb = i_cluster_ok && (comb_cost_r < SUM_W'(i_osd_cost));
+
+  always_ff @(posedge i_clk) begin
+    if (use_comb) begin
+      o_sol        <= comb_sol_r;
+      o_flip_valid <= comb_flip_valid_r;
+      o_flip_col   <= comb_flip_col_r;
+    end else begin
+      o_sol        <= i_osd_sol;
+      o_flip_valid <= REC_FLIPS_MAX'(i_osd_flip_valid);
+      o_flip_col   <= (REC_FLIPS_MAX * COL_W)'(i_osd_flip_col);
+    end
   end
 
   // ASSERTIONS
@@ -142,14 +184,22 @@ module lbo_cluster_best
     else $error("record slots %0d do not hold %0d columns per cluster", REC_FLIPS_MAX, PICK_FLIPS);
   end
 
-  // The bests hold no value before the first sweep after a reset.
+  a_clear_before_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |-> !(|pick_r))
+  else $error("a lane reached the cluster bests in their clear cycle");
+
+  // The bests hold no value before the first sweep after a reset, and the
+  // combination none until a cycle after their first clear.
   logic started_r;
+  logic comb_known_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r <= 1'b0;
-    end else if (i_start) begin
-      started_r <= 1'b1;
+      started_r    <= 1'b0;
+      comb_known_r <= 1'b0;
+    end else begin
+      if (i_start) started_r <= 1'b1;
+      if (started_r && !clear_r) comb_known_r <= 1'b1;
     end
   end
 
@@ -159,15 +209,35 @@ module lbo_cluster_best
     else $error("cluster %0d picked two lanes", t);
 
     a_change_not_positive :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> best_cost_r[t] <= 0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r && !clear_r |-> best_cost_r[t] <= 0)
     else $error("cluster %0d holds a cost above OSD-0", t);
   end
 
+  a_combination_not_above :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) comb_known_r |-> comb_cost_r <= 0)
+  else $error("combination cost above OSD-0");
+
   a_disjoint_vectors :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && !i_start |->
-      $countones(vec_sum ^ i_sol0) == $countones(best_vec_r[0]) + $countones(best_vec_r[1])
-      + $countones(best_vec_r[2]) + $countones(best_vec_r[3]) + $countones(best_vec_r[4])
-      + $countones(best_vec_r[5]) + $countones(best_vec_r[6]) + $countones(best_vec_r[7]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && !clear_r |-> $countones(
+      vec_sum ^ i_sol0
+  ) == $countones(
+      best_vec_r[0]
+  ) + $countones(
+      best_vec_r[1]
+  ) + $countones(
+      best_vec_r[2]
+  ) + $countones(
+      best_vec_r[3]
+  ) + $countones(
+      best_vec_r[4]
+  ) + $countones(
+      best_vec_r[5]
+  ) + $countones(
+      best_vec_r[6]
+  ) + $countones(
+      best_vec_r[7]
+  ))
   else $error("cluster vectors share a pivot row");
 `endif
 

@@ -2,36 +2,36 @@
 module lbo_osd_cs
   import lbo_pkg::*;
 (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_start,
-    input  logic                                           i_abort,
-    input  logic          [       NCNT_W-1:0]              i_nonpivots,
-    input  logic          [     LAMBDA_W-1:0]              i_lambda,
-    input  logic                                           i_osd_e,
-    input  logic          [      ORDER_W-1:0]              i_order,
-    input  logic          [        M_MAX-1:0][DELTA_W-1:0] i_delta,
-    input  logic          [        M_MAX-1:0]              i_sol0,
-    input  logic                                           i_cluster_mode,
-    input  logic                                           i_cluster_ok,
-    input  logic          [       NCNT_W-1:0]              i_region_np,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_start,
+    input  logic                                                i_abort,
+    input  logic          [       NCNT_W-1:0]                   i_nonpivots,
+    input  logic          [     LAMBDA_W-1:0]                   i_lambda,
+    input  logic                                                i_osd_e,
+    input  logic          [      ORDER_W-1:0]                   i_order,
+    input  logic          [        M_MAX-1:0][     DELTA_W-1:0] i_delta,
+    input  logic          [        M_MAX-1:0]                   i_sol0,
+    input  logic                                                i_cluster_mode,
+    input  logic                                                i_cluster_ok,
+    input  logic          [       NCNT_W-1:0]                   i_region_np,
     input  logic          [        N_MAX-1:0][CLUSTER_ID_W-1:0] i_np_cluster,
-    output logic                                           o_cstore_rd_en,
-    output logic          [        COL_W-4:0]              o_cstore_rd_addr,
-    output logic          [CSTORE_CHUNKS-1:0]              o_cstore_rd_use,
-    input  cstore_entry_t [   EVALUATORS-1:0]              i_cstore_rd_data,
-    input  mem_flag_t                                      i_cstore_rd_flag,
-    input  cstore_entry_t [   LAMBDA_MAX-1:0]              i_lbuf,
-    output logic                                           o_busy,
-    output logic                                           o_best_wr,
-    output logic          [        M_MAX-1:0]              o_best_sol,
-    output logic          [REC_FLIPS_MAX-1:0]              o_best_flip_valid,
-    output logic          [REC_FLIPS_MAX-1:0][  COL_W-1:0] o_best_flip_col,
-    output logic          [     SCORED_W-1:0]              o_best_scored,
-    output logic                                           o_best_complete,
-    output logic                                           o_mem_ev,
-    output mem_flag_t                                      o_mem_flag,
-    output logic                                           o_done
+    output logic                                                o_cstore_rd_en,
+    output logic          [        COL_W-4:0]                   o_cstore_rd_addr,
+    output logic          [CSTORE_CHUNKS-1:0]                   o_cstore_rd_use,
+    input  cstore_entry_t [   EVALUATORS-1:0]                   i_cstore_rd_data,
+    input  mem_flag_t                                           i_cstore_rd_flag,
+    input  cstore_entry_t [   LAMBDA_MAX-1:0]                   i_lbuf,
+    output logic                                                o_busy,
+    output logic                                                o_best_wr,
+    output logic          [        M_MAX-1:0]                   o_best_sol,
+    output logic          [REC_FLIPS_MAX-1:0]                   o_best_flip_valid,
+    output logic          [REC_FLIPS_MAX-1:0][       COL_W-1:0] o_best_flip_col,
+    output logic          [     SCORED_W-1:0]                   o_best_scored,
+    output logic                                                o_best_complete,
+    output logic                                                o_mem_ev,
+    output mem_flag_t                                           o_mem_flag,
+    output logic                                                o_done
 );
 
   localparam int EVAL_LAT = 4;
@@ -47,7 +47,6 @@ module lbo_osd_cs
   localparam int LIVE_W = LANE_W + 1;  // live entries of a word, 1..8
   localparam int CLUSTER_LAT = CS_LAT + 2;  // start to first merge in cluster mode
   localparam int PICK_FLIPS = 2;
-  localparam int COMB_W = COST_W + $clog2(CLUSTER_MAX);
 
   // PAIR TABLE
   // Pairs a < b < LAMBDA_MAX in lexicographic order; entry p of group y is lane p - 8y.
@@ -95,7 +94,7 @@ module lbo_osd_cs
   typedef struct packed {
     logic                                 valid;
     logic                                 buffered;
-    logic                                 counts;   // counts for a cluster
+    logic                                 counts;      // counts for a cluster
     logic [CLUSTER_ID_W-1:0]              cluster;
     logic [FLIPS_MAX-1:0]                 flip_valid;
     logic [FLIPS_MAX-1:0][PAIR_IDX_W-1:0] flip_ref;
@@ -245,15 +244,15 @@ module lbo_osd_cs
   // registered per lane with the one-hot set of buffer positions, so the
   // select stage only has the buffer read and the first weight sum behind
   // its flops.
-  logic [   GROUP_W-1:0]                                 pair_group;
-  logic                                                  look_buffered;
-  logic                                                  sel_buffered_r;
-  logic [EVALUATORS-1:0][ FLIPS_MAX-1:0][PAIR_IDX_W-1:0] sel_pos_r;
-  logic [EVALUATORS-1:0][ FLIPS_MAX-1:0]                 sel_flip_valid_r;
-  logic [EVALUATORS-1:0][LAMBDA_MAX-1:0]                 sel_set_r;
-  logic [EVALUATORS-1:0]                                 sel_ok_r;
-  logic [EVALUATORS-1:0]                                 sel_counts_r;
-  logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0]               sel_cluster_r;
+  logic [   GROUP_W-1:0]                                   pair_group;
+  logic                                                    look_buffered;
+  logic                                                    sel_buffered_r;
+  logic [EVALUATORS-1:0][   FLIPS_MAX-1:0][PAIR_IDX_W-1:0] sel_pos_r;
+  logic [EVALUATORS-1:0][   FLIPS_MAX-1:0]                 sel_flip_valid_r;
+  logic [EVALUATORS-1:0][  LAMBDA_MAX-1:0]                 sel_set_r;
+  logic [EVALUATORS-1:0]                                   sel_ok_r;
+  logic [EVALUATORS-1:0]                                   sel_counts_r;
+  logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0]                 sel_cluster_r;
 
   assign pair_group    = look_group_r - w1_groups_r;
   assign look_buffered = exhaustive_r || (look_group_r >= w1_groups_r);
@@ -600,19 +599,19 @@ module lbo_osd_cs
   // sweep, and the groups behind it in the pipeline are dropped with it. In
   // cluster mode this merge only moves the OSD-CS best, and the record is
   // written two cycles later by the cluster merge below.
-  logic                            merge;
-  logic                            take;
-  logic                            improve;
-  logic [M_MAX-1:0]                osd_sol;
-  logic                            cluster_merge;
-  logic                            cluster_stop;
+  logic             merge;
+  logic             take;
+  logic             improve;
+  logic [M_MAX-1:0] osd_sol;
+  logic             cluster_merge;
+  logic             cluster_stop;
 
-  assign merge       = win_valid_r && run_r && !i_abort;
-  assign take        = merge && !win_flag_r.ue.valid;
-  assign stop        = cluster_r ? cluster_stop : (merge && win_flag_r.ue.valid);
-  assign improve     = win_valid_r && win_ok_r && win_below_r;
-  assign best_moves  = take && improve;
-  assign osd_sol     = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
+  assign merge      = win_valid_r && run_r && !i_abort;
+  assign take       = merge && !win_flag_r.ue.valid;
+  assign stop       = cluster_r ? cluster_stop : (merge && win_flag_r.ue.valid);
+  assign improve    = win_valid_r && win_ok_r && win_below_r;
+  assign best_moves = take && improve;
+  assign osd_sol    = improve ? (sol0_r ^ win_mask_r) : best_sol_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -635,14 +634,13 @@ module lbo_osd_cs
   // CLUSTER LANES
   // The cost stage hands every lane to the cluster bests, with its flipped
   // columns as original indices.
-  logic [EVALUATORS-1:0]                                  lane_counts;
-  logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0]                lane_cluster;
-  logic [EVALUATORS-1:0][  PICK_FLIPS-1:0]                lane_flip_valid;
-  logic [EVALUATORS-1:0][  PICK_FLIPS-1:0][COL_W-1:0]     lane_flip_col;
-  logic signed [COMB_W-1:0]                               comb_cost;
-  logic [M_MAX-1:0]                                       comb_sol;
-  logic [REC_FLIPS_MAX-1:0]                               comb_flip_valid;
-  logic [REC_FLIPS_MAX-1:0][COL_W-1:0]                    comb_flip_col;
+  logic [   EVALUATORS-1:0]                              lane_counts;
+  logic [   EVALUATORS-1:0][CLUSTER_ID_W-1:0]            lane_cluster;
+  logic [   EVALUATORS-1:0][  PICK_FLIPS-1:0]            lane_flip_valid;
+  logic [   EVALUATORS-1:0][  PICK_FLIPS-1:0][COL_W-1:0] lane_flip_col;
+  logic [        M_MAX-1:0]                              out_sol;
+  logic [REC_FLIPS_MAX-1:0]                              out_flip_valid;
+  logic [REC_FLIPS_MAX-1:0][       COL_W-1:0]            out_flip_col;
 
   always_comb begin
     for (int i = 0; i < EVALUATORS; i++) begin
@@ -673,27 +671,26 @@ module lbo_osd_cs
       .i_lane_mask      (pipe_mask_r[COST_STAGE]),
       .i_lane_flip_valid(lane_flip_valid),
       .i_lane_flip_col  (lane_flip_col),
-      .o_cost           (comb_cost),
-      .o_sol            (comb_sol),
-      .o_flip_valid     (comb_flip_valid),
-      .o_flip_col       (comb_flip_col)
+      .i_cluster_ok     (cluster_ok_r),
+      .i_osd_cost       (best_cost_r),
+      .i_osd_sol        (best_sol_r),
+      .i_osd_flip_valid (best_flip_valid_r),
+      .i_osd_flip_col   (best_flip_col_r),
+      .o_sol            (out_sol),
+      .o_flip_valid     (out_flip_valid),
+      .o_flip_col       (out_flip_col)
   );
 
   // CLUSTER MERGE
-  // The combination of group x and the OSD-CS best after group x both stand
-  // in flops one cycle after the OSD-CS merge, so the choice between them is
-  // registered with the record and the merge cycle has no compare.
-  logic                                 rec_valid_r;
-  logic                                 rec_last_r;
-  mem_flag_t                            rec_flag_r;
-  logic                                 out_valid_r;
-  logic                                 out_last_r;
-  mem_flag_t                            out_flag_r;
-  logic                                 use_comb;
-  logic [        M_MAX-1:0]             out_sol_r;
-  logic [REC_FLIPS_MAX-1:0]             out_flip_valid_r;
-  logic [REC_FLIPS_MAX-1:0][ COL_W-1:0] out_flip_col_r;
-  logic [     SCORED_W-1:0]             out_scored_r;
+  // Group x leaves the OSD-CS merge at C + 2 and is written at C + 4, when
+  // the cluster bests have taken it and the record choice is in flops.
+  logic                     rec_valid_r;
+  logic                     rec_last_r;
+  mem_flag_t                rec_flag_r;
+  logic                     out_valid_r;
+  logic                     out_last_r;
+  mem_flag_t                out_flag_r;
+  logic      [SCORED_W-1:0] out_scored_r;
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
@@ -703,25 +700,11 @@ module lbo_osd_cs
       rec_valid_r <= win_valid_r && cluster_r;
       out_valid_r <= rec_valid_r;
     end
-    rec_last_r <= win_last_r;
-    rec_flag_r <= win_flag_r;
-    out_last_r <= rec_last_r;
-    out_flag_r <= rec_flag_r;
-  end
-
-  assign use_comb = cluster_ok_r && (comb_cost < COMB_W'(best_cost_r));
-
-  always_ff @(posedge i_clk) begin
+    rec_last_r   <= win_last_r;
+    rec_flag_r   <= win_flag_r;
+    out_last_r   <= rec_last_r;
+    out_flag_r   <= rec_flag_r;
     out_scored_r <= scored_r;
-    if (use_comb) begin
-      out_sol_r        <= comb_sol;
-      out_flip_valid_r <= comb_flip_valid;
-      out_flip_col_r   <= comb_flip_col;
-    end else begin
-      out_sol_r        <= best_sol_r;
-      out_flip_valid_r <= REC_FLIPS_MAX'(best_flip_valid_r);
-      out_flip_col_r   <= (REC_FLIPS_MAX * COL_W)'(best_flip_col_r);
-    end
   end
 
   assign cluster_merge = out_valid_r && run_r && !i_abort;
@@ -732,9 +715,9 @@ module lbo_osd_cs
     if (cluster_r) begin
       o_best_wr         = cluster_merge && !out_flag_r.ue.valid;
       o_best_complete   = o_best_wr && out_last_r;
-      o_best_sol        = out_sol_r;
-      o_best_flip_valid = out_flip_valid_r;
-      o_best_flip_col   = out_flip_col_r;
+      o_best_sol        = out_sol;
+      o_best_flip_valid = out_flip_valid;
+      o_best_flip_col   = out_flip_col;
       o_best_scored     = out_scored_r;
       o_mem_ev          = cluster_merge && (out_flag_r.ce.valid || out_flag_r.ue.valid);
       o_mem_flag        = out_flag_r;
@@ -837,7 +820,9 @@ module lbo_osd_cs
   else $error("cluster mode with the exhaustive sweep");
   a_cluster_inputs_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (run_r && !i_start && cluster_r) |-> $stable({i_region_np, i_np_cluster}))
+    (run_r && !i_start && cluster_r) |-> $stable(
+      {i_region_np, i_np_cluster}
+  ))
   else $error("region or cluster ids changed during the sweep");
   a_region_within_nonpivots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
