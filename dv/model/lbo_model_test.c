@@ -2714,6 +2714,39 @@ static void test_param_words(void)
   cluster_job(186, &p);
   CHECK(p.status == 2, "reset clears CLUSTER: status %d", p.status);
 
+  /* a layered bank keeps the flooding timing, and the iteration field counts passes */
+  const struct {
+    int delay, status, iters, scored;
+  } layered[] = {{29, 4, 0, 0}, {30, 4, 1, 0}, {182, 3, 1, 1}, {186, 2, 1, 12}, {201, 1, 1, 18}};
+  for (size_t c = 0; c < sizeof(layered) / sizeof(layered[0]); c++) {
+    setup_wide();
+    int bounds[7] = {0, 1, 1, 1, 1, 1, 1};
+    lbo_model_set_param4_word(0, param4_word(bounds));
+    lbo_model_set_param3_word(0, 3ull << 12);
+    cluster_job(layered[c].delay, &p);
+    CHECK(p.status == layered[c].status && p.iters == layered[c].iters &&
+              p.scored == layered[c].scored,
+          "layered timing, D %d: status %d iters %d scored %d", layered[c].delay, p.status,
+          p.iters, p.scored);
+  }
+
+  /* with I = 4, V_k = 1021 + 18 k, E0 = 1217 and merge x at 1230 + x, in both schedules */
+  for (int layers = 0; layers <= 3; layers += 3) {
+    const struct {
+      int delay, status, iters, scored;
+    } passes[] = {{60, 4, 2, 0}, {254, 2, 4, 18}, {255, 1, 4, 18}};
+    for (size_t c = 0; c < sizeof(passes) / sizeof(passes[0]); c++) {
+      setup_wide();
+      lbo_model_set_params(0, 0, 4, 4);
+      lbo_model_set_param3_word(0, (unsigned long long)layers << 12);
+      cluster_job(passes[c].delay, &p);
+      CHECK(p.status == passes[c].status && p.iters == passes[c].iters &&
+                p.scored == passes[c].scored,
+            "I 4, LAYERS %d, D %d: status %d iters %d scored %d", layers, passes[c].delay,
+            p.status, p.iters, p.scored);
+    }
+  }
+
   /* PARAM4: every boundary checked, equal ones stored, bit 63 ignored */
   int bounds[7] = {1, 2, 3, 4, 5, 6, 7};
   CHECK(lbo_model_set_param4_word(0, param4_word(bounds)) == 0, "rising boundaries stored");
