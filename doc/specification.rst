@@ -800,7 +800,14 @@ The load reads the dense columns in sorted order (perm[0] first). On a bank
 with CLUSTER set the labelling then reads the dense column of each region
 column once more, perm[0] to perm[k* - 1] in order, and no other column, so
 an error in a column after the region is never seen by it. The flags of the
-load and of the labelling act together at E0 as one act. The sweep
+load and of the labelling act together at E0 as one act. The load reads
+sorted position k (0 <= k < N_MAX, the positions from N on counting nowhere)
+in cycle ``E0 - N - N_MAX - 23 + k``, and the labelling reads perm[j] in
+cycle ``E0 - N - 16 + j``. As for the schedule, a read in cycle r sees a
+stored bit as it stands after cycle r - 1, so an upset of a region column's
+dense word after the load has read it and before the labelling does is seen
+by the labelling alone. With an inconsistent syndrome the labelling may read
+any columns, and its reads count nowhere. The sweep
 reads column-store word x for group x, and the H.e check reads adjacency words
 in ascending order. Weight-2 groups read no RAM, and neither does the
 exhaustive sweep.
