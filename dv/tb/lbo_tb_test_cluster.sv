@@ -487,6 +487,36 @@
     hand_expect(f, hand_groups - 1, "cutoff after the last merge");
     wr(REG_DELAY, full, OKAY);
     waiting_sweep(c, full);
+    abort_sweep();
+  endtask
+
+  // A job cut off while its elimination and labelling run, with a second job right behind it
+  // whose OSD starts in the cycle after the cutoff. The second job must label its own region
+  // from its first column.
+  task abort_sweep();
+    lbo_tb_case  c;
+    lbo_tb_frame first;
+    lbo_tb_frame second;
+    int          full;
+    int          depths[$];
+    hand_use("cl_sixteen", c);
+    if (aborted) return;
+    full = delay_full_bank(c, hand_bank);
+    hand_read("cl_sixteen", "sixteen_flips");
+    if (aborted) return;
+    depths = '{0, 1, 2, 3, 5, 8, 13, 21, 30, c.n + 4};
+    foreach (depths[k]) begin
+      send_cut(c, hand_s, rel_osd0(c) - 16 - depths[k]);
+      first = last_frame;
+      wr(REG_DELAY, 2 * full, OKAY);
+      second = make_frame(c, hand_s);
+      send(second);
+      drain();
+      expect_status(first, 4, $sformatf("cut %0d cycles before the end of elimination",
+                                        depths[k]));
+      hand_expect(second, hand_groups - 1, $sformatf("job after one cut %0d cycles early",
+                                                     depths[k]));
+    end
   endtask
 
   // A second job whose OSD waits for the engine, which the first job's cluster sweep holds
