@@ -2934,6 +2934,37 @@ static void test_cluster_memory(void)
   CHECK(p.status == 1 && flag == 0 && lbo_model_mem_count(5000, 0) == 1,
         "cluster dense CE: status %d count %d", p.status, lbo_model_mem_count(5000, 0));
   lbo_model_forget_faults();
+
+  /* A column-store UE in word 1 stops the sweep before merge 1, and the record keeps the
+     result of merge 0, which is already the combination of c1 and c3. Clusters {c0, c1}
+     and {c2, c3} take a flip each, and c5 to c12 are costly copies of c0 past the region,
+     so u[8] and u[9] fill word 1. */
+  static const char *const store_rows[] = {"1100011111111", "1100011111111", "0011000000000",
+                                           "0011000000000", "0000100000000", "0000100000000"};
+  char dir[4200];
+  snprintf(dir, sizeof(dir), "%s_store", case_dir);
+  CHECK(write_case(dir, "13 6 1 0 1 0", store_rows, 6,
+                   (const int[]){7, 4, 11, 8, 13, 40, 41, 42, 43, 44, 45, 46, 47}, 13) == 0,
+        "write store case");
+  for (int upset = 0; upset < 2; upset++) {
+    lbo_model_init(64, 32);
+    CHECK(lbo_model_load_bank(0, dir) == 0, "load store case");
+    lbo_model_set_param3_word(0, 4);
+    lbo_model_set_bank_valid(0, 1);
+    lbo_model_set_enable(1);
+    lbo_model_set_delay(400);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    syn_sv[0] = 0x3f;
+    CHECK(lbo_model_frame(20, 1000, 1000, 1001, 0, syn_sv) == 0, "store job");
+    unsigned long long first = lbo_model_cstore_write(0), second = lbo_model_cstore_write(1);
+    CHECK(first == 1144 && second == 1146, "store writes at %llu and %llu", first, second);
+    if (upset) lbo_model_inject(first, inject_word(3, 0, 0, 5, 6));
+    CHECK(pop(&p) == 1 && sv_is(cor_sv, "0101100000000") &&
+              p.status == (upset ? 2 : 1) && p.scored == (upset ? 9 : 11) &&
+              lbo_model_job_mem(&adj_void) == upset,
+          "store UE %d: status %d scored %d", upset, p.status, p.scored);
+  }
+  CHECK(next_rec(&reason, &id) == 1179 && reason == 13, "store record at merge 1 less one");
 }
 
 static int walk_cases(const char *root)
