@@ -517,6 +517,23 @@
       hand_expect(second, hand_groups - 1, $sformatf("job after one cut %0d cycles early",
                                                      depths[k]));
     end
+
+    // The same with a software flush in the elimination instead of a cutoff
+    foreach (depths[k]) begin
+      wr(REG_DELAY, full, OKAY);
+      first = make_frame(c, hand_s);
+      send(first);
+      wait_until(first.t_last + longint'(rel_osd0(c) - 16 - depths[k]));
+      wr(REG_CTRL, 32'h3, OKAY);
+      second = make_frame(c, hand_s);
+      send(second);
+      drain();
+      expect_headers(first, 0, "flushed in its elimination");
+      hand_expect(second, hand_groups - 1, $sformatf("job after a flush %0d cycles early",
+                                                     depths[k]));
+      check_records();
+    end
+    expect_count("flushed jobs", sb.flushed, depths.size());
   endtask
 
   // A second job whose OSD waits for the engine, which the first job's cluster sweep holds
