@@ -184,8 +184,8 @@ int lbo_model_set_param3_word(int bank, unsigned long long word);
 int lbo_model_set_param4_word(int bank, unsigned long long word);
 
 /* Decodes a syndrome to completion outside the job state, as lbo_model_probe does, and
-   gives the cluster-local view of its sweep, whatever the bank's CLUSTER bit. Returns the
-   status. When the job does not reach the sweep (BP converged, OSD inconsistent) every
+   gives the cluster-local view of its sweep, on a copy of the bank with CLUSTER set and
+   OSD_E clear. Returns the status. When the job does not reach the sweep (BP converged, OSD inconsistent) every
    output is 0 but kstar, which is -1.
    kstar           region size k*, 0 when s' = 0
    kstar_np        region non-pivots K*
