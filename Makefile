@@ -43,9 +43,11 @@ $(VENV)/ready:
 	$(PYTHON) -m pip install --quiet --no-cache-dir --disable-pip-version-check $(PYTHON_PACKAGES)
 	touch $@
 
-# Every target that runs Python finds the environment first on its path.
-lfr coverage mutants: export PATH := $(abspath $(VENV))/bin:$(PATH)
-lfr coverage mutants: | $(VENV)/ready
+# Every target that runs Python finds the environment first on its path, the tests
+# included, because the cluster tests run a case generator.
+PYTHON_TARGETS := lfr coverage mutants test-top test-mixed
+$(PYTHON_TARGETS): export PATH := $(abspath $(VENV))/bin:$(PATH)
+$(PYTHON_TARGETS): | $(VENV)/ready
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))

@@ -51,7 +51,7 @@ CASES = {
     "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122,
                        erasure_seed=222, soft_seed=242),
     "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131,
-                       erasure_seed=231, soft_seed=251),
+                       erasure_seed=231, soft_seed=251, soft_p=0.04),
     "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132,
                      erasure_seed=232, soft_seed=252),
 }
@@ -66,7 +66,8 @@ def layered_cases():
     cases = {}
     for name in LAYERED_CASES:
         for layers in LAYER_COUNTS:
-            spec = {key: value for key, value in CASES[name].items() if key != "soft_seed"}
+            spec = {key: value for key, value in CASES[name].items()
+                    if not key.startswith("soft_")}
             cases[f"{name}_g{layers}"] = dict(spec, layers=layers)
     return cases
 

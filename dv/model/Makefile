@@ -3,6 +3,7 @@ CASES ?= ../tests/cases
 LFR_P ?= 0.05
 LFR_SAMPLES ?= 20000
 LFR_JOBS ?= 2
+PYTHON ?= python3
 CFLAGS = -O2 -Wall -Wextra -DLBO_MODEL_STANDALONE
 
 .PHONY: all test lfr
@@ -27,31 +28,49 @@ test: $(OUT)/lbo_model_test
 	$(OUT)/lbo_model_test $(CASES)
 
 # LOGICAL FAILURES
-# Each folder gets the flat run at LFR_P and three runs on its erasure samples:
-# the map (suffix _map), the map withheld (_withheld) and the map with the
-# scaling schedule (_schedule). The folders of LFR_SOFT_CASES add a run on
-# their soft readout samples (_soft), which also decodes them against the
-# baseline of one mu for every check, and those of LFR_ORDER_CASES add the
-# flat samples under the exhaustive sweep of order 3 and 4 at lambda 16
-# (_order3, _order4). Runs go LFR_JOBS at a time, and the full build's folders
-# sort first, so the longest runs start first. Every run ends before the
-# verdict, and a folder that does not load fails. A run listed as
-# "lfr BUILD NAME" in KNOWN is a known failure: it is reported as XFAIL and does
-# not fail the target, and a listed run that passes is reported as XPASS.
+# Each flooding folder gets the flat run at LFR_P, three runs on its erasure samples (the
+# map, suffix _map, the map withheld, _withheld, and the map with the scaling schedule,
+# _schedule) and a run of the flat samples in cluster mode (_cluster), which also decodes
+# them with OSD-CS. A layered folder (NAME_gG) gets one run of the flat samples with its
+# layers, which also decodes them by flooding, both at 32 iterations. The folders of
+# LFR_SOFT_CASES add a run on their soft readout samples (_soft), which also decodes them
+# against the baseline of one mu for every check, and those of LFR_ORDER_CASES add the flat
+# samples under the exhaustive sweep of order 3 and 4 at lambda 16 (_order3, _order4).
+# Runs go LFR_JOBS at a time, and the full build's folders sort first, so the longest runs
+# start first. Every run ends before the verdict, and a folder that does not load fails. A
+# run listed as "lfr BUILD NAME" in KNOWN is a known failure: it is reported as XFAIL and
+# does not fail the target, and a listed run that passes is reported as XPASS.
 KNOWN ?= ../tests/known_failures.txt
-LFR_MODES = flat map withheld schedule
-LFR_SOFT_CASES ?= full/hgp layout/hgp layout/qc64
+LFR_MODES = flat map withheld schedule cluster
+LFR_SOFT_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
 LFR_ORDER_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
 
-lfr: $(OUT)/lbo_lfr
+# SOFT SAMPLES
+# The generator writes the soft samples of every listed case from their fixed seeds.
+SOFT = $(abspath $(OUT))/soft
+
+$(SOFT)/done: ../gen/lbo_codegen.py ../gen/lbo_tables.py
+	@mkdir -p $(SOFT)
+	cd ../.. && $(PYTHON) dv/gen/lbo_codegen.py --soft-out $(SOFT) > $(SOFT)/generator.log
+	@touch $@
+
+lfr: $(OUT)/lbo_lfr $(SOFT)/done
 	@rm -rf $(OUT)/lfr && mkdir -p $(OUT)/lfr
-	@{ for dir in $(CASES)/*/*/; do for mode in $(LFR_MODES); do echo "$$dir $$mode"; done; done; \
+	@{ for dir in $(CASES)/*/*/; do \
+	    case $$dir in \
+	      *_g[1-8]/) echo "$$dir layered";; \
+	      *) for mode in $(LFR_MODES); do echo "$$dir $$mode"; done;; \
+	    esac; \
+	  done; \
 	  for case in $(LFR_SOFT_CASES); do echo "$(CASES)/$$case/ soft"; done; \
 	  for case in $(LFR_ORDER_CASES); do echo "$(CASES)/$$case/ order3"; echo "$(CASES)/$$case/ order4"; done; } | \
 	  sort | xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; \
-	  run=$$(basename $$(dirname $$dir))_$$(basename $$dir); \
+	  build=$$(basename $$(dirname $$dir)); name=$$(basename $$dir); run=$${build}_$$name; \
 	  case $$mode in \
 	    flat) args="$(LFR_P) $(LFR_SAMPLES)";; \
+	    layered) args="layered $(LFR_P) $(LFR_SAMPLES)";; \
+	    cluster) run=$${run}_$$mode; args="cluster $(LFR_P) $(LFR_SAMPLES)";; \
+	    soft) run=$${run}_$$mode; args="soft $(SOFT)/$$build/$$name/soft.txt";; \
 	    order*) run=$${run}_$$mode; args="order $${mode#order} $(LFR_P) $(LFR_SAMPLES)";; \
 	    *) run=$${run}_$$mode; args=$$mode;; \
 	  esac; \

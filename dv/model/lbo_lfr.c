@@ -8,6 +8,7 @@
 
 #define OTHER_ROWS_MAX 1024
 #define EXHAUSTIVE_LAMBDA 16
+#define LAYERED_ITERS 32
 
 static lbo_code_t code;
 static uint64_t other[OTHER_ROWS_MAX][LBO_NW];  /* echelon basis of the other sector */
@@ -169,6 +170,101 @@ static int run_flat(const char *dir, double p, long samples, unsigned long long 
   return verdict_band(fail_fixed, fail_double);
 }
 
+/* LAYERED AND CLUSTER RUNS */
+enum { FEATURE_NONE, FEATURE_LAYERS, FEATURE_CLUSTER };
+
+/* A layered folder's params.txt has a second line, LAYERS and B1 to B7, which the code loader
+   leaves alone because a bank takes them from its PARAM3 and PARAM4 words. */
+static int load_layers(const char *dir)
+{
+  char path[4200], line[512];
+  FILE *f = open_case_file(dir, "params.txt", path, sizeof(path));
+  if (!f) return 1;
+  int seen = 0, got = 0;
+  while (!got && fgets(line, sizeof(line), f))
+    if (line[0] != '#' && line[strspn(line, " \t")] != '\n' && ++seen == 2) {
+      int *b = code.bounds;
+      got = sscanf(line, "%d %d %d %d %d %d %d %d", &code.layers, &b[0], &b[1], &b[2], &b[3],
+                   &b[4], &b[5], &b[6]) == 8;
+    }
+  fclose(f);
+  for (int g = 0; g < 7; g++)
+    if (code.bounds[g] < (g ? code.bounds[g - 1] : 0) || code.bounds[g] > 511) got = 0;
+  if (!got || code.layers < 1 || code.layers > 7) {
+    fprintf(stderr, "lbo_lfr: %s has no line LAYERS B1 .. B7 with 1 to 7 and rising boundaries\n",
+            path);
+    return 1;
+  }
+  return 0;
+}
+
+/* Each flat sample is decoded with the feature on and off, in both builds, and the band
+   applies to the feature on. A layered run takes LAYERED_ITERS passes, and its flooding
+   decode as many iterations. */
+static int run_paired(const char *dir, int feature, double p, long samples,
+                      unsigned long long seed)
+{
+  static int prior_fixed[LBO_N_LIMIT];
+  static double prior_double[LBO_N_LIMIT];
+  long quantized = prior_of(p, prior_fixed, prior_double);
+  if (feature == FEATURE_LAYERS) {
+    if (load_layers(dir)) return 2;
+    code.iters = LAYERED_ITERS;
+  }
+  int layers = code.layers;
+
+  long fail[2][2] = {{0}}, weight = 0, differ = 0;
+  long swept = 0, region = 0, clusters = 0, split = 0, combined = 0;  /* fixed cluster mode */
+  lbo_result_t fixed[2], res;
+  rng_state = seed;
+  for (long s = 0; s < samples; s++) {
+    uint64_t err[LBO_NW] = {0}, syn[LBO_MW];
+    for (int j = 0; j < code.n; j++)
+      if (rng_uniform() < p) {
+        err[j >> 6] |= (uint64_t)1 << (j & 63);
+        weight++;
+      }
+    syndrome_of(err, syn);
+    for (int on = 0; on < 2; on++) {
+      if (feature == FEATURE_LAYERS) code.layers = on ? layers : 0;
+      if (feature == FEATURE_CLUSTER) code.cluster = on;
+      lbo_fx_decode(&code, prior_fixed, syn, &fixed[on]);
+      fail[on][0] += logical_failure(err, fixed[on].cor);
+      lbo_dbl_decode(&code, prior_double, syn, &res);
+      fail[on][1] += logical_failure(err, res.cor);
+    }
+    differ += memcmp(fixed[0].cor, fixed[1].cor, sizeof(fixed[0].cor)) != 0;
+    if (fixed[1].region >= 0) {
+      swept++;
+      region += fixed[1].region;
+      clusters += fixed[1].clusters;
+      split += fixed[1].clusters > 1;
+      combined += fixed[1].combined;
+    }
+  }
+
+  print_case(dir);
+  printf("p %g prior %ld samples %ld seed %llu mean weight %.3f\n", p, quantized, samples, seed,
+         (double)weight / (double)samples);
+  if (feature == FEATURE_LAYERS) {
+    printf("%d layers, boundaries", layers + 1);
+    for (int g = 0; g < 7; g++) printf(" %d", code.bounds[g]);
+    printf(", %d passes\n", code.iters);
+    printf("flooding at %d iterations: logical failures fixed %ld double %ld\n", code.iters,
+           fail[0][0], fail[0][1]);
+    printf("fixed corrections that differ from flooding %ld\n", differ);
+  } else {
+    printf("cluster-local OSD on the OSD-CS candidates\n");
+    printf("fixed sweeps %ld: mean region %.1f columns and %.2f clusters, more than one cluster "
+           "on %ld, combination released on %ld\n",
+           swept, swept ? (double)region / swept : 0.0, swept ? (double)clusters / swept : 0.0,
+           split, combined);
+    printf("OSD-CS: logical failures fixed %ld double %ld\n", fail[0][0], fail[0][1]);
+    printf("fixed corrections that differ from OSD-CS %ld\n", differ);
+  }
+  return verdict_band(fail[1][0], fail[1][1]);
+}
+
 /* ERASURE SAMPLES */
 enum { RUN_MAP, RUN_WITHHELD, RUN_SCHEDULE };
 
@@ -308,13 +404,15 @@ static int parse_soft_line(char *line, soft_sample_t *sample)
   return 0;
 }
 
-static soft_sample_t *read_soft(const char *dir, double *p, double *sigma,
+static soft_sample_t *read_soft(const char *path, double *p, double *sigma,
                                 unsigned long long *seed, long *samples)
 {
   static char line[8192];
-  char path[4200];
-  FILE *f = open_case_file(dir, "soft.txt", path, sizeof(path));
-  if (!f) return NULL;
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    fprintf(stderr, "lbo_lfr: cannot open %s\n", path);
+    return NULL;
+  }
   int got = 0;
   while (!got && fgets(line, sizeof(line), f))
     if (line[0] != '#' && line[strspn(line, " \t")] != '\n')
@@ -354,14 +452,14 @@ static int soft_failure(const uint64_t *err, const uint64_t *wrong, const lbo_re
   return logical_failure(err, res->cor);
 }
 
-static int run_soft(const char *dir)
+static int run_soft(const char *dir, const char *path)
 {
   static int prior_fixed[LBO_N_LIMIT], mu[LBO_M_LIMIT], mu_base[LBO_M_LIMIT];
   static double prior_double[LBO_N_LIMIT], mu_double[LBO_M_LIMIT];
   double p, sigma;
   unsigned long long seed;
   long samples;
-  soft_sample_t *set = read_soft(dir, &p, &sigma, &seed, &samples);
+  soft_sample_t *set = read_soft(path, &p, &sigma, &seed, &samples);
   if (!set) return 2;
   long quantized = prior_of(p, prior_fixed, prior_double);
   code.soft = 1;
@@ -414,6 +512,7 @@ static int run_soft(const char *dir)
   free(set);
 
   print_case(dir);
+  printf("soft samples %s\n", path);
   printf("soft samples p %g sigma %g prior %ld samples %ld seed %llu mean weight %.3f\n", p, sigma,
          quantized, samples, seed, (double)weight / (double)samples);
   printf("measurement errors %.5f of checks (%.3f a sample), mu = 63 on %.4f of checks\n", rate,
@@ -456,11 +555,23 @@ static int run(int argc, char **argv)
       return run_erasure(dir, mode);
     }
   if (!strcmp(argv[2], "soft")) {
+    char path[4200];
+    if (argc > 3)
+      snprintf(path, sizeof(path), "%s", argv[3]);
+    else
+      snprintf(path, sizeof(path), "%s/soft.txt", dir);
     if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
-    return run_soft(dir);
+    return run_soft(dir, path);
   }
 
-  int order = 0, first = 2;
+  int order = 0, first = 2, feature = FEATURE_NONE;
+  if (!strcmp(argv[2], "layered")) feature = FEATURE_LAYERS;
+  if (!strcmp(argv[2], "cluster")) feature = FEATURE_CLUSTER;
+  if (feature != FEATURE_NONE) first = 3;
+  if (feature != FEATURE_NONE && argc <= first) {
+    fprintf(stderr, "lbo_lfr: the layered and cluster runs need P\n");
+    return 2;
+  }
   if (!strcmp(argv[2], "order")) {
     order = argc > 3 ? atoi(argv[3]) : 0;
     first = 4;
@@ -477,6 +588,7 @@ static int run(int argc, char **argv)
     return 2;
   }
   if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
+  if (feature != FEATURE_NONE) return run_paired(dir, feature, p, samples, seed);
   return run_flat(dir, p, samples, seed, order);
 }
 
@@ -485,7 +597,9 @@ int main(int argc, char **argv)
   if (argc < 3) {
     fprintf(stderr, "usage: lbo_lfr CASE_DIR P [SAMPLES [SEED]]\n"
                     "       lbo_lfr CASE_DIR order W P [SAMPLES [SEED]]\n"
-                    "       lbo_lfr CASE_DIR map|withheld|schedule|soft\n");
+                    "       lbo_lfr CASE_DIR layered|cluster P [SAMPLES [SEED]]\n"
+                    "       lbo_lfr CASE_DIR map|withheld|schedule\n"
+                    "       lbo_lfr CASE_DIR soft [SOFT_FILE]\n");
     return 2;
   }
   struct timespec start;
