@@ -250,8 +250,11 @@ module lbo_gf2_elim
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift |-> !pending_r && !i_step)
   else $error("column loaded while elimination is in progress");
 
+  // As below, the antecedent repeats the reset, because reset clears the
+  // span rows and a one-cycle reset is over before the consequent is checked.
   a_span_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_span_r && !i_start |=> in_span_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && in_span_r && !i_start |=> in_span_r)
   else $error("syndrome left the span of the retired columns");
 
   // The antecedent repeats the reset because a one-cycle reset is over before
