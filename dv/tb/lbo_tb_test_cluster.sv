@@ -732,6 +732,35 @@
     drain();
     hand_expect(f, hand_groups - 1, "after the rewrite");
     check_mem_regs();
+    cluster_cstore_ue();
+  endtask
+
+  // A column-store UE on word 1 stops the sweep before merge 1, and the record keeps the
+  // result of merge 0, which on this case is the combination of eight clusters.
+  task cluster_cstore_ue();
+    lbo_tb_case      c;
+    lbo_tb_frame     f;
+    int              lag;
+    longint unsigned w0;
+    longint unsigned w1;
+    hand_use("cl_sixteen", c);
+    if (aborted) return;
+    hand_read("cl_sixteen", "sixteen_flips");
+    if (aborted) return;
+    if (!hand_comb[0]) sb.fail("sixteen_flips: merge 0 no longer gives the combination");
+    measure_write_lag(lag);
+    f = make_frame(c, hand_s);
+    send(f);
+    w0 = lbo_model_cstore_write(0);
+    w1 = lbo_model_cstore_write(1);
+    if (w0 == 0 || w1 <= w0) sb.fail("no window between the column-store writes");
+    else inject_at(w1 - 1, lag, inject_value(RAM_CSTORE, 0, 0, 0, 1));
+    drain();
+    expect_headers(f, 1, "column-store UE on word 1");
+    hand_expect(f, 0, "column-store UE on word 1");
+    if (sb.header_of.exists(f.job_id) && !hdr_mem(sb.header_of[f.job_id]))
+      sb.fail("column-store UE on word 1: the header's memory flag is clear");
+    check_mem_regs();
   endtask
 
   task expect_status(lbo_tb_frame f, int status, string what);
