@@ -18,8 +18,8 @@ lbo_job_seq       two slots and their records (lbo_slot_rec: record, map and
 lbo_bp_engine     BP engine top: lbo_bp_router, lbo_benes (two), M_MAX
                   lbo_cnp lanes, N_MAX/2 lbo_vnp banks
 lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
-                  lbo_osd0, lbo_osd_cs (with lbo_cs_gen and eight
-                  lbo_cs_eval)
+                  lbo_cluster_label, lbo_osd0, lbo_osd_cs (with lbo_cs_gen,
+                  eight lbo_cs_eval and lbo_cluster_best)
 lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
@@ -296,8 +296,8 @@ valid flipped columns. Columns at or above N are 0.
 Code store
 ----------
 
-Both banks' PARAM, PARAM2, PARAM3 and PRIOR are flops, and every bank output
-is visible at all times. Reset clears PARAM2 and PARAM3 only. SCHED, DENSE and
+Both banks' PARAM, PARAM2, PARAM3, PARAM4 and PRIOR are flops, and every bank
+output is visible at all times. Reset clears PARAM2, PARAM3 and PARAM4 only. SCHED, DENSE and
 ADJ are lbo_ram_ecc instances per bank, and SCHED is split into sub-RAMs of
 four table words (one table unit), so a schedule unit is written without a
 write mask. The read ports carry a bank select, and data and flags come back
@@ -306,8 +306,8 @@ never meet on one RAM.
 
 lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
 writes it in the cycle after the unit's last beat, so every write has taken
-effect when BVALID rises two cycles after the last beat. PARAM, PARAM3 and
-ALPHA words are range-checked on their beat, and a word that fails is not
+effect when BVALID rises two cycles after the last beat. PARAM, PARAM3,
+PARAM4 and ALPHA words are checked on their beat, and a word that fails is not
 written. AWREADY, WREADY and BVALID are flops loaded with a decode of the next
 state, and BRESP is the error flop itself. lbo_tbl_axi and lbo_regs take
 both resets: i_port_rst_n (the block's reset input) clears the port flops, and
@@ -352,6 +352,13 @@ Timing structure
   one in the loop.
 * The sweep's masked sums are carry-save trees, pipelined over the 13-cycle
   start-to-merge latency.
+* The labeller's id loop is one cycle per column and remaps an 8-bit set. The
+  sets that a column touches are formed a cycle ahead from the check state,
+  which lags two columns, and two sharing bits found from the columns
+  themselves bring them up to date.
+* The cluster bests take two stages after the OSD-CS merge, one for the
+  per-cluster update and one for the combination, and the record choice is
+  compared a cycle before the cluster merge.
 * 64-bit additions (R, B + D) take two cycles.
 * Every path from i_time_base ends at a flop, through one 64-bit equality
   compare (see Time reference).
@@ -495,6 +502,203 @@ the select stage and the first evaluator stage.
 A lane carries its buffer positions down the pipeline, and only the four pair
 winners of the group minimum turn them into original column indices, beside
 the compares and off their path.
+
+Layered schedule
+----------------
+
+A layered bank adds no RAM and no cycle to BP. PARAM4
+(``lbo_pkg::bank_param4_t``) reaches the BP engine from the code store like
+PARAM3, and every other unit ignores it.
+
+================= ==========================================================
+unit              change
+================= ==========================================================
+lbo_tbl_axi       PARAM word 3 (PARAM4), refused when a boundary decreases,
+                  and PARAM3 refused with CLUSTER and OSD_E both set
+lbo_code_store    o_bank_param4 per bank, cleared by reset with PARAM2 and
+                  PARAM3
+lbo_bp_router     layer count and the check range of each pass (o_check_lo,
+                  o_check_hi)
+lbo_cnp           INDEX parameter, state, messages and flip kept outside the
+                  range, zero messages at the start of a job
+lbo_bp_engine     i_param4, LAYERS and the boundaries to the router, the
+                  range to every lane
+lbo_top           PARAM4 of the bound bank to the BP engine
+================= ==========================================================
+
+* lbo_tbl_axi checks PARAM3 and PARAM4 on their beat. A PARAM3 word with
+  bits 1 and 2 both set, or a PARAM4 word with ``B(g+1) < Bg`` for any g from
+  1 to 6, is not written, and the burst answers SLVERR. All seven boundaries
+  are checked whatever LAYERS is.
+* o_bank_param4 holds ``B_g`` in entry g - 1. A bank never holds a PARAM4 with
+  a decreasing boundary or a PARAM3 with both CLUSTER and OSD_E (assertions
+  a_param4_reset, a_param4_order, a_param3_modes).
+* lbo_bp_engine takes i_param4 and LAYERS of i_param3 for the whole job, like
+  i_mu. The router samples LAYERS at i_start and reads the boundaries live,
+  because the job's bank stays locked.
+* The router's layer counter is cleared at i_start and steps at the decision
+  cycle of every variable pass, where alpha of the next pass is loaded, and
+  wraps at G - 1. The range [lo, hi) of the layer is registered with it as
+  o_check_lo (9 bits) and o_check_hi (10 bits, 512 for the last layer). The
+  range of pass 0 is loaded at i_start, so it holds from S + 1, the begin of
+  check pass 0. The range of pass k + 1 is loaded at the end of cycle L + 6 of
+  variable pass k and holds through the whole of check pass k + 1. With
+  LAYERS = 0 the range is [0, 512) in every pass.
+* Every lane compares its INDEX with the range, two compares against a
+  constant, and is active in the pass when ``lo <= INDEX < hi``.
+
+Lane behaviour in check pass k:
+
+============ ================================= ================================
+step         active lane                       other lane
+============ ================================= ================================
+begin        old state taken from the current  old state taken (equal to the
+             one, state starts at 63 or mu,    current one), state kept, parity
+             parity cleared                    cleared
+begin, pass  as above, old message forced to 0 state set to min1 = min2 = 0, so
+0                                              every message is 0
+update       min1, min2, idx, signs, parity    parity only
+finish       scaled with alpha_k, sign xor s   nothing
+flip load    flip taken (soft lane)            flip kept
+convergence  o_ok from its parity and flip     same
+============ ================================= ================================
+
+In variable pass k every lane sends the messages of its current state. The
+first active pass of a lane at pass g > 0 subtracts the message of the zero
+state that was copied into its old state, so it subtracts 0. Pass 0 still
+updates straight from the network output and forces the old message to 0, as
+in release 1.3. The lanes of layer I mod G still build a state and a flip in
+check pass I, which are never sent, as every lane does when flooding. The
+path from i_direct to o_ok and the convergence tree are unchanged, because
+the range reaches only the state enables and the begin values.
+
+Cluster-local OSD
+-----------------
+
+Cluster-local OSD adds the labeller lbo_cluster_label beside the elimination
+and the cluster bests lbo_cluster_best inside the sweep. It adds no RAM. The
+labelling ends before E0, and the merges of a cluster bank come two cycles
+after those of OSD-CS.
+
+Labeller
+~~~~~~~~
+
+The elimination gives o_in_span, a register that is high once the syndrome
+column has no one outside the pivot rows of the retired columns. Both operands
+are taken outside the pivot loop, the pivot rows from the registered retire
+outputs, so the loop carries no new load. With t0 the cycle of the first step
+(``E0 - N - 19``), column j steps in t0 + j and retires in t0 + j + 1, and in
+t0 + j + 2 o_in_span tells whether k* <= j.
+
+============ =============================================================
+cycle        region column j
+============ =============================================================
+t0 + j + 1   column j retires, its pivot bit is taken
+t0 + j + 2   slot of column j, the read is issued when o_in_span is low
+t0 + j + 3   dense read of perm[j] on the engine's read port
+t0 + j + 5   read data and flags at the port, flags gathered
+t0 + j + 6   column in shift_col_r, the ids it touches formed
+t0 + j + 7   id decision for column j
+t0 + j + 8   check ids and non-pivot ids take column j and its merges
+============ =============================================================
+
+The labeller reads column j a cycle after the span flag has ruled on it, so it
+never applies a column at or past k*. The loop only remaps an 8-bit id set.
+The check state (a live bit and a 3-bit id per check) lags the loop by two
+columns. In t0 + j + 6 the ids of the live checks that column j touches are
+ORed into an 8-bit set, the merge of column j - 2 is applied to that set, and
+the target of column j - 2 is added when the two columns share a check. In
+t0 + j + 7 the loop applies the merge of column j - 1 the same way, adds its
+target when columns j - 1 and j share a check, and picks the id: the smallest
+touched id, else the smallest free id, else 7. Merged ids go back to the free
+set at the end of that cycle. The loop registers have separate copies for the
+fan-out to the 256 checks and the N_MAX non-pivot entries, kept apart so that
+synthesis does not merge them.
+
+Each region non-pivot gets an entry in sorted non-pivot order, written with
+the target of its column in t0 + j + 8 and remapped by every later merge. The
+entries' count is K*. o_done rises in t0 + k* + 9, at most E0 - 10, and the
+last label flag is in by E0 - 14 (assertion a_label_before_e0). After an abort
+the labeller issues no read and no o_done, because the elimination still
+retires the column stepped in the abort cycle and the bank may be written from
+then on.
+
+Read-port sharing. The loader issues its N_MAX reads in the load phase and the
+labeller issues only during elimination, so they never meet. A label read
+loads the loader's address, use-mask and keep registers through the same
+permutation lookup, with an enable flop of its own, and the column comes back
+through shift_col_r while the elimination's shift strobe stays with the load.
+On an inconsistent syndrome k* is never found and the labeller reads every
+column, and the engine drops those flags at E0.
+
+OSD engine on a cluster bank:
+
+* i_cluster_mode of the sweep is CLUSTER sampled at i_start, and i_cluster_ok
+  is i_cluster_mode with the labelling done and no UE on a label read.
+  i_region_np and i_np_cluster come from the labeller. All four are valid from
+  E0 and hold until the next i_start.
+* The label flags join the load's at E0, the load's first.
+* A UE in the load acts as before (o_mem_ev, no o_osd0_wr, o_done at E0). A UE
+  in the label reads alone gives o_osd0_wr at E0, o_mem_ev at E0 with the UE,
+  no o_done, and i_cluster_ok low, so the sweep runs as OSD-CS. The sequencer
+  then sets the memory flag, reports once through the UE mark, and keeps the
+  slot in its OSD phase with the engine held (assertion a_label_ue_keeps).
+* With CLUSTER clear the labeller issues no read and keeps no flag, and the
+  engine's ports are as in release 1.3 in every cycle.
+
+Cluster bests
+~~~~~~~~~~~~~
+
+The sweep runs the OSD-CS groups and keeps the OSD-CS best as before. Beside
+it lbo_cluster_best keeps a best per cluster id and forms their combination,
+and the record is written once both results of a group are known.
+
+================ ============================ ===============================
+port             width                        meaning
+================ ============================ ===============================
+i_cluster_mode   1                            the bound bank has CLUSTER set
+i_cluster_ok     1                            the labelling ended with no UE
+i_region_np      ``NCNT_W``                   K*
+i_np_cluster     ``N_MAX`` x ``CLUSTER_ID_W`` final cluster id of non-pivot
+                                              a, valid for a < K*
+================ ============================ ===============================
+
+* With i_cluster_mode clear every output of lbo_osd_cs is as in release 1.3,
+  cycle for cycle, and o_best_flip_valid is packed from slot 0 up.
+* With i_cluster_mode set, o_best_wr comes at E0 + 15 + x for group x,
+  o_best_complete and o_done with the last merge, and the engine is free from
+  E0 + 15 + G. A column-store UE of group x acts at E0 + 15 + x with no
+  o_best_wr, and the record keeps the write of group x - 1.
+* Each record write carries the combination when i_cluster_ok was set and its
+  cost is strictly below the OSD-CS best's, else the OSD-CS best.
+  o_best_scored is the OSD-CS count. Cluster t's columns sit in slots 2t and
+  2t + 1, so o_best_flip_valid is not packed then.
+
+Pipeline, with C = E0 + 11 + x the cycle in which group x is in the cost
+stage:
+
+* E0 + 4 + x, beside the pair lookup: each lane is classified. A weight-1 lane
+  of non-pivot a counts when a < K*, with id i_np_cluster[a]. A pair (a, b)
+  counts when b < K* and both ids are equal. The count bit and the id travel
+  in the lane tag.
+* C + 1: every lane compares its cost with every other lane (28 comparators),
+  and a lane wins its cluster when it beats every counting lane of the same
+  id, a lower lane keeping a tie. The one-hot winners are registered with a
+  copy of the lane costs, masks and flipped columns.
+* C + 2: each cluster takes its winner when the winner's cost change is
+  strictly below its own. This update is the only loop. The bests are cleared
+  from a local flop one cycle after i_start.
+* C + 3: the combination is registered, the sum of the eight cost changes,
+  sol0 XOR the eight masks and the 16 columns. The masks of different
+  clusters lie on disjoint pivot rows, so the XOR is exact (assertion
+  a_disjoint_vectors). C + 2 is also the OSD-CS merge cycle, where the OSD-CS
+  best moves as in release 1.3.
+* C + 4 = E0 + 15 + x: the combination's cost was compared with the OSD-CS
+  best in the cycle before, and the merge drives the record from flops.
+
+The egress matches each of the 16 flipped columns against the gathered beat
+once, decodes it to one of 64 bits, and ORs 16 decodes into each bit. No
+egress cycle changed.
 
 Memory protection
 -----------------
