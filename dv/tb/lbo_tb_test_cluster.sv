@@ -837,6 +837,71 @@
                           k, bound[k], sb.cluster_on[bound[k]] ? "not" : ""));
     end
     expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
+    switch_waits(code);
+  endtask
+
+  // One switch with boundary b: a frame captured at b - 12 for the active bank, then one
+  // captured at b + tc_offset for the other bank, sent 30 cycles after b. D cannot change
+  // while a switch is pending, so each round writes it before its arm.
+  task switch_round(lbo_tb_case code[2], int from, int delay, int tc_offset,
+                    output lbo_tb_frame first, output lbo_tb_frame second);
+    longint unsigned b;
+    wr(REG_DELAY, delay, OKAY);
+    b = now() + 300;
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    wr(REG_SWITCH_ARM, 1, OKAY);
+    wait_until(b - 2);
+    first = switch_frame(code[from], from, hand_s, b - 12);
+    send(first);
+    wait_until(b + 30);
+    second = switch_frame(code[1-from], 1 - from, hand_s, b + longint'(tc_offset));
+    send(second);
+    drain();
+  endtask
+
+  // The second job of each round waits for the OSD engine, which the first job holds until
+  // E0 + X + G with the X of the first job's bank (15 with CLUSTER, 13 without). The capture
+  // time of the second job moves its cutoff across its first merges, in both directions.
+  task switch_waits(lbo_tb_case code[2]);
+    lbo_tb_frame first;
+    lbo_tb_frame second;
+    int          gap;
+    int          lead;
+    int          from;
+    int          statuses[2][6];
+    from = hand_bank;
+    switch_round(code, from, 2 * delay_full_bank(code[0], 1), 14, first, second);
+    gap  = int'(second.t_last - first.t_last);
+    lead = int'(second.t_last - (second.capture - 14));
+    measure("switch_frame_gap", gap);
+    from = 1 - from;
+    foreach (statuses[d, k]) statuses[d][k] = 0;
+    for (int round = 0; round < 26; round++) begin
+      int wait_rel;
+      int offset;
+      int x_first;
+      int x_second;
+      offset   = round / 2 - 4;
+      x_first  = sb.cluster_on[from] ? 15 : 13;
+      x_second = sb.cluster_on[1-from] ? 15 : 13;
+      wait_rel = rel_osd0(code[from]) + x_first + groups(code[from]) + 5 * lbo_pkg::N_MAX / 4 +
+          code[from].n + 40 + x_second - gap;
+      switch_round(code, from, lead - 5 + wait_rel, 14 + offset, first, second);
+      if (sb.header_of.exists(second.job_id))
+        statuses[sb.cluster_on[from]][hdr_status(sb.header_of[second.job_id])]++;
+      if (sb.bank_of.exists(second.job_id) && sb.bank_of[second.job_id] != 1 - from)
+        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", second.job_id,
+                          sb.bank_of[second.job_id], 1 - from));
+      from = 1 - from;
+    end
+    for (int d = 0; d < 2; d++) begin
+      measure($sformatf("waits_after_%s_osd0", d ? "cluster" : "cs"), statuses[d][3]);
+      measure($sformatf("waits_after_%s_partial", d ? "cluster" : "cs"), statuses[d][2]);
+      if (statuses[d][3] == 0 || statuses[d][2] == 0)
+        sb.fail($sformatf("waiting job after a %s job: %0d OSD-0 and %0d partial results",
+                          d ? "cluster" : "OSD-CS", statuses[d][3], statuses[d][2]));
+    end
   endtask
 
   // ONE FRAME PER 2,048 CYCLES IN CLUSTER MODE
