@@ -212,9 +212,10 @@ OSD engine:
   pivot rows). A load with a flag pulses o_mem_ev at E0 with o_mem_ram =
   RAM_DENSE and the kept flags. With a UE there is no o_osd0_wr, o_done is at
   E0 and the engine is free from E0 + 1.
-* o_best_wr at every merge, E0 + 13 + x, with the current best pivot-row
-  solution, flipped columns (original indices, valid from slot 0 up) and the
-  count scored. o_best_complete with the last merge. o_done with the last
+* o_best_wr at every merge, E0 + 13 + x (E0 + 15 + x on a cluster bank), with
+  the current best pivot-row solution, flipped columns (original indices,
+  ``REC_FLIPS_MAX`` slots, valid from slot 0 up except for a combination of
+  cluster bests, see Cluster bests) and the count scored. o_best_complete with the last merge. o_done with the last
   merge, or at E0 when inconsistent or after a dense UE.
 * i_param3 is sampled at i_start. An exhaustive sweep reads no column-store
   word and so has no RAM_CSTORE act. An empty one (ORDER 0 or lambda' = 0)
@@ -480,7 +481,8 @@ Port contracts:
   as well. Each lane keeps the flip of its last check pass for the next
   convergence decision, and clears it at i_start.
 * lbo_osd_engine takes i_param3, sampled at i_start. o_best_flip_valid and
-  o_best_flip_col carry ``FLIPS_MAX`` (4) columns, and o_best_scored
+  o_best_flip_col carry ``FLIPS_MAX`` (4) columns at release 1.3 (16 from
+  release 1.4), and o_best_scored
   ``SCORED_W`` (12) bits. For an empty exhaustive sweep o_best_wr,
   o_best_complete and o_done come at E0 + 13 with OSD-0 and scored 1, and the
   engine is free from E0 + 14.
