@@ -1302,33 +1302,93 @@ static void event_take(mem_event_t *ev, int *best_key, int key, int ram, int ban
   *best_key = key;
 }
 
-/* First CE and first UE among the counted chunks of the dense image or the adjacency, for
-   the job's bank and code. The order key follows the reads: dense columns in sorted order,
-   adjacency words in address order, then the chunk. Only dense columns at sorted positions
-   below reach are read. */
-static void table_events(int ram, int bank, const lbo_code_t *code, const int *sorted_pos,
-                         int reach, mem_event_t *ce, mem_event_t *ue)
+/* First CE and first UE among the counted adjacency chunks of the job's bank and code, in
+   address order, then chunk. */
+static void table_events(int ram, int bank, const lbo_code_t *code, mem_event_t *ce,
+                         mem_event_t *ue)
 {
   int ce_key = 0, ue_key = 0;
   memset(ce, 0, sizeof(*ce));
   memset(ue, 0, sizeof(*ue));
   for (int i = 0; i < fault_count; i++) {
     const fault_t *x = &faults[i];
-    int key;
     if (x->ram != ram || x->bank != bank) continue;
-    if (ram == RAM_DENSE) {
-      if (x->word >= code->n || 64 * x->chunk >= code->m || sorted_pos[x->word] >= reach)
-        continue;
-      key = sorted_pos[x->word] * 8 + x->chunk;
-    } else {
-      if (8 * x->word + x->chunk >= code->n) continue;
-      key = x->word * 8 + x->chunk;
-    }
+    if (8 * x->word + x->chunk >= code->n) continue;
+    int key = x->word * 8 + x->chunk;
     int bit = 0;
     int kind = ecc_decode(ram, x->chunk, x->flips, x->bit, &bit);
     if (kind == 1) event_take(ce, &ce_key, key, ram, bank, x->word, x->chunk, bit);
     if (kind == 2) event_take(ue, &ue_key, key, ram, bank, x->word, x->chunk, 0);
   }
+}
+
+/* DENSE READS */
+/* Load read of sorted position k and label read of region column j, for a job whose OSD-0
+   is ready at e0. */
+static u64 dense_load_cycle(u64 e0, int n, int k) { return e0 - (u64)n - (u64)g.n_max - 23 + (u64)k; }
+static u64 dense_label_cycle(u64 e0, int n, int j) { return e0 - (u64)n - 16 + (u64)j; }
+
+/* Decodes a dense chunk as a read in cycle r sees it, from the XOR of every fault of the
+   chunk placed by then. Returns 0, 1 (CE, with its bit) or 2 (UE). */
+static int dense_read(int bank, int word, int chunk, u64 r, int *bit)
+{
+  uint64_t mask[2] = {0, 0};
+  for (int i = 0; i < fault_count; i++) {
+    const fault_t *x = &faults[i];
+    if (x->ram != RAM_DENSE || x->bank != bank || x->word != word || x->chunk != chunk ||
+        x->from > r)
+      continue;
+    for (int b = 0; b < x->flips; b++) mask[x->bit[b] >> 6] ^= (uint64_t)1 << (x->bit[b] & 63);
+  }
+  int bits[72], flips = 0;
+  for (int b = 0; b < 72; b++)
+    if (mask[b >> 6] >> (b & 63) & 1) bits[flips++] = b;
+  if (flips > 2) {
+    /* Three or more flips can be miscorrected into a wrong column of H, which the model
+       does not decode. */
+    fprintf(stderr, "lbo_model: dense column %d chunk %d holds %d flipped bits\n", word, chunk,
+            flips);
+    g.unpredicted++;
+  }
+  return ecc_decode(RAM_DENSE, chunk, flips, bits, bit);
+}
+
+/* First CE and first UE of the load and the labelling of a job whose OSD-0 is ready at e0.
+   The load reads every column below N at its sorted position, and the labelling the first
+   label_reach sorted columns after it, so every load read comes first in the order. label_ue
+   is set when the UE is the labelling's and the load saw none. */
+static void dense_events(int bank, const lbo_code_t *code, const int *sorted_pos, u64 e0,
+                         int label_reach, mem_event_t *ce, mem_event_t *ue, int *label_ue)
+{
+  mem_event_t load_ue, lab_ue;
+  int ce_key = 0, load_key = 0, label_key = 0;
+  memset(ce, 0, sizeof(*ce));
+  memset(&load_ue, 0, sizeof(load_ue));
+  memset(&lab_ue, 0, sizeof(lab_ue));
+  for (int i = 0; i < fault_count; i++) {
+    const fault_t *x = &faults[i];
+    if (x->ram != RAM_DENSE || x->bank != bank) continue;
+    if (x->word >= code->n || 64 * x->chunk >= code->m) continue;
+    int seen_before = 0;
+    for (int k = 0; k < i && !seen_before; k++)
+      seen_before = faults[k].ram == RAM_DENSE && faults[k].bank == bank &&
+                    faults[k].word == x->word && faults[k].chunk == x->chunk;
+    if (seen_before) continue;
+
+    int pos = sorted_pos[x->word];
+    int bit = 0;
+    int key = pos * 8 + x->chunk;
+    int kind = dense_read(bank, x->word, x->chunk, dense_load_cycle(e0, code->n, pos), &bit);
+    if (kind == 1) event_take(ce, &ce_key, key, RAM_DENSE, bank, x->word, x->chunk, bit);
+    if (kind == 2) event_take(&load_ue, &load_key, key, RAM_DENSE, bank, x->word, x->chunk, 0);
+    if (pos >= label_reach) continue;
+    key = (LBO_N_LIMIT + pos) * 8 + x->chunk;
+    kind = dense_read(bank, x->word, x->chunk, dense_label_cycle(e0, code->n, pos), &bit);
+    if (kind == 1) event_take(ce, &ce_key, key, RAM_DENSE, bank, x->word, x->chunk, bit);
+    if (kind == 2) event_take(&lab_ue, &label_key, key, RAM_DENSE, bank, x->word, x->chunk, 0);
+  }
+  *ue = load_ue.valid ? load_ue : lab_ue;
+  *label_ue = !load_ue.valid && lab_ue.valid;
 }
 
 /* SCHEDULE PASSES */
@@ -1514,7 +1574,7 @@ static void schedule_job(job_t *j)
   j->report_count = 0;
   memset(j->mark, 0, sizeof(j->mark));
   inject_release(j->serial, 0);
-  table_events(RAM_ADJ, j->bank, code, NULL, 0, &j->adj_ce, &j->adj_ue);
+  table_events(RAM_ADJ, j->bank, code, &j->adj_ce, &j->adj_ue);
   job_take_bp(j, 0);
   if (start >= cut) return;
 
@@ -1581,17 +1641,9 @@ static void schedule_job(job_t *j)
   /* The load reads the dense image in sorted order, the labelling then the region columns
      again, and both act at E0 as one act */
   for (int k = 0; k < code->n; k++) sorted_pos[dec.perm[k]] = k;
-  table_events(RAM_DENSE, j->bank, code, sorted_pos, code->n, &ce, &ue);
   int label_ue = 0;
-  if (dec.cluster_sweep && dec.region > 0) {
-    mem_event_t label_ce, label_ue_ev;
-    table_events(RAM_DENSE, j->bank, code, sorted_pos, dec.region, &label_ce, &label_ue_ev);
-    if (!ce.valid) ce = label_ce;
-    if (!ue.valid) {
-      ue = label_ue_ev;
-      label_ue = ue.valid;
-    }
-  }
+  int label_reach = dec.cluster_sweep && dec.region > 0 ? dec.region : 0;
+  dense_events(j->bank, code, sorted_pos, osd0, label_reach, &ce, &ue, &label_ue);
   job_act(j, osd0, &ce, &ue);
   if (ue.valid && !label_ue) {
     j->mem_flag = 1;
@@ -2412,6 +2464,51 @@ void lbo_model_sched_flip(unsigned long long t, int bank, int slot, int chunk, i
   }
 }
 
+void lbo_model_dense_flip(unsigned long long t, int bank, int column, int chunk, int bit0,
+                          int bit1)
+{
+  int bits[2], flips = 0;
+  int want[2] = {bit0, bit1};
+  bank &= 1;
+  if (column < 0 || column >= g.n_max || chunk < 0 || chunk >= dense_unit()) return;
+  for (int i = 0; i < 2; i++) {
+    int b = want[i];
+    if (b < 0 || b > 71 || (b < 64 && b >= chunk_width(RAM_DENSE, chunk))) continue;
+    if (flips == 1 && bits[0] == b) continue;
+    bits[flips++] = b;
+  }
+  int count = fault_count;
+  fault_add(RAM_DENSE, bank, column, chunk, flips, bits);
+  if (fault_count == count) return;
+  faults[count].from = t + 1;
+
+  /* Jobs on the bank whose act at E0 comes after t are planned again, keeping the records
+     already popped. As for the schedule, only the last admitted job may change its engine
+     times. */
+  for (int x = 0; x < g.tm.job_count; x++) {
+    job_t *j = &g.jobs[x];
+    if (j->flushed || j->bank != bank || j->released || j->osd0 == NEVER || j->osd0 <= t)
+      continue;
+    mem_report_t before[10];
+    int before_count = j->report_count;
+    memcpy(before, j->reports, sizeof(before));
+    u64 bp_out = j->bp_out, osd_out = j->osd_out;
+    schedule_job(j);
+    for (int r = 0; r < j->report_count; r++)
+      for (int q = 0; q < before_count; q++)
+        if (before[q].popped && before[q].cycle == j->reports[r].cycle &&
+            before[q].ue == j->reports[r].ue && before[q].ev.ram == j->reports[r].ev.ram)
+          j->reports[r].popped = 1;
+    if (x == g.tm.job_count - 1) {
+      g.tm.bp_free = j->bp_out;
+      g.tm.osd_free = j->osd_out;
+    } else if (j->bp_out != bp_out || j->osd_out != osd_out) {
+      fprintf(stderr, "lbo_model: dense flip at %llu moves the engines of job %d\n", t, j->id);
+      g.unpredicted++;
+    }
+  }
+}
+
 /* PHASES OF THE JOBS IN FLIGHT */
 /* Phase bit p is set when some job that is neither flushed nor past its H.e check
    is in phase p at time t: waiting for an engine, BP, sort to OSD-0, the sweep,
@@ -2508,6 +2605,8 @@ int lbo_model_cost(int bank, const svBitVecVal *correction)
 static lbo_code_t probe_code;
 static int probe_groups;
 static int probe_comb[GROUPS_MAX], probe_improved[GROUPS_MAX], probe_delta[GROUPS_MAX];
+static int probe_pos[LBO_N_LIMIT];
+static int probe_n;
 
 int lbo_model_probe(int bank, const svBitVecVal *syndrome, int *winner_index,
                     int *winner_weight, int *k_nonpivot, int *candidates, int *tie)
@@ -2578,7 +2677,10 @@ int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, i
   *cost_delta_comb = 0;
   *situations = 0;
   probe_groups = 0;
+  probe_n = 0;
   if (result.status != LBO_ST_SWEEP_COMPLETE) return result.status;
+  probe_n = code->n;
+  for (int k = 0; k < code->n; k++) probe_pos[dec.perm[k]] = k;
 
   int last = dec.groups - 1;
   int comb = dec.cost0;
@@ -2627,6 +2729,11 @@ int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, i
     }
   *situations = found;
   return result.status;
+}
+
+int lbo_model_probe_position(int column)
+{
+  return column >= 0 && column < probe_n ? probe_pos[column] : -1;
 }
 
 int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask)

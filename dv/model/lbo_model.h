@@ -132,6 +132,14 @@ void lbo_model_forget_faults(void);
    than two flipped bits counts in lbo_model_unpredicted. */
 void lbo_model_sched_flip(unsigned long long t, int bank, int slot, int chunk, int bit0,
                           int bit1);
+/* A backdoor flip of one or two codeword bits of a dense chunk (column, table word of the
+   column) at t, as an upset; padding bits are not stored and are dropped. The load and the
+   labelling of a job see it from their reads in t + 1 or later, by the read cycles of the
+   specification, and every later job on the bank from its load on, until a table write of
+   the unit stores the chunk again. A UE seen only by label reads keeps the OSD-0 write and
+   drops the combination. Flips of one chunk add up as for the schedule. */
+void lbo_model_dense_flip(unsigned long long t, int bank, int column, int chunk, int bit0,
+                          int bit1);
 
 /* ERASURE MAP AND SCALING SCHEDULE
    PARAM2 of a bank as stored; lbo_model_init clears it in both banks, as reset does.
@@ -204,6 +212,9 @@ int lbo_model_probe_cluster(int bank, const svBitVecVal *syndrome, int *kstar, i
    gives the result's cost less the OSD-0 cost and the mask of clusters (bit t for id t)
    whose best changed at that merge. */
 int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask);
+/* After lbo_model_probe_cluster, the sorted position of a column, -1 when the probe did not
+   reach the sweep. */
+int lbo_model_probe_position(int column);
 
 enum {
   LBO_CL_SHARED = 1 << 0,     /* a component found all eight ids live and joined cluster 7 */

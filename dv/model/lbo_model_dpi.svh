@@ -51,6 +51,9 @@ import "DPI-C" function void lbo_model_forget_faults();
 import "DPI-C" function void lbo_model_sched_flip(input longint unsigned t, input int bank,
                                                  input int slot, input int chunk,
                                                  input int bit0, input int bit1);
+import "DPI-C" function void lbo_model_dense_flip(input longint unsigned t, input int bank,
+                                                 input int column, input int chunk,
+                                                 input int bit0, input int bit1);
 import "DPI-C" function int lbo_model_phases(input longint unsigned t);
 import "DPI-C" function void lbo_model_set_params2(input int bank, input int erase,
                                                   input int erase_llr, input int asched);
@@ -79,5 +82,6 @@ import "DPI-C" function int lbo_model_probe_cluster(input int bank, input bit [2
                                                    output int situations);
 import "DPI-C" function int lbo_model_probe_merge(input int group, output int cost_delta,
                                                  output int improved_mask);
+import "DPI-C" function int lbo_model_probe_position(input int column);
 
 `endif

@@ -2967,6 +2967,127 @@ static void test_cluster_memory(void)
   CHECK(next_rec(&reason, &id) == 1179 && reason == 13, "store record at merge 1 less one");
 }
 
+/* Timed dense upsets on the split case of the cluster probe, k* = 5 and perm the identity.
+   OSD-0 is ready at E0 = 1157, the load reads sorted position k in 1064 + k and the labelling
+   reads region column j in 1135 + j. The combination flips c1, c3 and c4, and the OSD-CS best
+   c1, c2 and c4. */
+static char split_dir[4200];
+
+static void split_setup(void)
+{
+  lbo_model_init(64, 32);
+  lbo_model_forget_faults();
+  CHECK(lbo_model_load_bank(0, split_dir) == 0, "load split case");
+  lbo_model_set_param3_word(0, 4);
+  lbo_model_set_bank_valid(0, 1);
+  lbo_model_set_enable(1);
+  lbo_model_set_delay(400);
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = 0x3f;
+}
+
+static void test_dense_flip(void)
+{
+  static const char *const split_rows[] = {"110000", "110001", "001101",
+                                           "001100", "000010", "000010"};
+  const struct {
+    unsigned long long t;
+    int column, bit0, bit1, status, flag, record, ce, ue;
+    const char *cor;
+    int next_status;
+  } cases[] = {
+      /* label reads alone */
+      {1100, 3, 3, 20, 1, 1, 1156, 0, 1, "011010", 4},
+      {1067, 3, 3, 20, 1, 1, 1156, 0, 1, "011010", 4},
+      {1137, 3, 3, 20, 1, 1, 1156, 0, 1, "011010", 4},
+      {1134, 0, 0, 71, 1, 1, 1156, 0, 1, "011010", 4},
+      /* the load first */
+      {1066, 3, 3, 20, 4, 1, 1156, 0, 1, "000000", 4},
+      {900, 3, 3, 20, 4, 1, 1156, 0, 1, "000000", 4},
+      /* after the label read, and past the region */
+      {1138, 3, 3, 20, 1, 0, -1, 0, 0, "010110", 4},
+      {1100, 5, 3, 20, 1, 0, -1, 0, 0, "010110", 4},
+      /* single flips are corrected */
+      {1100, 3, 9, -1, 1, 0, -1, 1, 0, "010110", 1},
+      {1066, 4, 70, -1, 1, 0, -1, 1, 0, "010110", 1},
+  };
+  packet_t p;
+  int reason, id, info, addr;
+
+  snprintf(split_dir, sizeof(split_dir), "%s_split", case_dir);
+  CHECK(write_case(split_dir, "6 6 1 0 1 0", split_rows, 6, (const int[]){7, 4, 11, 8, 13, 40},
+                   6) == 0,
+        "write split case");
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    split_setup();
+    if (cases[c].t < 1000)
+      lbo_model_dense_flip(cases[c].t, 0, cases[c].column, 0, cases[c].bit0, cases[c].bit1);
+    CHECK(lbo_model_frame(40, 1000, 1000, 1001, 0, syn_sv) == 0, "dense flip %zu: admitted", c);
+    if (cases[c].t >= 1000)
+      lbo_model_dense_flip(cases[c].t, 0, cases[c].column, 0, cases[c].bit0, cases[c].bit1);
+    CHECK(pop(&p) == 1 && p.status == cases[c].status && sv_is(cor_sv, cases[c].cor) &&
+              lbo_model_job_mem(&addr) == cases[c].flag,
+          "dense flip %zu at %llu: status %d flag %d", c, cases[c].t, p.status,
+          lbo_model_job_mem(&addr));
+    CHECK(next_rec(&reason, &id) == cases[c].record && (cases[c].record < 0 || reason == 11),
+          "dense flip %zu: record", c);
+    CHECK(lbo_model_mem_count(1158, 1) == 0 && lbo_model_mem_count(1159, 1) == cases[c].ue &&
+              lbo_model_mem_count(1159, 0) == cases[c].ce,
+          "dense flip %zu: counts %d %d", c, lbo_model_mem_count(1159, 0),
+          lbo_model_mem_count(1159, 1));
+    if (cases[c].ue)
+      CHECK(lbo_model_mem_capture(5000, 1, &info, &addr) == 1 && info == 3 &&
+                addr == cases[c].column,
+            "dense flip %zu: UE capture %x %d", c, info, addr);
+    if (cases[c].ce)
+      CHECK(lbo_model_mem_capture(5000, 0, &info, &addr) == 1 &&
+                info == (3 | cases[c].bit0 << 10) && addr == cases[c].column,
+            "dense flip %zu: CE capture %x %d", c, info, addr);
+
+    /* the next job on the bank sees the flip from its load on */
+    CHECK(lbo_model_frame(41, 1500, 1500, 1501, 0, syn_sv) == 0, "dense flip %zu: next job", c);
+    CHECK(pop(&p) == 1 && p.status == cases[c].next_status &&
+              lbo_model_job_mem(&addr) == (cases[c].next_status == 4),
+          "dense flip %zu: next job status %d", c, p.status);
+    CHECK(lbo_model_unpredicted() == 0, "dense flip %zu: predicted", c);
+  }
+
+  /* A load CE and a label UE of one chunk: the second flip lands between the two reads */
+  split_setup();
+  lbo_model_dense_flip(990, 0, 2, 0, 3, -1);
+  CHECK(lbo_model_frame(42, 1000, 1000, 1001, 0, syn_sv) == 0, "CE then UE: admitted");
+  lbo_model_dense_flip(1080, 0, 2, 0, 17, -1);
+  CHECK(pop(&p) == 1 && p.status == 1 && sv_is(cor_sv, "011010") &&
+            lbo_model_job_mem(&addr) == 1,
+        "CE then UE: status %d", p.status);
+  CHECK(lbo_model_mem_count(5000, 0) == 1 && lbo_model_mem_count(5000, 1) == 1,
+        "CE then UE: one of each");
+  CHECK(lbo_model_mem_capture(5000, 0, &info, &addr) == 1 && info == (3 | 3 << 10) && addr == 2,
+        "CE then UE: CE capture %x %d", info, addr);
+  CHECK(next_rec(&reason, &id) == 1156 && reason == 11 && id == 42, "CE then UE: record");
+
+  /* A table write of the unit clears the flips, and a flip of a padding bit is not stored */
+  lbo_model_table_store(1600, 0, 0x4000 + 2 * 8, 1);
+  lbo_model_dense_flip(1601, 0, 2, 0, 40, 50);
+  CHECK(lbo_model_frame(43, 2000, 2000, 2001, 0, syn_sv) == 0, "after the rewrite: admitted");
+  CHECK(pop(&p) == 1 && p.status == 1 && sv_is(cor_sv, "010110") &&
+            lbo_model_job_mem(&addr) == 0,
+        "after the rewrite: status %d", p.status);
+
+  /* Two jobs in flight on the bank: the flip lands between the label reads of the first
+     and the load of the second, so each sees it once */
+  split_setup();
+  CHECK(lbo_model_frame(44, 1000, 1000, 1001, 0, syn_sv) == 0, "two jobs: first admitted");
+  CHECK(lbo_model_frame(45, 1010, 1010, 1011, 0, syn_sv) == 0, "two jobs: second admitted");
+  lbo_model_dense_flip(1137, 0, 3, 0, 3, 20);
+  CHECK(pop(&p) == 1 && p.id == 44 && p.status == 1 && sv_is(cor_sv, "011010"),
+        "two jobs: first status %d", p.status);
+  CHECK(pop(&p) == 1 && p.id == 45 && p.status == 4 && lbo_model_job_mem(&addr) == 1,
+        "two jobs: second status %d", p.status);
+  CHECK(lbo_model_mem_count(5000, 1) == 2 && lbo_model_unpredicted() == 0, "two jobs: two UEs");
+  lbo_model_forget_faults();
+}
+
 static int walk_cases(const char *root)
 {
   int found = 0, augmented = 0;
@@ -3044,6 +3165,7 @@ int main(int argc, char **argv)
   test_layered_equivalence();
   test_cluster_probe();
   test_cluster_memory();
+  test_dense_flip();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
