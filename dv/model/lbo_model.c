@@ -1325,7 +1325,11 @@ static void table_events(int ram, int bank, const lbo_code_t *code, mem_event_t 
 /* DENSE READS */
 /* Load read of sorted position k and label read of region column j, for a job whose OSD-0
    is ready at e0. */
-static u64 dense_load_cycle(u64 e0, int n, int k) { return e0 - (u64)n - (u64)g.n_max - 23 + (u64)k; }
+static u64 dense_load_cycle(u64 e0, int n, int k)
+{
+  return e0 - (u64)n - (u64)g.n_max - 23 + (u64)k;
+}
+
 static u64 dense_label_cycle(u64 e0, int n, int j) { return e0 - (u64)n - 16 + (u64)j; }
 
 /* Decodes a dense chunk as a read in cycle r sees it, from the XOR of every fault of the
