@@ -30,6 +30,22 @@ interface lbo_tb_sys_if (
     ->flip;
   endtask
 
+  // DENSE BACKDOOR
+  // Served by lbo_tb_dense_backdoor in the same time step.
+  event                   dense_flip;
+  int                     dense_bank;
+  int                     dense_column;
+  int                     dense_chunk;  // table word of the column
+  int                     dense_bits[2];  // codeword bits, 0 to 71, -1 for none
+
+  task automatic flip_dense(int bank, int column, int chunk, int bit0, int bit1);
+    dense_bank   = bank;
+    dense_column = column;
+    dense_chunk  = chunk;
+    dense_bits   = '{bit0, (bit1 == bit0) ? -1 : bit1};
+    ->dense_flip;
+  endtask
+
   clocking cb @(posedge clk);
     default input #1step output #0;
     input time_base;
