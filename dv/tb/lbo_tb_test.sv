@@ -431,6 +431,7 @@ class lbo_tb_test;
       "mem_inject_meet":  test_mem_inject_meet();
       "mem_both_ue":      test_mem_both_ue();
       "mem_sched_upset":  test_mem_sched_upset();
+      "cluster_label_ue": test_cluster_label_ue();
       "smoke":            test_smoke();
       "random":           test_random();
       "reject_reasons":   test_reject_reasons();
