@@ -397,6 +397,80 @@ osde_soft            small, layout,   soft frames with up to two measurement
 osde_erase           small, layout,   map frames on ERASE banks at ORDER 4, with
                      full             ERASE_LLR of 0 and of -20, complete and
                                       cut off inside weights 3 and 4
+layered_basic        small, layout,   G from 2 to 8 with random and even
+                     full             boundaries, six frames each, and the
+                                      generator's g2 and g4 folders
+layered_empty        small, layout,   empty layers inside and from M, layers 2 to
+                     full             7 at or above M, a layer from check 511, and
+                                      LAYERS set with PARAM4 at reset
+layered_last_pass    small, layout,   convergence on pass I with G = 3, I no
+                     full             multiple of G, cut on C_I and a cycle after
+layered_cutoff       small, layout,   cutoffs inside variable passes 0, 1, I/2 and
+                     full             I - 1, on V_k and on V_k + 1, and inside
+                                      check pass 2
+layered_soft         small, layout,   soft frames on layered banks, flips of the
+                     full             last pass, complete and cut off
+layered_erase        small, layout,   map frames on a layered ERASE bank
+                     full
+layered_alpha        small, layout,   ASCHED with entry k at pass k, against
+                     full             ALPHA read by sweep
+layered_switch       small, layout,   four switches between a flooding and a
+                     full             layered bank with a job of each in flight
+param4_errors        small, layout,   decreasing boundaries, CLUSTER with OSD_E,
+                     full             a PARAM burst with both refused, reset of
+                                      PARAM3 and PARAM4, a PARAM4 write in the
+                                      first cycle after reset
+rate_2048_layered    small, layout,   rate_2048 on a bank with G = 8
+                     full
+full_latency_layered full             full_latency at I = 32, G = 8, lambda 16
+cluster_two          small, layout,   two chains that each need two flips, whose
+                     full             combination beats every single candidate,
+                                      one chain alone, two triangles at lambda 1
+cluster_many         small, layout,   eleven components (three join cluster 7),
+                     full             eight clusters of two flips (16 flipped
+                                      columns), merges that free ids before a
+                                      new component, a freed id taken by the
+                                      next column while seven are live
+cluster_merge        small, layout,   a later region column merging two labelled
+                     full             clusters
+cluster_past_kstar   small, layout,   the review's U2 columns at lambda 1
+                     full
+cluster_split_pairs  small, layout,   pairs across clusters below both clusters'
+                     full             bests, a pair with a column past the region
+cluster_vs_cs        small, layout,   the review's U4 columns
+                     full
+cluster_ties         small, layout,   equal flips of one cluster in one group and
+                     full             in two groups, a combination that ties with
+                                      a flip past the region
+cluster_cutoff       small, layout,   cutoffs on and after merges whose result
+                     full             moves between the combination and the
+                                      OSD-CS best, a waiting job cut across its
+                                      first merges, cuts and flushes during the
+                                      elimination and labelling
+cluster_edges        small, layout,   k* = 0, K* below lambda, an inconsistent
+                     full             syndrome, convergence at pass 0, CLUSTER
+                                      with OSD_E refused
+cluster_soft         small, layout,   soft frames on a cluster bank
+                     full
+cluster_layered      small, layout,   a cluster bank with four and three layers
+                     full
+cluster_erase        small, layout,   map frames on a cluster bank, a map that
+                     full             moves a column to the end of the order
+cluster_ue           small, layout,   injected dense errors in and past the
+                     full             region (the load's act), a CE read twice, a
+                                      column-store UE that keeps merge 0
+cluster_label_ue     small, layout,   timed dense upsets between the load's read
+                     full             and the label read of a region column,
+                                      before the load and past the region
+cluster_switch       small, layout,   switches between an OSD-CS and a cluster
+                     full             bank with jobs in flight, a job waiting on
+                                      the other mode's sweep
+rate_2048_cluster    small, layout,   rate_2048 on a cluster bank
+                     full
+full_latency_cluster full             full_latency on a cluster bank
+frame_overlong       small, layout,   frames past every power of two up to 2^16
+                     full             beats, disabled and on a valid soft ERASE
+                                      bank, so the ingress beat counter saturates
 ==================== ================ =============================================
 
 Unit tests
@@ -412,7 +486,17 @@ gf2_elim  small, layout, full   vectors generated with galois, and the column
                                 words and the injection on the first word
 osd_cs    small, layout, full   a behavioural model of the sweep's group order,
                                 with planted CE and UE flags on column-store
-                                reads and the use mask of every read
+                                reads and the use mask of every read, and on
+                                a cluster bank the cluster bests, the
+                                combination and the record choice at
+                                E0 + 15 + x, over 60 cluster trials a run
+cluster_  small, layout, full   the elimination with the labeller behind it,
+label                           against vectors of a set-based reading of the
+                                region and cluster rules (gen_vectors.py):
+                                the span flag's rise, every label read and
+                                its cycle, K*, the id of every region
+                                non-pivot, planted label flags and the done
+                                cycle, with aborts and the labeller off
 ecc       small                 the testbench's own encoder and decoder of the
                                 specification's code, and a model of the
                                 stored codewords for the RAM wrapper
@@ -977,6 +1061,114 @@ rate_2048_osde      full    6 hard and 6 soft frames at one per 2,048 cycles
                             rejection, release error 0
 =================== ======= ==================================================
 
+Layered schedule
+----------------
+
+The layered tests (dv/tb/lbo_tb_test_layered.sv) write PARAM4 and then PARAM3
+into a bank that is not locked, and the scoreboard follows both words as it
+follows PARAM2. It hands every stored word to the model
+(lbo_model_set_param3_word, lbo_model_set_param4_word) and checks that the
+model refuses exactly the words its own rule refuses: ORDER above 4, CLUSTER
+with OSD_E, and a boundary below the one before it, every boundary counted.
+Reset clears both words in both banks.
+
+Every test shows from the model that its situation arose. The model's BP is
+run on the bank as loaded and again with LAYERS cleared, and a test that finds
+no job whose convergence pass or hard decision differs from flooding fails,
+because a block that ignored its layers would pass it too. The cutoff tests
+take the expected iteration field from C_k and V_k, and the scoreboard checks
+the hard decision and flips of that pass against the model's layered trace.
+On the 1.3 RTL every layered test fails.
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+G from 2 to 8, random and even boundaries    layered_basic, mixed
+empty layers, boundaries at or above M,      layered_empty
+LAYERS set with PARAM4 at reset
+convergence on pass I, I no multiple of G    layered_last_pass
+a cutoff in mid pass, on V_k and on V_k + 1  layered_cutoff, layered_soft
+soft frames, erasure maps, ASCHED            layered_soft, layered_erase,
+                                             layered_alpha, mixed
+a switch between a flooding and a layered    layered_switch, mixed
+bank with a job in flight
+refused PARAM3 and PARAM4 words, reset,      param4_errors, mixed
+access in the first cycle after reset
+rate and latency at full size, G = 8         rate_2048_layered,
+                                             full_latency_layered
+============================================ ==================================
+
+The BP unit test also runs layered jobs against the model on every build: G
+from 2 to 8 in even layers and with random boundaries, LAYERS with PARAM4 at
+reset, a one-check layer first and last, convergence on the last pass,
+ASCHED, an erasure map, soft jobs, and an abort and a reset in mid-job. It
+counts the layered jobs whose decode differs from flooding, which must be
+above 0. The router and lanes carry the assertions a_layer_of_pass,
+a_range_of_layer, a_range_in_check_pass, a_flooding_range, a_rest_kept,
+a_rest_flip_kept and a_rest_silent.
+
+The model's self-test (make test-model) traces 300 random layered banks pass
+by pass against a separately written layered min-sum, checks that LAYERS set
+with PARAM4 at reset equals flooding iteration t at pass tG + G - 1, and that a
+layered bank keeps the flooding timing.
+
+Cluster-local OSD
+-----------------
+
+The precise situations of cluster-local OSD depend on the sorted order, which
+BP decides. The tests (dv/tb/lbo_tb_test_cluster.sv) take that lever away with
+hand-built codes of alpha 0, whose posteriors are their priors, written at run
+time by dv/gen/lbo_cluster_cases.py into the test's scratch folder with the
+outcome of the script's own decode after every merge. Each test checks the
+scoreboard against the model, the model's cluster probe
+(lbo_model_probe_cluster, lbo_model_probe_merge) against the script (k*, K*,
+the cluster count, the improved clusters, the combination and the result after
+every merge), and the packet's status, scored and correction against the
+script. A copy of the script with one wrong correction bit made cluster_two
+fail.
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+two clusters that each need a flip, the      cluster_two
+combination beating every single candidate
+more than eight components, id 7 shared,     cluster_many
+ids freed before a new component
+a merge of two labelled clusters             cluster_merge, cluster_many
+columns after k* that would join two         cluster_past_kstar
+clusters
+weight-2 pairs across clusters               cluster_split_pairs
+a flip past the region, OSD-CS best kept     cluster_vs_cs, cluster_ties
+ties within a cluster and against the        cluster_ties
+OSD-CS best
+cutoffs between merges that improve          cluster_cutoff
+different clusters, merges at E0 + 15 + x
+k* = 0, an inconsistent syndrome, lambda     cluster_edges
+above K*, CLUSTER with OSD_E refused
+soft frames, layers, erasure maps            cluster_soft, cluster_layered,
+                                             cluster_erase
+a UE in the load, in the labelling only,     cluster_ue, cluster_label_ue
+and past the region
+a switch between OSD-CS and cluster mode     cluster_switch, mixed
+rate and latency at full size                rate_2048_cluster,
+                                             full_latency_cluster
+============================================ ==================================
+
+The cluster_label unit test runs the labeller behind the elimination against
+vectors of its own, among them the review's U2 and U3 columns, up to 40
+single-check components with copies in clusters 1, 5 and 7, zero columns,
+k* = 0, k* = N (512 on the full build), inconsistent syndromes, and aborts in
+mid-region. The model's self-test compares 3,000 random codes with a plain
+recomputation of k*, K*, the clusters, the release decision and the released
+vector, and the double build with the fixed build on 4,000 runs where both
+must agree exactly, over every sweep mode, soft checks, layers and erasure
+maps.
+
+cluster_label_ue flips dense codeword bits through a backdoor in the RAM
+models at a time between the load's read and the label read of a region
+column, which the specification gives, and the model takes the same upset
+through lbo_model_dense_flip.
+
 Mixed disturbances
 ------------------
 
@@ -1067,6 +1259,17 @@ reliability of 1 to 12, as measurement errors. One frame in 50
 carries kind bits that differ from its bank's, and is rejected as a framing
 error. The test also prints ``params3_loads``, ``soft_frames`` and
 ``kind_faults``. The frame tallies count since the last reset.
+
+One run in three gives bank 0 LAYERS at random with CLUSTER and random
+boundaries. Half of the background PARAM3 passes set LAYERS (G from 2 to 8)
+after a PARAM4 of random non-decreasing boundaries, up to M three times in
+four and up to 511 otherwise, and one time in three CLUSTER in place of OSD_E.
+One such pass in eight first sends a word that must be refused (a decreasing
+PARAM4, or PARAM3 with CLUSTER and OSD_E) and checks SLVERR. D is two cycles
+longer than the flooding full D, so a cluster sweep also completes. The test
+also prints ``layered_loads``, ``cluster_loads`` and ``param_refusals``, and
+each event also lands on a job of a layered bank and of a cluster bank
+(``c_KIND_on_layered``, ``c_KIND_on_cluster``).
 
 Each event also lands on the kinds of the jobs in flight: a job of an ERASE
 bank, of an ASCHED bank, of a SOFT bank and of an OSD_E bank, including a
@@ -1317,6 +1520,17 @@ E7     mem_inject_switch, mem_inject_traffic,   none
 E8     mem_same_cycle, mem_first_event          none
 E9     make pnr, make elab, ecc unit test       none
 E10    specification only                       none
+U1     make synth-unit UNIT=lbo_cluster_label,  none
+       make synth, cluster_label unit test
+U2     cluster_past_kstar, cluster_label unit   none
+       test, make test-model
+U3     cluster_many, cluster_label unit test,   c_cluster_shared_id
+       make test-model
+U4     cluster_vs_cs, cluster_ties              c_cluster_cs_kept
+U5     full_latency_layered, make lfr           none
+U6     param4_errors, layered_empty             c_param4_slverr,
+                                                c_layered_empty_pass
+U7     cluster_label_ue, cluster_ue             c_cluster_label_ue
 ====== ======================================== ================================
 
 Cover points
@@ -1407,6 +1621,27 @@ c_osde_winner1 .. _winner4 status 1 from an OSD_E bank whose correction flips
                            that many non-pivot columns (hard jobs only)
 c_osde_cut_weight1 ..      status 2 from an OSD_E bank whose last merged group
 c_osde_cut_weight4         has that weight, found from scored and rank
+c_layered_g2 ..            a header of a job of a bank with that G
+c_layered_g8
+c_layered_empty_pass       a header of a layered job that completed a pass of
+                           an empty layer
+c_layered_converged_late_  status 0 after k >= 1 passes with pass k - 1 of a
+layer                      layer other than 0
+c_layered_last_pass        status 0 with iterations equal to the bank's I, on a
+                           layered bank
+c_layered_cutoff           status 4 after at least one pass, on a layered bank
+c_param4_slverr            a PARAM4 unit refused for a decreasing boundary
+c_param3_cluster_slverr    a PARAM3 unit refused for CLUSTER with OSD_E
+c_cluster_empty_region     status 1 on a cluster bank with k* = 0, from the
+                           model's cluster probe
+c_cluster_shared_id        status 1 on a cluster bank where a component found
+                           every id live and joined cluster 7
+c_cluster_combined         status 1 on a cluster bank, without the memory
+                           flag, whose result is the combination
+c_cluster_cs_kept          status 1 on a cluster bank where a cluster improved
+                           and the OSD-CS best is the result
+c_cluster_label_ue         status 1 with the memory flag on a cluster bank,
+                           which only a UE in the labelling gives
 ========================== ====================================================
 
 Phase times for the cutoff points use the specification's formulas for a job
