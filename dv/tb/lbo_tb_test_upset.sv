@@ -164,8 +164,8 @@
 
   typedef struct {
     int    column;  // 0 the region column, 1 the column past the region
-    int    from;  // 0 before the load's read, 1 after it, 2 in the label read cycle
-    int    offset;  // cycles added to the upset time
+    int    at_label;  // 0 at the load's read of the column, 1 at its label read
+    int    offset;  // cycles from the end of that read cycle
     int    two;
     string label;
   } dense_case_t;
@@ -212,10 +212,10 @@
     if (sb.errors > 0) return;
 
     cases = '{
-        '{0, 1, 0, 1, "double, after the load's read"},
-        '{0, 2, -1, 1, "double, before the label read"},
-        '{0, 1, 4, 0, "single, between the reads"},
-        '{1, 1, 0, 1, "double past the region, after its load read"},
+        '{0, 0, 0, 1, "double, after the load's read"},
+        '{0, 1, -1, 1, "double, before the label read"},
+        '{0, 0, 4, 0, "single, between the reads"},
+        '{1, 0, 0, 1, "double past the region, after its load read"},
         '{0, 0, -1, 1, "double, before the load's read"},
         '{0, 0, -1, 0, "single, before the load's read"}
     };
@@ -239,18 +239,14 @@
       chunk      = $urandom_range((c.m + 63) / 64 - 1);
       bit0       = dense_bit(chunk);
       bit1       = cases[k].two ? dense_bit(chunk, bit0) : -1;
-      load_sees  = cases[k].from == 0;
+      load_sees  = !cases[k].at_label && cases[k].offset < 0;
       label_only = !load_sees && cases[k].column == 0;
 
       f = make_frame(c, hand_s);
       send(f);
       e0 = f.t_last + longint'(rel_osd0(c));
-      case (cases[k].from)
-        0:       t = load_read(c, e0, position);
-        1:       t = load_read(c, e0, position);
-        default: t = label_read(c, e0, position);
-      endcase
-      t = t + longint'(cases[k].offset);
+      t  = cases[k].at_label ? label_read(c, e0, position) : load_read(c, e0, position);
+      t  = t + longint'(cases[k].offset);
       dense_upset(t, hand_bank, column, chunk, bit0, bit1);
       poll_mem_counts(cases[k].label, e0 + 4);
       drain();
