@@ -527,7 +527,7 @@ Each row is fixed in the specification.
      - serious
      - The labeller runs behind the retire position by at least the latency
        of the k* detection, reads only region columns and stops at k*.
-     - cluster_past_kstar, model self-test
+     - cluster_past_kstar, cluster_label unit test, model self-test
    * - U3
      - c0 to c7 take ids 0 to 7, c8 merges 1 to 5 into 0, c9 merges 6 and 7
        into 0, then an isolated c10 and its copy c11 form a second group.
@@ -537,7 +537,7 @@ Each row is fixed in the specification.
      - An id is freed when its cluster is merged away, a new component takes
        the smallest free id, and only with all eight live does it join
        cluster 7. The model applies the same rule on top of its union-find.
-     - cluster_many, model self-test
+     - cluster_many, cluster_label unit test, model self-test
    * - U4
      - c0{0,1} pivot, c1{0,1} non-pivot, c2{2,3} pivot, s' on checks 0 to 3,
        so k* = 3. c3{2,3} lies past the region with a lower weight than c2,
@@ -569,4 +569,4 @@ Each row is fixed in the specification.
      - The combination is dropped, the sweep releases the OSD-CS best, and
        the header's memory bit is set. The labeller reads only region
        columns, so an error past k* is never seen.
-     - cluster_ue
+     - cluster_label_ue, cluster_ue
