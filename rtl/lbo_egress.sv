@@ -134,7 +134,7 @@ module lbo_egress
     sample_flip = '0;
     for (int k = 0; k < REC_FLIPS_MAX; k++) begin
       flip_here[k] = gather_rec.flip_valid[k]
-          && ((gather_rec.flip_col[k] >> BEAT_SHIFT) == COL_W'(gather_beat_r));
+          && ((int'(gather_rec.flip_col[k]) >> BEAT_SHIFT) == int'(gather_beat_r));
       for (int i = 0; i < AXIS_W; i++) begin
         if (flip_here[k] && (gather_rec.flip_col[k][BEAT_SHIFT-1:0] == BEAT_SHIFT'(i))) begin
           sample_flip[i] = 1'b1;
