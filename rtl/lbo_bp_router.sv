@@ -491,8 +491,11 @@ module lbo_bp_router
       layer_r, layers_r, i_bounds
   )))
   else $error("check range differs from the boundaries of the layer");
+  // The antecedent repeats the reset, because a one-cycle reset is over
+  // before the consequent is checked.
   a_range_in_check_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_CHECK) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && (phase_r == PH_CHECK) |=> $stable(
       {check_lo_r, check_hi_r}
   ))
   else $error("check range changed inside a check pass");

@@ -311,9 +311,11 @@ module lbo_cluster_label
     valid_r[LOOP_STAGE] && touched != '0 |-> (target & touched) != '0 && (touched & (target - 1'b1)) == '0)
   else $error("joining column did not take its smallest touched id");
 
+  // The antecedent repeats the reset, because a one-cycle reset is over
+  // before the consequent is checked.
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r && !i_start && !i_abort |=> done_r && $stable(
+    i_rst_n && done_r && !i_start && !i_abort |=> done_r && $stable(
       {np_count_r, np_id_r, flag_r}
   ))
   else $error("labels changed after the labelling completed");

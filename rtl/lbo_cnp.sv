@@ -274,24 +274,27 @@ module lbo_cnp
   else $error("flip on a hard lane");
   a_soft_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_begin && i_soft && active) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
+    i_rst_n && (i_begin && i_soft && active) |=> (idx_r == SYN_SLOT) && (min1_r == MAG_W'($past(
       i_mu
   ))) && (min2_r == MAG_W'(MSG_MAX)))
   else $error("soft lane state does not start at the syndrome node");
+  // The antecedent repeats the reset, because a one-cycle reset is over
+  // before the consequent is checked.
   a_rest_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((i_begin && !i_first) || i_update || i_finish) && !active |=> $stable(
+    i_rst_n && ((i_begin && !i_first) || i_update || i_finish) && !active |=> $stable(
       {min1_r, min2_r, idx_r, sgn_r, sign_r}
   ))
   else $error("lane outside the check range changed its state");
   a_rest_flip_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_load && !active |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_flip_load && !active |=> $stable(
       target_r
   ))
   else $error("lane outside the check range took a flip");
   a_rest_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_begin && i_first && !active) |=> (min1_r == '0) && (min2_r == '0))
+    i_rst_n && (i_begin && i_first && !active) |=> (min1_r == '0) && (min2_r == '0))
   else $error("lane outside the first layer does not start with zero messages");
   a_syn_slot_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -614,9 +614,11 @@ module lbo_job_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) osd_ue_take && i_osd_done |=> !osd_busy_r)
   else $error("OSD engine still held after a UE");
 
+  // The antecedent repeats the reset, because a one-cycle reset is over
+  // before the consequent is checked.
   a_label_ue_keeps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    osd_ue_take && !i_osd_done && !o_osd_abort |=> osd_busy_r && rec[osd_owner_r].mem_error)
+    i_rst_n && osd_ue_take && !i_osd_done && !o_osd_abort |=> osd_busy_r && rec[osd_owner_r].mem_error)
   else $error("OSD engine dropped or memory flag clear after a labelling UE");
 
   a_no_handover_after_ue :
