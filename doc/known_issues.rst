@@ -25,8 +25,8 @@ Open items
        lowers most message magnitudes and damps BP, so the fixed model
        converges on 13,609 samples against 12,833. The hard decisions first
        differ after variable pass 2 or 3 on all 3,093 samples where only one
-       build fails. A diagnostic double build with the floor added fails 3,929
-       times (ratio 1.013), and with saturation, the floor, the sort bins and
+       build fails. A diagnostic double build with the floor added and fed the
+       fixed-point prior fails 3,929 times (ratio 1.013), and with saturation, the floor, the sort bins and
        the start value of 63 added it matches the fixed model on every sample
        of every code, so the two builds run the same algorithm. The target and
        the specification's rounding are kept. The other codes lie within the
@@ -57,6 +57,47 @@ Open items
        and the specification's rounding are kept. The other 21 erasure runs
        lie within the band, and on every code the map lowers the failure
        count (make lfr).
+   * - Logical-failure target missed on qc256 with layers
+     - make lfr gives 4,175 fixed-point failures against 4,695 in double
+       precision on qc256 with two layers (ratio 0.889), and 4,443 against
+       5,149 with four (0.863). As on the flat run, the floor in
+       floor(alpha_k x min / 16) damps BP, so the fixed model converges on
+       12,933 and 11,100 samples against 12,052 and 10,129. A diagnostic
+       double build with the floor added and fed the fixed-point prior of 12
+       fails 4,110 and 4,362 times (ratios 1.016 and 1.019). On its own prior
+       of 4 ln 19 it fails 3,712 and 4,051 times (1.125 and 1.097), because
+       the rounding of the floor depends on the prior in quarter-LLR steps.
+       With saturation, the sort bins and the start value of 63 also added
+       and the fixed prior, it matches the fixed model on every sample. The
+       diagnostic build is not part of the project. Why the gap is wider with
+       four layers than with flooding was not analysed. The layered runs of
+       the other codes lie within the band (0.947 to 1.076). The target and
+       the specification's rounding are kept.
+   * - Logical-failure target missed on qc256 in cluster mode
+     - make lfr gives 3,982 fixed-point failures against 4,535 in double
+       precision on qc256 in cluster mode (ratio 0.878), the counts of the
+       flat run. On this code the region holds 1.01 clusters on average and
+       more than one on only 27 of 6,391 sweeps, and the combination is never
+       released, so both builds give the OSD-CS result on every sample. The
+       cause is that of the flat run. A diagnostic double build with the
+       floor added and fed the fixed-point prior fails 3,929 times (1.013).
+       The cluster runs of the other codes lie within the band (0.948 to
+       1.047). The target is kept.
+   * - Logical-failure target missed on the qc256 soft run
+     - make lfr gives 1,718 fixed-point failures against 2,060 in double
+       precision on the qc256 soft samples at p = 0.04 (ratio 0.834). In both
+       builds nearly every failure ends with flips that differ from the
+       measurement errors (1,696 and 2,043). The floor in
+       floor(alpha_k x mag / 16), which also scales the message to the
+       syndrome node, accounts for the gap. A diagnostic double build with the
+       floor, the fixed-point prior and mu limited to 63 fails 1,706 times
+       (1.007), and with saturation, the sort bins and the start value of 63
+       also added it gives the fixed model's correction and flips on every
+       sample. The fixed prior without the floor widens the gap (2,105
+       failures). The diagnostic build is not part of the project. The run is
+       at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
+       standard deviations of the paired difference below the fixed-mu
+       baseline. The target is kept.
    * - lbo_osd0 alone misses timing with an ideal clock
      - make synth-unit UNIT=lbo_osd0 gives +209.1 ps by the layout estimate
        but -69 ps with an ideal clock, on the path from the i_finish input,
@@ -135,6 +176,26 @@ Limitations
        lfr are such flips (3,053 of 3,303 on the full hgp code). On codes with
        redundant checks a wrong flip can also leave s xor f outside the column
        space, and the job ends OSD inconsistent with the BP hard decision.
+   * - A layered pass costs a flooding iteration
+     - A pass of a layered bank takes the cycles of a flooding iteration and
+       updates only the checks of one layer, so a bank with I = 32 and G = 4
+       sweeps its layers 8 times where flooding updates every check 32 times.
+       The gain of the layered schedule is in how BP converges, not in
+       cycles, and make lfr reports both at 32 passes. On qc256 the layered
+       runs fail more often than flooding at the same pass count (4,175 at
+       G = 2 and 4,443 at G = 4 against 3,982), and on the hgp codes less
+       often.
+   * - The record's flipped columns are paired on a cluster bank
+     - A cluster bank writes the columns of cluster t into record slots 2t
+       and 2t + 1, so the valid slots of a combination are not packed from
+       slot 0. No port shows the record, and the egress matches every valid
+       slot.
+   * - lbo_osd_cs is past the usual size of a unit
+     - lbo_osd_cs holds about 670 lines of logic (533 at release 1.3), above
+       the house limit of about 600. The cluster bests and the record choice
+       went into lbo_cluster_best, and the lane classification and the record
+       pipeline stayed in lbo_osd_cs because they sit on its pair lookup and
+       merge signals. lbo_egress (640) and lbo_regs (690) are also past it.
    * - The block does not check a schedule
      - A bank whose schedule does not hold every edge exactly once gives
        undefined BP results, as the interface document states.
@@ -161,11 +222,29 @@ Verification gaps
        (dv/mutants/README.rst). Those proofs assume that a RAM ignores its
        pins while it is not enabled and that flops cut into shared inputs
        start equal, and the M30 proof holds from the first reset.
-   * - Sweep unit testbench written by the sweep's designer
+   * - Unit testbenches written by the units' designers
      - The reference inside dv/unit/osd_cs is a behavioural implementation of
-       the specification's group order, for OSD-CS and the exhaustive sweep,
-       independent of the RTL but not written by a verifier. The sweep is also
-       checked at the top level against the reference model.
+       the specification's group order, for OSD-CS, the exhaustive sweep and
+       the cluster bests, and dv/unit/cluster_label checks the labeller
+       against vectors of a set-based reading of the region and cluster
+       rules. Both are independent of the RTL but were written by the units'
+       designers, not by a verifier. Both units are also checked at the top
+       level against the reference model, which a verifier wrote.
+   * - The cluster combination seldom arises on the project's codes
+     - On qc32, qc64 and qc256 the region formed one cluster on every frame
+       the model's probe was shown, and on the hgp codes the clusters rarely
+       hold a column that lowers the cost. make lfr used the combination on
+       2 of 20,000 samples of full hgp and on none of the other codes. The
+       combination of two clusters or more is therefore tested on hand-built
+       codes of alpha 0 (dv/gen/lbo_cluster_cases.py), where BP sends no
+       messages and soft frames take no flips. On the project's codes
+       cluster_soft, cluster_layered and cluster_erase show frames that
+       improve one cluster.
+   * - Disjoint cluster vectors checked in simulation only
+     - The combination XORs the pivot-row vectors of the cluster bests, which
+       is exact because they lie on disjoint pivot rows, as the specification
+       shows. The hardware checks this with the assertion
+       a_disjoint_vectors in simulation only.
    * - Soft jobs and the exhaustive sweep outside the formal proofs
      - The formal harness ties PARAM3 and the BP flips to zero, so the proofs
        cover hard jobs with OSD-CS only. Flip beats, the packet length PB and
@@ -182,13 +261,14 @@ Verification gaps
        long_frames reached it at release 1.2, and the longer soft frames of
        1.3 moved the point of saturation past its frames. Coverage stays above
        the 90 % target.
-   * - Soft logical-failure runs on three codes
-     - make lfr has soft samples for layout qc64, layout hgp and full hgp only.
-       A qc256 sample file would be about 11 MB, and its run about a minute.
-       The double build's soft and exhaustive-sweep paths are exercised by the
-       lfr runs and were checked once against the fixed build by hand, but
-       make test-model links only the fixed build, so they have no committed
-       self-check.
+   * - Double build checked against the fixed build on a narrow domain
+     - make test-model compares the double build with the fixed build on
+       4,000 runs where both must agree exactly (priors, ERASE_LLR and mu
+       multiples of 4 within 8, alpha 16, I of 1 or 2, column weight at most
+       2, no check with exactly one edge), over OSD-CS, the exhaustive sweep,
+       cluster mode, soft checks, layers and erasure maps. Outside that domain
+       the builds differ by design (saturation, the floor, the sort bins) and
+       are compared only through make lfr.
    * - Error-record FIFO depth not in the reference model
      - The model keeps every record. The reject_reasons test checks the drop
        of records past 16, the OVERFLOW flag and its interrupt in the
@@ -257,10 +337,18 @@ Verification gaps
        the decoder equals the reference code on every codeword, which covers
        all data because the code is linear. Runs with free data under the
        errors gave no answer within 5 minutes (dv/formal/README.rst).
-   * - Schedule upsets through a simulation backdoor
+   * - RAM upsets through a simulation backdoor
      - An error stored through MEM_INJECT always acts at C_0, because every
-       pass reads every slot below L. Acts at a later check pass and at a
-       variable pass are checked at the top level by mem_sched_upset, which
-       flips stored bits through a task in the macro simulation models. The
-       flip is placed from the RAM wrapper's layout, so it covers the
-       schedule RAM only, in the small and layout builds.
+       pass reads every slot below L, and is always seen first by the load of
+       the dense image. Acts at a later pass, and a dense error seen by the
+       labelling alone, are checked at the top level by mem_sched_upset and
+       cluster_label_ue, which flip stored bits through tasks in the macro
+       simulation models and in the flop arrays. The flips are placed from
+       the RAM wrapper's layout. The schedule backdoor covers the small and
+       layout builds, and the dense backdoor every build and both banks. The
+       flop-array flips make the simulator report a second writer, and
+       Verilator MULTIDRIVEN, on the small and layout dense arrays, which is
+       not an error in either flow. cluster_label_ue places its window upsets
+       on two columns of one hand-built case, and an upset in the label read
+       cycle itself and an upset shared by two jobs in flight are checked in
+       the model's self-test only.
