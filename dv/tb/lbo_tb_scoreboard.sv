@@ -594,7 +594,10 @@ class lbo_tb_scoreboard;
       applied_addr.push_back(wr_addr);
       applied_data.push_back(wr_data);
       flush_now = (wr_addr == 12'h008) && wr_data[1];
-      mem_write(wr_addr, wr_data, vif.cb.time_base + 1);
+
+      // A write taken in a step cycle reaches the model ahead of the step, which then moves
+      // it with the past. It is given its flush cycle on the old time base for that reason.
+      mem_write(wr_addr, wr_data, step_now ? prev_time + 2 : vif.cb.time_base + 1);
     end
     return flush_now;
   endfunction
