@@ -245,22 +245,11 @@ Verification gaps
        is exact because they lie on disjoint pivot rows, as the specification
        shows. The hardware checks this with the assertion
        a_disjoint_vectors in simulation only.
-   * - Soft jobs and the exhaustive sweep outside the formal proofs
-     - The formal harness ties PARAM3 and the BP flips to zero, so the proofs
-       cover hard jobs with OSD-CS only. Flip beats, the packet length PB and
-       the check timing of soft jobs are checked in simulation, by the job
-       checker bound into lbo_top and by the scoreboard.
    * - K below lambda on one code only
      - Only the small tiny code has fewer than 16 non-pivot columns (13), so
        osde_short runs lambda' below lambda on the small build only. The
        layout and full runs print short_lambda_run 0. osde_lambdas runs every
        lambda from 1 to 16 on every build.
-   * - One RTL branch not reached
-     - make coverage reaches every branch but one, the saturation of the
-       ingress beat counter on a frame far longer than the longest frame.
-       long_frames reached it at release 1.2, and the longer soft frames of
-       1.3 moved the point of saturation past its frames. Coverage stays above
-       the 90 % target.
    * - Double build checked against the fixed build on a narrow domain
      - make test-model compares the double build with the fixed build on
        4,000 runs where both must agree exactly (priors, ERASE_LLR and mu
@@ -319,11 +308,23 @@ Verification gaps
        pass end. The error records, counters, captures and per-slot marks of
        the acts, and the void H.e check after an adjacency UE, are checked in
        simulation only, against the reference model.
-   * - Erasure map outside the formal proofs
-     - The job-path proofs keep ERASE clear, so every frame has the length of
-       release 1.1 there. Frame lengths with erasure beats, and switches
-       between a bank with ERASE and a plain bank, are checked in simulation
-       only (erase_framing, erase_switch and the mixed test).
+   * - Bank switches between modes outside the formal proofs
+     - The job-path proofs take PARAM2, PARAM3 and PARAM4 of both banks and
+       the BP flips as free inputs, so soft frames, erasure maps, layered and
+       cluster banks and the exhaustive sweep are inside the proofs of the
+       release rule and in-order, exactly-once delivery. The words are held
+       constant over a run, so a switch between banks of different modes is
+       checked in simulation only (layered_switch, cluster_switch,
+       soft_switch, erase_switch, osde_switch and the mixed test). Slot reuse
+       is proved only with ERASE clear and soft banks of at most eight
+       checks, and ownership, release_step and memory tie the correction data
+       to zero, which none of their properties reads, to stay within the
+       task time limit.
+   * - Mutant M148 proved at a reduced size under the engine's drive
+     - M148 leaves the last fan-out bit of the elimination array undriven.
+       eqy proves it equivalent at N_MAX 8 and M_MAX 4 with the array driven
+       as the OSD engine drives it (N_MAX shifts, then at most N_MAX steps).
+       A driver that steps past N_MAX after a load would see the fault.
    * - Mutant M47 waived
      - M47 loads the high half of a slot's cutoff time a cycle late. The
        stale half is compared only in the second cycle after admission, where
