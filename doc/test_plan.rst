@@ -1444,6 +1444,16 @@ hits all 84 event and phase bins.
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
 
+* The scoreboard gave a memory-error register write taken in a step cycle a
+  time already on the new time base, which the model's move onto that base
+  shifted a second time. An injection armed in a step cycle therefore never
+  reached its write in the model, while the block stored it and reported
+  the CE (seeds 48 and 50 of the first 200-seed run on the 1.4 RTL). The
+  write now takes the flush cycle on the old base.
+* The same run failed on four seeds through new RTL assertions of the
+  labeller and the elimination that judged a one-cycle reset across it. Their
+  antecedents now repeat the reset, as a_retire_follows_step does.
+
 * The model flushed a job whose header had been sent when a backward step put
   that job's release time, on the old time base, past the next flush.
 * The OSD-0 cost check of the scoreboard used syndrome bits at or above M,
