@@ -84,9 +84,13 @@ formal:
 	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# Every task shares the cores with the rest of make ci, where the deepest took
+# about 20 minutes, so a task is stopped, and fails, only after 50.
+FORMAL_TIMEOUT ?= 3000
+
 $(OUT)/formal/%.result:
 	@case $* in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \
-	  if cd dv/formal && TMPDIR=/tmp timeout 1200 sby -f -d $(abspath $(OUT))/formal/$* $$file $* \
+	  if cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(OUT))/formal/$* $$file $* \
 	  > $(abspath $(OUT))/formal/$*.log 2>&1; then echo "PASS $*"; else echo "FAIL $*"; fi > $(abspath $@)
 
 # LINE, BRANCH AND COVER-POINT COVERAGE, SMALL BUILD
