@@ -84,8 +84,8 @@ formal:
 	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# Every task shares the cores with the rest of make ci, where the deepest took
-# about 20 minutes, so a task is stopped, and fails, only after 50.
+# Every task shares the cores with the rest of make ci, where the deepest ran
+# past 20 minutes, so a task is stopped, and fails, only after 50.
 FORMAL_TIMEOUT ?= 3000
 
 $(OUT)/formal/%.result:
