@@ -1441,6 +1441,14 @@ dense-image error, never reached the model. The window now counts cycles,
 and ``make test-mixed SEEDS=200 MIXED_JOBS=3`` passes on all 200 seeds and
 hits all 84 event and phase bins.
 
+With layered and cluster banks added, ``make test-mixed SEEDS=200
+MIXED_JOBS=3`` on the small build passed on all 200 seeds of the release RTL
+in 27 min on a loaded machine and hit all 98 event and phase bins. The seeds
+sent 4,653 packets, 1,194 erasure frames, 953 soft frames and 161 frames with
+wrong kind bits, made 1,104 layered and 750 cluster PARAM3 loads and 287
+refused PARAM3 and PARAM4 words, armed 1,538 switches between banks of
+different kinds and 4,000 injections.
+
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
 

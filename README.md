@@ -1,6 +1,6 @@
 # Lempa-BPOSD
 
-Release 1.3. The VERSION register reads 1.3.
+Release 1.4. The VERSION register reads 1.4.
 
 Lempa-BPOSD is a real-time syndrome decoder for one CSS sector of a quantum
 LDPC code, in SystemVerilog. It runs normalized min-sum belief propagation,
@@ -8,7 +8,9 @@ and when BP does not converge it sorts the posteriors, eliminates over GF(2)
 and sweeps the order-2 combination candidates (OSD-CS), or an exhaustive
 search of order up to 4, on eight evaluators. A bank can take soft
 syndromes, one readout byte per check, and then decodes measurement errors
-jointly with data errors.
+jointly with data errors. A bank can run BP layer by layer instead of
+flooding, and can keep a best candidate for each independent cluster of the
+problem and release their combination.
 Every correction leaves in the exact cycle in which the time base equals the
 syndrome's capture time plus a programmed latency D.
 
@@ -20,6 +22,7 @@ syndrome's capture time plus a programmed latency D.
                                      | posteriors                              |
                                      v                                         |
                   lbo_osd_engine: lbo_sorter -> lbo_gf2_elim -> lbo_osd0 -> lbo_osd_cs
+                                                   | lbo_cluster_label     (lbo_cluster_best)
                                      ^ dense image, priors                     ^ column adjacency
  table AXI4 (write) --> lbo_code_store (bank 0, bank 1, bank switch) ----------+
  AXI4-Lite <--> lbo_regs (registers, counters, error-record FIFO) --> o_irq
@@ -75,6 +78,19 @@ syndrome's capture time plus a programmed latency D.
   kind that does not match the bound bank is rejected. The correction header
   has a 1.3 layout with a 12-bit scored count. With SOFT and OSD_E clear a
   bank decodes as in release 1.2.
+- A layered BP schedule: on a bank with LAYERS set, the checks fall into 2 to
+  8 contiguous layers given by seven boundaries in PARAM4, and pass k updates
+  only layer k mod G, so each layer sees the posteriors that the layers before
+  it have just updated. The iteration limit counts passes, every pass costs a
+  flooding iteration, and no timing formula changes.
+- Cluster-local OSD: on a bank with CLUSTER set, a labeller beside the
+  elimination splits the smallest prefix of sorted columns that spans the
+  syndrome into clusters on disjoint checks, up to eight at a time, one
+  column per cycle. The sweep keeps a best OSD-CS candidate per cluster
+  beside the overall best, and releases their combination, with up to 16
+  flipped columns, when it costs strictly less. Merges come two cycles later
+  than in OSD-CS. With LAYERS and CLUSTER clear a bank decodes as in release
+  1.3.
 
 The specification is in `doc/specification.rst`, the ports, registers and
 table formats in `doc/interface.rst`, the unit contracts in
@@ -128,17 +144,17 @@ row. The build is named where a figure depends on it.
 |---|---|---|---|
 | release error over every decode | 0 cycles | 0 cycles over 2,948 packets in 216 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep and injected RAM errors | `make test` |
 | BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps and soft jobs among the cases | `make test` (unit bp) |
-| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, for frames with a map (2,580 from capture) and for soft frames (2,608 from capture with 32 soft and 8 erasure beats); the formula gives 2,586 at K = 512. With the exhaustive sweep at w = 4 (315 groups, 2,517 candidates) 2,822 cycles for hard and soft frames (2,839 and 2,867 from capture), as the formula gives | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_osde) |
-| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame and soft frames, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048, rate_2048_erase, rate_2048_soft, rate_2048_osde) |
-| logical failures, 20,000 samples per code and run | within 10 % of double precision | 38 of 44 runs within the band (ratios 0.904 to 1.059); missed on qc256 with flat p = 0.05 (0.878), qc256 with the erasure map (0.876), qc64 with the map (0.895), qc64 with the map and the scaling schedule (0.878), and qc256 with the exhaustive sweep of order 3 (0.883) and 4 (0.882), see known issues. Per case folder: code-capacity at p = 0.05, erasure samples with the map, with the map and a scaling schedule, and with the map withheld (the map lowers the failure count on all 11 folders); the exhaustive sweep of order 3 and 4 at lambda 16 on the layout and full codes; soft runs on layout qc64 and hgp and full hgp (0.934 to 1.059), where the soft count lies 44.9 to 112.4 standard deviations of the paired difference below a decode with every mu at the marginal rate (full hgp: 3,303 against 11,636), with mu = 63 on 7.8 % of checks | `make lfr` |
+| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, for frames with a map (2,580 from capture) and for soft frames (2,608 from capture with 32 soft and 8 erasure beats), and on a layered bank with G = 8 (32 passes); the formula gives 2,586 at K = 512. In cluster mode 2,557 cycles, two more, as the formula gives (2,588 at K = 512). With the exhaustive sweep at w = 4 (315 groups, 2,517 candidates) 2,822 cycles for hard and soft frames (2,839 and 2,867 from capture), as the formula gives | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
+| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048, rate_2048_erase, rate_2048_soft, rate_2048_layered, rate_2048_cluster, rate_2048_osde) |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | 77 of 87 runs within the band; missed on qc256 with flat p = 0.05 (0.878), the erasure map (0.876), the exhaustive sweep of order 3 (0.883) and 4 (0.882), two layers (0.889), four layers (0.863), cluster mode (0.878) and soft samples at p = 0.04 (0.834), and on qc64 with the map (0.895) and with the map and the scaling schedule (0.878), see known issues. Layered runs at G = 2 and 4 with 32 passes lie at 0.947 to 1.076 on the other codes and report the flooding count on the same samples (full hgp: 2,208 at G = 2 and 2,147 at G = 4 against 2,280 flooding; qc256: 4,175 and 4,443 against 3,982). Cluster runs lie at 0.948 to 1.047 on the other codes and report the OSD-CS count, which they equal on every code but full hgp, where the combination is released on 2 samples. Per case folder also: code-capacity at p = 0.05, erasure samples with and without the map and with a scaling schedule, the exhaustive sweep of order 3 and 4, and soft runs on layout qc64 and hgp and full hgp and qc256 | `make lfr` |
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,357), 99.9 % of branches (768 of 769, the one left is listed in the known issues), all 186 cover points of the directed and mixed tests hit, over 210 small-build runs | `make coverage` |
 | mutants | 30 rows, at most two waived | 116 rows run: 104 killed by their tests, 10 proved equivalent by eqy, 2 waived (M47, M111) | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1, which covers the whole combinational check; no unbounded proof; PARAM3 and the BP flips are tied to zero in the proofs, so soft jobs and the exhaustive sweep are checked in simulation only | `make formal` |
-| mixed disturbances with error injection, erasure maps, schedules, soft and exhaustive-sweep banks, small build, 200 seeds | every seed passes | 200 of 200 passed, all 84 event and phase bins hit, 4,670 packets, 1,264 erasure frames, 892 soft frames, 181 frames with wrong kind bits, 1,455 switches between banks of different kinds, 4,000 injections, release error 0 | `make test-mixed SEEDS=200` |
-| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,422,481 cells): +59.1 ps by the layout estimate, +73 ps with an ideal clock | `make synth` |
+| mixed disturbances with error injection, erasure maps, schedules, soft, exhaustive-sweep, layered and cluster banks, small build, 200 seeds | every seed passes | 200 of 200 passed on the release RTL, all 98 event and phase bins hit, 4,653 packets, 1,194 erasure frames, 953 soft frames, 161 frames with wrong kind bits, 1,104 layered and 750 cluster PARAM3 loads, 287 refused PARAM3 and PARAM4 words, 1,538 switches between banks of different kinds, 4,000 injections, release error 0 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
+| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,485,272 cells): +58.2 ps by the layout estimate, +134 ps with an ideal clock | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | eighteen units met by the layout estimate, tightest lbo_cnp +7.9 ps (a port-to-port path under the budgets), lbo_job_seq +33.0 ps and lbo_egress +65.5 ps; with an ideal clock lbo_osd0 alone misses by 69 ps on its input budget, as at release 1.1 (see known issues) | `make synth-unit` |
-| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 318,772 cells (17 of them RAM macros: 11 fakeram7_64x256, 4 fakeram7_256x32 and 2 fakeram7_128x64, all placed) in a core of 133,747 um²; 330,432 nets routed with none open and no router DRC violation; worst setup slack +225.0 ps (WC) and +888.6 ps (BC), worst hold slack +31.8 ps (WC) and +5.5 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 38 s, layout 474 s and equivalence 126 s on 4 threads. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=4` |
-| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 151,426 cells) routed with no open net and no router DRC violation; worst setup slack +76.2 ps (WC, lbo_job_seq), worst hold slack +8.8 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=4` |
+| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 345,752 cells (17 of them RAM macros, all placed) in a core of 140,769 um²; 357,554 nets routed with none open and no router DRC violation; worst setup slack +122.0 ps (WC) and +787.9 ps (BC), worst hold slack +33.7 ps (WC) and +6.6 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 156 s, layout 1,113 s and equivalence 261 s on 3 threads of a loaded machine. Laid out flat because the flow takes it whole in minutes, so every path between units is timed | `make pnr FLOW_THREADS=3` |
+| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 170,161 cells) routed with no open net and no router DRC violation; worst setup slack +29.2 ps (WC, lbo_code_store), worst hold slack +8.4 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=2` |
 | gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 189,326 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
 ## Known issues
