@@ -104,8 +104,8 @@ Open items
        which the unit-alone constraints start at 40 % of the period, to the
        write data of the column store. The 1.1 RTL gives the same -69 ps. In
        the block i_finish comes from a flop of the OSD engine, and make synth
-       meets on the full build (+59.1 ps by the layout estimate, +73 ps with
-       an ideal clock), as does lbo_osd_engine alone (+74.8 ps and +194 ps). The
+       meets on the full build (+58.2 ps by the layout estimate, +134 ps with
+       an ideal clock), as does lbo_osd_engine alone (+1.6 ps and +29 ps). The
        write data is zeroed past the last live entry of a part word in the
        cycle of i_finish, and moving that a cycle later would move the
        column-store write cycles that the specification fixes.
@@ -140,22 +140,23 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 8.8 ps (lbo_osd_engine) to 24.0 ps
-       (lbo_time_ref) unit by unit (make pnr-unit) and 5.5 ps on the whole
-       block (make pnr, 6.8 ps at release 1.2). These values must be agreed
+       margins after layout are 8.4 ps (lbo_osd_engine) to 24.0 ps
+       (lbo_time_ref) unit by unit (make pnr-unit) and 6.6 ps on the whole
+       block (make pnr, 5.5 ps at release 1.3). These values must be agreed
        with the integrator of the decoder chip.
    * - Setup margins at full size
-     - The full build meets 384 MHz by +59.1 ps by the layout estimate and
-       +73 ps with an ideal clock (make synth), against +11.7 ps and +25 ps at
-       release 1.2 and +68.6 ps and +127 ps at release 1.1. Runs on the 1.3
-       RTL while it was being integrated gave +43.5 ps to +87.0 ps by the
-       layout estimate and +14 ps to +73 ps with an ideal clock. Alone, the
-       tightest units are lbo_osd_engine (+4.1 ps by the layout estimate and
-       -123 ps with an ideal clock, from its i_param input into the sorter's
-       snapshot, until the sorter's snapshot was reworked, now +74.8 ps and
-       +194 ps) and lbo_cnp (+7.9 ps by the layout estimate, on its
-       port-to-port path from i_direct to o_ok under the 40 % port budgets,
-       whose logic 1.3 did not change; 1.2 gave +51.4 ps on the same path).
+     - The full build meets 384 MHz by +58.2 ps by the layout estimate and
+       +134 ps with an ideal clock (make synth), against +59.1 ps and +73 ps
+       at release 1.3 and +11.7 ps and +25 ps at release 1.2. Alone, the
+       tightest unit is lbo_osd_engine, +1.6 ps by the layout estimate and
+       +29 ps with an ideal clock on its port-to-port path from i_abort to
+       o_done under the 40 % port budgets (+74.8 ps and +194 ps at release
+       1.3, and +23.5 ps and +134 ps on an earlier 1.4 run while the cluster
+       sweep was being integrated). Inside the block that path starts and ends
+       at flops. lbo_cnp alone is synthesized at its default INDEX of 0,
+       where the two compares of the layer range fold to constants, so the
+       range compares of the other lanes are timed only in the engine and in
+       the full block.
    * - Layout of the whole block
      - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
        routes and meets setup and hold at both corners after extraction. The
