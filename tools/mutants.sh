@@ -12,6 +12,9 @@ base=${OUT:-build}
 out=$base/mutants
 jobs=${JOBS:-2}
 limit=${MUTANT_TIMEOUT:-600}
+# An eqy proof shares the cores with the rest of make ci, where M30 ran past
+# ten minutes, so proofs get a limit of their own.
+proof_limit=${MUTANT_PROOF_TIMEOUT:-2400}
 all=0
 ids=()
 while [ $# -gt 0 ]; do
@@ -134,7 +137,7 @@ prove_row() {
   ln -s "$root/rtl" "$dir/rtl"
   ln -s "$root/dv" "$dir/dv"
   ln -s "$out/$id" "$dir/mutant"
-  if (cd "$dir" && timeout "$limit" eqy -f -j 1 -d work "$root/$config" >eqy.log 2>&1); then
+  if (cd "$dir" && timeout "$proof_limit" eqy -f -j 1 -d work "$root/$config" >eqy.log 2>&1); then
     echo PASS
   else
     echo FAIL
@@ -176,7 +179,7 @@ run_row() {
   [ -z "$config" ] || prove_row "$id" "$config" >"$out/$id/proof.txt"
 }
 export -f apply_row run_test prove_row run_row on_slot
-export root table out limit equivalent server
+export root table out limit proof_limit equivalent server
 
 mapfile -t rows < <(select_rows "${ids[@]}")
 [ ${#rows[@]} -gt 0 ] || { echo "no rows selected"; exit 2; }
