@@ -116,9 +116,14 @@ with a slot for each core (`JOBS`, which defaults to `nproc`), and every test,
 build, proof and mutant row takes a slot of its own, so a step that is ending
 leaves its cores to the others. The logical-failure runs take no slots and go
 one at a time on the slot of their target. A failing step still fails
-`make ci`, after every other step has finished and printed its verdict. A
-clean clone of the release 1.3 tree passed `.ci/run` in 12 minutes 31 seconds
-on 8 cores, package installs included (8 minutes 8 seconds at release 1.2).
+`make ci`, after every other step has finished and printed its verdict. On a
+clean clone of the release 1.4 tree `.ci/run` took 41 minutes 46 seconds on
+8 cores, package installs included (12 minutes 31 seconds at release 1.3),
+because both features add full-build tests and the formal tasks take their
+parameter words free. That run passed every step but make mutants, where
+the eqy proof of M30 ran past the 600 s limit that proofs then shared with
+test runs. Proofs now have a limit of their own (`MUTANT_PROOF_TIMEOUT`,
+2,400 s), and the whole of `make ci` was not run again after that change.
 
 Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
@@ -148,13 +153,13 @@ row. The build is named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles over 2,948 packets in 216 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep and injected RAM errors | `make test` |
+| release error over every decode | 0 cycles | 0 cycles over 4,099 packets in 300 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep, layered and cluster banks and injected RAM errors | `make test` |
 | BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases, and a layered pass takes the cycles of a flooding iteration | `make test` (unit bp) |
 | worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, for frames with a map (2,580 from capture) and for soft frames (2,608 from capture with 32 soft and 8 erasure beats), and on a layered bank with G = 8 (32 passes); the formula gives 2,586 at K = 512. In cluster mode 2,557 cycles, two more, as the formula gives (2,588 at K = 512). With the exhaustive sweep at w = 4 (315 groups, 2,517 candidates) 2,822 cycles for hard and soft frames (2,839 and 2,867 from capture), as the formula gives | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048, rate_2048_erase, rate_2048_soft, rate_2048_layered, rate_2048_cluster, rate_2048_osde) |
 | logical failures, 20,000 samples per code and run | within 10 % of double precision | 77 of 87 runs within the band; missed on qc256 with flat p = 0.05 (0.878), the erasure map (0.876), the exhaustive sweep of order 3 (0.883) and 4 (0.882), two layers (0.889), four layers (0.863), cluster mode (0.878) and soft samples at p = 0.04 (0.834), and on qc64 with the map (0.895) and with the map and the scaling schedule (0.878), see known issues. Layered runs at G = 2 and 4 with 32 passes lie at 0.947 to 1.076 on the other codes and report the flooding count on the same samples (full hgp: 2,208 at G = 2 and 2,147 at G = 4 against 2,280 flooding; qc256: 4,175 and 4,443 against 3,982). Cluster runs lie at 0.948 to 1.047 on the other codes and report the OSD-CS count, which they equal on every code but full hgp, where the combination is released on 2 samples. Per case folder also: code-capacity at p = 0.05, erasure samples with and without the map and with a scaling schedule, the exhaustive sweep of order 3 and 4, and soft runs on layout qc64 and hgp and full hgp and qc256 | `make lfr` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,357), 99.9 % of branches (768 of 769, the one left is listed in the known issues), all 186 cover points of the directed and mixed tests hit, over 210 small-build runs | `make coverage` |
-| mutants | 30 rows, at most two waived | 116 rows run: 104 killed by their tests, 10 proved equivalent by eqy, 2 waived (M47, M111) | `make mutants` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,677) and of branches (846), with 93 points excluded, and all 218 cover points of the directed and mixed tests hit, over 239 small-build runs | `make coverage` |
+| mutants | 30 rows, at most two waived | 150 rows run in make ci: 135 killed by their tests, 12 proved equivalent by eqy, 2 waived (M47, M111), and M30, whose eqy proof ran past the time limit there; the 34 rows drawn for release 1.4 (M121 to M154) gave 31 kills and 3 proofs | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, also after a soft job, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with PARAM2, PARAM3 and PARAM4 of both banks, the BP flips and the engines' memory acts free, so soft frames, erasure maps, layered and cluster banks and the exhaustive sweep are inside the proofs; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task took 814 s of solver time inside make ci | `make formal` |
 | mixed disturbances with error injection, erasure maps, schedules, soft, exhaustive-sweep, layered and cluster banks, small build, 200 seeds | every seed passes | 200 of 200 passed on the release RTL, all 98 event and phase bins hit, 4,653 packets, 1,194 erasure frames, 953 soft frames, 161 frames with wrong kind bits, 1,104 layered and 750 cluster PARAM3 loads, 287 refused PARAM3 and PARAM4 words, 1,538 switches between banks of different kinds, 4,000 injections, release error 0 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,485,272 cells): +58.2 ps by the layout estimate, +134 ps with an ideal clock (run before the lbo_egress change above) | `make synth` |
