@@ -159,7 +159,7 @@ row. The build is named where a figure depends on it.
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048, rate_2048_erase, rate_2048_soft, rate_2048_layered, rate_2048_cluster, rate_2048_osde) |
 | logical failures, 20,000 samples per code and run | within 10 % of double precision | 77 of 87 runs within the band; missed on qc256 with flat p = 0.05 (0.878), the erasure map (0.876), the exhaustive sweep of order 3 (0.883) and 4 (0.882), two layers (0.889), four layers (0.863), cluster mode (0.878) and soft samples at p = 0.04 (0.834), and on qc64 with the map (0.895) and with the map and the scaling schedule (0.878), see known issues. Layered runs at G = 2 and 4 with 32 passes lie at 0.947 to 1.076 on the other codes and report the flooding count on the same samples (full hgp: 2,208 at G = 2 and 2,147 at G = 4 against 2,280 flooding; qc256: 4,175 and 4,443 against 3,982). Cluster runs lie at 0.948 to 1.047 on the other codes and report the OSD-CS count, which they equal on every code but full hgp, where the combination is released on 2 samples. Per case folder also: code-capacity at p = 0.05, erasure samples with and without the map and with a scaling schedule, the exhaustive sweep of order 3 and 4, and soft runs on layout qc64 and hgp and full hgp and qc256 | `make lfr` |
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,677) and of branches (846), with 93 points excluded, and all 218 cover points of the directed and mixed tests hit, over 239 small-build runs | `make coverage` |
-| mutants | 30 rows, at most two waived | 150 rows run in make ci: 135 killed by their tests, 12 proved equivalent by eqy, 2 waived (M47, M111), and M30, whose eqy proof ran past the time limit there; the 34 rows drawn for release 1.4 (M121 to M154) gave 31 kills and 3 proofs | `make mutants` |
+| mutants | 30 rows, at most two waived | 150 rows run in make ci: 135 killed by their tests, 12 proved equivalent by eqy, 2 waived (M47, M111), and M30, whose eqy proof ran past the 600 s limit there and passes alone in 264 s under the proof limit of 2,400 s; the 34 rows drawn for release 1.4 (M121 to M154) gave 31 kills and 3 proofs | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, also after a soft job, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with PARAM2, PARAM3 and PARAM4 of both banks, the BP flips and the engines' memory acts free, so soft frames, erasure maps, layered and cluster banks and the exhaustive sweep are inside the proofs; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task took 814 s of solver time inside make ci | `make formal` |
 | mixed disturbances with error injection, erasure maps, schedules, soft, exhaustive-sweep, layered and cluster banks, small build, 200 seeds | every seed passes | 200 of 200 passed on the release RTL, all 98 event and phase bins hit, 4,653 packets, 1,194 erasure frames, 953 soft frames, 161 frames with wrong kind bits, 1,104 layered and 750 cluster PARAM3 loads, 287 refused PARAM3 and PARAM4 words, 1,538 switches between banks of different kinds, 4,000 injections, release error 0 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,485,272 cells): +58.2 ps by the layout estimate, +134 ps with an ideal clock (run before the lbo_egress change above) | `make synth` |
