@@ -4,11 +4,18 @@ package lbo_pkg;
   // BUILD SIZES
   localparam int N_MAX = lbo_cfg_pkg::N_MAX;
   localparam int M_MAX = lbo_cfg_pkg::M_MAX;
+  localparam int N_OSD = lbo_cfg_pkg::N_OSD;  // OSD columns, width of the elimination
+  localparam int L_MAX = lbo_cfg_pkg::L_MAX;  // schedule slots, 6 N_MAX / M_MAX
   localparam int COL_W = $clog2(N_MAX);  // column index
   localparam int ROW_W = $clog2(M_MAX);  // row index
   localparam int NCNT_W = COL_W + 1;  // column count, 0..N_MAX
   localparam int MCNT_W = ROW_W + 1;  // row count, 0..M_MAX
-  localparam int VN_BANKS = N_MAX / 2;  // two columns per variable-node bank
+  localparam int OSD_COL_W = $clog2(N_OSD);  // sorted position of an OSD column
+  localparam int OSD_CNT_W = OSD_COL_W + 1;  // OSD column count, 0..N_OSD
+  localparam int VN_BANKS = M_MAX;  // column j in bank j mod M_MAX
+  localparam int BANK_COLS = N_MAX / M_MAX;  // at index j div M_MAX
+  localparam int BANK_IDX_W = (BANK_COLS > 1) ? $clog2(BANK_COLS) : 1;
+  localparam int BANK_SLOT_W = 1 + BANK_IDX_W;  // {index, valid} of a bank in a slot
   localparam int NET_PORTS = M_MAX;  // Benes ports, equal to VN_BANKS
   localparam int NET_LOG = $clog2(NET_PORTS);
   localparam int NET_STAGES = 2 * NET_LOG - 1;
@@ -16,10 +23,10 @@ package lbo_pkg;
   localparam int NET_SWITCH_BITS = NET_STAGES * NET_SWITCHES;
 
   // CODE LIMITS
-  localparam int ROW_WEIGHT_MAX = 12;
+  localparam int ROW_WEIGHT_MAX = L_MAX;
   localparam int COL_WEIGHT_MAX = 6;
-  localparam int SCHED_SLOTS = 12;
-  localparam int SLOT_W = 4;  // schedule slot index and length
+  localparam int SCHED_SLOTS = L_MAX;
+  localparam int SLOT_W = $clog2(L_MAX + 1);  // schedule slot index and length
   localparam int ITER_MAX = 32;
   localparam int ITER_W = 6;  // 0..32
   localparam int LAMBDA_MAX = 16;
@@ -67,7 +74,7 @@ package lbo_pkg;
   localparam int TIME_W = 64;
   localparam int JOB_ID_W = 16;
   localparam int DELAY_W = 16;
-  localparam int DELAY_MAX = 8191;
+  localparam int DELAY_MAX = 65535;
   localparam int CUTOFF_LEAD = 8;  // P, cutoff at R - P
   localparam int LATE_MIN = 16;  // late when R < last beat time + LATE_MIN
   localparam int SLOTS = 2;
@@ -78,11 +85,13 @@ package lbo_pkg;
   localparam int ADMIT_LAT = 2;  // last beat to admission decision
   localparam int CP_FILL = 8;  // check pass = L + CP_FILL
   localparam int VP_FILL = 8;  // variable pass = L + VP_FILL
-  localparam int SORT_CYCLES = N_MAX / 4 + 16;
-  localparam int LOAD_CYCLES = N_MAX + 5;
-  localparam int ELIM_FILL = 4;  // elimination = N + ELIM_FILL
+  // The sort takes S / 4 + SORT_FILL with S = max(N, N_OSD) rounded up to
+  // a multiple of 8, the load N_OSD + 5 and the elimination N' + ELIM_FILL.
+  localparam int SORT_FILL = 16;
+  localparam int SORT_CYCLES_MAX = ((N_MAX > N_OSD) ? N_MAX : N_OSD) / 4 + SORT_FILL;
+  localparam int LOAD_CYCLES = N_OSD + 5;
+  localparam int ELIM_FILL = 4;  // elimination = N' + ELIM_FILL
   localparam int OSD0_CYCLES = 16;
-  localparam int OSD_FIXED = SORT_CYCLES + LOAD_CYCLES + ELIM_FILL + OSD0_CYCLES;
   localparam int CS_LAT = 13;  // sweep start to merge of group 0
   localparam int HE_FILL = 7;  // H.e check = ceil(N/8) + HE_FILL
 
@@ -90,7 +99,7 @@ package lbo_pkg;
   localparam int AXIS_W = 64;
   localparam int SYN_BEATS_MAX = (M_MAX + AXIS_W - 1) / AXIS_W;
   localparam int COR_BEATS_MAX = (N_MAX + AXIS_W - 1) / AXIS_W;
-  localparam int BEAT_IDX_W = 4;  // o_cor_tuser, 0 = header
+  localparam int BEAT_IDX_W = 7;  // o_cor_tuser, 0 = header
   localparam int SOFT_PER_BEAT = AXIS_W / SOFT_W;  // 8 checks per soft beat
   localparam int SOFT_BEATS_MAX = (M_MAX + SOFT_PER_BEAT - 1) / SOFT_PER_BEAT;
   localparam int FLIP_BEATS_MAX = SYN_BEATS_MAX;  // flip beats of a soft packet
@@ -104,13 +113,17 @@ package lbo_pkg;
   localparam int TBL_ID_W = 4;
 
   // TABLE PORT MAP, BYTE ADDRESSES WITHIN A BANK
-  localparam int TBL_BANK_BIT = 16;
-  localparam logic [15:0] TBL_PARAM_BASE = 16'h0000;
-  localparam logic [15:0] TBL_PRIOR_BASE = 16'h1000;
-  localparam logic [15:0] TBL_ADJ_BASE = 16'h2000;
-  localparam logic [15:0] TBL_SCHED_BASE = 16'h3000;
-  localparam logic [15:0] TBL_DENSE_BASE = 16'h4000;
-  localparam logic [15:0] TBL_ALPHA_BASE = 16'h8000;
+  // A build above 512 columns has 256 KiB banks with the large map, the
+  // others keep the 64 KiB map of release 1.4.
+  localparam bit TBL_LARGE = N_MAX > 512;
+  localparam int TBL_BANK_BIT = TBL_LARGE ? 18 : 16;
+  localparam int TBL_OFFSET_W = TBL_BANK_BIT;
+  localparam logic [TBL_OFFSET_W-1:0] TBL_PARAM_BASE = TBL_OFFSET_W'('h00000);
+  localparam logic [TBL_OFFSET_W-1:0] TBL_ALPHA_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h00800 : 'h8000);
+  localparam logic [TBL_OFFSET_W-1:0] TBL_PRIOR_BASE = TBL_OFFSET_W'('h01000);
+  localparam logic [TBL_OFFSET_W-1:0] TBL_ADJ_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h08000 : 'h2000);
+  localparam logic [TBL_OFFSET_W-1:0] TBL_SCHED_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h10000 : 'h3000);
+  localparam logic [TBL_OFFSET_W-1:0] TBL_DENSE_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h20000 : 'h4000);
   localparam int PARAM_WORDS = 4;  // PARAM, PARAM2, PARAM3, PARAM4
   localparam int PRIOR_WORDS = N_MAX / 8;
   localparam int ADJ_WORDS = N_MAX;  // one word per column
@@ -121,7 +134,9 @@ package lbo_pkg;
   localparam int DENSE_WORDS = N_MAX * DENSE_UNIT;
   localparam int SCHED_SWITCH_WORDS = (NET_SWITCH_BITS + 63) / 64;
   localparam int SCHED_BANK_BASE = SCHED_SWITCH_WORDS * 64;  // bit offset
-  localparam int SCHED_SLOT_WORDS = ((SCHED_SWITCH_WORDS + N_MAX / 64 + 3) / 4) * 4;
+  localparam int SCHED_BANK_BITS = VN_BANKS * BANK_SLOT_W;
+  localparam int SCHED_USED_WORDS = SCHED_SWITCH_WORDS + (SCHED_BANK_BITS + 63) / 64;
+  localparam int SCHED_SLOT_WORDS = ((SCHED_USED_WORDS + 3) / 4) * 4;
   localparam int SCHED_BITS = SCHED_SLOT_WORDS * 64;
   localparam int SCHED_UNIT = 4;
   localparam int SCHED_WORDS = SCHED_SLOTS * SCHED_SLOT_WORDS;
@@ -164,7 +179,7 @@ package lbo_pkg;
   localparam int ECC_CHECK_W = 8;
   localparam int ECC_CODE_W = ECC_DATA_W + ECC_CHECK_W;
   localparam int ECC_BIT_W = 7;  // codeword bit, 0..71
-  localparam int MEM_ADDR_W = 10;  // word address in a capture
+  localparam int MEM_ADDR_W = 12;  // word address in a capture
   localparam int MEM_CHUNK_W = 6;  // chunk of a word
   localparam int RAMS = 4;
   localparam int CSTORE_ENTRY_W = M_MAX + COL_W + PRIOR_W;
