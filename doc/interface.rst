@@ -24,7 +24,7 @@ i_syn_tlast           in    1      last beat of a frame
 o_cor_tvalid          out   1      correction stream
 i_cor_tready          in    1      must be high whenever a beat is offered
 o_cor_tdata           out   64     header or correction bits
-o_cor_tuser           out   4      beat index, 0 for the header
+o_cor_tuser           out   7      beat index, 0 for the header
 o_cor_tlast           out   1      last beat of a packet
 i_ctl_*, o_ctl_*      ..    ..     AXI4-Lite, 12-bit address, 32-bit data
 i_tbl_*, o_tbl_*      ..    ..     AXI4 write channels, 20-bit address, 64-bit
@@ -153,6 +153,7 @@ offset  name            type reset    fields
 0x020   SWITCH_ARM      WO   --       [0] ARM
 0x024   FLOOR_LO        RO   0        floor boundary, bits 31:0
 0x028   FLOOR_HI        RO   0        floor boundary, bits 63:32
+0x02C   BUILD2          RO   --       [15:0] N_OSD, [31:16] L_MAX
 0x030   IRQ_STATUS      W1C  0        see below
 0x034   IRQ_ENABLE      RW   0        same bits as IRQ_STATUS
 0x040   ERR_STATUS      RO   0        [4:0] COUNT, [8] OVERFLOW
@@ -175,10 +176,10 @@ offset  name            type reset    fields
 0x0D8   MEM_UE          RO   0        uncorrectable RAM errors reported
 0x0E0   MEM_CE_INFO     RW1C 0        [0] VALID, write 1 to clear; [2:1] RAM,
                                       [3] BANK, [9:4] CHUNK, [16:10] BIT
-0x0E4   MEM_CE_ADDR     RO   0        [9:0] word address
+0x0E4   MEM_CE_ADDR     RO   0        [11:0] word address
 0x0E8   MEM_UE_INFO     RW1C 0        [0] VALID, write 1 to clear; [2:1] RAM,
                                       [3] BANK, [9:4] CHUNK
-0x0EC   MEM_UE_ADDR     RO   0        [9:0] word address
+0x0EC   MEM_UE_ADDR     RO   0        [11:0] word address
 0x0F0   MEM_INJECT      RW   0        [0] ARM, [1] DONE (RO), [3:2] RAM,
                                       [4] BANK, [10:5] CHUNK, [17:11] BIT0,
                                       [24:18] BIT1, [25] TWO
@@ -232,7 +233,8 @@ set.
 
 Writes that are refused return SLVERR and change nothing:
 
-* DELAY above 8,191, or while a switch is pending.
+* DELAY while a switch is pending. Every value of the 16-bit field, up to
+  65,535, is accepted otherwise.
 * BANK_CTRL with SELECT while ENABLE is 1, a slot is busy or a switch is
   pending. The other bits of the same write still take effect.
 * SWITCH_ARM while a switch is pending, while the inactive bank is not valid,
@@ -246,32 +248,36 @@ frames decided after it.
 Table port
 ----------
 
-Each bank is 64 KiB of byte addresses. Address bit 16 selects the bank and
-bits 19:17 must be 0. Every table is an array of 64-bit words and is written in
-whole units.
+Every table is an array of 64-bit words and is written in whole units. The
+layout and small builds keep the map of release 1.4, in which each bank is
+64 KiB of byte addresses, address bit 16 selects the bank and bits 19:17 must
+be 0. The full build has 256 KiB banks, address bit 18 selects the bank and
+bit 19 must be 0.
 
-========= ============ =========================== ====================
-offset    table        words                       unit (words)
-========= ============ =========================== ====================
-0x0000    PARAM        4 (PARAM to PARAM4)         1
-0x1000    PRIOR        N_MAX / 8                   1
-0x2000    ADJ          N_MAX                       8
-0x3000    SCHED        12 x SCHED_SLOT_WORDS       4
-0x4000    DENSE        N_MAX x DENSE_UNIT          DENSE_UNIT
-0x8000    ALPHA        4                           1
-========= ============ =========================== ====================
+=================== ================ ============ =========================== ====================
+offset, full build  offset, others   table        words                       unit (words)
+=================== ================ ============ =========================== ====================
+0x00000             0x0000           PARAM        4 (PARAM to PARAM4)         1
+0x00800             0x8000           ALPHA        4                           1
+0x01000             0x1000           PRIOR        N_MAX / 8                   1
+0x08000             0x2000           ADJ          N_MAX                       8
+0x10000             0x3000           SCHED        L_MAX x SCHED_SLOT_WORDS    4
+0x20000             0x4000           DENSE        N_MAX x DENSE_UNIT          DENSE_UNIT
+=================== ================ ============ =========================== ====================
 
 with ``DENSE_UNIT = ceil(M_MAX/64)``, ``SW = ceil(S/64)`` where
-``S = (2 log2(M_MAX) - 1) M_MAX / 2`` is the number of network switches, and
-``SCHED_SLOT_WORDS`` equal to ``SW + N_MAX/64`` rounded up to a multiple of 4.
+``S = (2 log2(M_MAX) - 1) M_MAX / 2`` is the number of network switches,
+``BW = ceil(M_MAX (1 + XW) / 64)`` the words of the bank fields, with
+``XW = max(1, log2(N_MAX / M_MAX))`` the width of a bank's column index, and
+``SCHED_SLOT_WORDS`` equal to ``SW + BW`` rounded up to a multiple of 4.
 
-====== ===== ==== ============ =================
-build  S     SW   slot words   DENSE_UNIT
-====== ===== ==== ============ =================
-full   1920  30   40           4
-layout 352   6    8            1
-small  144   3    4            1
-====== ===== ==== ============ =================
+====== ===== ==== === ==== ============ =================
+build  S     SW   XW  BW   slot words   DENSE_UNIT
+====== ===== ==== === ==== ============ =================
+full   1920  30   4   20   52           4
+layout 352   6    1   2    8            1
+small  144   3    2   2    8            1
+====== ===== ==== === ==== ============ =================
 
 A burst is accepted when AWBURST is INCR, AWSIZE is 3, it starts on a unit
 boundary, covers whole units, stays inside one table and the bank is not
@@ -292,16 +298,18 @@ PARAM
 ======== ============================================================
 bits     field
 ======== ============================================================
-9:0      N, 1 to N_MAX
+12:0     N, 1 to N_MAX
 25:16    M, 1 to M_MAX
-35:32    L, schedule length, 1 to 12
+38:32    L, schedule length, 1 to L_MAX
 44:40    alpha, 0 to 16
 53:48    I, iterations, 1 to 32
 60:56    lambda, 0 to 16
 ======== ============================================================
 
 A PARAM word with a field out of range is not written and gets SLVERR. Bits
-outside the fields are ignored.
+outside the fields are ignored. N and L took bits 9:0 and 35:32 before
+release 2.0, and the bits they gained were ignored then, so software that
+wrote them as zero is unaffected.
 
 PARAM2
 ~~~~~~
@@ -400,11 +408,15 @@ Bit i of word d of the column is row 64d + i.
 SCHED
 ~~~~~
 
-Slot s (0 to 11) occupies words ``s SCHED_SLOT_WORDS`` onward, read as one bit
-vector in which bit k is bit k mod 64 of word k / 64. Bits 0 to S - 1 are the
-switch settings, and from bit 64 SW the bank bits: bit ``64 SW + 2p`` is the
-valid bit of variable-node bank p and bit ``64 SW + 2p + 1`` its column select
-(0 for column 2p, 1 for column 2p + 1). The remaining bits are ignored.
+Slot s (0 to L_MAX - 1) occupies words ``s SCHED_SLOT_WORDS`` onward, read as
+one bit vector in which bit k is bit k mod 64 of word k / 64. Bits 0 to S - 1
+are the switch settings, and from bit 64 SW the bank fields. Variable-node bank
+p (0 to M_MAX - 1) holds the columns j with ``j mod M_MAX = p``, column j at
+index ``j div M_MAX``. Its field of 1 + XW bits starts at bit
+``64 SW + (1 + XW) p``: the lowest bit is its valid bit and the XW bits above
+it, least significant first, the index of the column it sends and receives in
+the slot. The remaining bits are ignored. On the layout build this keeps the
+bit positions of release 1.4, where bank p held columns 2p and 2p + 1.
 
 The network connects P = M_MAX bank ports to P lane ports (lane l is check l).
 It is a Beneš network B(P) of 2x2 switches, defined recursively:
@@ -434,8 +446,10 @@ and a bank whose valid bit is 0 ignores what comes back to it. A slot is
 correct when every valid bank p is routed to a
 lane l with an edge between check l and the selected column. The schedule of a
 bank is correct when its slots 0 to L - 1 hold every edge of H exactly once.
-Because a lane has at most 12 edges and a bank at most 12, every admissible H
-has a schedule of at most 12 slots. The block does not check the schedule, and
+A lane has at most L_MAX edges (its row weight) and a bank at most
+``6 N_MAX / M_MAX = L_MAX`` (column weight 6), so by König's theorem every
+admissible H has a schedule of ``max(row weight, bank degree)`` slots, at most
+L_MAX. The block does not check the schedule, and
 a bank whose schedule is not correct gives undefined BP results.
 
 Requests that meet

@@ -20,13 +20,16 @@ Build parameters
 ======== ====== ======= ===== ==========================================
 name     full   layout  small meaning
 ======== ====== ======= ===== ==========================================
-N_MAX    512    128     64    variable columns
-M_MAX    256    64      32    checks, always N_MAX / 2
+N_MAX    4096   128     128   variable columns
+M_MAX    256    64      32    checks
+N_OSD    512    128     64    OSD columns, the width of the elimination
+L_MAX    96     12      24    schedule slots, 6 N_MAX / M_MAX
 ======== ====== ======= ===== ==========================================
 
 A code loaded into a bank has N columns and M checks with 1 <= N <= N_MAX and
-1 <= M <= M_MAX. Row weight is at most 12 and column weight at most 6. Every
-formula below uses the bound bank's N, M, schedule length L (1 to 12),
+1 <= M <= M_MAX. Row weight is at most L_MAX and column weight at most 6.
+We write ``N' = min(N, N_OSD)`` for the number of OSD columns. Every
+formula below uses the bound bank's N, M, schedule length L (1 to L_MAX),
 iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths),
 lambda (0 to 16), the fields ERASE, ERASE_LLR and ASCHED of its second
 parameter word (see Erasure map and Scaling schedule), the fields SOFT,
@@ -215,6 +218,13 @@ minus infinity). The sorted order ``perm[0..N-1]`` lists the columns by
 ascending bin, and columns with equal bins by ascending index. The least
 reliable columns come first because a negative posterior favours an error.
 
+OSD runs on the first N' sorted columns, ``perm[0] .. perm[N'-1]``, the OSD
+columns. On a bank with N <= N_OSD every column is an OSD column. The other
+columns are zero in OSD-0 and in every candidate, so they never enter a
+correction sent with an OSD status. Restricting OSD to the least reliable
+columns is a common variant of BP+OSD for large matrices, and its cost in
+logical failures is reported by the logical-failure runs.
+
 Elimination and OSD-0
 ---------------------
 
@@ -223,17 +233,21 @@ iteration I, whose posteriors it sorts. Everything in this section and the
 next takes s' where it says s, including the inconsistent case, and the flips
 of an OSD result are ``f_I``. For a hard job s' = s.
 
-Let ``h[c]`` be column c of H (rows 0 to M - 1). Going through ``k = 0 .. N-1``,
+Let ``h[c]`` be column c of H (rows 0 to M - 1). Going through ``k = 0 .. N'-1``,
 sorted column ``perm[k]`` is a pivot column when ``h[perm[k]]`` is not in the
 span of the pivot columns chosen before it. The pivot set is therefore unique,
-and the rank r is its size. We call the others non-pivot columns and number
-them in sorted order ``u[0] .. u[K-1]`` with ``K = N - r``.
+and the rank r is its size. We call the other OSD columns non-pivot columns and
+number them in sorted order ``u[0] .. u[K-1]`` with ``K = N' - r``. Every rule
+of this section and of the sweeps reads the OSD columns where it speaks of
+the columns of H.
 
-* The syndrome is inconsistent when s is not in the span of the columns of H.
+* The syndrome is inconsistent when s is not in the span of the OSD columns.
+  With N > N_OSD this includes a syndrome that lies in the span of H but not
+  in that of the OSD columns.
   The job then ends OSD with status OSD inconsistent, and the BP hard decision
   is sent.
 * Otherwise the OSD-0 solution ``e0`` is the unique vector that is zero on the
-  non-pivot columns and satisfies ``H e0 = s``.
+  non-pivot columns and outside the OSD columns and satisfies ``H e0 = s``.
 * Every non-pivot column has a unique expansion
   ``h[u] = sum of h[c] over a set A(u) of pivot columns``.
 
@@ -319,7 +333,7 @@ bank with CLUSTER clear.
 Region
 ~~~~~~
 
-The region size k* is the smallest k for which s' lies in the span of the
+The region size k* is the smallest k <= N' for which s' lies in the span of the
 sorted columns ``h[perm[0]] .. h[perm[k-1]]``, with ``k* = 0`` when s' = 0.
 The region is the sorted columns ``perm[0] .. perm[k*-1]``, and when
 k* > 0 column perm[k* - 1] is a pivot. An inconsistent syndrome has no
@@ -412,7 +426,7 @@ code name                released with
 2    sweep partial       at least one group, not all, was merged
 3    OSD-0               OSD-0 was ready, no group merged
 4    BP hard decision    OSD-0 not ready
-5    OSD inconsistent    s is not in the column space of H
+5    OSD inconsistent    s' is not in the span of the OSD columns
 ==== =================== ===================================================
 
 The correction header also carries iterations, rank and candidates scored, and
@@ -515,10 +529,12 @@ cycle in which the OSD engine is free. The BP engine is free from H + 1.
 OSD timing
 ~~~~~~~~~~
 
-OSD-0 is ready at ``E0 = H + 5 N_MAX / 4 + N + 40`` (sort N_MAX / 4 + 16,
-load N_MAX + 5, elimination N + 4, OSD-0 16). At E0 the record takes status
-OSD-0 with the rank, or OSD inconsistent. In the inconsistent case the OSD
-engine is free from E0 + 1.
+OSD-0 is ready at ``E0 = H + S / 4 + N_OSD + N' + 40`` with
+``S = max(N, N_OSD)`` rounded up to a multiple of 8 (sort S / 4 + 16, two
+passes of eight columns a cycle, load N_OSD + 5, elimination N' + 4, OSD-0
+16). For N <= N_OSD this is ``H + 5 N_OSD / 4 + N + 40``. At E0 the record
+takes status OSD-0 with the rank, or OSD inconsistent. In the inconsistent
+case the OSD engine is free from E0 + 1.
 
 Sweep group x is merged at ``E0 + X + x``, with ``X = 13`` in both sweep
 modes and ``X = 15`` on a bank with CLUSTER set, whose merges take two more
@@ -565,7 +581,7 @@ Budget
 ~~~~~~
 
 With both engines free, the sweep completes at
-``T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + X + G`` with
+``T_L + 2 + BP + S / 4 + N_OSD + N' + 40 + X + G`` with
 ``BP = I (2L + 16) + L + 8``. At full size with I = 32, L = 12, N = 512 and
 K <= 512 this is T_L + 2,586 with OSD-CS (G = 79), so with the cutoff lead of 8
 every job completes when ``R >= T_L + 2,595``. The exhaustive sweep at lambda
@@ -576,6 +592,13 @@ capture and the decision beat. The erasure beats come before the decision
 beat, so an erasure frame takes EB cycles more of that time (8 at full size)
 and changes no formula from T_L on. So do the soft beats of a soft frame (32
 at full size, against 4).
+
+A large bank at full size (N = 4,096, M = 256, L = 96, I = 32, lambda 16)
+completes OSD-CS at T_L + 2 + 6,760 (BP) + 2,088 (to E0) + 92 (sweep), that is
+T_L + 8,942, so D = 9,216 covers it with 265 cycles for the frame, an erasure
+frame of 69 beats included. Its H.e check takes 518 cycles, and a slot is held
+about D + 584 cycles after capture, so one frame every 8,192 cycles finds a
+free slot.
 
 Flush and time-base discontinuity
 ---------------------------------
@@ -736,8 +759,8 @@ with any content and some bits are never read:
 ================ ==========================================================
 RAM              chunks that count
 ================ ==========================================================
-BP schedule      slot s < L, table words w < SW + N_MAX / 64 (the unused
-                 tail of a slot counts nowhere)
+BP schedule      slot s < L, table words w < SW + BW of the SCHED
+                 format (the unused tail of a slot counts nowhere)
 dense image      column c < N, chunk d with 64 d < M, in the load and in
                  the labelling
 column adjacency column 8w + k < N
@@ -801,9 +824,9 @@ with CLUSTER set the labelling then reads the dense column of each region
 column once more, perm[0] to perm[k* - 1] in order, and no other column, so
 an error in a column after the region is never seen by it. The flags of the
 load and of the labelling act together at E0 as one act. The load reads
-sorted position k (0 <= k < N_MAX, the positions from N on counting nowhere)
-in cycle ``E0 - N - N_MAX - 23 + k``, and the labelling reads perm[j] in
-cycle ``E0 - N - 16 + j``. As for the schedule, a read in cycle r sees a
+sorted position k (0 <= k < N_OSD, the positions from N' on counting nowhere)
+in cycle ``E0 - N' - N_OSD - 23 + k``, and the labelling reads perm[j] in
+cycle ``E0 - N' - 16 + j``. As for the schedule, a read in cycle r sees a
 stored bit as it stands after cycle r - 1, so an upset of a region column's
 dense word after the load has read it and before the labelling does is seen
 by the labelling alone. With an inconsistent syndrome the labelling may read
@@ -906,7 +929,7 @@ with those codeword bits flipped, and the injection disarms and sets DONE.
 * Reset disarms it.
 
 The elimination writes the column-store words in order of w, whatever the
-outcome at E0. A full word w is written in cycle ``E0 - N - 17 + k``, where k
+outcome at E0. A full word w is written in cycle ``E0 - N' - 17 + k``, where k
 is the sorted position of u[8w + 7] (``perm[k] = u[8w + 7]``), and a last word
 with fewer than eight entries is written in ``E0 - 18``. A word whose write
 cycle is at or after the job's cutoff, or in or after a flush cycle of the job,
