@@ -52,12 +52,15 @@ class Code:
             value |= 1 << i
         return value
 
-    def schedule_length(self):
+    def schedule_length(self, build):
+        # The L of release 1.4, whose banks held columns 2p and 2p + 1, unless the build's
+        # pairing needs more.
         lane = max(sum(1 for c in self.checks_of if i in c) for i in range(self.m))
         weights = [len(c) for c in self.checks_of] + [0]
-        bank = max(weights[2 * p] + weights[2 * p + 1] for p in range(self.n // 2 + 1)
+        pair = max(weights[2 * p] + weights[2 * p + 1] for p in range(self.n // 2 + 1)
                    if 2 * p + 1 < len(weights))
-        return max(1, lane, bank)
+        edges = [(i, j) for j, checks in enumerate(self.checks_of) for i in checks]
+        return max(1, lane, pair, *lbo_tables.edge_degrees(edges, build.m_max))
 
 
 # REFERENCE DECODE
@@ -392,7 +395,8 @@ def write_case(folder, code, build, command):
         handle.write(header)
         handle.write(f"# {code.text}\n")
         handle.write("# N M L ALPHA ITERS LAMBDA\n")
-        handle.write(f"{code.n} {code.m} {code.schedule_length()} {ALPHA} {ITERS} {code.lam}\n")
+        handle.write(f"{code.n} {code.m} {code.schedule_length(build)} {ALPHA} {ITERS} "
+                     f"{code.lam}\n")
     with open(os.path.join(folder, "h.txt"), "w") as handle:
         handle.write(header)
         for i in range(code.m):

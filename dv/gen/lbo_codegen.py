@@ -30,6 +30,8 @@ ERASURE_SAMPLES = 20000
 SOFT_P = 0.03
 SOFT_SIGMA = 0.46
 SOFT_SAMPLES = 20000
+SPARSE_ABOVE = 512
+OSD_VECTORS = 12
 
 
 class CodeError(Exception):
@@ -40,20 +42,24 @@ class CodeError(Exception):
 
 CASES = {
     "small/qc32": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, prior_seed=111,
-                       erasure_seed=211),
+                       erasure_seed=211, sched_len=8),
     "small/qc32_flat": dict(kind="qc", circulant=32, weights=(4, 4), code_seed=11, p=P_FLAT,
-                            erasure_seed=212),
+                            erasure_seed=212, sched_len=8),
     "small/hgp": dict(kind="hgp", classical=(5, 6, 2), code_seed=12, prior_seed=112,
-                      erasure_seed=213),
-    "small/tiny": dict(kind="surface", distance=4, prior_seed=113, erasure_seed=214),
+                      erasure_seed=213, sched_len=6),
+    "small/tiny": dict(kind="surface", distance=4, prior_seed=113, erasure_seed=214, sched_len=4),
     "layout/qc64": dict(kind="qc", circulant=64, weights=(4, 6), code_seed=21, prior_seed=121,
-                        erasure_seed=221, soft_seed=241),
+                        erasure_seed=221, soft_seed=241, sched_len=12),
     "layout/hgp": dict(kind="hgp", classical=(6, 8, 3), code_seed=22, prior_seed=122,
-                       erasure_seed=222, soft_seed=242),
+                       erasure_seed=222, soft_seed=242, sched_len=8),
     "full/qc256": dict(kind="qc", circulant=256, weights=(6, 6), code_seed=31, prior_seed=131,
-                       erasure_seed=231, soft_seed=251, soft_p=0.04),
+                       erasure_seed=231, soft_seed=251, soft_p=0.04, sched_len=12),
     "full/hgp": dict(kind="hgp", classical=(12, 16, 3), code_seed=32, prior_seed=132,
-                     erasure_seed=232, soft_seed=252),
+                     erasure_seed=232, soft_seed=252, sched_len=8),
+    "small/hgp128": dict(kind="hgp", classical=(8, 26, 3), second=("repetition", 4), regular=True,
+                         code_seed=13, prior_seed=114, erasure_seed=215),
+    "full/hgp4096": dict(kind="hgp", classical=(16, 248, 6), second=(8, 16, 3), regular=True,
+                         code_seed=33, prior_seed=133, erasure_seed=233),
 }
 
 # Layered copies keep the code, priors and erasure seed of their case and have no soft samples.
@@ -128,6 +134,27 @@ def random_ldpc(rng, rows, columns, col_weight, tries=200):
     if best is None:
         raise CodeError(f"no {rows}x{columns} code of column weight {col_weight} found")
     return best[1]
+
+
+def regular_ldpc(rng, rows, columns, col_weight):
+    # Each column takes the rows with the most room left, ties at random, so row weights
+    # differ by at most one. Used where random_ldpc's socket shuffle almost never gives
+    # distinct rows in a heavy column.
+    total = columns * col_weight
+    for _ in range(200):
+        room = np.array([total // rows + (i < total % rows) for i in range(rows)])
+        h = np.zeros((rows, columns), dtype=np.uint8)
+        for j in range(columns):
+            order = np.lexsort((rng.random(rows), -room))
+            chosen = order[:col_weight]
+            if room[chosen].min() <= 0:
+                break
+            h[chosen, j] = 1
+            room[chosen] -= 1
+        else:
+            if len({tuple(col) for col in h.T.tolist()}) == columns:
+                return h
+    raise CodeError(f"no regular {rows}x{columns} code of column weight {col_weight} found")
 
 
 def repetition(length):
@@ -207,12 +234,24 @@ def make_code(spec):
         hx, hz = quasi_cyclic(size, a, b)
         text = f"quasi-cyclic two-block, l = {size}, a(x) exponents {a}, b(x) exponents {b}"
     elif kind == "hgp":
+        build = regular_ldpc if spec.get("regular") else random_ldpc
         rows, columns, col_weight = spec["classical"]
-        h1 = random_ldpc(rng, rows, columns, col_weight)
-        h2 = random_ldpc(rng, rows, columns, col_weight)
+        h1 = build(rng, rows, columns, col_weight)
+        second = spec.get("second", spec["classical"])
+        if second[0] == "repetition":
+            h2 = repetition(second[1])
+            second_text = f"the length-{second[1]} repetition code"
+        else:
+            h2 = build(rng, *second)
+            second_text = (f"a random {second[0]}x{second[1]} code of column weight "
+                           f"{second[2]}")
         hx, hz = hypergraph_product(h1, h2)
-        text = (f"hypergraph product of two random {rows}x{columns} codes of column weight "
-                f"{col_weight}, ranks {rank_gf2(h1)} and {rank_gf2(h2)}")
+        if "second" in spec:
+            text = (f"hypergraph product of a random {rows}x{columns} code of column weight "
+                    f"{col_weight} and {second_text}, ranks {rank_gf2(h1)} and {rank_gf2(h2)}")
+        else:
+            text = (f"hypergraph product of two random {rows}x{columns} codes of column weight "
+                    f"{col_weight}, ranks {rank_gf2(h1)} and {rank_gf2(h2)}")
     elif kind == "surface":
         h = repetition(spec["distance"])
         hx, hz = hypergraph_product(h, h)
@@ -388,10 +427,112 @@ def check_osd0(h, rank, rng, name):
             raise CodeError(f"{name}: OSD-0 solution fails the pivot equations")
 
 
+# RESTRICTED OSD VECTORS
+# OSD alone on given posteriors, written from the rules with galois's reduced row echelon
+# form, for the model's self-test on codes whose N exceeds N_OSD.
+
+def osd_reference(h, priors, posts, syndrome, n_osd, lam):
+    m, n = h.shape
+    bins = np.clip(np.floor_divide(posts, 4), -32, 31) + 32
+    perm = np.argsort(bins, kind="stable")
+    count = min(n, n_osd)
+    columns = perm[:count]
+    reduced = np.asarray(GF2(np.hstack([h[:, columns], syndrome.reshape(-1, 1)]).astype(np.uint8))
+                         .row_reduce(), dtype=np.uint8)
+    pivot_row = {}
+    for r, row in enumerate(reduced):
+        nonzero = np.flatnonzero(row)
+        if len(nonzero):
+            pivot_row[int(nonzero[0])] = r
+    if count in pivot_row:
+        correction = (posts < 0).astype(np.uint8)
+        return dict(status=5, rank=len(pivot_row) - 1, k=count - len(pivot_row) + 1,
+                    cost=int(priors[correction == 1].sum()), correction=correction, perm=perm)
+
+    pivots = sorted(pivot_row)
+    nonpivots = [q for q in range(count) if q not in pivot_row]
+    base = np.zeros(n, dtype=np.uint8)
+    for q in pivots:
+        base[columns[q]] = reduced[pivot_row[q], count]
+
+    def candidate(flipped):
+        e = base.copy()
+        for q in flipped:
+            e[columns[q]] ^= 1
+            for p in pivots:
+                e[columns[p]] ^= reduced[pivot_row[p], q]
+        return e
+
+    sets = [()] + [(q,) for q in nonpivots]
+    first = nonpivots[:min(lam, len(nonpivots))]
+    sets += [(a, b) for i, a in enumerate(first) for b in first[i + 1:]]
+    best, best_cost = None, None
+    for flipped in sets:
+        e = candidate(flipped)
+        cost = int(priors[e == 1].sum())
+        if best_cost is None or cost < best_cost:
+            best, best_cost = e, cost
+    if np.any((h.astype(np.int64) @ best) % 2 != syndrome):
+        raise CodeError("reference OSD result fails H e = s")
+    return dict(status=1, rank=len(pivots), k=len(nonpivots), cost=best_cost, correction=best,
+                perm=perm, candidates=len(sets))
+
+
+def osd_vectors(h, priors, n_osd, lam, rng, count):
+    # Posteriors fall in a few bins, so ties cross sorted position N_OSD. Every third vector
+    # gives low posteriors to the columns off one check, so s is in the span of H but not of
+    # the OSD columns.
+    m, n = h.shape
+    priors = np.array(priors, dtype=np.int64)
+    vectors, ties, outside = [], 0, 0
+    for v in range(count):
+        posts = 4 * rng.integers(-2, 6, n) + rng.integers(0, 4, n)
+        error = np.zeros(n, dtype=np.uint8)
+        error[rng.choice(n, int(rng.integers(1, 7)), replace=False)] = 1
+        if v % 3 == 2:
+            check = int(rng.integers(m))
+            off = h[check] == 0
+            posts = np.where(off, rng.integers(-40, 0, n), rng.integers(40, 100, n))
+            error[:] = 0
+            error[rng.choice(np.flatnonzero(~off))] = 1
+            error[rng.choice(np.flatnonzero(off), 3, replace=False)] = 1
+        syndrome = ((h.astype(np.int64) @ error) % 2).astype(np.uint8)
+        result = osd_reference(h, priors, posts, syndrome, n_osd, lam)
+        bins = np.clip(np.floor_divide(posts, 4), -32, 31) + 32
+        perm = result["perm"]
+        ties += n > n_osd and bins[perm[n_osd - 1]] == bins[perm[n_osd]]
+        outside += result["status"] == 5
+        vectors.append((posts, syndrome, result))
+    if not ties or not outside:
+        raise CodeError("the OSD vectors miss a tie at N_OSD or a syndrome outside the OSD span")
+    return vectors
+
+
+def write_osd_vectors(path, header, h, priors, n_osd, lam, seed, count):
+    vectors = osd_vectors(h, priors, n_osd, lam, np.random.default_rng(seed), count)
+    with open(path, "w") as handle:
+        handle.write(header)
+        handle.write(f"# OSD alone on the first N_OSD = {n_osd} sorted columns, lambda {lam}, "
+                     "expected values from galois\n")
+        handle.write("# per vector: posteriors as two hex digits each (two's complement), the "
+                     "syndrome as a 0/1 string,\n# then STATUS RANK K COST and the columns of "
+                     "the correction, which status 5 leaves out\n# (it sends the hard decision "
+                     "of the posteriors)\n")
+        for posts, syndrome, result in vectors:
+            handle.write((posts & 0xff).astype(np.uint8).tobytes().hex() + "\n")
+            handle.write("".join(str(int(b)) for b in syndrome) + "\n")
+            fields = [result["status"], result["rank"], result["k"], result["cost"]]
+            if result["status"] != 5:
+                fields += np.flatnonzero(result["correction"]).tolist()
+            handle.write(" ".join(str(int(f)) for f in fields) + "\n")
+    return sum(result["status"] == 5 for _, _, result in vectors), len(vectors)
+
+
 # CODE CHECKS
 
 def check_code(name, hx, hz, build):
-    n_max, m_max = lbo_tables.BUILDS[build]
+    limits = lbo_tables.build_from_name(build)
+    n_max, m_max = limits.n_max, limits.m_max
     m, n = hx.shape
     if hz.shape[1] != n:
         raise CodeError(f"{name}: H_X and H_Z differ in length")
@@ -407,18 +548,20 @@ def check_code(name, hx, hz, build):
     col_weight = int(hx.sum(axis=0).max())
     if n > n_max or m > m_max:
         raise CodeError(f"{name}: {n}x{m} exceeds the {build} build {n_max}x{m_max}")
-    if row_weight > lbo_tables.ROW_WEIGHT_MAX or col_weight > lbo_tables.COL_WEIGHT_MAX:
+    if row_weight > limits.row_weight_max or col_weight > lbo_tables.COL_WEIGHT_MAX:
         raise CodeError(f"{name}: weights {row_weight}/{col_weight} exceed the limits")
     return rank_x, rank_z, row_weight, col_weight
 
 
-def schedule_length(hx):
+def schedule_length(hx, build, kept=None):
+    # A code of release 1.4 keeps its L unless its bank degree in the new pairing is larger.
+    m_max = lbo_tables.build_from_name(build).m_max
     lane = int(hx.sum(axis=1).max())
-    columns = hx.sum(axis=0)
-    if len(columns) % 2:
-        columns = np.append(columns, 0)
-    bank = int((columns[0::2] + columns[1::2]).max())
-    return max(1, lane, bank)
+    columns = np.zeros(-(-hx.shape[1] // m_max) * m_max, dtype=np.int64)
+    columns[:hx.shape[1]] = hx.sum(axis=0)
+    bank = int(columns.reshape(-1, m_max).sum(axis=0).max())
+    degree = max(1, lane, bank)
+    return max(degree, kept or 0), degree
 
 
 # CASE OUTPUT
@@ -428,6 +571,16 @@ def write_matrix(path, header, matrix):
         handle.write(header)
         for row in matrix:
             handle.write("".join("1" if b else "0" for b in row) + "\n")
+
+
+def write_sparse(path, header, matrix):
+    # Above 512 columns the other sector is large, so it is kept as the columns of each row.
+    with open(path, "w") as handle:
+        handle.write(header)
+        handle.write("# one row a line as its column indices\n")
+        handle.write("sparse\n")
+        for row in matrix:
+            handle.write(" ".join(str(int(j)) for j in np.flatnonzero(row)) + "\n")
 
 
 def write_case(folder, name, spec, build, command, with_soft=True):
@@ -446,7 +599,7 @@ def write_case(folder, name, spec, build, command, with_soft=True):
     m, n = hx.shape
     params = dict(DEFAULTS[build])
     params.update({k: spec[k] for k in ("alpha", "iters", "lam") if k in spec})
-    sched_len = schedule_length(hx)
+    sched_len, degree = schedule_length(hx, build, spec.get("sched_len"))
     priors = make_priors(spec, n)
     if "p" in spec:
         prior_text = f"all columns p = {spec['p']}"
@@ -471,7 +624,10 @@ def write_case(folder, name, spec, build, command, with_soft=True):
             handle.write("# LAYERS B1 B2 B3 B4 B5 B6 B7\n")
             handle.write(f"{layers - 1} {' '.join(str(bound) for bound in layering['bounds'])}\n")
     write_matrix(os.path.join(folder, "h.txt"), header, hx)
-    write_matrix(os.path.join(folder, "hother.txt"), header, hz)
+    if n > SPARSE_ABOVE:
+        write_sparse(os.path.join(folder, "hother.txt"), header, hz)
+    else:
+        write_matrix(os.path.join(folder, "hother.txt"), header, hz)
     with open(os.path.join(folder, "priors.txt"), "w") as handle:
         handle.write(header)
         handle.write(f"# prior = round(4 ln((1 - p) / p)), {prior_text}\n")
@@ -493,9 +649,17 @@ def write_case(folder, name, spec, build, command, with_soft=True):
                           spec.get("soft_p", SOFT_P), spec.get("soft_sigma", SOFT_SIGMA),
                           spec["soft_seed"], SOFT_SAMPLES)
 
-    lbo_tables.write_tables(folder, lbo_tables.build_from_name(build), command)
-    return dict(name=name, n=n, m=m, rank=rank_x, rank_z=rank_z, k=n - rank_x - rank_z,
-                sched_len=sched_len, row_weight=row_weight, col_weight=col_weight,
+    limits = lbo_tables.build_from_name(build)
+    vectors = None
+    if n > limits.n_osd:
+        vectors = write_osd_vectors(os.path.join(folder, "osd_vectors.txt"), header, hx, priors,
+                                    limits.n_osd, params["lam"], spec.get("code_seed", 0) + 9,
+                                    OSD_VECTORS)
+    lbo_tables.write_tables(folder, limits, command)
+    return dict(vectors=vectors, name=name, n=n, m=m, rank=rank_x, rank_z=rank_z,
+                k=n - rank_x - rank_z,
+                sched_len=sched_len, degree=degree, kept=spec.get("sched_len"),
+                row_weight=row_weight, col_weight=col_weight,
                 cycles=four_cycles(hx), priors=(min(priors), max(priors)), soft=soft,
                 layering=layering)
 
@@ -525,6 +689,15 @@ def report(summary):
         print(f"{s['name']:18} {s['n']:4} {s['m']:4} {s['rank']:4} {s['k']:3} {s['sched_len']:3} "
               f"{s['row_weight']:3} {s['col_weight']:3} {s['cycles']:5} "
               f"{s['priors'][0]}..{s['priors'][1]}")
+    for s in codes:
+        if s["vectors"]:
+            print(f"{s['name']:18} {s['vectors'][1]} restricted OSD vectors, "
+                  f"{s['vectors'][0]} outside the span of the OSD columns")
+    for s in codes:
+        if s["kept"] and s["sched_len"] != s["kept"]:
+            print(f"{s['name']:18} L grows from {s['kept']} to {s['sched_len']} in the new pairing")
+        elif s["kept"] and s["degree"] < s["kept"]:
+            print(f"{s['name']:18} keeps L = {s['kept']}, the new pairing needs {s['degree']}")
     for s in codes:
         if s["layering"]:
             layering = s["layering"]

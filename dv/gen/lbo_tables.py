@@ -3,27 +3,30 @@ import argparse
 import os
 import sys
 
-BUILDS = {"small": (64, 32), "layout": (128, 64), "full": (512, 256)}
+# N_MAX, M_MAX, N_OSD, L_MAX
+BUILDS = {"small": (128, 32, 64, 24), "layout": (128, 64, 128, 12), "full": (4096, 256, 512, 96)}
 
-# TABLE MAP
-PARAM_BASE = 0x0000
+# TABLE MAPS
+# Builds up to 512 columns keep the 64 KiB map, larger ones take 256 KiB banks.
+SMALL_MAP = dict(param=0x0000, prior=0x1000, adj=0x2000, sched=0x3000, dense=0x4000,
+                 alpha=0x8000, bank_bytes=0x10000)
+LARGE_MAP = dict(param=0x00000, alpha=0x00800, prior=0x01000, adj=0x08000, sched=0x10000,
+                 dense=0x20000, bank_bytes=0x40000)
 PARAM3_OFFSET = 0x0010
 PARAM4_OFFSET = 0x0018
-PRIOR_BASE = 0x1000
-ADJ_BASE = 0x2000
-SCHED_BASE = 0x3000
-DENSE_BASE = 0x4000
 WORD_BYTES = 8
 WORD_MASK = (1 << 64) - 1
 ADJ_UNIT = 8
 SCHED_UNIT = 4
 
 # CODE LIMITS
-SCHED_SLOTS = 12
-ROW_WEIGHT_MAX = 12
 COL_WEIGHT_MAX = 6
 ADJ_FIELD_BITS = 10
 ADJ_VALID_BIT = 9
+
+# PARAM FIELDS, LSB AND WIDTH
+PARAM_FIELDS = (("N", 0, 13), ("M", 16, 10), ("L", 32, 7), ("alpha", 40, 5),
+                ("I", 48, 6), ("lambda", 56, 5))
 ITER_MAX = 32
 ALPHA_MAX = 16
 LAMBDA_MAX = 16
@@ -50,21 +53,36 @@ def round_up(a, b):
 # BUILD GEOMETRY
 
 class Build:
-    def __init__(self, n_max, m_max):
+    def __init__(self, n_max, m_max, n_osd, l_max):
         if m_max < 2 or m_max & (m_max - 1):
             raise TableError(f"M_MAX {m_max} is not a power of two")
-        if n_max != 2 * m_max or n_max % 64:
-            raise TableError(f"build {n_max}x{m_max} is not N_MAX = 2 M_MAX with N_MAX a multiple of 64")
+        if n_max % m_max or n_max % 64:
+            raise TableError(f"N_MAX {n_max} is not a multiple of M_MAX and of 64")
         self.n_max = n_max
         self.m_max = m_max
+        self.n_osd = n_osd
+        self.l_max = l_max
+        self.row_weight_max = l_max
         self.ports = m_max
+        self.banks = m_max
+        self.bank_cols = n_max // m_max
+        self.bank_idx_w = max(1, (self.bank_cols - 1).bit_length())
+        self.bank_slot_w = 1 + self.bank_idx_w
         self.log = m_max.bit_length() - 1
         self.stages = 2 * self.log - 1
         self.switches = self.stages * m_max // 2
         self.switch_words = ceil_div(self.switches, 64)
-        self.slot_words = round_up(self.switch_words + n_max // 64, SCHED_UNIT)
+        self.slot_words = round_up(self.switch_words + ceil_div(self.banks * self.bank_slot_w, 64),
+                                   SCHED_UNIT)
         self.dense_unit = ceil_div(m_max, 64)
         self.bank_bit_base = 64 * self.switch_words
+        self.map = LARGE_MAP if n_max > 512 else SMALL_MAP
+
+    def bank_of(self, column):
+        return column % self.m_max
+
+    def index_of(self, column):
+        return column // self.m_max
 
 
 def build_from_name(name):
@@ -123,12 +141,13 @@ def check_limits(case, build):
 
     need(1 <= case.n <= build.n_max, f"N = {case.n} outside 1..{build.n_max}")
     need(1 <= case.m <= build.m_max, f"M = {case.m} outside 1..{build.m_max}")
-    need(1 <= case.sched_len <= SCHED_SLOTS, f"L = {case.sched_len} outside 1..{SCHED_SLOTS}")
+    need(1 <= case.sched_len <= build.l_max, f"L = {case.sched_len} outside 1..{build.l_max}")
     need(0 <= case.alpha <= ALPHA_MAX, f"alpha = {case.alpha} outside 0..{ALPHA_MAX}")
     need(1 <= case.iters <= ITER_MAX, f"iterations = {case.iters} outside 1..{ITER_MAX}")
     need(0 <= case.lam <= LAMBDA_MAX, f"lambda = {case.lam} outside 0..{LAMBDA_MAX}")
     for i, row in enumerate(case.h):
-        need(sum(row) <= ROW_WEIGHT_MAX, f"check {i} has weight {sum(row)} above {ROW_WEIGHT_MAX}")
+        need(sum(row) <= build.row_weight_max,
+             f"check {i} has weight {sum(row)} above {build.row_weight_max}")
     for j, checks in enumerate(case.checks_of):
         need(len(checks) <= COL_WEIGHT_MAX, f"column {j} has weight {len(checks)} above {COL_WEIGHT_MAX}")
     for j, prior in enumerate(case.priors):
@@ -264,39 +283,42 @@ def simulate(switch_bits, ports, values):
 # SCHEDULE
 
 def schedule(case, build, degree):
-    banks = build.n_max // 2
-    edges = [(lane, column // 2) for lane, column in case.edges]
-    colour = colour_edges(edges, build.m_max, banks, max(degree, 1))
+    edges = [(lane, build.bank_of(column)) for lane, column in case.edges]
+    colour = colour_edges(edges, build.m_max, build.banks, max(degree, 1))
 
     slots = []
     for slot in range(case.sched_len):
-        lane_of_bank = [None] * banks
-        select = [0] * banks
+        lane_of_bank = [None] * build.banks
+        index = [0] * build.banks
         for e, (lane, column) in enumerate(case.edges):
             if colour[e] == slot:
-                lane_of_bank[column // 2] = lane
-                select[column // 2] = column & 1
-        valid = [lane is not None for lane in lane_of_bank]
+                lane_of_bank[build.bank_of(column)] = lane
+                index[build.bank_of(column)] = build.index_of(column)
         perm = complete_permutation(lane_of_bank, build.ports)
 
         switch_bits = [bit for stage in route(perm) for bit in stage]
         vector = 0
         for k, bit in enumerate(switch_bits):
             vector |= bit << k
-        for p in range(banks):
-            vector |= valid[p] << (build.bank_bit_base + 2 * p)
-            vector |= select[p] << (build.bank_bit_base + 2 * p + 1)
+        for p in range(build.banks):
+            if lane_of_bank[p] is not None:
+                field = 1 | index[p] << 1
+                vector |= field << (build.bank_bit_base + build.bank_slot_w * p)
         slots.append([(vector >> (64 * w)) & WORD_MASK for w in range(build.slot_words)])
     return slots
 
 
+def edge_degrees(edges, m_max):
+    """Largest lane and bank degree of (check, column) edges, column j in bank j mod M_MAX."""
+    lane, bank = {}, {}
+    for i, j in edges:
+        lane[i] = lane.get(i, 0) + 1
+        bank[j % m_max] = bank.get(j % m_max, 0) + 1
+    return max(lane.values(), default=0), max(bank.values(), default=0)
+
+
 def degrees(case, build):
-    lane = [0] * build.m_max
-    bank = [0] * (build.n_max // 2)
-    for i, j in case.edges:
-        lane[i] += 1
-        bank[j // 2] += 1
-    return max(lane), max(bank)
+    return edge_degrees(case.edges, build.m_max)
 
 
 # WORD IMAGE
@@ -308,50 +330,57 @@ def param4(bounds):
     return word
 
 
+def param_word(case):
+    values = (case.n, case.m, case.sched_len, case.alpha, case.iters, case.lam)
+    word = 0
+    for (_, lsb, _), value in zip(PARAM_FIELDS, values):
+        word |= value << lsb
+    return word
+
+
 def table_words(case, build):
     check_limits(case, build)
     lane_degree, bank_degree = degrees(case, build)
     degree = max(lane_degree, bank_degree)
     if degree > case.sched_len:
         raise TableError(f"L = {case.sched_len} is below the maximum degree {degree}")
+    base = build.map
 
-    words = []
-    param = (case.n | case.m << 16 | case.sched_len << 32 | case.alpha << 40
-             | case.iters << 48 | case.lam << 56)
-    words.append((PARAM_BASE, param))
+    # Only what a load must write for the case: columns below N in whole units, slots below L
+    words = [(base["param"], param_word(case))]
     if case.layered:
-        words.append((PARAM_BASE + PARAM3_OFFSET, case.layers << LAYERS_SHIFT))
-        words.append((PARAM_BASE + PARAM4_OFFSET, param4(case.bounds)))
+        words.append((base["param"] + PARAM3_OFFSET, case.layers << LAYERS_SHIFT))
+        words.append((base["param"] + PARAM4_OFFSET, param4(case.bounds)))
 
-    for w in range(build.n_max // 8):
+    for w in range(ceil_div(case.n, 8)):
         word = 0
         for k in range(8):
             column = 8 * w + k
             if column < case.n:
                 word |= (case.priors[column] & 0xFF) << (8 * k)
-        words.append((PRIOR_BASE + WORD_BYTES * w, word))
+        words.append((base["prior"] + WORD_BYTES * w, word))
 
-    for column in range(build.n_max):
+    for column in range(round_up(case.n, ADJ_UNIT)):
         word = 0
         checks = case.checks_of[column] if column < case.n else []
         for f, row in enumerate(checks):
             word |= (1 << ADJ_VALID_BIT | row) << (ADJ_FIELD_BITS * f)
-        words.append((ADJ_BASE + WORD_BYTES * column, word))
+        words.append((base["adj"] + WORD_BYTES * column, word))
 
     for slot, slot_words in enumerate(schedule(case, build, degree)):
         for w, word in enumerate(slot_words):
-            words.append((SCHED_BASE + WORD_BYTES * (slot * build.slot_words + w), word))
+            words.append((base["sched"] + WORD_BYTES * (slot * build.slot_words + w), word))
 
-    for column in range(build.n_max):
+    for column in range(case.n):
         for d in range(build.dense_unit):
             word = 0
-            if column < case.n:
-                for i in range(64):
-                    row = 64 * d + i
-                    if row < case.m and case.h[row][column]:
-                        word |= 1 << i
-            words.append((DENSE_BASE + WORD_BYTES * (column * build.dense_unit + d), word))
+            for i in range(64):
+                row = 64 * d + i
+                if row < case.m and case.h[row][column]:
+                    word |= 1 << i
+            words.append((base["dense"] + WORD_BYTES * (column * build.dense_unit + d), word))
 
+    words.sort()
     verify(case, build, words)
     return words
 
@@ -359,65 +388,79 @@ def table_words(case, build):
 # READ-BACK CHECKS
 
 def verify(case, build, words):
+    base = build.map
     image = {}
     for offset, word in words:
         if offset in image:
             raise TableError(f"offset {offset:x} written twice")
+        if offset >= base["bank_bytes"]:
+            raise TableError(f"offset {offset:x} outside the {base['bank_bytes']}-byte bank")
         image[offset] = word
-    offsets = [offset for offset, _ in words]
-    if offsets != sorted(offsets):
-        raise TableError("offsets are not ascending")
 
-    def table(base, count, unit):
+    def table(name, count, unit):
         if count % unit:
-            raise TableError(f"table at {base:x} has {count} words, not whole units of {unit}")
+            raise TableError(f"{name} table: {count} words, not whole units of {unit}")
         out = []
         for w in range(count):
-            if base + WORD_BYTES * w not in image:
-                raise TableError(f"word {w} of table at {base:x} missing")
-            out.append(image[base + WORD_BYTES * w])
+            if base[name] + WORD_BYTES * w not in image:
+                raise TableError(f"word {w} of the {name} table missing")
+            out.append(image[base[name] + WORD_BYTES * w])
         return out
 
-    param = table(PARAM_BASE, 1, 1)[0]
-    fields = [(param >> 0) & 0x3FF, (param >> 16) & 0x3FF, (param >> 32) & 0xF,
-              (param >> 40) & 0x1F, (param >> 48) & 0x3F, (param >> 56) & 0x1F]
+    # Each table inside its own range
+    names = ("param", "alpha", "prior", "adj", "sched", "dense")
+    ends = sorted((base[name], name) for name in names)
+    sizes = dict(param=4, alpha=4, prior=build.n_max // 8, adj=build.n_max,
+                 sched=build.l_max * build.slot_words, dense=build.n_max * build.dense_unit)
+    limits = {name: (ends[k + 1][0] if k + 1 < len(ends) else base["bank_bytes"])
+              for k, (_, name) in enumerate(ends)}
+    for name, size in sizes.items():
+        if base[name] + WORD_BYTES * size > limits[name]:
+            raise TableError(f"{name} table of {size} words overlaps the next table")
+    for offset in image:
+        owner = max((start, name) for start, name in ends if start <= offset)[1]
+        if offset >= base[owner] + WORD_BYTES * sizes[owner]:
+            raise TableError(f"offset {offset:x} is past the end of the {owner} table")
+
+    param = table("param", 1, 1)[0]
+    fields = [(param >> lsb) & ((1 << width) - 1) for _, lsb, width in PARAM_FIELDS]
     if fields != [case.n, case.m, case.sched_len, case.alpha, case.iters, case.lam]:
         raise TableError(f"PARAM reads back as {fields}")
     if case.layered:
-        if PARAM_BASE + PARAM3_OFFSET not in image or PARAM_BASE + PARAM4_OFFSET not in image:
+        if base["param"] + PARAM3_OFFSET not in image or base["param"] + PARAM4_OFFSET not in image:
             raise TableError("PARAM3 or PARAM4 of a layered case missing")
-        layers = (image[PARAM_BASE + PARAM3_OFFSET] >> LAYERS_SHIFT) & LAYERS_MAX
-        word = image[PARAM_BASE + PARAM4_OFFSET]
+        layers = (image[base["param"] + PARAM3_OFFSET] >> LAYERS_SHIFT) & LAYERS_MAX
+        word = image[base["param"] + PARAM4_OFFSET]
         bounds = [(word >> (BOUND_BITS * g)) & ((1 << BOUND_BITS) - 1) for g in range(BOUNDS)]
         if layers != case.layers or bounds != case.bounds:
             raise TableError(f"PARAM3 and PARAM4 read back as LAYERS {layers}, boundaries {bounds}")
 
-    prior = table(PRIOR_BASE, build.n_max // 8, 1)
+    prior = table("prior", ceil_div(case.n, 8), 1)
     for j in range(case.n):
         byte = (prior[j // 8] >> (8 * (j % 8))) & 0xFF
         if byte - 256 * (byte >> 7) != case.priors[j]:
             raise TableError(f"PRIOR of column {j} reads back wrong")
 
-    adjacency = table(ADJ_BASE, build.n_max, ADJ_UNIT)
-    for j in range(build.n_max):
+    adjacency = table("adj", round_up(case.n, ADJ_UNIT), ADJ_UNIT)
+    for j in range(case.n):
         found = []
         for f in range(COL_WEIGHT_MAX):
             field = (adjacency[j] >> (ADJ_FIELD_BITS * f)) & 0x3FF
             if field >> ADJ_VALID_BIT:
                 found.append(field & 0x1FF)
-        if sorted(found) != (case.checks_of[j] if j < case.n else []):
+        if sorted(found) != case.checks_of[j]:
             raise TableError(f"ADJ of column {j} reads back wrong")
 
-    dense = table(DENSE_BASE, build.n_max * build.dense_unit, build.dense_unit)
-    for j in range(build.n_max):
+    dense = table("dense", case.n * build.dense_unit, build.dense_unit)
+    for j in range(case.n):
         for i in range(64 * build.dense_unit):
             bit = (dense[j * build.dense_unit + i // 64] >> (i % 64)) & 1
-            want = case.h[i][j] if i < case.m and j < case.n else 0
+            want = case.h[i][j] if i < case.m else 0
             if bit != want:
                 raise TableError(f"DENSE bit of row {i} column {j} reads back wrong")
 
-    sched = table(SCHED_BASE, case.sched_len * build.slot_words, SCHED_UNIT)
-    banks = build.n_max // 2
+    sched = table("sched", case.sched_len * build.slot_words, SCHED_UNIT)
+    field_mask = (1 << build.bank_slot_w) - 1
     seen = set()
     for slot in range(case.sched_len):
         vector = 0
@@ -428,14 +471,17 @@ def verify(case, build, words):
         if sorted(lanes) != list(range(build.ports)):
             raise TableError(f"slot {slot} does not route a permutation")
         for lane, bank in enumerate(lanes):
-            if not (vector >> (build.bank_bit_base + 2 * bank)) & 1:
+            field = (vector >> (build.bank_bit_base + build.bank_slot_w * bank)) & field_mask
+            if not field & 1:
                 continue
-            column = 2 * bank + ((vector >> (build.bank_bit_base + 2 * bank + 1)) & 1)
+            column = bank + build.m_max * (field >> 1)
             if lane >= case.m or column >= case.n or not case.h[lane][column]:
                 raise TableError(f"slot {slot} routes bank {bank} column {column} to lane {lane}, no edge")
             if (lane, column) in seen:
                 raise TableError(f"edge ({lane}, {column}) scheduled twice, again in slot {slot}")
             seen.add((lane, column))
+        if vector >> (64 * build.slot_words):
+            raise TableError(f"slot {slot} has bits past its words")
     if seen != set(case.edges):
         raise TableError(f"schedule holds {len(seen)} of {len(case.edges)} edges")
 
@@ -450,8 +496,9 @@ def write_tables(folder, build, command):
         handle.write(f"# generated by dv/gen/lbo_tables.py, command: {command}\n")
         handle.write(f"# build {build.n_max}x{build.m_max}, {case.sched_len} schedule slots, "
                      f"{len(words)} words\n")
+        digits = 5 if build.map is LARGE_MAP else 4
         for offset, word in words:
-            handle.write(f"{offset:04x} {word:016x}\n")
+            handle.write(f"{offset:0{digits}x} {word:016x}\n")
     return case, len(words)
 
 

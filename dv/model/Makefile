@@ -6,7 +6,7 @@ LFR_JOBS ?= 2
 PYTHON ?= python3
 CFLAGS = -O2 -Wall -Wextra -DLBO_MODEL_STANDALONE
 
-.PHONY: all test lfr
+.PHONY: all test lfr lfr-large
 
 all: $(OUT)/lbo_model_test $(OUT)/lbo_lfr
 
@@ -45,6 +45,16 @@ LFR_MODES = flat map withheld schedule cluster
 LFR_SOFT_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
 LFR_ORDER_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
 
+# LARGE MATRICES
+# Each listed folder gets only the flat run, at its own p (CASE:P), because at LFR_P a code of
+# 4,096 columns and 256 checks fails on nearly every sample. A run on a code above N_OSD also
+# prints the count of the double build with OSD over every column. These runs take the target
+# lfr-large, because one of them takes about as long as all the others together, and lfr
+# leaves their folders out.
+LFR_LARGE ?= full/hgp4096:0.001
+LFR_SET ?= normal
+LFR_DIR = $(OUT)/$(if $(filter large,$(LFR_SET)),lfr_large,lfr)
+
 # SOFT SAMPLES
 # The generator writes the soft samples of every listed case from their fixed seeds.
 SOFT = $(abspath $(OUT))/soft
@@ -54,31 +64,41 @@ $(SOFT)/done: ../gen/lbo_codegen.py ../gen/lbo_tables.py
 	cd ../.. && $(PYTHON) dv/gen/lbo_codegen.py --soft-out $(SOFT) > $(SOFT)/generator.log
 	@touch $@
 
+lfr-large:
+	$(MAKE) --no-print-directory lfr LFR_SET=large
+
 lfr: $(OUT)/lbo_lfr $(SOFT)/done
-	@rm -rf $(OUT)/lfr && mkdir -p $(OUT)/lfr
+	@rm -rf $(LFR_DIR) && mkdir -p $(LFR_DIR)
 	@{ for dir in $(CASES)/*/*/; do \
+	    large=; \
+	    for entry in $(LFR_LARGE); do \
+	      [ "$$dir" = "$(CASES)/$${entry%:*}/" ] && large=$${entry#*:}; \
+	    done; \
 	    case $$dir in \
-	      *_g[1-8]/) echo "$$dir layered";; \
-	      *) for mode in $(LFR_MODES); do echo "$$dir $$mode"; done;; \
+	      *_g[1-8]/) [ $(LFR_SET) = normal ] && echo "$$dir layered";; \
+	      *) if [ -n "$$large" ]; then [ $(LFR_SET) = large ] && echo "$$dir large $$large"; \
+	         elif [ $(LFR_SET) = normal ]; then for mode in $(LFR_MODES); do echo "$$dir $$mode"; done; fi;; \
 	    esac; \
 	  done; \
+	  [ $(LFR_SET) = normal ] || exit 0; \
 	  for case in $(LFR_SOFT_CASES); do echo "$(CASES)/$$case/ soft"; done; \
 	  for case in $(LFR_ORDER_CASES); do echo "$(CASES)/$$case/ order3"; echo "$(CASES)/$$case/ order4"; done; } | \
-	  sort | xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; \
+	  sort | xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; large_p=$$2; \
 	  build=$$(basename $$(dirname $$dir)); name=$$(basename $$dir); run=$${build}_$$name; \
 	  case $$mode in \
 	    flat) args="$(LFR_P) $(LFR_SAMPLES)";; \
+	    large) args="$$large_p $(LFR_SAMPLES)";; \
 	    layered) args="layered $(LFR_P) $(LFR_SAMPLES)";; \
 	    cluster) run=$${run}_$$mode; args="cluster $(LFR_P) $(LFR_SAMPLES)";; \
 	    soft) run=$${run}_$$mode; args="soft $(SOFT)/$$build/$$name/soft.txt";; \
 	    order*) run=$${run}_$$mode; args="order $${mode#order} $(LFR_P) $(LFR_SAMPLES)";; \
 	    *) run=$${run}_$$mode; args=$$mode;; \
 	  esac; \
-	  log=$(OUT)/lfr/$$run.log; \
+	  log=$(LFR_DIR)/$$run.log; \
 	  $(OUT)/lbo_lfr $$dir $$args > $$log 2>&1; echo $$? > $$log.rc' || true
-	@cat $(OUT)/lfr/*.log
+	@cat $(LFR_DIR)/*.log
 	@passed=0; failed=0; known=0; \
-	for rc in $(OUT)/lfr/*.log.rc; do \
+	for rc in $(LFR_DIR)/*.log.rc; do \
 	  run=$$(basename $$rc .log.rc); build=$${run%%_*}; name=$${run#*_}; \
 	  listed=0; grep -qs "^lfr $$build $$name\( \|$$\)" $(KNOWN) && listed=1; \
 	  if [ "$$(cat $$rc)" = 0 ]; then \

@@ -6,7 +6,7 @@
 #include <string.h>
 #include <time.h>
 
-#define OTHER_ROWS_MAX 1024
+#define OTHER_ROWS_MAX 2048
 #define EXHAUSTIVE_LAMBDA 16
 #define LAYERED_ITERS 32
 
@@ -47,24 +47,42 @@ static FILE *open_case_file(const char *dir, const char *name, char *path, size_
   return f;
 }
 
+/* Rows are strings of N zeros and ones, or, after a line "sparse", lists of column indices. */
 static int load_other(const char *dir)
 {
   char path[4200], line[8192];
+  int sparse = 0;
   FILE *f = open_case_file(dir, "hother.txt", path, sizeof(path));
   if (!f) return 1;
   while (fgets(line, sizeof(line), f)) {
     size_t len = strcspn(line, "\r\n");
     line[len] = 0;
     if (line[0] == '#' || len == 0) continue;
-    if ((int)len != code.n || other_rank >= OTHER_ROWS_MAX) {
+    if (!sparse && !strcmp(line, "sparse")) {
+      sparse = 1;
+      continue;
+    }
+    if ((!sparse && (int)len != code.n) || other_rank >= OTHER_ROWS_MAX) {
       fprintf(stderr, "lbo_lfr: bad row in %s\n", path);
       fclose(f);
       return 1;
     }
     uint64_t *row = other[other_rank];
     memset(row, 0, sizeof(other[0]));
-    for (int j = 0; j < code.n; j++)
-      if (line[j] == '1') row[j >> 6] |= (uint64_t)1 << (j & 63);
+    if (sparse) {
+      int column, used;
+      for (char *at = line; sscanf(at, "%d%n", &column, &used) == 1; at += used) {
+        if (column < 0 || column >= code.n) {
+          fprintf(stderr, "lbo_lfr: column %d out of range in %s\n", column, path);
+          fclose(f);
+          return 1;
+        }
+        row[column >> 6] ^= (uint64_t)1 << (column & 63);
+      }
+    } else {
+      for (int j = 0; j < code.n; j++)
+        if (line[j] == '1') row[j >> 6] |= (uint64_t)1 << (j & 63);
+    }
     if (reduce_other(row)) continue;
     int pivot = 0;
     while (!(row[pivot >> 6] >> (pivot & 63) & 1)) pivot++;
@@ -146,7 +164,13 @@ static int run_flat(const char *dir, double p, long samples, unsigned long long 
     code.lambda = EXHAUSTIVE_LAMBDA;
   }
 
-  long fail_fixed = 0, fail_double = 0, weight = 0;
+  /* On a code above N_OSD the double build also runs OSD over every column, as a diagnostic */
+  static lbo_code_t whole;
+  int restricted = code.n > code.n_osd;
+  whole = code;
+  whole.n_osd = LBO_N_LIMIT;
+
+  long fail_fixed = 0, fail_double = 0, fail_whole = 0, weight = 0;
   lbo_result_t res;
   rng_state = seed;
   for (long s = 0; s < samples; s++) {
@@ -161,12 +185,21 @@ static int run_flat(const char *dir, double p, long samples, unsigned long long 
     fail_fixed += logical_failure(err, res.cor);
     lbo_dbl_decode(&code, prior_double, syn, &res);
     fail_double += logical_failure(err, res.cor);
+    if (restricted && res.status != LBO_ST_BP_CONVERGED) {
+      lbo_dbl_decode(&whole, prior_double, syn, &res);
+      fail_whole += logical_failure(err, res.cor);
+    } else if (restricted) {
+      fail_whole += logical_failure(err, res.cor);
+    }
   }
 
   print_case(dir);
   printf("p %g prior %ld samples %ld seed %llu mean weight %.3f\n", p, quantized, samples, seed,
          (double)weight / (double)samples);
   if (order) printf("exhaustive sweep of order %d\n", order);
+  if (restricted)
+    printf("OSD on the first %d of %d sorted columns; double over all %d columns fails %ld\n",
+           code.n_osd, code.n, code.n, fail_whole);
   return verdict_band(fail_fixed, fail_double);
 }
 

@@ -25,6 +25,13 @@ typedef int llr_t;
 #define GROUPS_MAX 315   /* exhaustive sweep at lambda 16 and w 4, above OSD-CS's N / 8 + 15 */
 #define SYN_NODE (-2)    /* idx of a check whose min1 is its syndrome node */
 
+/* OSD COLUMNS */
+static int osd_columns(const lbo_code_t *code)
+{
+  int limit = code->n_osd > 0 ? code->n_osd : LBO_OSD_LIMIT;
+  return code->n < limit ? code->n : limit;
+}
+
 /* BIT VECTORS */
 static inline int bit_get(const uint64_t *v, int i) { return (int)((v[i >> 6] >> (i & 63)) & 1u); }
 static inline void bit_set(uint64_t *v, int i) { v[i >> 6] |= (uint64_t)1 << (i & 63); }
@@ -264,10 +271,11 @@ static int syndrome_spanned(const int *order, int rank, int m, int n)
   return 1;
 }
 
+/* Runs over the OSD columns perm[0] .. perm[N'-1] only, with s' in column N'. */
 static void eliminate(const lbo_code_t *code, const uint64_t *syndrome)
 {
   static int order[LBO_M_LIMIT];
-  int n = code->n;
+  int n = osd_columns(code);
   int m = code->m;
   int words = (n + 1 + 63) / 64;
   int rank = 0;
@@ -405,8 +413,8 @@ static void label_region(const lbo_code_t *code)
   for (int a = 0; a < dec.k_nonpivot; a++)
     dec.np_cluster[a] = a < dec.region_np ? cluster_of_root[uf_find(dec.nonpivot_pos[a])] : -1;
 
-  /* columns past the region that touch two clusters */
-  for (int k = dec.region; k < code->n; k++) {
+  /* OSD columns past the region that touch two clusters */
+  for (int k = dec.region; k < osd_columns(code); k++) {
     int touched = 0;
     for (int id = 0; id < CLUSTERS; id++)
       if (live >> id & 1 && overlaps(dec.cluster_checks[id], code->col_bits[dec.perm[k]]))
@@ -809,6 +817,7 @@ static int add_edge(lbo_code_t *code, int i, int j)
 
 int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
 {
+  int n_osd = code->n_osd;
   int sched_len = code->sched_len, alpha = code->alpha, iters = code->iters,
       lambda = code->lambda;
   int erase = code->erase, erase_llr = code->erase_llr, asched = code->asched;
@@ -822,6 +831,7 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   if (n < 1 || n > LBO_N_LIMIT || m < 1 || m > LBO_M_LIMIT) return 1;
   code->n = n;
   code->m = m;
+  code->n_osd = n_osd > 0 ? n_osd : LBO_OSD_LIMIT;
   code->sched_len = sched_len;
   code->alpha = alpha;
   code->iters = iters;
@@ -843,6 +853,28 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
       if (rows[i][j] == '1' && add_edge(code, i, j)) return 1;
   }
   return 0;
+}
+
+int lbo_build_osd(const char *build)
+{
+  if (!strcmp(build, "small")) return 64;
+  if (!strcmp(build, "layout")) return 128;
+  if (!strcmp(build, "full")) return 512;
+  return 0;
+}
+
+/* Build named by the parent of a case folder, as in dv/tests/cases/small/qc32 */
+static int folder_osd(const char *case_dir)
+{
+  char path[4096];
+  snprintf(path, sizeof(path), "%s", case_dir);
+  size_t len = strlen(path);
+  while (len > 1 && path[len - 1] == '/') path[--len] = 0;
+  char *slash = strrchr(path, '/');
+  if (!slash) return 0;
+  *slash = 0;
+  slash = strrchr(path, '/');
+  return lbo_build_osd(slash ? slash + 1 : path);
 }
 
 int lbo_load_code(lbo_code_t *code, const char *case_dir)
@@ -891,6 +923,7 @@ int lbo_load_code(lbo_code_t *code, const char *case_dir)
   }
   fclose(f);
 
+  code->n_osd = folder_osd(case_dir);
   if (lbo_code_from_rows(code, n, m, rows)) {
     fprintf(stderr, "lbo_model: h.txt of %s is not admissible\n", case_dir);
     return 1;
@@ -985,7 +1018,7 @@ typedef struct {
   int mem_flag;                       /* header bit 21 */
   mem_event_t adj_ce, adj_ue;         /* counted adjacency errors, acting at the check end */
   u64 cs_last_write;                  /* last column-store write, 0 without one */
-  u64 cs_write[LBO_N_LIMIT / 8];      /* planned write of each column-store word, 0 for none */
+  u64 cs_write[LBO_OSD_LIMIT / 8];    /* planned write of each column-store word, 0 for none */
   int mark[4][2];                     /* CE and UE marks per RAM */
   int report_count;
   mem_report_t reports[10];
@@ -1028,6 +1061,7 @@ typedef struct {
 
 static struct {
   int n_max, m_max;
+  int n_osd, l_max;
   bank_t bank[2];
   int enable;
   u64 delay;
@@ -1159,7 +1193,15 @@ static int switch_words(void)
   return ((2 * log2m - 1) * g.m_max / 2 + 63) / 64;
 }
 
-static int slot_words(void) { return (switch_words() + g.n_max / 64 + 3) / 4 * 4; }
+/* Bank fields of a slot, {index, valid} for each of the M_MAX banks */
+static int bank_words(void)
+{
+  int index_w = 1;
+  while ((1 << index_w) < g.n_max / g.m_max) index_w++;
+  return (g.m_max * (1 + index_w) + 63) / 64;
+}
+
+static int slot_words(void) { return (switch_words() + bank_words() + 3) / 4 * 4; }
 static int dense_unit(void) { return (g.m_max + 63) / 64; }
 
 static int cstore_entry_w(void)
@@ -1322,12 +1364,21 @@ static void table_events(int ram, int bank, const lbo_code_t *code, mem_event_t 
   }
 }
 
+/* OSD TIMING */
+/* E0 = H + S / 4 + N_OSD + N' + 40, S = max(N, N_OSD) rounded up to a multiple of 8 */
+static u64 osd0_cycle(const lbo_code_t *code, u64 handover)
+{
+  int span = code->n > g.n_osd ? code->n : g.n_osd;
+  span = (span + 7) / 8 * 8;
+  return handover + (u64)(span / 4) + (u64)g.n_osd + (u64)osd_columns(code) + 40;
+}
+
 /* DENSE READS */
 /* Load read of sorted position k and label read of region column j, for a job whose OSD-0
-   is ready at e0. */
+   is ready at e0 with n OSD columns. */
 static u64 dense_load_cycle(u64 e0, int n, int k)
 {
-  return e0 - (u64)n - (u64)g.n_max - 23 + (u64)k;
+  return e0 - (u64)n - (u64)g.n_osd - 23 + (u64)k;
 }
 
 static u64 dense_label_cycle(u64 e0, int n, int j) { return e0 - (u64)n - 16 + (u64)j; }
@@ -1358,7 +1409,7 @@ static int dense_read(int bank, int word, int chunk, u64 r, int *bit)
 }
 
 /* First CE and first UE of the load and the labelling of a job whose OSD-0 is ready at e0.
-   The load reads every column below N at its sorted position, and the labelling the first
+   The load reads every OSD column at its sorted position, and the labelling the first
    label_reach sorted columns after it, so every load read comes first in the order. label_ue
    is set when the UE is the labelling's and the load saw none. */
 static void dense_events(int bank, const lbo_code_t *code, const int *sorted_pos, u64 e0,
@@ -1366,6 +1417,7 @@ static void dense_events(int bank, const lbo_code_t *code, const int *sorted_pos
 {
   mem_event_t load_ue, lab_ue;
   int ce_key = 0, load_key = 0, label_key = 0;
+  int osd_n = osd_columns(code);
   memset(ce, 0, sizeof(*ce));
   memset(&load_ue, 0, sizeof(load_ue));
   memset(&lab_ue, 0, sizeof(lab_ue));
@@ -1380,14 +1432,15 @@ static void dense_events(int bank, const lbo_code_t *code, const int *sorted_pos
     if (seen_before) continue;
 
     int pos = sorted_pos[x->word];
+    if (pos >= osd_n) continue;
     int bit = 0;
     int key = pos * 8 + x->chunk;
-    int kind = dense_read(bank, x->word, x->chunk, dense_load_cycle(e0, code->n, pos), &bit);
+    int kind = dense_read(bank, x->word, x->chunk, dense_load_cycle(e0, osd_n, pos), &bit);
     if (kind == 1) event_take(ce, &ce_key, key, RAM_DENSE, bank, x->word, x->chunk, bit);
     if (kind == 2) event_take(&load_ue, &load_key, key, RAM_DENSE, bank, x->word, x->chunk, 0);
     if (pos >= label_reach) continue;
     key = (LBO_N_LIMIT + pos) * 8 + x->chunk;
-    kind = dense_read(bank, x->word, x->chunk, dense_label_cycle(e0, code->n, pos), &bit);
+    kind = dense_read(bank, x->word, x->chunk, dense_label_cycle(e0, osd_n, pos), &bit);
     if (kind == 1) event_take(ce, &ce_key, key, RAM_DENSE, bank, x->word, x->chunk, bit);
     if (kind == 2) event_take(&lab_ue, &label_key, key, RAM_DENSE, bank, x->word, x->chunk, 0);
   }
@@ -1416,7 +1469,7 @@ static void sched_pass_events(int bank, const lbo_code_t *code, u64 start, u64 c
   for (int i = 0; i < fault_count; i++) {
     const fault_t *x = &faults[i];
     if (x->ram != RAM_SCHED || x->bank != bank) continue;
-    if (x->word >= code->sched_len || x->chunk >= switch_words() + g.n_max / 64) continue;
+    if (x->word >= code->sched_len || x->chunk >= switch_words() + bank_words()) continue;
     int seen_before = 0;
     for (int k = 0; k < i && !seen_before; k++)
       seen_before = faults[k].ram == RAM_SCHED && faults[k].bank == bank &&
@@ -1487,7 +1540,7 @@ static void job_act(job_t *j, u64 t, const mem_event_t *ce, const mem_event_t *u
 }
 
 /* COLUMN-STORE WRITES */
-/* Cycle in which the elimination writes column-store word w: E0 - N - 17 + k for a full
+/* Cycle in which the elimination writes column-store word w: E0 - N' - 17 + k for a full
    word whose u[8w + 7] has sorted position k, E0 - 18 for a last word with fewer entries. */
 static u64 cstore_write_cycle(u64 osd0, int n, int k_count, int w)
 {
@@ -1622,10 +1675,11 @@ static void schedule_job(job_t *j)
   /* Column-store writes of the elimination, which a cutoff stops */
   int k_count = dec.k_nonpivot;
   int words = (k_count + 7) / 8;
-  static int cs_flips[LBO_N_LIMIT / 8], cs_chunk[LBO_N_LIMIT / 8], cs_bits[LBO_N_LIMIT / 8][2];
-  u64 e0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 40;
+  static int cs_flips[LBO_OSD_LIMIT / 8], cs_chunk[LBO_OSD_LIMIT / 8];
+  static int cs_bits[LBO_OSD_LIMIT / 8][2];
+  u64 e0 = osd0_cycle(code, handover);
   for (int w = 0; w < words; w++) {
-    u64 t = cstore_write_cycle(e0, code->n, k_count, w);
+    u64 t = cstore_write_cycle(e0, osd_columns(code), k_count, w);
     cs_flips[w] = 0;
     if (t >= cut) break;
     j->cs_last_write = t;
@@ -1635,7 +1689,7 @@ static void schedule_job(job_t *j)
   }
 
   /* OSD */
-  u64 osd0 = handover + 5 * (u64)g.n_max / 4 + (u64)code->n + 40;
+  u64 osd0 = e0;
   j->osd0 = osd0;
   if (osd0 >= cut) {
     j->osd_out = cut + 1;
@@ -1859,7 +1913,7 @@ static void rebase_past(long long shift)
       j->reports[r].moved = 0;
     }
     if (j->cs_last_write) j->cs_last_write += (u64)shift;
-    for (int w = 0; w < LBO_N_LIMIT / 8; w++)
+    for (int w = 0; w < LBO_OSD_LIMIT / 8; w++)
       if (j->cs_write[w]) j->cs_write[w] += (u64)shift;
   }
   for (int i = g.record_head; i < g.tm.record_count; i++) g.records[i].cycle += (u64)shift;
@@ -1938,6 +1992,8 @@ void lbo_model_init(int n_max, int m_max)
   model_ready = 1;
   g.n_max = n_max;
   g.m_max = m_max;
+  g.n_osd = n_max < 2 * m_max ? n_max : 2 * m_max;
+  g.l_max = 6 * n_max / m_max;
   for (int b = 0; b < 2; b++) {
     g.bank[b].valid = 0;
     g.bank[b].code.erase = 0;
@@ -1976,7 +2032,12 @@ int lbo_model_load_bank(int bank, const char *case_dir)
     b->loaded = 0;
     return 1;
   }
-  if (b->code.n > g.n_max || b->code.m > g.m_max) {
+  b->code.n_osd = g.n_osd;
+  int heaviest = 0;
+  for (int i = 0; i < b->code.m; i++)
+    if (b->code.row_deg[i] > heaviest) heaviest = b->code.row_deg[i];
+  if (b->code.n > g.n_max || b->code.m > g.m_max || b->code.sched_len < 1 ||
+      b->code.sched_len > g.l_max || heaviest > g.l_max) {
     fprintf(stderr, "lbo_model: %s does not fit the build\n", case_dir);
     b->loaded = 0;
     return 1;
@@ -2076,7 +2137,7 @@ void lbo_model_set_time(unsigned long long t) { g.now = max_u64(g.now, t); }
 void lbo_model_set_delay(int delay)
 {
   switch_resolve(g.now);
-  if (g.pending || delay < 0 || delay > 8191) return;
+  if (g.pending || delay < 0 || delay > 65535) return;
   g.delay = (u64)delay;
 }
 
@@ -2339,7 +2400,7 @@ int lbo_model_unpredicted(void) { return g.unpredicted; }
 
 unsigned long long lbo_model_cstore_write(int word)
 {
-  if (g.tm.job_count == 0 || word < 0 || word >= LBO_N_LIMIT / 8) return 0;
+  if (g.tm.job_count == 0 || word < 0 || word >= LBO_OSD_LIMIT / 8) return 0;
   return g.jobs[g.tm.job_count - 1].cs_write[word];
 }
 
@@ -2402,30 +2463,34 @@ void lbo_model_table_store(unsigned long long t, int bank, int offset, int words
 {
   int ram, word, lo, hi, chunk = 0;
   int bits[2];
-  int index = (offset & 0xfff) / 8;
-  switch (offset & 0xf000) {
-    case 0x2000:
-      ram = RAM_ADJ;
-      word = index / 8;
-      lo = 0;
-      hi = 7;
-      break;
-    case 0x3000:
-      ram = RAM_SCHED;
-      word = index / slot_words();
-      lo = index % slot_words();
-      hi = lo + words - 1;
-      break;
-    default:
-      /* PARAM, PRIOR and the ALPHA table at 0x8000 are flops, so their writes take no
-         injection. */
-      if (offset < 0x4000 || offset >= 0x8000) return;
-      ram = RAM_DENSE;
-      index = (offset - 0x4000) / 8;
-      word = index / dense_unit();
-      lo = 0;
-      hi = dense_unit() - 1;
-      break;
+
+  /* Table bases of the build; PARAM, ALPHA and PRIOR are flops and take no injection */
+  int large = g.n_max > 512;
+  int adj_base = large ? 0x08000 : 0x2000;
+  int sched_base = large ? 0x10000 : 0x3000;
+  int dense_base = large ? 0x20000 : 0x4000;
+  int dense_end = dense_base + 8 * g.n_max * dense_unit();
+  int sched_end = sched_base + 8 * g.l_max * slot_words();
+  int adj_end = adj_base + 8 * g.n_max;
+
+  if (offset >= adj_base && offset < adj_end) {
+    ram = RAM_ADJ;
+    word = (offset - adj_base) / 64;
+    lo = 0;
+    hi = 7;
+  } else if (offset >= sched_base && offset < sched_end) {
+    int index = (offset - sched_base) / 8;
+    ram = RAM_SCHED;
+    word = index / slot_words();
+    lo = index % slot_words();
+    hi = lo + words - 1;
+  } else if (offset >= dense_base && offset < dense_end) {
+    ram = RAM_DENSE;
+    word = (offset - dense_base) / 8 / dense_unit();
+    lo = 0;
+    hi = dense_unit() - 1;
+  } else {
+    return;
   }
   bank &= 1;
   fault_clear(ram, bank, word, lo, hi);
@@ -2443,7 +2508,7 @@ void lbo_model_sched_flip(unsigned long long t, int bank, int slot, int chunk, i
     if (want[i] >= 0 && want[i] <= 71 && !(flips == 1 && bits[0] == want[i]))
       bits[flips++] = want[i];
   bank &= 1;
-  if (!flips || slot < 0 || slot >= 12 || chunk < 0 || chunk >= slot_words()) return;
+  if (!flips || slot < 0 || slot >= g.l_max || chunk < 0 || chunk >= slot_words()) return;
   int count = fault_count;
   fault_add(RAM_SCHED, bank, slot, chunk, flips, bits);
   if (fault_count == count) return;

@@ -17,10 +17,12 @@ extern "C" {
 #endif
 
 /* SIZES */
-#define LBO_N_LIMIT 512
+#define LBO_N_LIMIT 4096
 #define LBO_M_LIMIT 256
+#define LBO_OSD_LIMIT 512   /* N_OSD of the largest build */
+#define LBO_SCHED_LIMIT 96  /* L_MAX of the largest build */
 #define LBO_ITER_LIMIT 32
-#define LBO_ROW_WEIGHT 12
+#define LBO_ROW_WEIGHT LBO_SCHED_LIMIT
 #define LBO_COL_WEIGHT 6
 #define LBO_NW (LBO_N_LIMIT / 64)  /* words of a column-indexed bit vector */
 #define LBO_MW (LBO_M_LIMIT / 64)  /* words of a check-indexed bit vector */
@@ -62,6 +64,8 @@ enum {
 };
 
 /* TESTBENCH INTERFACE */
+/* The build's N_OSD is min(N_MAX, 2 M_MAX) and its L_MAX 6 N_MAX / M_MAX, which holds for
+   every shipped build. */
 void lbo_model_init(int n_max, int m_max);
 int lbo_model_load_bank(int bank, const char *case_dir);
 void lbo_model_set_params(int bank, int alpha, int iters, int lambda);
@@ -232,6 +236,7 @@ enum {
 /* ALGORITHM CORE, SHARED BY THE SELF-TEST AND THE FAILURE-RATE PROGRAM */
 typedef struct {
   int n, m;
+  int n_osd;                              /* OSD columns of the build, N' = min(N, n_osd) */
   int sched_len, alpha, iters, lambda;
   int erase, erase_llr, asched;           /* PARAM2, erase_llr sign-extended */
   int soft, osd_e, order;                 /* PARAM3 */
@@ -265,9 +270,13 @@ typedef struct {
   int combined;            /* 1 when the correction is the cluster combination */
 } lbo_result_t;
 
-/* Returns 0 when the case folder holds a code the tables can carry. */
+/* Returns 0 when the case folder holds a code the tables can carry. n_osd is that of the
+   build named by the folder's parent (small, layout or full), else LBO_OSD_LIMIT. */
 int lbo_load_code(lbo_code_t *code, const char *case_dir);
-/* Sets row i of H from a string of '0' and '1', for codes built in place. */
+/* N_OSD of a build, 0 for an unknown name. */
+int lbo_build_osd(const char *build);
+/* Sets row i of H from a string of '0' and '1', for codes built in place. n_osd is kept,
+   and 0 there reads as LBO_OSD_LIMIT. */
 int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows);
 
 /* Effective priors of a job with the given erasure map (NULL for none): erase_llr on

@@ -24,16 +24,16 @@ import "DPI-C" function int lbo_model_next_release(output int job_id,
                                                   output int status, output int bank,
                                                   output int iters, output int rank,
                                                   output int scored,
-                                                  output bit [511:0] correction);
+                                                  output bit [4095:0] correction);
 import "DPI-C" function int lbo_model_peek_release_time(output longint unsigned release_time);
 import "DPI-C" function int lbo_model_next_record(output int reason, output int job_id,
                                                  output longint unsigned t);
 import "DPI-C" function void lbo_model_records_at(input longint unsigned t);
 import "DPI-C" function int lbo_model_last_reason();
 import "DPI-C" function int lbo_model_bp_trace(input int bank, input bit [255:0] syndrome,
-                                              input int k, output bit [511:0] hd,
-                                              output bit [5119:0] post);
-import "DPI-C" function int lbo_model_cost(input int bank, input bit [511:0] correction);
+                                              input int k, output bit [4095:0] hd,
+                                              output bit [40959:0] post);
+import "DPI-C" function int lbo_model_cost(input int bank, input bit [4095:0] correction);
 import "DPI-C" function void lbo_model_inject(input longint unsigned t, input int unsigned data);
 import "DPI-C" function void lbo_model_table_store(input longint unsigned t, input int bank,
                                                   input int offset, input int words);
@@ -58,7 +58,7 @@ import "DPI-C" function int lbo_model_phases(input longint unsigned t);
 import "DPI-C" function void lbo_model_set_params2(input int bank, input int erase,
                                                   input int erase_llr, input int asched);
 import "DPI-C" function void lbo_model_set_alpha(input int bank, input bit [255:0] alpha);
-import "DPI-C" function void lbo_model_set_erase(input bit [511:0] erase);
+import "DPI-C" function void lbo_model_set_erase(input bit [4095:0] erase);
 import "DPI-C" function void lbo_model_set_params3(input int bank, input int soft_syn,
                                                   input int osd_e, input int order);
 import "DPI-C" function void lbo_model_set_kind(input int soft_syn, input int map);

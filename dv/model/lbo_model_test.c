@@ -22,6 +22,9 @@ static int failed;
   } while (0)
 
 /* HELPERS */
+#define COL_SV (LBO_N_LIMIT / 32)       /* words of a column vector over DPI */
+#define POST_SV (10 * LBO_N_LIMIT / 32)  /* words of the posteriors over DPI */
+
 static lbo_code_t code;
 static lbo_result_t res;
 
@@ -60,7 +63,7 @@ static int sv_is(const svBitVecVal *sv, const char *s)
 {
   uint64_t v = bits_from(s);
   if (sv[0] != (svBitVecVal)(v & 0xffffffffu) || sv[1] != (svBitVecVal)(v >> 32)) return 0;
-  for (int w = 2; w < 16; w++)
+  for (int w = 2; w < COL_SV; w++)
     if (sv[w]) return 0;
   return 1;
 }
@@ -183,6 +186,60 @@ static void test_sort(void)
         "lambda above K: K %d C %d scored %d", res.k_nonpivot, res.candidates, res.scored);
 }
 
+/* RESTRICTED OSD */
+/* Two checks, columns 0 and 3 on check 0, columns 1 and 2 on check 1, OSD on the first two
+   sorted columns. Worked by hand from the sort and span rules. */
+static void test_restricted(void)
+{
+  static const char *const pairs[] = {"1001", "0110"};
+  uint64_t syn[LBO_MW] = {0};
+  const struct {
+    int post[4];
+    const char *syndrome;
+    int status, rank, k_count;
+    const char *cor;
+    const char *what;
+  } cases[] = {
+      {{4, 4, 4, 4}, "11", 1, 2, 0, "1100", "one bin, OSD columns 0 and 1"},
+      {{4, 8, 7, 4}, "11", 1, 2, 0, "1010", "bin 34 pushes column 1 past N_OSD"},
+      {{4, 8, 8, 4}, "11", 5, 1, 1, "0000", "s in the span of H, not of columns 0 and 3"},
+      {{5, 4, 4, 3}, "11", 5, 1, 1, "0000", "tie across N_OSD keeps column 0, drops 1"},
+      {{5, 4, 4, 3}, "10", 1, 1, 1, "0001", "cost tie keeps OSD-0 on column 3"},
+      {{-5, 4, 4, -3}, "11", 5, 1, 1, "1001", "status 5 sends the hard decision"},
+  };
+
+  make_code(4, 2, pairs, (const int[]){5, 5, 5, 5}, 16, 1, 16);
+  code.n_osd = 2;
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    syn[0] = bits_from(cases[c].syndrome);
+    lbo_fx_osd(&code, code.prior, cases[c].post, syn, &res);
+    CHECK(res.status == cases[c].status && res.rank == cases[c].rank &&
+              res.k_nonpivot == cases[c].k_count && cor_is(res.cor, cases[c].cor),
+          "restricted: %s: status %d rank %d K %d", cases[c].what, res.status, res.rank,
+          res.k_nonpivot);
+  }
+
+  /* a cheaper column outside the OSD columns is never flipped */
+  make_code(4, 2, pairs, (const int[]){5, 5, 5, 1}, 16, 1, 16);
+  code.n_osd = 2;
+  syn[0] = bits_from("10");
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 8, 8, 8}, syn, &res);
+  CHECK(res.status == 1 && res.rank == 2 && cor_is(res.cor, "1000") && res.cost == 5,
+        "restricted: column 3 outside stays 0, cost %g", res.cost);
+  code.n_osd = 4;
+  lbo_fx_osd(&code, code.prior, (const int[]){0, 8, 8, 8}, syn, &res);
+  CHECK(res.status == 1 && cor_is(res.cor, "0001") && res.cost == 1,
+        "unrestricted: column 3 wins, cost %g", res.cost);
+
+  /* a flip with prior 3 on column 0 beats OSD-0 on column 3 */
+  make_code(4, 2, pairs, (const int[]){3, 5, 5, 5}, 16, 1, 16);
+  code.n_osd = 2;
+  lbo_fx_osd(&code, code.prior, (const int[]){5, 4, 4, 3}, syn, &res);
+  CHECK(res.status == 1 && res.k_nonpivot == 1 && res.scored == 2 && cor_is(res.cor, "1000") &&
+            res.cost == 3,
+        "restricted: weight-1 flip wins, cost %g", res.cost);
+}
+
 /* CASE FOLDERS FOR THE TIMING TESTS */
 static char case_dir[4096];
 
@@ -210,7 +267,7 @@ static int write_case(const char *dir, const char *params, const char *const *ro
 }
 
 static svBitVecVal syn_sv[8];
-static svBitVecVal cor_sv[16];
+static svBitVecVal cor_sv[COL_SV];
 
 typedef struct {
   int id, status, bank, iters, rank, scored;
@@ -280,6 +337,55 @@ static void test_cutoff(void)
   memset(cor_sv, 0, sizeof(cor_sv));
   cor_sv[0] = 7;
   CHECK(lbo_model_cost(0, cor_sv) == -27, "cost of 111");
+}
+
+/* N = 100 on the small build, five checks on blocks of 20 columns, all priors 10 and alpha 0,
+   so perm is the identity and the OSD columns 0 to 63 leave out block 4 and hold rank 4.
+   L = 20: BP starts at 1004, C_1 = 1087, H = 1088, E0 = H + 104 / 4 + 64 + 64 + 40 = 1282,
+   merge x at 1295 + x, K = 60, G = 8 + 15 = 23, C = 1 + 60 + 28, every pair scored by group
+   11. Check 4 is outside the OSD span. */
+static void test_restricted_job(void)
+{
+  static char rows_text[5][101];
+  static const char *rows[5];
+  static int prior[100];
+  char dir[4200];
+  const struct {
+    const char *syndrome;
+    int delay, status, rank, scored;
+    const char *cor;
+  } cases[] = {
+      {"10000", 290, 4, 0, 0, ""},      {"10000", 291, 3, 4, 1, "1"},
+      {"10000", 325, 2, 4, 89, "1"},    {"10000", 326, 1, 4, 89, "1"},
+      {"00001", 290, 4, 0, 0, ""},      {"00001", 291, 5, 4, 0, ""},
+  };
+  packet_t p;
+
+  for (int i = 0; i < 5; i++) {
+    for (int j = 0; j < 100; j++) rows_text[i][j] = j / 20 == i ? '1' : '0';
+    rows_text[i][100] = 0;
+    rows[i] = rows_text[i];
+  }
+  for (int j = 0; j < 100; j++) prior[j] = 10;
+  snprintf(dir, sizeof(dir), "%s_restricted", case_dir);
+  if (write_case(dir, "100 5 20 0 1 8", rows, 5, prior, 100)) {
+    CHECK(0, "cannot write %s", dir);
+    return;
+  }
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    lbo_model_init(128, 32);
+    CHECK(lbo_model_load_bank(0, dir) == 0, "restricted job: load");
+    lbo_model_set_bank_valid(0, 1);
+    lbo_model_set_enable(1);
+    lbo_model_set_delay(cases[c].delay);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    syn_sv[0] = (svBitVecVal)bits_from(cases[c].syndrome);
+    CHECK(lbo_model_frame(3, 1000, 1000, 1001, 0, syn_sv) == 0 && pop(&p) == 1 &&
+              p.status == cases[c].status && p.iters == 1 && p.rank == cases[c].rank &&
+              p.scored == cases[c].scored && sv_is(cor_sv, cases[c].cor),
+          "restricted job s %s D %d: status %d rank %d scored %d", cases[c].syndrome,
+          cases[c].delay, p.status, p.rank, p.scored);
+  }
 }
 
 /* The second job waits for both engines, which the first frees at its cutoff. */
@@ -666,6 +772,18 @@ static void test_admission(void)
   CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "survivor has no record");
   CHECK(pop(&p) == 1 && p.id == 50 && p.status == 1, "survivor completes: status %d",
         p.status);
+
+  /* DELAY takes its whole 16-bit field, and a value past it is not a register value */
+  setup_wide();
+  lbo_model_set_delay(65535);
+  CHECK(lbo_model_frame(20, 1000, 1000, 1001, 0, syn_sv) == 0 && pop(&p) == 1 &&
+            p.release == 1000ULL + 65535 && p.status == 1,
+        "D 65535: release %llu status %d", p.release, p.status);
+  setup_wide();
+  lbo_model_set_delay(65536);
+  CHECK(lbo_model_frame(21, 1000, 1000, 1001, 0, syn_sv) == 0 && pop(&p) == 1 &&
+            p.release == 1000ULL + 3072,
+        "D 65536 ignored: release %llu", p.release);
 }
 
 static void test_bank_switch(void)
@@ -820,7 +938,7 @@ static void test_step(void)
 /* BP TRACE */
 static void test_trace(void)
 {
-  static svBitVecVal hd[16], post[160];
+  static svBitVecVal hd[COL_SV], post[POST_SV];
   static const char *const rep[] = {"110", "011"};
   char dir[4200];
   snprintf(dir, sizeof(dir), "%s_rep", case_dir);
@@ -840,7 +958,7 @@ static void test_trace(void)
 }
 
 /* ERASURE MAP */
-static svBitVecVal erase_sv[16];
+static svBitVecVal erase_sv[COL_SV];
 
 static void set_map(const char *s)
 {
@@ -863,7 +981,7 @@ static void wide_frame(int id, unsigned long long t, int delay, packet_t *p)
 static void test_erasure(void)
 {
   static const int delays[] = {29, 30, 170, 182, 184, 186, 187, 200, 201, 400};
-  static svBitVecVal plain_cor[16];
+  static svBitVecVal plain_cor[COL_SV];
   packet_t plain, p;
 
   /* an all-zero map, and map bits at or above N, decode as ERASE clear */
@@ -874,7 +992,7 @@ static void test_erasure(void)
       if (variant > 0) set_params2(1, -128, 0);
       set_map("");
       if (variant == 2)
-        for (int w = 0; w < 16; w++) erase_sv[w] = w ? 0xffffffffu : 0xfffff000u;
+        for (int w = 0; w < COL_SV; w++) erase_sv[w] = w ? 0xffffffffu : 0xfffff000u;
       lbo_model_set_erase(erase_sv);
       wide_frame(40 + variant, 1000, delays[c], variant ? &p : &plain);
       if (!variant) {
@@ -974,7 +1092,7 @@ static unsigned post3(int p0, int p1, int p2)
 
 static void test_schedule(void)
 {
-  static svBitVecVal hd[16], post[160];
+  static svBitVecVal hd[COL_SV], post[POST_SV];
   static const char *const rep[] = {"110", "011"};
   int table[LBO_ITER_LIMIT];
   char dir[4200];
@@ -1054,7 +1172,7 @@ static void check_case(const char *dir)
   static lbo_result_t plain;
   static int ep[LBO_N_LIMIT];
   uint64_t erase[LBO_NW];
-  int bad = 0, sched_differ = 0;
+  int bad = 0, sched_differ = 0, restricted_inconsistent = 0;
   for (int sample = 0; sample < 200; sample++) {
     memset(err, 0, sizeof(err));
     memset(syn, 0, sizeof(syn));
@@ -1086,10 +1204,18 @@ static void check_case(const char *dir)
       if (res.cor[j >> 6] >> (j & 63) & 1)
         for (int t = 0; t < code.col_deg[j]; t++) check[code.col_row[j][t] >> 6] ^=
             (uint64_t)1 << (code.col_row[j][t] & 63);
+    /* Status 5 is only possible when OSD is restricted, and then sends the BP decision */
+    if (res.status == 5 && code.n > code.n_osd) {
+      restricted_inconsistent++;
+      continue;
+    }
     if (memcmp(check, syn, sizeof(syn)) || res.cost > res.cost_osd0 || res.status == 5 ||
         res.rank > code.m)
       bad++;
   }
+  if (restricted_inconsistent)
+    printf("%s: %d of 200 samples outside the span of the OSD columns\n", dir,
+           restricted_inconsistent);
   CHECK(bad == 0, "%s: %d of 200 samples break H e = s or the cost rule", dir, bad);
   CHECK(sched_differ == 0, "%s: %d of 200 samples differ under a constant ALPHA table", dir,
         sched_differ);
@@ -1215,7 +1341,7 @@ static int soft_vs_augmented(const char *dir)
   static char row_text[LBO_M_LIMIT][LBO_N_LIMIT + 1];
   static int aug_prior[LBO_N_LIMIT];
   static int table[LBO_ITER_LIMIT];
-  static svBitVecVal hd_s[16], post_s[160], hd_a[16], post_a[160], alpha_sv[8];
+  static svBitVecVal hd_s[COL_SV], post_s[POST_SV], hd_a[COL_SV], post_a[POST_SV], alpha_sv[8];
   char aug_dir[8600], params[200];
   int values[LBO_M_LIMIT], mu[LBO_M_LIMIT];
   int differ = 0, flips_seen = 0, converged = 0;
@@ -1225,7 +1351,8 @@ static int soft_vs_augmented(const char *dir)
     return 0;
   }
   int n = base.n, m = base.m;
-  if (n + m > LBO_N_LIMIT) return 0;
+  /* Kept to the 512 columns of release 1.4 for run time */
+  if (n + m > 512) return 0;
   for (int i = 0; i < m; i++) {
     if (base.row_deg[i] >= LBO_ROW_WEIGHT) return 0;
     for (int j = 0; j < n + m; j++) row_text[i][j] = '0';
@@ -1238,7 +1365,7 @@ static int soft_vs_augmented(const char *dir)
   snprintf(params, sizeof(params), "%d %d %d %d %d %d", n + m, m, base.sched_len, base.alpha,
            base.iters, base.lambda);
 
-  lbo_model_init(512, 256);
+  lbo_model_init(LBO_N_LIMIT, LBO_M_LIMIT);
   CHECK(lbo_model_load_bank(0, dir) == 0, "%s: load", dir);
   lbo_model_set_params3(0, 1, 0, 0);
   for (int sample = 0; sample < 60; sample++) {
@@ -1962,8 +2089,9 @@ static void test_soft_transactions(const char *dir)
 }
 
 /* The exhaustive sweep of order 4 on a generated case, decided at T_L = 5000: the last merge
-   is at T_L + 2 + BP + 5 N_MAX / 4 + N + 40 + 13 + G (G 1 for an empty sweep), so R = last merge + 9 completes and
-   R = last merge + 8 does not. At full size with lambda' 16 that merge is T_L + 2,822. */
+   is at T_L + 2 + BP + S / 4 + N_OSD + N' + 40 + 13 + G (G 1 for an empty sweep), so
+   R = last merge + 9 completes and R = last merge + 8 does not. At N = 512 on the full build
+   with lambda' 16 that merge is T_L + 2,822. */
 /* A job whose R is one cycle short of, or exactly at, the budget's last merge plus the
    cutoff lead, in the exhaustive mode at order 4 and in cluster mode, where merges start two
    cycles later. */
@@ -1995,13 +2123,20 @@ static void test_budget(const char *dir, int n_max, int m_max)
     unsigned long long t_l = 5000;
     unsigned long long bp =
         (unsigned long long)c.iters * (2 * c.sched_len + 16) + c.sched_len + 8;
-    unsigned long long last = t_l + 2 + bp + 5 * (unsigned long long)n_max / 4 + c.n + 40 +
-                              (cluster ? 15 : 13) + (res.groups ? res.groups : 1);
+    int n_osd = n_max < 2 * m_max ? n_max : 2 * m_max;
+    int span = ((c.n > n_osd ? c.n : n_osd) + 7) / 8 * 8;
+    int osd_n = c.n < n_osd ? c.n : n_osd;
+    unsigned long long last = t_l + 2 + bp + (unsigned long long)(span / 4 + n_osd + osd_n) +
+                              40 + (cluster ? 15 : 13) + (res.groups ? res.groups : 1);
     int lam = c.lambda < res.k_nonpivot ? c.lambda : res.k_nonpivot;
-    if (!cluster && n_max == 512 && lam == 16 && c.iters == 32 && c.sched_len == 12 &&
+    if (!cluster && n_osd == 512 && lam == 16 && c.iters == 32 && c.sched_len == 12 &&
         c.n == 512)
       CHECK(last - t_l == 2822, "%s: last merge at T_L + %llu", dir, last - t_l);
-    if (cluster && n_max == 512 && c.iters == 32 && c.sched_len == 12 && c.n == 512)
+    if (!cluster && n_osd == 512 && c.iters == 32 && c.sched_len == 96 && c.n == 4096)
+      CHECK(last - t_l - (unsigned long long)(13 + res.groups) + 92 == 8942,
+            "%s: OSD-CS at G 79 would end at T_L + %llu", dir,
+            last - t_l - (unsigned long long)(13 + res.groups) + 92);
+    if (cluster && n_osd == 512 && c.iters == 32 && c.sched_len == 12 && c.n == 512)
       CHECK(last - t_l - (unsigned long long)res.groups + 79 == 2588,
             "%s: cluster sweep with G 79 ends at T_L + %llu", dir,
             last - t_l - (unsigned long long)res.groups + 79);
@@ -2143,7 +2278,7 @@ static void random_rows(int n, int m, int max_weight, char rows[][65])
 /* Random layered banks through the DPI, traced pass by pass against ref_layered. */
 static void test_layered_trace(void)
 {
-  static svBitVecVal hd_sv[16], post_sv[160];
+  static svBitVecVal hd_sv[COL_SV], post_sv[POST_SV];
   static char row_text[32][65];
   const char *rows[32];
   char dir[4200];
@@ -2766,7 +2901,7 @@ static void test_param_words(void)
    0, and iteration t is pass t G. LAYERS 0 floods whatever PARAM4 holds. */
 static void test_layered_equivalence(void)
 {
-  static svBitVecVal hd_sv[16], post_sv[160], flood_sv[160];
+  static svBitVecVal hd_sv[COL_SV], post_sv[POST_SV], flood_sv[POST_SV];
   static char row_text[32][65];
   const char *rows[32];
   char dir[4200];
@@ -3088,6 +3223,166 @@ static void test_dense_flip(void)
   lbo_model_forget_faults();
 }
 
+/* ROWS ABOVE WEIGHT 12 */
+/* Flooding min-sum written from the pass rules for a hard job, one message per edge: check
+   pass k takes q = sat(P - m), each edge gets the least |q| of the others (from 63) with the
+   product of their signs and s, scaled by floor(alpha x / 16). Returns the convergence pass
+   or -1, with the posteriors after min(passes, I) passes. */
+static int ref_flooding(const lbo_code_t *c, const uint64_t *s, int passes, int *post)
+{
+  static int msg[LBO_M_LIMIT][LBO_ROW_WEIGHT], next[LBO_M_LIMIT][LBO_ROW_WEIGHT];
+  for (int i = 0; i < c->m; i++)
+    for (int t = 0; t < c->row_deg[i]; t++) msg[i][t] = 0;
+  for (int j = 0; j < c->n; j++) post[j] = c->prior[j];
+
+  for (int k = 0;; k++) {
+    int ok = 1;
+    for (int i = 0; i < c->m && ok; i++) {
+      int parity = 0;
+      for (int t = 0; t < c->row_deg[i]; t++) parity ^= post[c->row_col[i][t]] < 0;
+      ok = parity == (int)(s[i >> 6] >> (i & 63) & 1);
+    }
+    if (ok) return k;
+    if (k == c->iters || k == passes) return -1;
+
+    for (int i = 0; i < c->m; i++)
+      for (int t = 0; t < c->row_deg[i]; t++) {
+        int mag = 63;
+        int sign = (int)(s[i >> 6] >> (i & 63) & 1);
+        for (int o = 0; o < c->row_deg[i]; o++) {
+          if (o == t) continue;
+          int x = post[c->row_col[i][o]] - msg[i][o];
+          x = x > 63 ? 63 : (x < -63 ? -63 : x);
+          if ((x < 0 ? -x : x) < mag) mag = x < 0 ? -x : x;
+          sign ^= x < 0;
+        }
+        int v = c->alpha * mag / 16;
+        next[i][t] = sign ? -v : v;
+      }
+    for (int j = 0; j < c->n; j++) post[j] = c->prior[j];
+    for (int i = 0; i < c->m; i++)
+      for (int t = 0; t < c->row_deg[i]; t++) {
+        msg[i][t] = next[i][t];
+        post[c->row_col[i][t]] += msg[i][t];
+      }
+  }
+}
+
+/* The BP trace of a bank whose rows are heavier than release 1.4 allowed, pass by pass
+   against ref_flooding on random errors. */
+static void test_wide_rows(const char *dir, int n_max, int m_max)
+{
+  static lbo_code_t c;
+  static int post[LBO_N_LIMIT];
+  static svBitVecVal hd_sv[COL_SV], post_sv[POST_SV];
+  int heaviest = 0, differ = 0, traced = 0;
+  if (lbo_load_code(&c, dir)) return;
+  for (int i = 0; i < c.m; i++)
+    if (c.row_deg[i] > heaviest) heaviest = c.row_deg[i];
+  if (heaviest <= 12) return;
+
+  lbo_model_init(n_max, m_max);
+  CHECK(lbo_model_load_bank(0, dir) == 0, "%s: load", dir);
+  for (int sample = 0; sample < 3; sample++) {
+    uint64_t e[LBO_NW] = {0}, syn[LBO_MW];
+    for (int x = 0; x < 4; x++) {
+      int j = (int)(rng_next() % (uint64_t)c.n);
+      e[j >> 6] |= (uint64_t)1 << (j & 63);
+    }
+    parity_of(&c, e, syn);
+    memset(syn_sv, 0, sizeof(syn_sv));
+    for (int i = 0; i < c.m; i++)
+      if (syn[i >> 6] >> (i & 63) & 1) syn_sv[i >> 5] |= (svBitVecVal)1 << (i & 31);
+    const int passes[] = {0, 1, 2, 5, c.iters};
+    int want = ref_flooding(&c, syn, LBO_ITER_LIMIT, post);
+    for (int p = 0; p < 5; p++) {
+      int conv = lbo_model_bp_trace(0, syn_sv, passes[p], hd_sv, post_sv);
+      ref_flooding(&c, syn, passes[p], post);
+      int bad = conv != want;
+      for (int j = 0; j < c.n && !bad; j++) {
+        unsigned v = 0;
+        for (int b = 0; b < 10; b++)
+          v |= (post_sv[(10 * j + b) >> 5] >> ((10 * j + b) & 31) & 1u) << b;
+        int value = v >= 512 ? (int)v - 1024 : (int)v;
+        bad = value != post[j] || (int)(hd_sv[j >> 5] >> (j & 31) & 1) != (post[j] < 0);
+      }
+      differ += bad;
+      traced++;
+    }
+  }
+  printf("%s: rows of weight %d, %d traces against the reference\n", dir, heaviest, traced);
+  CHECK(differ == 0, "%s: %d of %d traces differ from the reference", dir, differ, traced);
+}
+
+/* RESTRICTED OSD VECTORS */
+/* OSD alone on the posteriors of each vector in a case's osd_vectors.txt, against the
+   outcome that the generator computed with galois. */
+static void check_osd_vectors(const char *dir)
+{
+  static char line[65536];
+  static int post[LBO_N_LIMIT];
+  char path[8500];
+  int vectors = 0, outside = 0;
+  snprintf(path, sizeof(path), "%s/osd_vectors.txt", dir);
+  FILE *f = fopen(path, "r");
+  if (!f) return;
+  if (lbo_load_code(&code, dir)) {
+    CHECK(0, "%s: cannot load", dir);
+    fclose(f);
+    return;
+  }
+  CHECK(code.n > code.n_osd, "%s: vectors on a code without restricted OSD", dir);
+
+  for (;;) {
+    uint64_t syn[LBO_MW] = {0}, want[LBO_NW] = {0};
+    int status, rank, k_count, cost, used;
+
+    /* posteriors, syndrome, outcome */
+    if (!fgets(line, sizeof(line), f)) break;
+    if (line[0] == '#') continue;
+    if ((int)strcspn(line, "\r\n") != 2 * code.n) {
+      CHECK(0, "%s: posterior line %d is short", path, vectors);
+      break;
+    }
+    for (int j = 0; j < code.n; j++) {
+      unsigned byte;
+      sscanf(line + 2 * j, "%2x", &byte);
+      post[j] = (int)(signed char)byte;
+    }
+    if (!fgets(line, sizeof(line), f) || (int)strcspn(line, "\r\n") != code.m) {
+      CHECK(0, "%s: syndrome line %d", path, vectors);
+      break;
+    }
+    for (int i = 0; i < code.m; i++)
+      if (line[i] == '1') syn[i >> 6] |= (uint64_t)1 << (i & 63);
+    if (!fgets(line, sizeof(line), f) ||
+        sscanf(line, "%d %d %d %d%n", &status, &rank, &k_count, &cost, &used) != 4) {
+      CHECK(0, "%s: outcome line %d", path, vectors);
+      break;
+    }
+    if (status == 5) {
+      for (int j = 0; j < code.n; j++)
+        if (post[j] < 0) want[j >> 6] |= (uint64_t)1 << (j & 63);
+    } else {
+      int column, more;
+      for (char *at = line + used; sscanf(at, "%d%n", &column, &more) == 1; at += more)
+        want[column >> 6] |= (uint64_t)1 << (column & 63);
+    }
+
+    lbo_fx_osd(&code, code.prior, post, syn, &res);
+    CHECK(res.status == status && res.rank == rank && res.k_nonpivot == k_count &&
+              res.cost == cost && !memcmp(res.cor, want, sizeof(want)),
+          "%s: vector %d gives status %d rank %d K %d cost %g, galois %d %d %d %d", dir, vectors,
+          res.status, res.rank, res.k_nonpivot, res.cost, status, rank, k_count, cost);
+    outside += status == 5;
+    vectors++;
+  }
+  fclose(f);
+  printf("%s: %d restricted OSD vectors, %d outside the span of the OSD columns\n", dir, vectors,
+         outside);
+  CHECK(vectors > 0 && outside > 0, "%s: vectors missing", dir);
+}
+
 static int walk_cases(const char *root)
 {
   int found = 0, augmented = 0;
@@ -3109,12 +3404,14 @@ static int walk_cases(const char *root)
       snprintf(params, sizeof(params), "%s/params.txt", dir);
       if (stat(params, &st) != 0) continue;
       check_case(dir);
+      check_osd_vectors(dir);
       soft_cross_check(dir);
       augmented += soft_vs_augmented(dir);
       test_soft_transactions(dir);
-      if (!strcmp(b->d_name, "full")) test_budget(dir, 512, 256);
+      if (!strcmp(b->d_name, "full")) test_wide_rows(dir, 4096, 256);
+      if (!strcmp(b->d_name, "full")) test_budget(dir, 4096, 256);
       if (!strcmp(b->d_name, "layout")) test_budget(dir, 128, 64);
-      if (!strcmp(b->d_name, "small")) test_budget(dir, 64, 32);
+      if (!strcmp(b->d_name, "small")) test_budget(dir, 128, 32);
       found++;
     }
     closedir(codes);
@@ -3138,11 +3435,13 @@ int main(int argc, char **argv)
 
   test_bp();
   test_osd();
+  test_restricted();
   test_sort();
   test_trace();
   test_erasure();
   test_schedule();
   test_cutoff();
+  test_restricted_job();
   test_engines();
   test_admission();
   test_bank_switch();
