@@ -13,6 +13,7 @@
 #define LBO_SWITCH_ARM       0x020u
 #define LBO_FLOOR_LO         0x024u
 #define LBO_FLOOR_HI         0x028u
+#define LBO_BUILD2           0x02Cu
 #define LBO_IRQ_STATUS       0x030u
 #define LBO_IRQ_ENABLE       0x034u
 #define LBO_ERR_STATUS       0x040u
@@ -41,7 +42,7 @@
 #define LBO_ID_VALUE         0x4C424F44u
 #define LBO_VERSION_VALUE    0x00010004u
 #define LBO_DELAY_RESET      3072u
-#define LBO_DELAY_MAX        8191u
+#define LBO_DELAY_MAX        65535u
 #define LBO_ERR_DEPTH        16u
 
 /* VERSION */
@@ -55,6 +56,12 @@
 #define LBO_BUILD_N_MAX_SHIFT      0
 #define LBO_BUILD_M_MAX_MASK       0xFFFF0000u
 #define LBO_BUILD_M_MAX_SHIFT      16
+
+/* BUILD2 */
+#define LBO_BUILD2_N_OSD_MASK      0x0000FFFFu
+#define LBO_BUILD2_N_OSD_SHIFT     0
+#define LBO_BUILD2_L_MAX_MASK      0xFFFF0000u
+#define LBO_BUILD2_L_MAX_SHIFT     16
 
 /* CTRL */
 #define LBO_CTRL_ENABLE            0x00000001u
@@ -122,7 +129,7 @@
 #define LBO_MEM_INFO_BIT_SHIFT     10
 
 /* MEM_CE_ADDR AND MEM_UE_ADDR */
-#define LBO_MEM_ADDR_WORD_MASK     0x000003FFu
+#define LBO_MEM_ADDR_WORD_MASK     0x00000FFFu
 #define LBO_MEM_ADDR_WORD_SHIFT    0
 
 /* MEM_INJECT */
@@ -139,17 +146,44 @@
 #define LBO_MEM_INJECT_BIT1_SHIFT  18
 #define LBO_MEM_INJECT_TWO         0x02000000u
 
-/* TABLE PORT, BYTE OFFSETS WITHIN A BANK (ADDRESS BIT 16 SELECTS THE BANK) */
-#define LBO_TBL_BANK(bank)         ((unsigned)(bank) << 16)
-#define LBO_TBL_PARAM              0x0000u
+/* TABLE PORT, BYTE OFFSETS WITHIN A BANK */
+/* Builds of up to 512 columns (BUILD N_MAX) use the 64 KiB map, address bit 16
+   selecting the bank. Larger builds use the 256 KiB map, address bit 18
+   selecting the bank. PARAM2 to PARAM4 follow PARAM in both. */
 #define LBO_TBL_PARAM2             0x0008u
 #define LBO_TBL_PARAM3             0x0010u
 #define LBO_TBL_PARAM4             0x0018u
+#define LBO_TBL_LARGE_N_MIN        513u
+
+#define LBO_TBL_BANK(bank)         ((unsigned)(bank) << 16)
+#define LBO_TBL_PARAM              0x0000u
 #define LBO_TBL_PRIOR              0x1000u
 #define LBO_TBL_ADJ                0x2000u
 #define LBO_TBL_SCHED              0x3000u
 #define LBO_TBL_DENSE              0x4000u
 #define LBO_TBL_ALPHA              0x8000u
+
+#define LBO_TBL_LARGE_BANK(bank)   ((unsigned)(bank) << 18)
+#define LBO_TBL_LARGE_PARAM        0x00000u
+#define LBO_TBL_LARGE_ALPHA        0x00800u
+#define LBO_TBL_LARGE_PRIOR        0x01000u
+#define LBO_TBL_LARGE_ADJ          0x08000u
+#define LBO_TBL_LARGE_SCHED        0x10000u
+#define LBO_TBL_LARGE_DENSE        0x20000u
+
+/* PARAM, 64-BIT TABLE WORD */
+#define LBO_PARAM_N_MASK           0x0000000000001FFFull
+#define LBO_PARAM_N_SHIFT          0
+#define LBO_PARAM_M_MASK           0x0000000003FF0000ull
+#define LBO_PARAM_M_SHIFT          16
+#define LBO_PARAM_L_MASK           0x0000007F00000000ull
+#define LBO_PARAM_L_SHIFT          32
+#define LBO_PARAM_ALPHA_MASK       0x00001F0000000000ull
+#define LBO_PARAM_ALPHA_SHIFT      40
+#define LBO_PARAM_ITERS_MASK       0x003F000000000000ull
+#define LBO_PARAM_ITERS_SHIFT      48
+#define LBO_PARAM_LAMBDA_MASK      0x1F00000000000000ull
+#define LBO_PARAM_LAMBDA_SHIFT     56
 
 /* PARAM2, 64-BIT TABLE WORD */
 #define LBO_PARAM2_ERASE           0x0000000000000001ull

@@ -79,13 +79,15 @@ module lbo_code_store
   localparam int SCHED_CHUNKS = SCHED_SLOT_WORDS / SCHED_UNIT;
   localparam int CHUNK_W = (SCHED_CHUNKS > 1) ? $clog2(SCHED_CHUNKS) : 1;
   localparam int CHUNK_BITS = SCHED_UNIT * TBL_DATA_W;
-  localparam int CHUNK_DEPTH = 64;  // 12 slots used, one fakeram7_64x256 each
+  // A short schedule still takes 64-deep sub-RAMs. The layout build's 12
+  // slots would otherwise fall to flops, whose read multiplexer loads the read
+  // request that every sub-RAM repeats.
+  localparam int CHUNK_DEPTH = (SCHED_SLOTS > 64) ? SCHED_SLOTS : 64;
   localparam int CHUNK_ADDR_W = $clog2(CHUNK_DEPTH);
   localparam int ADJ_DEPTH = N_MAX / ADJ_UNIT;
   localparam int ADJ_ADDR_W = COL_W - 3;
   localparam int ADJ_BITS = ADJ_UNIT * ADJ_ENTRY_W;
   localparam logic [SLOT_W-1:0] SLOT_LIMIT = SLOT_W'(SCHED_SLOTS);
-  localparam int SCHED_USED_WORDS = SCHED_SWITCH_WORDS + N_MAX / 64;  // words a reader uses
   localparam int SCHED_UNIT_W = $clog2(SCHED_UNIT);
 
   // TABLE WRITES
@@ -216,9 +218,9 @@ module lbo_code_store
   // Table contents survive reset, as the bank valid bits guard their use.
   // PARAM2, PARAM3 and PARAM4 are the exception and are cleared, so that
   // software which never writes them decodes as in the release before each.
-  assign wr_param_word.n = NCNT_W'(wr_data[0][9:0]);
+  assign wr_param_word.n = NCNT_W'(wr_data[0][12:0]);
   assign wr_param_word.m = MCNT_W'(wr_data[0][25:16]);
-  assign wr_param_word.sched_len = wr_data[0][35:32];
+  assign wr_param_word.sched_len = SLOT_W'(wr_data[0][38:32]);
   assign wr_param_word.alpha = wr_data[0][44:40];
   assign wr_param_word.iters = wr_data[0][53:48];
   assign wr_param_word.lambda = wr_data[0][60:56];

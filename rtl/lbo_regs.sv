@@ -116,6 +116,7 @@ module lbo_regs
   localparam logic [CTL_ADDR_W-1:0] REG_SWITCH_ARM = 12'h020;
   localparam logic [CTL_ADDR_W-1:0] REG_FLOOR_LO = 12'h024;
   localparam logic [CTL_ADDR_W-1:0] REG_FLOOR_HI = 12'h028;
+  localparam logic [CTL_ADDR_W-1:0] REG_BUILD2 = 12'h02C;
   localparam logic [CTL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h030;
   localparam logic [CTL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h034;
   localparam logic [CTL_ADDR_W-1:0] REG_ERR_STATUS = 12'h040;
@@ -256,7 +257,7 @@ module lbo_regs
     wr_mem_ue_info = wr_exec && (wr_addr_r == REG_MEM_UE_INFO);
     wr_mem_inject = wr_exec && (wr_addr_r == REG_MEM_INJECT);
 
-    delay_refused = (wr_data_r[DELAY_W-1:0] > DELAY_W'(DELAY_MAX)) || i_switch_pending;
+    delay_refused = i_switch_pending;
     select_request = wr_bank_ctrl && wr_data_r[BANK_SELECT];
     select_refused = enable_r || (|i_slot_busy) || i_switch_pending;
     arm_request = wr_switch_arm && wr_data_r[0];
@@ -658,6 +659,7 @@ module lbo_regs
     unique case (read_addr)
       REG_ID: read_word = BLOCK_ID;
       REG_BUILD: read_word = {16'(M_MAX), 16'(N_MAX)};
+      REG_BUILD2: read_word = {16'(L_MAX), 16'(N_OSD)};
       REG_CTRL: read_word = {31'd0, enable_r};
       REG_DELAY: read_word = CTL_DATA_W'(delay_r);
       REG_BANK_STATUS: begin

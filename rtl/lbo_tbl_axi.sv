@@ -45,28 +45,33 @@ module lbo_tbl_axi
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int TABLES = 6;  // one write strobe per table
-  localparam int WORD_W = 14;  // word offset within a table, plus carry
+  localparam int WORD_W = TBL_OFFSET_W - 2;  // word offset within a table, plus carry
   localparam int BEAT_W = $clog2(ADJ_UNIT);
-  localparam logic [9:0] N_LIMIT = 10'(N_MAX);
+  localparam logic [12:0] N_LIMIT = 13'(N_MAX);
   localparam logic [9:0] M_LIMIT = 10'(M_MAX);
-  localparam logic [3:0] L_LIMIT = 4'(SCHED_SLOTS);
+  localparam logic [6:0] L_LIMIT = 7'(SCHED_SLOTS);
   localparam logic [4:0] ALPHA_LIMIT = 5'(ALPHA_MAX);
   localparam logic [5:0] ITER_LIMIT = 6'(ITER_MAX);
   localparam logic [4:0] LAMBDA_LIMIT = 5'(LAMBDA_MAX);
   localparam logic [7:0] SCALE_LIMIT = 8'(ALPHA_MAX);  // one ALPHA byte
   localparam logic [ORDER_W-1:0] ORDER_LIMIT = ORDER_W'(ORDER_MAX);
-  localparam logic [3:0] ALPHA_PAGE = TBL_ALPHA_BASE[15:12];
   localparam logic [CHUNK_W-1:0] CHUNK_LAST = CHUNK_W'(SCHED_CHUNKS - 1);
   localparam int DENSE_WORD_W = (M_MAX < TBL_DATA_W) ? M_MAX : TBL_DATA_W;  // rows in a dense word
   localparam logic [TBL_DATA_W-1:0] ADJ_KEEP = TBL_DATA_W'((65'd1 << ADJ_ENTRY_W) - 1);
   localparam logic [TBL_DATA_W-1:0] DENSE_KEEP = TBL_DATA_W'((65'd1 << DENSE_WORD_W) - 1);
 
-  localparam logic [SCHED_SLOTS-1:0][WORD_W-1:0] SLOT_START = slot_starts();  // slot start units
+  localparam int SLOT_NUMBER_W = $clog2(SCHED_SLOTS);
+  localparam int SCHED_SPAN_W = $clog2(SCHED_WORDS * 8);  // byte offset bits of the table
 
-  function automatic logic [SCHED_SLOTS-1:0][WORD_W-1:0] slot_starts();
+  // Unit where each slot starts. The entry past the last slot is all ones, so
+  // a unit beyond the table falls in no slot (the burst is refused then).
+  localparam logic [SCHED_SLOTS:0][WORD_W-1:0] SLOT_START = slot_starts();
+
+  function automatic logic [SCHED_SLOTS:0][WORD_W-1:0] slot_starts();
     for (int s = 0; s < SCHED_SLOTS; s++) begin
       slot_starts[s] = WORD_W'(unsigned'(s * SCHED_CHUNKS));
     end
+    slot_starts[SCHED_SLOTS] = '1;
   endfunction
 
   typedef enum logic [2:0] {
@@ -78,6 +83,11 @@ module lbo_tbl_axi
     TB_ALPHA
   } table_e;
 
+  // Base of each table, indexed by table_e
+  localparam logic [TABLES-1:0][TBL_OFFSET_W-1:0] TABLE_BASE = {
+    TBL_ALPHA_BASE, TBL_DENSE_BASE, TBL_SCHED_BASE, TBL_ADJ_BASE, TBL_PRIOR_BASE, TBL_PARAM_BASE
+  };
+
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_DATA,
@@ -86,87 +96,102 @@ module lbo_tbl_axi
   } state_e;
 
   // STATE
-  state_e                                state_r;
-  state_e                                state_nxt;
-  logic                                  burst_ok_r;
-  logic                                  burst_ok_nxt;
-  logic                                  err_r;
-  logic                                  err_nxt;
-  logic   [TBL_ID_W-1:0]                 bid_r;
-  logic   [TBL_ID_W-1:0]                 bid_nxt;
-  table_e                                table_r;
-  table_e                                table_nxt;
-  logic                                  bank_r;
-  logic                                  bank_nxt;
-  logic   [         7:0]                 beats_left_r;
-  logic   [         7:0]                 beats_left_nxt;
-  logic   [  BEAT_W-1:0]                 beat_r;
-  logic   [  BEAT_W-1:0]                 beat_nxt;
-  logic   [  BEAT_W-1:0]                 unit_last_r;
-  logic   [  BEAT_W-1:0]                 unit_last_nxt;
-  logic                                  unit_strb_ok_r;
-  logic                                  unit_strb_ok_nxt;
-  logic   [   COL_W-1:0]                 unit_addr_r;
-  logic   [   COL_W-1:0]                 unit_addr_nxt;
-  logic   [ CHUNK_W-1:0]                 chunk_r;
-  logic   [ CHUNK_W-1:0]                 chunk_nxt;
-  logic   [ADJ_UNIT-1:0][TBL_DATA_W-1:0] buffer_r;
-  logic   [  TABLES-1:0]                 wr_r;
-  logic   [  TABLES-1:0]                 wr_nxt;
-  logic                                  wr_bank_r;
-  logic   [   COL_W-1:0]                 wr_addr_r;
-  logic   [ CHUNK_W-1:0]                 wr_chunk_r;
+  state_e                                     state_r;
+  state_e                                     state_nxt;
+  logic                                       burst_ok_r;
+  logic                                       burst_ok_nxt;
+  logic                                       err_r;
+  logic                                       err_nxt;
+  logic   [     TBL_ID_W-1:0]                 bid_r;
+  logic   [     TBL_ID_W-1:0]                 bid_nxt;
+  table_e                                     table_r;
+  table_e                                     table_nxt;
+  logic                                       bank_r;
+  logic                                       bank_nxt;
+  logic   [              7:0]                 beats_left_r;
+  logic   [              7:0]                 beats_left_nxt;
+  logic   [       BEAT_W-1:0]                 beat_r;
+  logic   [       BEAT_W-1:0]                 beat_nxt;
+  logic   [       BEAT_W-1:0]                 unit_last_r;
+  logic   [       BEAT_W-1:0]                 unit_last_nxt;
+  logic                                       unit_strb_ok_r;
+  logic                                       unit_strb_ok_nxt;
+  logic   [        COL_W-1:0]                 unit_addr_r;
+  logic   [        COL_W-1:0]                 unit_addr_nxt;
+  logic   [      CHUNK_W-1:0]                 chunk_r;
+  logic   [      CHUNK_W-1:0]                 chunk_nxt;
+  logic   [     ADJ_UNIT-1:0][TBL_DATA_W-1:0] buffer_r;
+  logic   [       TABLES-1:0]                 wr_r;
+  logic   [       TABLES-1:0]                 wr_nxt;
+  logic                                       wr_bank_r;
+  logic   [        COL_W-1:0]                 wr_addr_r;
+  logic   [      CHUNK_W-1:0]                 wr_chunk_r;
 
   // BURST DECODE
-  logic                                  aw_hs;
-  logic                                  w_hs;
-  table_e                                aw_table;
-  logic   [  WORD_W-1:0]                 aw_word;
-  logic   [  WORD_W-1:0]                 aw_words;
-  logic   [  WORD_W-1:0]                 aw_end;
-  logic   [  BEAT_W-1:0]                 aw_unit_last;
-  logic   [   COL_W-1:0]                 aw_unit_addr;
-  logic   [ CHUNK_W-1:0]                 aw_chunk;
-  logic   [  WORD_W-1:0]                 sched_unit;
-  logic                                  aw_ok;
-  logic                                  unit_end;
-  logic                                  unit_good;
-  logic                                  param_ok;
-  logic                                  param3_ok;
-  logic                                  param4_ok;
-  logic                                  alpha_ok;
-  logic                                  word_ok;
-  logic                                  wr_any;
+  logic                                       aw_hs;
+  logic                                       w_hs;
+  table_e                                     aw_table;
+  logic   [       WORD_W-1:0]                 aw_word;
+  logic   [       WORD_W-1:0]                 aw_words;
+  logic   [       WORD_W-1:0]                 aw_end;
+  logic   [       BEAT_W-1:0]                 aw_unit_last;
+  logic   [        COL_W-1:0]                 aw_unit_addr;
+  logic   [      CHUNK_W-1:0]                 aw_chunk;
+  logic   [       WORD_W-1:0]                 sched_unit;
+  logic   [       WORD_W-1:0]                 slot_base;
+  logic   [SLOT_NUMBER_W-1:0]                 aw_slot;
+  logic                                       aw_ok;
+  logic                                       unit_end;
+  logic                                       unit_good;
+  logic                                       param_ok;
+  logic                                       param3_ok;
+  logic                                       param4_ok;
+  logic                                       alpha_ok;
+  logic                                       word_ok;
+  logic                                       wr_any;
 
   assign aw_hs = i_tbl_awvalid && o_tbl_awready;
   assign w_hs  = i_tbl_wvalid && o_tbl_wready;
 
-  // The ALPHA page is decoded ahead of DENSE, which takes every other page
-  // from 0x4000 up.
+  // TABLE WINDOWS
+  // A table owns the offsets from its base up to the next base above it, and
+  // words past its size are refused. In the 64 KiB map the ALPHA window runs
+  // to the end of the bank, where DENSE had those pages before, and both
+  // refuse them alike.
+  logic [      TABLES-1:0] above_base;
+  logic [      TABLES-1:0] in_window;
+  logic [             2:0] aw_table_idx;
+  logic [TBL_OFFSET_W-1:0] aw_offset;
+  logic [TBL_OFFSET_W-1:0] aw_base;
+
   always_comb begin
-    aw_word  = '0;
-    aw_table = TB_DENSE;
-    if (i_tbl_awaddr[15:12] == ALPHA_PAGE) begin
-      aw_word  = WORD_W'(i_tbl_awaddr[11:3]);
-      aw_table = TB_ALPHA;
-    end else if (i_tbl_awaddr[15:14] != 2'b00) begin
-      aw_word = {1'b0, i_tbl_awaddr[15:14] - 2'd1, i_tbl_awaddr[13:3]};
-    end else begin
-      aw_word = WORD_W'(i_tbl_awaddr[11:3]);
-      case (i_tbl_awaddr[13:12])
-        2'd0: aw_table = TB_PARAM;
-        2'd1: aw_table = TB_PRIOR;
-        2'd2: aw_table = TB_ADJ;
-        default: aw_table = TB_SCHED;
-      endcase
+    aw_offset = i_tbl_awaddr[TBL_OFFSET_W-1:0];
+    for (int t = 0; t < TABLES; t++) begin
+      above_base[t] = aw_offset >= TABLE_BASE[t];
     end
+    aw_table_idx = '0;
+    aw_base = '0;
+    for (int t = 0; t < TABLES; t++) begin
+      in_window[t] = above_base[t];
+      for (int u = 0; u < TABLES; u++) begin
+        if (TABLE_BASE[u] > TABLE_BASE[t]) begin
+          in_window[t] = in_window[t] && !above_base[u];
+        end
+      end
+      if (in_window[t]) begin
+        aw_table_idx = aw_table_idx | 3'(t);
+        aw_base = aw_base | TABLE_BASE[t];
+      end
+    end
+    aw_table = table_e'(aw_table_idx);
+    aw_word  = WORD_W'((aw_offset - aw_base) >> 3);
   end
 
   always_comb begin
     aw_words = WORD_W'(1);
     aw_unit_last = '0;
     aw_unit_addr = '0;
-    sched_unit = aw_word >> 2;
+    sched_unit = WORD_W'(aw_offset[SCHED_SPAN_W-1:$clog2(8*SCHED_UNIT)]);
     case (aw_table)
       TB_PARAM: begin
         aw_words = WORD_W'(PARAM_WORDS);
@@ -197,25 +222,26 @@ module lbo_tbl_axi
     endcase
 
     // slot and chunk of the first schedule unit
-    aw_chunk = CHUNK_W'(sched_unit);
-    if (aw_table == TB_SCHED) begin
-      aw_unit_addr = '0;
-    end
-    for (int s = 1; s < SCHED_SLOTS; s++) begin
-      if (sched_unit >= SLOT_START[s]) begin
-        aw_chunk = CHUNK_W'(sched_unit - SLOT_START[s]);
-        if (aw_table == TB_SCHED) begin
-          aw_unit_addr = s[COL_W-1:0];
-        end
+    // The unit comes straight from the address bits below the table's span,
+    // which works because the base is aligned to it, and skips the base
+    // subtraction. The slots are matched in parallel and the hit selects its
+    // start, to keep a chain of L_MAX compares off the address path.
+    slot_base = '0;
+    aw_slot   = '0;
+    for (int s = 0; s < SCHED_SLOTS; s++) begin
+      if ((sched_unit >= SLOT_START[s]) && (sched_unit < SLOT_START[s+1])) begin
+        slot_base = slot_base | SLOT_START[s];
+        aw_slot   = aw_slot | SLOT_NUMBER_W'(s);
       end
     end
-    if (SCHED_CHUNKS == 1) begin
-      aw_chunk = '0;
+    aw_chunk = (SCHED_CHUNKS == 1) ? '0 : CHUNK_W'(sched_unit - slot_base);
+    if (aw_table == TB_SCHED) begin
+      aw_unit_addr = COL_W'(aw_slot);
     end
   end
 
   assign aw_end = aw_word + WORD_W'(i_tbl_awlen);
-  assign aw_ok = (i_tbl_awaddr[19:17] == 3'b000)
+  assign aw_ok = (i_tbl_awaddr[TBL_ADDR_W-1:TBL_BANK_BIT+1] == '0)
               && (i_tbl_awburst == BURST_INCR)
               && (i_tbl_awsize == SIZE_64)
               && (i_tbl_awaddr[2:0] == 3'b000)
@@ -226,15 +252,15 @@ module lbo_tbl_axi
 
   // PARAM FIELD RANGES
   always_comb begin
-    logic [9:0] n;
-    logic [9:0] m;
-    logic [3:0] len;
-    logic [4:0] alpha;
-    logic [5:0] iters;
-    logic [4:0] lambda;
-    n = i_tbl_wdata[9:0];
+    logic [12:0] n;
+    logic [ 9:0] m;
+    logic [ 6:0] len;
+    logic [ 4:0] alpha;
+    logic [ 5:0] iters;
+    logic [ 4:0] lambda;
+    n = i_tbl_wdata[12:0];
     m = i_tbl_wdata[25:16];
-    len = i_tbl_wdata[35:32];
+    len = i_tbl_wdata[38:32];
     alpha = i_tbl_wdata[44:40];
     iters = i_tbl_wdata[53:48];
     lambda = i_tbl_wdata[60:56];
@@ -483,6 +509,10 @@ module lbo_tbl_axi
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  if (TBL_SCHED_BASE % (1 << SCHED_SPAN_W) != 0) begin : g_sched_base_check
+    $error("lbo_tbl_axi: schedule base not aligned to the table span");
+  end
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tbl_awvalid && !o_tbl_awready |=> i_tbl_awvalid

@@ -6,22 +6,16 @@ module tb_lbo_ecc;
 
   // CHUNK WIDTHS
   // The last column-store chunk of each build, from its column count and
-  // check count: eight entries of M + log2(N) + 8 bits.
+  // check count: eight entries of M + log2(N) + 8 bits. The small and layout
+  // builds share 56 bits, and the full build's 32 is the small dense word.
   localparam int ADJ_CHUNK_W = 60;
   localparam int DENSE_SMALL_W = 32;
-  localparam int CSTORE_SMALL_W = (8 * (32 + 6 + 8)) % 64;  // 48
+  localparam int CSTORE_SMALL_W = (8 * (32 + 7 + 8)) % 64;  // 56
   localparam int CSTORE_LAYOUT_W = (8 * (64 + 7 + 8)) % 64;  // 56
-  localparam int CSTORE_FULL_W = (8 * (256 + 9 + 8)) % 64;  // 8
-  localparam int WIDTHS = 6;
-  localparam int CHUNK_WIDTHS[WIDTHS] = '{
-      64,
-      ADJ_CHUNK_W,
-      DENSE_SMALL_W,
-      CSTORE_SMALL_W,
-      CSTORE_LAYOUT_W,
-      CSTORE_FULL_W
-  };
-  localparam int RAMS_UNDER_TEST = 3;
+  localparam int CSTORE_FULL_W = (8 * (256 + 12 + 8)) % 64;  // 32
+  localparam int WIDTHS = 4;
+  localparam int CHUNK_WIDTHS[WIDTHS] = '{64, ADJ_CHUNK_W, DENSE_SMALL_W, CSTORE_SMALL_W};
+  localparam int RAMS_UNDER_TEST = 5;
   localparam int HARNESS_WIDTHS = 3;
   localparam int HARNESS_CYCLES = 20000;
   localparam int WORD_CHECKS = 2000;
@@ -101,43 +95,36 @@ module tb_lbo_ecc;
   endtask
 
   // RAM WRAPPERS
-  // A wide schedule-shaped RAM in macros, the column store of the small build
-  // with its 48-bit last chunk, and the adjacency shape in 60-bit chunks.
+  // The shapes of the bank RAMs and the column store, whatever build the
+  // test is compiled for:
+  // - a schedule sub-RAM of the small and layout builds (64 deep, macros
+  //   with a 32-bit overhang macro)
+  // - a schedule sub-RAM of the full build (96 of 256 macro rows used)
+  // - the column store of the small build in flops, with its 56-bit last chunk
+  // - the adjacency of the full build in 60-bit chunks, two macro stacks deep
+  // - the dense table of the full build, sixteen stacks deep and with the
+  //   whole 12-bit capture address
+  localparam int RAM_DEPTHS[RAMS_UNDER_TEST] = '{64, 96, 8, 512, 4096};
+  localparam int RAM_WIDTHS[RAMS_UNDER_TEST] = '{256, 256, 8 * (32 + 7 + 8), ADJ_WORD_W, 256};
+  localparam int RAM_CHUNK_WIDTHS[RAMS_UNDER_TEST] = '{64, 64, 64, ADJ_CHUNK_W, 64};
+  localparam int RAM_OPS[RAMS_UNDER_TEST] = '{4000, 4000, 4000, 8000, 16000};
+
   int ram_errors[RAMS_UNDER_TEST];
   logic [RAMS_UNDER_TEST-1:0] ram_done;
 
-  tb_lbo_ecc_ram #(
-      .DEPTH  (64),
-      .WIDTH  (256),
-      .CHUNK_W(64),
-      .SEED   (201)
-  ) u_ram_wide (
-      .i_clk   (clk),
-      .o_errors(ram_errors[0]),
-      .o_done  (ram_done[0])
-  );
-
-  tb_lbo_ecc_ram #(
-      .DEPTH  (8),
-      .WIDTH  (8 * (32 + 6 + 8)),
-      .CHUNK_W(64),
-      .SEED   (202)
-  ) u_ram_short (
-      .i_clk   (clk),
-      .o_errors(ram_errors[1]),
-      .o_done  (ram_done[1])
-  );
-
-  tb_lbo_ecc_ram #(
-      .DEPTH  (8),
-      .WIDTH  (ADJ_WORD_W),
-      .CHUNK_W(ADJ_CHUNK_W),
-      .SEED   (203)
-  ) u_ram_adj (
-      .i_clk   (clk),
-      .o_errors(ram_errors[2]),
-      .o_done  (ram_done[2])
-  );
+  for (genvar r = 0; r < RAMS_UNDER_TEST; r++) begin : g_ram
+    tb_lbo_ecc_ram #(
+        .DEPTH  (RAM_DEPTHS[r]),
+        .WIDTH  (RAM_WIDTHS[r]),
+        .CHUNK_W(RAM_CHUNK_WIDTHS[r]),
+        .SEED   (201 + r),
+        .OPS    (RAM_OPS[r])
+    ) u_ram (
+        .i_clk   (clk),
+        .o_errors(ram_errors[r]),
+        .o_done  (ram_done[r])
+    );
+  end
 
   // PROOF HARNESS UNDER RANDOM STIMULUS
   // The formal properties run here as concurrent assertions, on random data
