@@ -13,7 +13,7 @@ RAM_MACROS := $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/config.m
 JOBS ?= $(shell nproc)
 OUT := build
 
-.PHONY: ci ci-steps python-env lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr synth synth-unit pnr pnr-unit equiv gates clean
+.PHONY: ci ci-steps python-env lint elab formal mutants coverage test test-model test-lfr test-unit test-top test-mixed lfr lfr-large synth synth-unit pnr pnr-unit equiv gates clean
 
 # CI
 # The steps run side by side under one make job server of JOBS slots. Every
@@ -45,7 +45,7 @@ $(VENV)/ready:
 
 # Every target that runs Python finds the environment first on its path, the tests
 # included, because the cluster tests run a case generator.
-PYTHON_TARGETS := lfr coverage mutants test-top test-mixed
+PYTHON_TARGETS := lfr lfr-large coverage mutants test-top test-mixed
 $(PYTHON_TARGETS): export PATH := $(abspath $(VENV))/bin:$(PATH)
 $(PYTHON_TARGETS): | $(VENV)/ready
 
@@ -144,9 +144,9 @@ test-lfr: lfr
 
 LFR_JOBS ?= $(JOBS)
 
-lfr:
+lfr lfr-large:
 	@mkdir -p $(OUT)/model
-	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model LFR_JOBS=$(LFR_JOBS) PYTHON=$(PYTHON) lfr
+	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model LFR_JOBS=$(LFR_JOBS) PYTHON=$(PYTHON) $@
 
 # SYNTHESIS AND TIMING, FULL SIZE
 SYNTH_BUILD ?= full

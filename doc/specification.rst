@@ -761,8 +761,8 @@ RAM              chunks that count
 ================ ==========================================================
 BP schedule      slot s < L, table words w < SW + BW of the SCHED
                  format (the unused tail of a slot counts nowhere)
-dense image      column c < N, chunk d with 64 d < M, in the load and in
-                 the labelling
+dense image      column c < N read at a sorted position below N', chunk d
+                 with 64 d < M, in the load and in the labelling
 column adjacency column 8w + k < N
 column store     word w < ceil(K / 8), chunk j with 64 j < n EW, where
                  n = min(8, K - 8w) is the number of live entries
