@@ -11,13 +11,13 @@ module lbo_cluster_label
     input  logic                                        i_retire_pivot,
     input  logic                                        i_in_span,
     output logic                                        o_rd_issue,
-    output logic        [       COL_W-1:0]              o_rd_pos,
+    output logic        [   OSD_COL_W-1:0]              o_rd_pos,
     input  mem_flag_t                                   i_rd_flag,
     input  logic        [       M_MAX-1:0]              i_col,
     output logic                                        o_done,
     output mem_flag_t                                   o_flag,
-    output logic        [      NCNT_W-1:0]              o_region_np,
-    output logic        [       N_MAX-1:0][CLUSTER_ID_W-1:0] o_np_cluster
+    output logic        [   OSD_CNT_W-1:0]              o_region_np,
+    output logic        [       N_OSD-1:0][CLUSTER_ID_W-1:0] o_np_cluster
 );
 
   localparam int STAGES = 6;  // issue + 1 to the last state update
@@ -50,12 +50,12 @@ module lbo_cluster_label
   // A slot comes a cycle after each retire. i_in_span then tells whether s'
   // lies in the span of the columns before the slot's column, so a column is
   // read only when it is known to be in the region.
-  logic             slot_r;
-  logic             slot_pivot_r;
-  logic [COL_W-1:0] pos_r;
-  logic             stop_r;
-  logic             halt_r;
-  logic             issue;
+  logic                 slot_r;
+  logic                 slot_pivot_r;
+  logic [OSD_COL_W-1:0] pos_r;
+  logic                 stop_r;
+  logic                 halt_r;
+  logic                 issue;
 
   assign issue = i_enable && slot_r && !stop_r && !halt_r && !i_in_span;
 
@@ -245,8 +245,8 @@ module lbo_cluster_label
   // NON-PIVOT IDS
   // A region non-pivot takes its cluster's id when that is final for its
   // step, and follows every later merge.
-  logic [NCNT_W-1:0]                   np_count_r;
-  logic [N_MAX-1:0][CLUSTER_ID_W-1:0]  np_id_r;
+  logic [OSD_CNT_W-1:0]                np_count_r;
+  logic [N_OSD-1:0][CLUSTER_ID_W-1:0]  np_id_r;
   logic                                np_write;
 
   assign np_write = valid_r[UPDATE_STAGE] && !pivot_r[UPDATE_STAGE];
@@ -260,10 +260,10 @@ module lbo_cluster_label
   end
 
   always_ff @(posedge i_clk) begin
-    for (int np = 0; np < N_MAX; np++) begin
+    for (int np = 0; np < N_OSD; np++) begin
       if (!i_rst_n || i_start) begin
         np_id_r[np] <= '0;
-      end else if ((np_write && np_count_r == NCNT_W'(unsigned'(np))) || fan_set_r[np_id_r[np]]) begin
+      end else if ((np_write && np_count_r == OSD_CNT_W'(unsigned'(np))) || fan_set_r[np_id_r[np]]) begin
         np_id_r[np] <= fan_id_r;
       end
     end

@@ -39,10 +39,10 @@ module lbo_gf2_elim
   endfunction
 
   // ARRAY AND SYNDROME COLUMN
-  logic [ M_MAX-1:0] col_r          [N_MAX];  // position 0 is the retire position
+  logic [ M_MAX-1:0] col_r          [N_OSD];  // position 0 is the retire position
   logic [ M_MAX-1:0] syn_r;
   logic              advance;
-  logic [ N_MAX-1:1] fan_bit;
+  logic [ N_OSD-1:1] fan_bit;
 
   // PENDING ROW OPERATION
   // The loop copy feeds only the next pivot search. The fan-out copy drives the
@@ -139,17 +139,17 @@ module lbo_gf2_elim
   assign advance = i_shift || i_step;
 
   always_comb begin
-    for (int pos = 1; pos < N_MAX; pos++) begin
+    for (int pos = 1; pos < N_OSD; pos++) begin
       fan_bit[pos] = |(col_r[pos] & fan_pivot_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      for (int pos = 0; pos < N_MAX - 1; pos++) begin
+      for (int pos = 0; pos < N_OSD - 1; pos++) begin
         col_r[pos] <= col_r[pos+1] ^ (fan_elim_r & {M_MAX{fan_bit[pos+1]}});
       end
-      col_r[N_MAX-1] <= i_shift ? i_col : '0;
+      col_r[N_OSD-1] <= i_shift ? i_col : '0;
     end
   end
 

@@ -6,7 +6,7 @@ module lbo_osd0
     input  logic                                           i_rst_n,
     input  logic                                           i_start,
     input  logic                                           i_abort,
-    input  logic          [       NCNT_W-1:0]              i_n,
+    input  logic          [    OSD_CNT_W-1:0]              i_n,
     input  logic                                           i_retire_valid,
     input  logic                                           i_retire_pivot,
     input  logic          [        ROW_W-1:0]              i_retire_row,
@@ -25,10 +25,10 @@ module lbo_osd0
     output logic          [       MCNT_W-1:0]              o_rank,
     output logic                                           o_inconsistent,
     output logic          [        M_MAX-1:0]              o_sol0,
-    output logic          [       NCNT_W-1:0]              o_nonpivots,
+    output logic          [    OSD_CNT_W-1:0]              o_nonpivots,
     output logic          [        M_MAX-1:0][DELTA_W-1:0] o_delta,
     input  logic                                           i_cstore_rd_en,
-    input  logic          [        COL_W-4:0]              i_cstore_rd_addr,
+    input  logic          [    OSD_COL_W-4:0]              i_cstore_rd_addr,
     input  logic          [CSTORE_CHUNKS-1:0]              i_cstore_rd_use,
     output cstore_entry_t [   EVALUATORS-1:0]              o_cstore_rd_data,
     output mem_flag_t                                      o_cstore_rd_flag,
@@ -42,11 +42,11 @@ module lbo_osd0
 
   localparam int WORD_ENTRIES = EVALUATORS;
   localparam int ENTRY_SEL_W = $clog2(WORD_ENTRIES);
-  localparam int CSTORE_DEPTH = N_MAX / WORD_ENTRIES;
-  localparam int CSTORE_ADDR_W = COL_W - ENTRY_SEL_W;
+  localparam int CSTORE_DEPTH = N_OSD / WORD_ENTRIES;
+  localparam int CSTORE_ADDR_W = OSD_COL_W - ENTRY_SEL_W;
   localparam int CHECK_W = CSTORE_CHUNKS * ECC_CHECK_W;
   localparam int READY_LAT = 2;
-  localparam logic [NCNT_W-1:0] LBUF_END = NCNT_W'(LAMBDA_MAX);
+  localparam logic [OSD_CNT_W-1:0] LBUF_END = OSD_CNT_W'(LAMBDA_MAX);
 
   typedef cstore_entry_t [WORD_ENTRIES-1:0] cstore_word_t;
 
@@ -59,7 +59,7 @@ module lbo_osd0
   // NON-PIVOT COLUMNS
   cstore_entry_t                     retire_entry;
   logic                              take_nonpivot;
-  logic          [       NCNT_W-1:0] nonpivot_cnt_r;
+  logic          [    OSD_CNT_W-1:0] nonpivot_cnt_r;
   cstore_word_t                      pack_r;
   logic                              word_full_r;
   logic          [CSTORE_ADDR_W-1:0] word_addr_r;
@@ -81,7 +81,7 @@ module lbo_osd0
   always_ff @(posedge i_clk) begin
     if (take_nonpivot) begin
       pack_r[nonpivot_cnt_r[ENTRY_SEL_W-1:0]] <= retire_entry;
-      word_addr_r                             <= nonpivot_cnt_r[COL_W-1:ENTRY_SEL_W];
+      word_addr_r                             <= nonpivot_cnt_r[OSD_COL_W-1:ENTRY_SEL_W];
     end
   end
 
@@ -109,18 +109,24 @@ module lbo_osd0
   // word and its check bits depend on the job alone and never on what the
   // packing register held before.
   logic                             flush_part;
+  logic                             write_req;
   logic                             cstore_we;
   logic                             cstore_ce;
   logic         [CSTORE_ADDR_W-1:0] cstore_addr;
   cstore_word_t                     cstore_wdata;
   logic         [      CHECK_W-1:0] cstore_wcheck;
   logic         [CSTORE_WORD_W-1:0] cstore_rdata;
+  logic                             flip_req;
   logic                             inject;
 
+  // The abort gates only the write enable. The address select and the flip
+  // take the request without it, which keeps the abort port off the RAM's
+  // address and data pins. A write never meets a read, so the select holds.
   assign flush_part  = i_finish && nonpivot_cnt_r[ENTRY_SEL_W-1:0] != '0;
-  assign cstore_we   = (word_full_r || flush_part) && !i_abort;
+  assign write_req   = word_full_r || flush_part;
+  assign cstore_we   = write_req && !i_abort;
   assign cstore_ce   = cstore_we || i_cstore_rd_en;
-  assign cstore_addr = cstore_we ? word_addr_r : i_cstore_rd_addr;
+  assign cstore_addr = write_req ? word_addr_r : i_cstore_rd_addr;
 
   always_comb begin
     for (int e = 0; e < WORD_ENTRIES; e++) begin
@@ -143,8 +149,9 @@ module lbo_osd0
   // INJECTION
   // Every column store write covers the whole word, so any chunk of the word
   // takes the flip. The first word written after the arm uses it up.
-  assign inject = cstore_we && i_inject.armed && i_inject.ram == RAM_CSTORE
+  assign flip_req = write_req && i_inject.armed && i_inject.ram == RAM_CSTORE
       && i_inject.chunk < MEM_CHUNK_W'(CSTORE_CHUNKS);
+  assign inject = flip_req && !i_abort;
 
   lbo_ram_ecc #(
       .DEPTH  (CSTORE_DEPTH),
@@ -158,7 +165,7 @@ module lbo_osd0
       .i_addr      (cstore_addr),
       .i_wdata     (CSTORE_WORD_W'(cstore_wdata)),
       .i_wcheck    (cstore_wcheck),
-      .i_flip_en   (inject),
+      .i_flip_en   (flip_req),
       .i_flip_chunk(i_inject.chunk),
       .i_flip_bit0 (i_inject.bit0),
       .i_flip_bit1 (i_inject.bit1),
@@ -202,7 +209,7 @@ module lbo_osd0
   logic [    M_MAX-1:0]              sol0_r;
   logic                              inconsistent_r;
   logic [   MCNT_W-1:0]              rank_r;
-  logic [   NCNT_W-1:0]              nonpivots_r;
+  logic [OSD_CNT_W-1:0]              nonpivots_r;
   logic [    M_MAX-1:0][DELTA_W-1:0] delta_r;
 
   always_ff @(posedge i_clk) begin
@@ -210,7 +217,7 @@ module lbo_osd0
       sol0_r         <= i_syndrome & i_pivot_rows;
       inconsistent_r <= |(i_syndrome & ~i_pivot_rows);
       rank_r         <= i_rank;
-      nonpivots_r    <= i_n - NCNT_W'(i_rank);
+      nonpivots_r    <= i_n - OSD_CNT_W'(i_rank);
       for (int row = 0; row < M_MAX; row++) begin
         if (!i_pivot_rows[row]) begin
           delta_r[row] <= '0;
@@ -259,7 +266,7 @@ module lbo_osd0
   else $error("column retired during the finish");
 
   a_cstore_port_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cstore_we && i_cstore_rd_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_req && i_cstore_rd_en))
   else $error("column store read during a write");
 
   a_read_use_only_on_read :
@@ -287,7 +294,7 @@ module lbo_osd0
 
   a_nonpivot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_finish |-> nonpivot_cnt_r == i_n - NCNT_W'(i_rank))
+    i_finish |-> nonpivot_cnt_r == i_n - OSD_CNT_W'(i_rank))
   else $error("non-pivot count differs from N minus rank");
 `endif
 

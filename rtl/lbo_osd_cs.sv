@@ -6,7 +6,7 @@ module lbo_osd_cs
     input  logic                                                i_rst_n,
     input  logic                                                i_start,
     input  logic                                                i_abort,
-    input  logic          [       NCNT_W-1:0]                   i_nonpivots,
+    input  logic          [    OSD_CNT_W-1:0]                   i_nonpivots,
     input  logic          [     LAMBDA_W-1:0]                   i_lambda,
     input  logic                                                i_osd_e,
     input  logic          [      ORDER_W-1:0]                   i_order,
@@ -14,10 +14,10 @@ module lbo_osd_cs
     input  logic          [        M_MAX-1:0]                   i_sol0,
     input  logic                                                i_cluster_mode,
     input  logic                                                i_cluster_ok,
-    input  logic          [       NCNT_W-1:0]                   i_region_np,
-    input  logic          [        N_MAX-1:0][CLUSTER_ID_W-1:0] i_np_cluster,
+    input  logic          [    OSD_CNT_W-1:0]                   i_region_np,
+    input  logic          [        N_OSD-1:0][CLUSTER_ID_W-1:0] i_np_cluster,
     output logic                                                o_cstore_rd_en,
-    output logic          [        COL_W-4:0]                   o_cstore_rd_addr,
+    output logic          [    OSD_COL_W-4:0]                   o_cstore_rd_addr,
     output logic          [CSTORE_CHUNKS-1:0]                   o_cstore_rd_use,
     input  cstore_entry_t [   EVALUATORS-1:0]                   i_cstore_rd_data,
     input  mem_flag_t                                           i_cstore_rd_flag,
@@ -38,7 +38,7 @@ module lbo_osd_cs
   localparam int SUM_W = DELTA_W + $clog2(M_MAX);
   localparam int WEIGHT_W = PRIOR_W + 2;  // sum of up to four priors
   localparam int PART_W = PRIOR_W + 1;  // sum of two priors
-  localparam int CS_GROUPS = N_MAX / EVALUATORS + W2_GROUPS;
+  localparam int CS_GROUPS = N_OSD / EVALUATORS + W2_GROUPS;
   localparam int GROUP_W = $clog2(CS_GROUPS > E_GROUPS_MAX ? CS_GROUPS : E_GROUPS_MAX);
   localparam int LANE_W = $clog2(EVALUATORS);
   localparam int PAIR_IDX_W = $clog2(LAMBDA_MAX);
@@ -47,27 +47,6 @@ module lbo_osd_cs
   localparam int LIVE_W = LANE_W + 1;  // live entries of a word, 1..8
   localparam int CLUSTER_LAT = CS_LAT + 2;  // start to first merge in cluster mode
   localparam int PICK_FLIPS = 2;
-
-  // PAIR TABLE
-  // Pairs a < b < LAMBDA_MAX in lexicographic order; entry p of group y is lane p - 8y.
-  typedef logic [2**$clog2(W2_PAIRS)-1:0][PAIR_IDX_W-1:0] pair_table_t;  // padded to a power of two
-
-  function automatic pair_table_t pair_table(input bit second);
-    pair_table_t table_value;
-    int index;
-    index = 0;
-    table_value = '0;
-    for (int a = 0; a < LAMBDA_MAX; a++) begin
-      for (int b = a + 1; b < LAMBDA_MAX; b++) begin
-        table_value[index] = second ? PAIR_IDX_W'(b) : PAIR_IDX_W'(a);
-        index++;
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam pair_table_t PAIR_A = pair_table(1'b0);
-  localparam pair_table_t PAIR_B = pair_table(1'b1);
 
   // FIRST ENTRY OF EACH COLUMN STORE CHUNK
   // Chunk j counts when the word has more live entries than the entry that
@@ -112,11 +91,11 @@ module lbo_osd_cs
   logic                                     exhaustive_r;
   logic                                     cluster_r;
   logic                                     cluster_ok_r;
-  logic        [     NCNT_W-1:0]            nonpivots_r;
+  logic        [  OSD_CNT_W-1:0]            nonpivots_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff_r;
   logic        [      M_MAX-1:0]            sol0_r;
   logic        [   LAMBDA_W-1:0]            lambda_eff;
-  logic        [     NCNT_W-1:0]            w1_round;
+  logic        [  OSD_CNT_W-1:0]            w1_round;
   logic        [    GROUP_W-1:0]            w1_groups;
   logic                                     stop;  // merge with an uncorrectable read
   logic                                     flush;
@@ -128,8 +107,8 @@ module lbo_osd_cs
   logic        [  FLIPS_MAX-1:0][COL_W-1:0] best_flip_col_r;
   logic        [   SCORED_W-1:0]            scored_r;
 
-  assign lambda_eff = (NCNT_W'(i_lambda) < i_nonpivots) ? i_lambda : LAMBDA_W'(i_nonpivots);
-  assign w1_round   = i_nonpivots + NCNT_W'(EVALUATORS - 1);
+  assign lambda_eff = (OSD_CNT_W'(i_lambda) < i_nonpivots) ? i_lambda : LAMBDA_W'(i_nonpivots);
+  assign w1_round   = i_nonpivots + OSD_CNT_W'(EVALUATORS - 1);
   assign w1_groups  = GROUP_W'(w1_round >> LANE_W);
   assign flush      = !i_rst_n || i_abort || stop;
   assign last_group = exhaustive_r ? e_last_group : last_group_r;
@@ -184,12 +163,12 @@ module lbo_osd_cs
   // COLUMN STORE READ
   // Only weight-1 groups read. The use mask counts a chunk when it holds a
   // bit of a live entry, u[8x + e] with 8x + e < K.
-  logic [NCNT_W-1:0] remaining;
+  logic [OSD_CNT_W-1:0] remaining;
   logic [LIVE_W-1:0] live;
   logic [CSTORE_CHUNKS-1:0] chunk_use;
 
-  assign remaining = nonpivots_r - NCNT_W'({group_r, LANE_W'(0)});
-  assign live      = (remaining >= NCNT_W'(EVALUATORS)) ? LIVE_W'(EVALUATORS) : LIVE_W'(remaining);
+  assign remaining = nonpivots_r - OSD_CNT_W'({group_r, LANE_W'(0)});
+  assign live = (remaining >= OSD_CNT_W'(EVALUATORS)) ? LIVE_W'(EVALUATORS) : LIVE_W'(remaining);
 
   always_comb begin
     for (int j = 0; j < CSTORE_CHUNKS; j++) begin
@@ -198,7 +177,7 @@ module lbo_osd_cs
   end
 
   assign o_cstore_rd_en   = issue_r && !exhaustive_r && (group_r < w1_groups_r);
-  assign o_cstore_rd_addr = (COL_W - 3)'(group_r);
+  assign o_cstore_rd_addr = (OSD_COL_W - 3)'(group_r);
   assign o_cstore_rd_use  = o_cstore_rd_en ? chunk_use : '0;
 
   // READ WAIT
@@ -216,36 +195,9 @@ module lbo_osd_cs
     look_group_r <= group_r;
   end
 
-  // EXHAUSTIVE CANDIDATES
-  // The generator reads its table in the issue cycle, so its index sets line
-  // up with the pair lookup of OSD-CS in the wait cycle. An OSD-CS sweep gives
-  // it order 0, which leaves every lane empty.
-  logic [EVALUATORS-1:0][FLIPS_MAX-1:0][PAIR_IDX_W-1:0] e_pos;
-  logic [ FLIPS_MAX-1:0]                                e_flip_valid;
-  logic [EVALUATORS-1:0]                                e_ok;
-
-  lbo_cs_gen #(
-      .GROUP_W(GROUP_W)
-  ) u_gen (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (i_start),
-      .i_lambda_eff(lambda_eff),
-      .i_order     (i_osd_e ? i_order : '0),
-      .i_issue     (issue_r),
-      .o_last_group(e_last_group),
-      .o_pos       (e_pos),
-      .o_flip_valid(e_flip_valid),
-      .o_ok        (e_ok)
-  );
-
-  // PAIR LOOKUP
-  // The pair table and the candidate limits are read in the wait cycle and
-  // registered per lane with the one-hot set of buffer positions, so the
-  // select stage only has the buffer read and the first weight sum behind
-  // its flops.
-  logic [   GROUP_W-1:0]                                   pair_group;
-  logic                                                    look_buffered;
+  // CANDIDATE LOOKUP
+  // Exhaustive index sets come from the generator and OSD-CS pairs from a
+  // table, both registered per lane for the select stage.
   logic                                                    sel_buffered_r;
   logic [EVALUATORS-1:0][   FLIPS_MAX-1:0][PAIR_IDX_W-1:0] sel_pos_r;
   logic [EVALUATORS-1:0][   FLIPS_MAX-1:0]                 sel_flip_valid_r;
@@ -254,79 +206,32 @@ module lbo_osd_cs
   logic [EVALUATORS-1:0]                                   sel_counts_r;
   logic [EVALUATORS-1:0][CLUSTER_ID_W-1:0]                 sel_cluster_r;
 
-  assign pair_group    = look_group_r - w1_groups_r;
-  assign look_buffered = exhaustive_r || (look_group_r >= w1_groups_r);
-
-  for (genvar i = 0; i < EVALUATORS; i++) begin : g_pair_lookup
-    logic [$clog2(W2_PAIRS)-1:0]                 pair_index;
-    logic [      PAIR_IDX_W-1:0]                 first;
-    logic [      PAIR_IDX_W-1:0]                 second;
-    logic [  GROUP_W+LANE_W-1:0]                 position;
-    logic [       FLIPS_MAX-1:0][PAIR_IDX_W-1:0] pos;
-    logic [       FLIPS_MAX-1:0]                 flip_valid;
-    logic                                        ok;
-    logic [      LAMBDA_MAX-1:0]                 set;
-    logic [    CLUSTER_ID_W-1:0]                 first_cluster;
-    logic [    CLUSTER_ID_W-1:0]                 second_cluster;
-    logic [    CLUSTER_ID_W-1:0]                 single_cluster;
-    logic                                        counts;
-    logic [    CLUSTER_ID_W-1:0]                 cluster;
-
-    assign pair_index = $clog2(W2_PAIRS)'({pair_group, LANE_W'(i)});
-    assign first = PAIR_A[pair_index];
-    assign second = PAIR_B[pair_index];
-    assign position = {look_group_r, LANE_W'(i)};
-
-    // A pair counts when both columns are region non-pivots of one cluster,
-    // and b < K* covers a < K*.
-    assign first_cluster = i_np_cluster[first];
-    assign second_cluster = i_np_cluster[second];
-    assign single_cluster = i_np_cluster[COL_W'(position)];
-
-    always_comb begin
-      if (!cluster_r || exhaustive_r) begin
-        counts  = 1'b0;
-        cluster = '0;
-      end else if (look_buffered) begin
-        counts  = (NCNT_W'(second) < i_region_np) && (first_cluster == second_cluster);
-        cluster = first_cluster;
-      end else begin
-        counts  = (GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(i_region_np);
-        cluster = single_cluster;
-      end
-    end
-
-    always_comb begin
-      if (exhaustive_r) begin
-        pos        = e_pos[i];
-        flip_valid = e_flip_valid;
-        ok         = e_ok[i];
-      end else if (look_buffered) begin
-        pos        = '0;
-        pos[0]     = first;
-        pos[1]     = second;
-        flip_valid = FLIPS_MAX'(2'b11);
-        ok         = LAMBDA_W'(second) < lambda_eff_r;
-      end else begin
-        pos        = '0;
-        flip_valid = FLIPS_MAX'(1'b1);
-        ok         = (GROUP_W + LANE_W)'(position) < (GROUP_W + LANE_W)'(nonpivots_r);
-      end
-      set = '0;
-      for (int j = 0; j < FLIPS_MAX; j++) begin
-        if (flip_valid[j]) set[pos[j]] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      sel_pos_r[i]        <= pos;
-      sel_flip_valid_r[i] <= flip_valid;
-      sel_set_r[i]        <= set;
-      sel_ok_r[i]         <= ok;
-      sel_counts_r[i]     <= counts;
-      sel_cluster_r[i]    <= cluster;
-    end
-  end
+  lbo_cs_lookup #(
+      .GROUP_W(GROUP_W)
+  ) u_lookup (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (i_start),
+      .i_start_lambda(lambda_eff),
+      .i_order       (i_osd_e ? i_order : '0),
+      .i_issue       (issue_r),
+      .o_last_group  (e_last_group),
+      .i_group       (look_group_r),
+      .i_w1_groups   (w1_groups_r),
+      .i_exhaustive  (exhaustive_r),
+      .i_cluster     (cluster_r),
+      .i_lambda_eff  (lambda_eff_r),
+      .i_nonpivots   (nonpivots_r),
+      .i_region_np   (i_region_np),
+      .i_np_cluster  (i_np_cluster),
+      .o_buffered    (sel_buffered_r),
+      .o_pos         (sel_pos_r),
+      .o_flip_valid  (sel_flip_valid_r),
+      .o_set         (sel_set_r),
+      .o_ok          (sel_ok_r),
+      .o_counts      (sel_counts_r),
+      .o_cluster     (sel_cluster_r)
+  );
 
   // SELECT STAGE
   // A buffered lane's mask is the XOR of its set's buffer columns, taken per
@@ -347,8 +252,7 @@ module lbo_osd_cs
     end else begin
       sel_valid_r <= look_valid_r;
     end
-    sel_buffered_r <= look_buffered;
-    sel_last_r     <= (look_group_r == last_group);
+    sel_last_r <= (look_group_r == last_group);
   end
 
   assign sel_flag = (sel_valid_r && !sel_buffered_r) ? i_cstore_rd_flag : '0;

@@ -48,12 +48,13 @@ module lbo_osd_engine
     output logic                                      o_done
 );
 
-  localparam int CNT_W = $clog2(LOAD_CYCLES + 1) + 1;
-  localparam logic [CNT_W-1:0] SORT_LAST = CNT_W'(SORT_CYCLES - 1);
+  localparam int PHASE_MAX = (SORT_CYCLES_MAX > LOAD_CYCLES) ? SORT_CYCLES_MAX : LOAD_CYCLES;
+  localparam int CNT_W = $clog2(PHASE_MAX + 1) + 1;
+  localparam int SORT_GROUPS_MIN = N_OSD / EVALUATORS;
   localparam logic [CNT_W-1:0] LOAD_LAST = CNT_W'(LOAD_CYCLES - 1);
   localparam logic [CNT_W-1:0] OSD0_LAST = CNT_W'(OSD0_CYCLES - 1);
   localparam logic [CNT_W-1:0] ELIM_TAIL = CNT_W'(ELIM_FILL - 1);
-  localparam logic [CNT_W-1:0] LOAD_COLUMNS = CNT_W'(N_MAX);
+  localparam logic [CNT_W-1:0] LOAD_COLUMNS = CNT_W'(N_OSD);
 
   typedef enum logic [2:0] {
     PH_IDLE,
@@ -64,26 +65,29 @@ module lbo_osd_engine
   } phase_e;
 
   // JOB STATE
-  phase_e                  phase_r;
-  logic     [   CNT_W-1:0] cnt_r;  // cycle within the phase
-  logic                    sweep_r;
-  job_tag_t                tag_r;
-  logic     [  NCNT_W-1:0] n_r;
-  logic     [LAMBDA_W-1:0] lambda_r;
-  logic                    osd_e_r;
-  logic     [ ORDER_W-1:0] order_r;
-  logic                    cluster_r;
-  logic     [   M_MAX-1:0] row_mask;
-  logic                    phase_end;
-  logic                    e0;
+  phase_e                   phase_r;
+  logic     [    CNT_W-1:0] cnt_r;  // cycle within the phase
+  logic                     sweep_r;
+  job_tag_t                 tag_r;
+  logic     [OSD_CNT_W-1:0] osd_n_r;  // N', the OSD columns
+  logic     [    CNT_W-1:0] sort_last_r;
+  logic     [   NCNT_W-1:0] sort_groups;
+  logic     [OSD_CNT_W-1:0] osd_n;
+  logic     [ LAMBDA_W-1:0] lambda_r;
+  logic                     osd_e_r;
+  logic     [  ORDER_W-1:0] order_r;
+  logic                     cluster_r;
+  logic     [    M_MAX-1:0] row_mask;
+  logic                     phase_end;
+  logic                     e0;
 
   always_comb begin
     phase_end = 1'b0;
     case (phase_r)
       PH_IDLE: phase_end = 1'b0;
-      PH_SORT: phase_end = cnt_r == SORT_LAST;
+      PH_SORT: phase_end = cnt_r == sort_last_r;
       PH_LOAD: phase_end = cnt_r == LOAD_LAST;
-      PH_ELIM: phase_end = cnt_r == CNT_W'(n_r) + ELIM_TAIL;
+      PH_ELIM: phase_end = cnt_r == CNT_W'(osd_n_r) + ELIM_TAIL;
       PH_OSD0: phase_end = cnt_r == OSD0_LAST;
       default: phase_end = 1'b0;
     endcase
@@ -114,14 +118,24 @@ module lbo_osd_engine
     end
   end
 
+  // SORT LENGTH AND OSD COLUMNS
+  // The sort takes S / 4 + SORT_FILL cycles, S / 8 being the larger of
+  // ceil(N / 8) and N_OSD / 8.
+  always_comb begin
+    sort_groups = (i_param.n + NCNT_W'(EVALUATORS - 1)) >> $clog2(EVALUATORS);
+    if (sort_groups < NCNT_W'(SORT_GROUPS_MIN)) sort_groups = NCNT_W'(SORT_GROUPS_MIN);
+    osd_n = (i_param.n > NCNT_W'(N_OSD)) ? OSD_CNT_W'(N_OSD) : OSD_CNT_W'(i_param.n);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      tag_r     <= i_tag;
-      n_r       <= i_param.n;
-      lambda_r  <= i_param.lambda;
-      osd_e_r   <= i_param3.osd_e;
-      order_r   <= i_param3.order;
-      cluster_r <= i_param3.cluster;
+      tag_r       <= i_tag;
+      osd_n_r     <= osd_n;
+      sort_last_r <= CNT_W'({sort_groups, 1'b0}) + CNT_W'(SORT_FILL - 1);
+      lambda_r    <= i_param.lambda;
+      osd_e_r     <= i_param3.osd_e;
+      order_r     <= i_param3.order;
+      cluster_r   <= i_param3.cluster;
     end
   end
 
@@ -132,7 +146,7 @@ module lbo_osd_engine
   end
 
   // SORTER
-  logic [N_MAX-1:0][COL_W-1:0] perm;
+  logic [N_OSD-1:0][COL_W-1:0] perm;
   logic                        sort_done;
 
   lbo_sorter u_sorter (
@@ -147,7 +161,7 @@ module lbo_osd_engine
   );
 
   // LOADER
-  // Every position of the permutation is loaded, and positions at or above N
+  // Every position of the permutation is loaded, and positions at or above N'
   // go in as zero columns. This pads the load so that sorted column 0 always
   // reaches the retire position. A read in t returns its column and flags in
   // t + 2.
@@ -165,7 +179,7 @@ module lbo_osd_engine
   logic [     M_MAX-1:0] row_mask_r;
   logic [DENSE_UNIT-1:0] dense_use;
   logic                  label_issue;
-  logic [     COL_W-1:0] label_pos;
+  logic [ OSD_COL_W-1:0] label_pos;
   logic                  label_rd_r;
 
   assign load_issue = phase_r == PH_LOAD && cnt_r < LOAD_COLUMNS;
@@ -196,9 +210,9 @@ module lbo_osd_engine
   always_ff @(posedge i_clk) begin
     if (i_start) row_mask_r <= row_mask;
     if (load_issue) begin
-      rd_addr_r <= perm[cnt_r[COL_W-1:0]];
-      rd_keep_r <= NCNT_W'(cnt_r) < n_r;
-      rd_use_r  <= (NCNT_W'(cnt_r) < n_r) ? dense_use : '0;
+      rd_addr_r <= perm[cnt_r[OSD_COL_W-1:0]];
+      rd_keep_r <= cnt_r < CNT_W'(osd_n_r);
+      rd_use_r  <= (cnt_r < CNT_W'(osd_n_r)) ? dense_use : '0;
     end else if (label_issue) begin
       rd_addr_r <= perm[label_pos];
       rd_keep_r <= 1'b1;
@@ -264,7 +278,7 @@ module lbo_osd_engine
   logic              in_span;
 
   assign elim_start = i_start;
-  assign step       = phase_r == PH_ELIM && NCNT_W'(cnt_r) < n_r;
+  assign step       = phase_r == PH_ELIM && cnt_r < CNT_W'(osd_n_r);
 
   lbo_gf2_elim u_elim (
       .i_clk          (i_clk),
@@ -289,8 +303,8 @@ module lbo_osd_engine
   // Label reads take the loader's read port and permutation lookup, which are
   // idle during elimination, and their columns come back through shift_col_r.
   logic                                   cluster_ok;
-  logic [NCNT_W-1:0]                      region_np;
-  logic [ N_MAX-1:0][CLUSTER_ID_W-1:0]    np_cluster;
+  logic [OSD_CNT_W-1:0]                   region_np;
+  logic [    N_OSD-1:0][CLUSTER_ID_W-1:0] np_cluster;
 
   lbo_cluster_label u_label (
       .i_clk         (i_clk),
@@ -314,46 +328,72 @@ module lbo_osd_engine
   assign cluster_ok = cluster_r && label_done && !label_flag.ue.valid;
 
   // RETIRING COLUMN INDEX AND EFFECTIVE PRIOR
-  // The lookup of sorted column k starts a cycle before its step, so the index
-  // and the prior line up with the registered retire outputs.
-  logic               lookup;
-  logic [  COL_W-1:0] lookup_pos;
-  logic [  COL_W-1:0] lookup_idx_r;
-  logic [  COL_W-1:0] retire_idx_r;
-  logic [PRIOR_W-1:0] retire_prior_r;
-  logic               finish;
+  // The lookup of sorted column k starts three cycles before its step, so the
+  // index and the prior line up with the registered retire outputs. The prior
+  // read selects one of N_MAX columns and is split over two cycles, first
+  // within each group of 2^PRIOR_LOW_W columns and then between the groups.
+  localparam int PRIOR_LOW_W = COL_W / 2;
+  localparam int PRIOR_GROUPS = 2 ** (COL_W - PRIOR_LOW_W);
+  localparam int LOOKUP_LEAD = 3;
 
+  logic [   OSD_COL_W-1:0]              lookup_pos;
+  logic                                 lookup_run;
+  logic [       COL_W-1:0]              lookup_idx_r;
+  logic [       COL_W-1:0]              part_idx_r;
+  logic [PRIOR_GROUPS-1:0][PRIOR_W-1:0] part_prior_r;
+  logic [PRIOR_GROUPS-1:0]              part_erase_r;
+  logic [       COL_W-1:0]              ahead_idx_r;
+  logic [     PRIOR_W-1:0]              ahead_prior_r;
+  logic [       COL_W-1:0]              retire_idx_r;
+  logic [     PRIOR_W-1:0]              retire_prior_r;
+  logic                                 finish;
+
+  // Positions 0, 1 and 2 are looked up in the last three load cycles.
   always_comb begin
-    lookup     = 1'b0;
-    lookup_pos = '0;
-    if (phase_r == PH_LOAD && phase_end) begin
-      lookup = 1'b1;
-    end else if (phase_r == PH_ELIM && NCNT_W'(cnt_r) + 1'b1 < n_r) begin
-      lookup     = 1'b1;
-      lookup_pos = COL_W'(cnt_r) + 1'b1;
+    lookup_run = phase_r == PH_LOAD || phase_r == PH_ELIM;
+    if (phase_r == PH_ELIM) begin
+      lookup_pos = OSD_COL_W'(cnt_r + CNT_W'(LOOKUP_LEAD));
+    end else begin
+      lookup_pos = OSD_COL_W'(cnt_r + CNT_W'(LOOKUP_LEAD) - CNT_W'(LOAD_CYCLES));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (lookup) lookup_idx_r <= perm[lookup_pos];
-    if (step) begin
-      retire_idx_r <= lookup_idx_r;
-      retire_prior_r <= eff_prior(
-          i_prior[lookup_idx_r], i_erase[lookup_idx_r], i_param2.erase, i_param2.erase_llr
+    if (lookup_run) begin
+      lookup_idx_r <= perm[lookup_pos];
+      part_idx_r   <= lookup_idx_r;
+      for (int group = 0; group < PRIOR_GROUPS; group++) begin
+        part_prior_r[group] <= i_prior[{
+          (COL_W - PRIOR_LOW_W)'(group), lookup_idx_r[PRIOR_LOW_W-1:0]
+        }];
+        part_erase_r[group] <= i_erase[{
+          (COL_W - PRIOR_LOW_W)'(group), lookup_idx_r[PRIOR_LOW_W-1:0]
+        }];
+      end
+      ahead_idx_r <= part_idx_r;
+      ahead_prior_r <= eff_prior(
+          part_prior_r[part_idx_r[COL_W-1:PRIOR_LOW_W]],
+          part_erase_r[part_idx_r[COL_W-1:PRIOR_LOW_W]],
+          i_param2.erase,
+          i_param2.erase_llr
       );
+    end
+    if (step) begin
+      retire_idx_r   <= ahead_idx_r;
+      retire_prior_r <= ahead_prior_r;
     end
   end
 
   // The last row operation reaches the syndrome column two cycles after the
   // last step.
-  assign finish = phase_r == PH_ELIM && cnt_r == CNT_W'(n_r) + 1'b1;
+  assign finish = phase_r == PH_ELIM && cnt_r == CNT_W'(osd_n_r) + 1'b1;
 
   // OSD-0 AND COLUMN STORE
   logic                                           osd0_ready;
-  logic          [       NCNT_W-1:0]              nonpivots;
+  logic          [    OSD_CNT_W-1:0]              nonpivots;
   logic          [        M_MAX-1:0][DELTA_W-1:0] delta;
   logic                                           cstore_rd_en;
-  logic          [        COL_W-4:0]              cstore_rd_addr;
+  logic          [    OSD_COL_W-4:0]              cstore_rd_addr;
   logic          [CSTORE_CHUNKS-1:0]              cstore_rd_use;
   cstore_entry_t [   EVALUATORS-1:0]              cstore_rd_data;
   mem_flag_t                                      cstore_rd_flag;
@@ -365,7 +405,7 @@ module lbo_osd_engine
       .i_rst_n         (i_rst_n),
       .i_start         (i_start),
       .i_abort         (i_abort),
-      .i_n             (n_r),
+      .i_n             (osd_n_r),
       .i_retire_valid  (retire_valid),
       .i_retire_pivot  (retire_pivot),
       .i_retire_row    (retire_row),
@@ -466,6 +506,12 @@ module lbo_osd_engine
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    a_prior_groups :
+    assert (N_MAX == 2 ** COL_W)
+    else $error("the prior lookup splits a column index of a power-of-two N_MAX");
+  end
+
   a_no_start_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
   else $error("OSD engine started while busy");
@@ -493,7 +539,7 @@ module lbo_osd_engine
 
   a_e0_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    e0 |-> job_cycle == OSD_FIXED + int'(n_r) - 1)
+    e0 |-> job_cycle == int'(sort_last_r) + LOAD_CYCLES + ELIM_FILL + OSD0_CYCLES + int'(osd_n_r))
   else $error("E0 off its cycle");
 
   a_sweep_idle :
@@ -516,7 +562,7 @@ module lbo_osd_engine
     e0 && dense_ue |-> o_done && o_mem_ev && !o_osd0_wr && !cs_start)
   else $error("dense UE at E0 did not stop the job");
 
-  // The labelling completes at most N + 9 cycles after the first step, ten
+  // The labelling completes at most N' + 9 cycles after the first step, ten
   // cycles before E0, and its flags are in by then.
   a_label_before_e0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

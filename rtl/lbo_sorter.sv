@@ -8,7 +8,7 @@ module lbo_sorter
     input  logic                          i_abort,
     input  logic [ N_MAX-1:0][POST_W-1:0] i_post,
     input  logic [NCNT_W-1:0]             i_n,
-    output logic [ N_MAX-1:0][ COL_W-1:0] o_perm,
+    output logic [ N_OSD-1:0][ COL_W-1:0] o_perm,
     output logic                          o_done
 );
 
@@ -16,51 +16,62 @@ module lbo_sorter
   localparam int LANE_W = $clog2(LANES);
   localparam int GROUPS = N_MAX / LANES;
   localparam int GROUP_W = $clog2(GROUPS);
+  localparam int OSD_GROUPS = N_OSD / LANES;  // fewest groups a pass covers
   localparam int KEYS = SORT_BINS + 1;  // the last key holds the columns at or above N
   localparam int KEY_W = BIN_W + 1;
-  localparam int PASS_CYCLES = 2 * GROUPS;
-  localparam logic [GROUP_W:0] PASS_LAST = (GROUP_W + 1)'(PASS_CYCLES - 1);
-  localparam logic [NCNT_W-1:0] TABLE_END = NCNT_W'(N_MAX);
-
-  // KEY OF A LANE, THE LAST KEY WHEN THE TOP BIT IS SET
-  function automatic logic [KEY_W-1:0] lane_key(input logic [KEY_W-1:0] snapshot);
-    return snapshot[BIN_W] ? KEY_W'(KEYS - 1) : snapshot;
-  endfunction
+  localparam logic [NCNT_W-1:0] TABLE_END = NCNT_W'(N_OSD);
 
   // SNAPSHOT
-  logic [ GROUPS-1:0][ LANES-1:0][KEY_W-1:0] key_r;
+  logic [GROUPS-1:0][LANES-1:0][BIN_W-1:0] bin_r;
 
   // CONTROL
-  logic                                      run_r;
-  logic [  GROUP_W:0]                        cnt_r;  // top bit selects the placement pass
-  logic                                      hist_r;
-  logic                                      place_r;
-  logic [GROUP_W-1:0]                        group_r;
-  logic                                      write_r;
-  logic                                      last_r;
-  logic                                      last_write_r;
-  logic                                      done_r;
+  logic                                    run_r;
+  logic                                    pass_r;  // set in the placement pass
+  logic [ GROUP_W-1:0]                     cnt_r;
+  logic [ GROUP_W-1:0]                     group_last_r;
+  logic [  NCNT_W-1:0]                     n_r;
+  logic [  NCNT_W-1:0]                     group_count;
+  logic                                    hist_r;
+  logic                                    place_r;
+  logic [ GROUP_W-1:0]                     group_r;
+  logic                                    write_r;
+  logic                                    last_r;
+  logic                                    last_write_r;
+  logic                                    done_r;
 
   // PIPELINE
-  logic [  LANES-1:0][ KEY_W-1:0]            lane_key_r;
-  logic [   KEYS-1:0][NCNT_W-1:0]            offset_r;  // next free position of each key
-  logic [  LANES-1:0][ COL_W-1:0]            pos_r;
-  logic [  LANES-1:0][ COL_W-1:0]            col_r;
-  logic [  N_MAX-1:0][ COL_W-1:0]            perm_r;
+  logic [   LANES-1:0][ KEY_W-1:0]         lane_key_r;
+  logic [    KEYS-1:0][NCNT_W-1:0]         offset_r;  // next free position of each key
+  logic [   LANES-1:0][NCNT_W-1:0]         pos_r;
+  logic [   LANES-1:0][ COL_W-1:0]         col_r;
+  logic [   N_OSD-1:0][ COL_W-1:0]         perm_r;
 
-  logic [   KEYS-1:0][  LANE_W:0]            key_count;
-  logic [  LANES-1:0][LANE_W-1:0]            lane_rank;
-  logic [  LANES-1:0][NCNT_W-1:0]            lane_pos;
+  logic [    KEYS-1:0][  LANE_W:0]         key_count;
+  logic [   LANES-1:0][LANE_W-1:0]         lane_rank;
+  logic [   LANES-1:0][NCNT_W-1:0]         lane_pos;
 
   // SNAPSHOT OF THE BINS
-  // Sampled in every idle cycle, the last being the start cycle. A column at
-  // or above N only sets the top bit here, and the lane load clears its bin.
+  // Sampled in every idle cycle, the last being the start cycle.
   always_ff @(posedge i_clk) begin
     if (!run_r) begin
       for (int col = 0; col < N_MAX; col++) begin
-        key_r[col/LANES][col%LANES] <= {
-          NCNT_W'(unsigned'(col)) >= i_n, sort_bin($signed(i_post[col]))
-        };
+        bin_r[col/LANES][col%LANES] <= sort_bin($signed(i_post[col]));
+      end
+    end
+  end
+
+  // PASS LENGTH
+  // A pass covers max(N, N_OSD) columns rounded up to a group, so that every
+  // OSD position is written even when N < N_OSD.
+  assign group_count = (i_n + NCNT_W'(LANES - 1)) >> LANE_W;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      n_r <= i_n;
+      if (group_count > NCNT_W'(OSD_GROUPS)) begin
+        group_last_r <= GROUP_W'(group_count - 1'b1);
+      end else begin
+        group_last_r <= GROUP_W'(OSD_GROUPS - 1);
       end
     end
   end
@@ -68,14 +79,20 @@ module lbo_sorter
   // PASS CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      run_r <= 1'b0;
-      cnt_r <= '0;
+      run_r  <= 1'b0;
+      pass_r <= 1'b0;
+      cnt_r  <= '0;
     end else if (i_start) begin
-      run_r <= 1'b1;
-      cnt_r <= '0;
+      run_r  <= 1'b1;
+      pass_r <= 1'b0;
+      cnt_r  <= '0;
     end else if (run_r) begin
       cnt_r <= cnt_r + 1'b1;
-      if (cnt_r == PASS_LAST) run_r <= 1'b0;
+      if (cnt_r == group_last_r) begin
+        cnt_r  <= '0;
+        pass_r <= 1'b1;
+        if (pass_r) run_r <= 1'b0;
+      end
     end
   end
 
@@ -86,18 +103,23 @@ module lbo_sorter
       place_r <= 1'b0;
       last_r  <= 1'b0;
     end else begin
-      hist_r  <= run_r && !cnt_r[GROUP_W];
-      place_r <= run_r && cnt_r[GROUP_W];
-      last_r  <= run_r && cnt_r == PASS_LAST;
+      hist_r  <= run_r && !pass_r;
+      place_r <= run_r && pass_r;
+      last_r  <= run_r && pass_r && cnt_r == group_last_r;
     end
   end
 
+  // A column at or above N takes the last key, whatever its posterior.
   always_ff @(posedge i_clk) begin
     if (run_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_key_r[lane] <= lane_key(key_r[cnt_r[GROUP_W-1:0]][lane]);
+        if (NCNT_W'({cnt_r, LANE_W'(lane)}) >= n_r) begin
+          lane_key_r[lane] <= KEY_W'(KEYS - 1);
+        end else begin
+          lane_key_r[lane] <= {1'b0, bin_r[cnt_r][lane]};
+        end
       end
-      group_r    <= cnt_r[GROUP_W-1:0];
+      group_r <= cnt_r;
     end
   end
 
@@ -155,17 +177,19 @@ module lbo_sorter
   always_ff @(posedge i_clk) begin
     if (place_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        pos_r[lane] <= COL_W'(lane_pos[lane]);
+        pos_r[lane] <= lane_pos[lane];
         col_r[lane] <= {group_r, LANE_W'(lane)};
       end
     end
   end
 
   // PERMUTATION TABLE, EIGHT WRITE PORTS
+  // Only the first N_OSD sorted positions are kept, and a write past them is
+  // dropped.
   always_ff @(posedge i_clk) begin
     if (write_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        perm_r[pos_r[lane]] <= col_r[lane];
+        if (pos_r[lane] < TABLE_END) perm_r[OSD_COL_W'(pos_r[lane])] <= col_r[lane];
       end
     end
   end
@@ -176,22 +200,36 @@ module lbo_sorter
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_lanes_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) N_MAX % LANES == 0 && GROUPS >= 2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    N_MAX % LANES == 0 && N_OSD % LANES == 0 && OSD_GROUPS >= 2 && N_OSD <= N_MAX)
   else $error("build size does not divide into sort lanes");
 
   a_positions_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    place_r |-> lane_pos[LANES-1] < TABLE_END)
-  else $error("placement position past the table");
+    place_r |-> int'(lane_pos[LANES-1]) < LANES * (int'(group_last_r) + 1))
+  else $error("placement position past the sorted columns");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
   else $error("sort started while running, so the snapshot missed it");
 
+  // The sort ends 2 G + 3 cycles after its start, G groups a pass.
+  int sort_cycle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      sort_cycle <= -1;
+    end else if (i_start) begin
+      sort_cycle <= 1;
+    end else if (sort_cycle >= 0) begin
+      sort_cycle <= o_done ? -1 : sort_cycle + 1;
+    end
+  end
+
   a_done_in_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start ##1 (!i_abort && !i_start) [* PASS_CYCLES + 3] |-> o_done)
-  else $error("sort misses its cycle budget");
+    sort_cycle > 0 |-> o_done == (sort_cycle == 2 * (int'(group_last_r) + 1) + 3))
+  else $error("sort ends off its cycle");
 `endif
 
 endmodule

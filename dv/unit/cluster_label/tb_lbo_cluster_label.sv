@@ -29,13 +29,13 @@ module tb_lbo_cluster_label;
   logic in_span;
 
   logic rd_issue;
-  logic [COL_W-1:0] rd_pos;
+  logic [OSD_COL_W-1:0] rd_pos;
   mem_flag_t rd_flag;
   logic [M_MAX-1:0] label_col;
   logic done;
   mem_flag_t flag;
-  logic [NCNT_W-1:0] region_np;
-  logic [N_MAX-1:0][CLUSTER_ID_W-1:0] np_cluster;
+  logic [OSD_CNT_W-1:0] region_np;
+  logic [N_OSD-1:0][CLUSTER_ID_W-1:0] np_cluster;
 
   lbo_gf2_elim u_elim (
       .i_clk          (clk),
@@ -87,10 +87,10 @@ module tb_lbo_cluster_label;
   int exp_ce;
   int exp_ue;
   logic [M_MAX-1:0] case_syn;
-  logic [M_MAX-1:0] case_col[N_MAX];
-  logic case_pivot[N_MAX];
-  logic [1:0] case_flag[N_MAX];  // bit 0 CE, bit 1 UE on the label read
-  int exp_cluster[N_MAX];
+  logic [M_MAX-1:0] case_col[N_OSD];
+  logic case_pivot[N_OSD];
+  logic [1:0] case_flag[N_OSD];  // bit 0 CE, bit 1 UE on the label read
+  int exp_cluster[N_OSD];
 
   int errors;
   int cases_run;
@@ -113,7 +113,7 @@ module tb_lbo_cluster_label;
   // returns data and flags two cycles later. The column then sits one cycle in
   // the loader's register, which holds unrelated data between label columns.
   logic [4:1] read_valid;
-  logic [COL_W-1:0] read_pos[5];
+  logic [OSD_COL_W-1:0] read_pos[5];
 
   always @(posedge clk) begin
     read_valid <= {read_valid[3:1], rd_issue && rst_n};
@@ -159,7 +159,7 @@ module tb_lbo_cluster_label;
     int value;
     string kind;
     more = 0;
-    for (int c = 0; c < N_MAX; c++) begin
+    for (int c = 0; c < N_OSD; c++) begin
       case_col[c]    = '0;
       case_pivot[c]  = 0;
       case_flag[c]   = '0;
@@ -213,7 +213,7 @@ module tb_lbo_cluster_label;
     span_rise  = -1;
     done_cycle = -1;
     repeat (SORT_WAIT) @(negedge clk);
-    for (int k = 0; k < N_MAX; k++) begin
+    for (int k = 0; k < N_OSD; k++) begin
       shift     = 1'b1;
       shift_col = k < case_n ? case_col[k] : '0;
       @(negedge clk);
@@ -322,7 +322,7 @@ module tb_lbo_cluster_label;
     shift_col = '0;
     read_valid = '0;
     if (!$value$plusargs("ROOT=%s", path)) $fatal(1, "+ROOT= not given");
-    build = N_MAX == 64 ? "small" : N_MAX == 128 ? "layout" : "full";
+    build = N_OSD == 64 ? "small" : N_OSD == 128 ? "layout" : "full";
     path  = {path, "/dv/unit/cluster_label/cases/", build, ".txt"};
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);

@@ -49,19 +49,21 @@ module tb_lbo_gf2_elim;
   int exp_rank;
   int exp_inconsistent;
   logic [M_MAX-1:0] case_syn;
-  logic [M_MAX-1:0] case_col[N_MAX];
-  logic exp_pivot[N_MAX];
-  logic [M_MAX-1:0] exp_coef[N_MAX];  // expansion over the pivots in order
+  logic [M_MAX-1:0] case_col[N_OSD];
+  logic exp_pivot[N_OSD];
+  logic [M_MAX-1:0] exp_coef[N_OSD];  // expansion over the pivots in order
   logic [M_MAX-1:0] exp_sol;
 
   // OBSERVED
   int cycle;
-  int step_cycle[N_MAX];
-  int retire_cycle[N_MAX];
+  int step_cycle[N_OSD];
+  int retire_cycle[N_OSD];
   int retire_count;
-  logic got_pivot[N_MAX];
-  logic [ROW_W-1:0] got_row[N_MAX];
-  logic [M_MAX-1:0] got_col[N_MAX];
+  logic got_pivot[N_OSD];
+  logic [ROW_W-1:0] got_row[N_OSD];
+  logic [M_MAX-1:0] got_col[N_OSD];
+  logic [COL_W-1:0] got_map_col[N_OSD];
+  map_entry_t got_map_entry[N_OSD];
 
   int errors;
   int cases_run;
@@ -72,20 +74,21 @@ module tb_lbo_gf2_elim;
   int injections_seen;
 
   // COLUMN STORE BEHIND THE ARRAY
-  // lbo_osd0 takes the retired columns as the engine feeds it, with the sorted
-  // position as the column index, and is checked for its write cycles, the
-  // stored words and the injection.
+  // lbo_osd0 takes the retired columns as the engine feeds it, and is checked
+  // for its write cycles, the stored words and the injection. Sorted position
+  // k stands for original column (37 k + 11 case) mod N_MAX, so that column
+  // indices above N_OSD reach the map and the store.
   logic finish;
   logic [COL_W-1:0] step_pos;
   logic [COL_W-1:0] retire_idx;
   logic [PRIOR_W-1:0] retire_prior;
-  logic [PRIOR_W-1:0] case_prior[N_MAX];
+  logic [PRIOR_W-1:0] case_prior[N_MAX];  // by original column
   mem_inject_t inject;
   mem_inject_t inject_port;
   logic inject_off;
   logic inject_used;
   logic cs_rd_en;
-  logic [COL_W-4:0] cs_rd_addr;
+  logic [OSD_COL_W-4:0] cs_rd_addr;
   logic [CSTORE_CHUNKS-1:0] cs_rd_use;
   cstore_entry_t [EVALUATORS-1:0] cs_rd_data;
   mem_flag_t cs_rd_flag;
@@ -96,7 +99,7 @@ module tb_lbo_gf2_elim;
   logic [MCNT_W-1:0] osd0_rank;
   logic osd0_inconsistent;
   logic [M_MAX-1:0] osd0_sol;
-  logic [NCNT_W-1:0] osd0_nonpivots;
+  logic [OSD_CNT_W-1:0] osd0_nonpivots;
   logic [M_MAX-1:0][DELTA_W-1:0] osd0_delta;
   cstore_entry_t [LAMBDA_MAX-1:0] osd0_lbuf;
 
@@ -120,7 +123,7 @@ module tb_lbo_gf2_elim;
       .i_rst_n         (rst_n),
       .i_start         (start),
       .i_abort         (1'b0),
-      .i_n             (NCNT_W'(case_n)),
+      .i_n             (OSD_CNT_W'(case_n)),
       .i_retire_valid  (retire_valid),
       .i_retire_pivot  (retire_pivot),
       .i_retire_row    (retire_row),
@@ -153,6 +156,10 @@ module tb_lbo_gf2_elim;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  function automatic logic [COL_W-1:0] orig_col(input int position);
+    return COL_W'((37 * position + 11 * case_id) % N_MAX);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && u_osd0.cstore_we) begin
       write_cycle.push_back(cycle);
@@ -165,11 +172,17 @@ module tb_lbo_gf2_elim;
 
   always @(posedge clk) begin
     if (rst_n && retire_valid) begin
-      if (retire_count < N_MAX) begin
-        retire_cycle[retire_count] = cycle;
-        got_pivot[retire_count]    = retire_pivot;
-        got_row[retire_count]      = retire_row;
-        got_col[retire_count]      = retire_col;
+      if (retire_count < N_OSD) begin
+        retire_cycle[retire_count]  = cycle;
+        got_pivot[retire_count]     = retire_pivot;
+        got_row[retire_count]       = retire_row;
+        got_col[retire_count]       = retire_col;
+        got_map_col[retire_count]   = osd0_map_col;
+        got_map_entry[retire_count] = osd0_map_entry;
+        if (!osd0_map_wr) begin
+          $error("case %0d: retire without a pivot map write", case_id);
+          errors++;
+        end
         if (retire_pivot && (retire_row_oh != (M_MAX'(1) << retire_row))) begin
           $error("case %0d: one-hot and encoded retire rows differ", case_id);
           errors++;
@@ -202,6 +215,11 @@ module tb_lbo_gf2_elim;
       end
       if (got_pivot[k] != exp_pivot[k]) begin
         fail($sformatf("column %0d pivot %0b, expected %0b", k, got_pivot[k], exp_pivot[k]));
+      end
+      if (got_map_col[k] != orig_col(k) || got_map_entry[k].pivot != got_pivot[k]
+          || (got_pivot[k] && got_map_entry[k].row != got_row[k])
+          || (!got_pivot[k] && got_map_entry[k].row != '0)) begin
+        fail($sformatf("column %0d: map write %0d %p", k, got_map_col[k], got_map_entry[k]));
       end
       if (got_pivot[k]) begin
         if (int'(got_row[k]) >= case_m) fail($sformatf("pivot row %0d past M", got_row[k]));
@@ -298,7 +316,7 @@ module tb_lbo_gf2_elim;
 
     for (int w = 0; w < words; w++) begin
       cs_rd_en   = 1'b1;
-      cs_rd_addr = (COL_W - 3)'(w);
+      cs_rd_addr = (OSD_COL_W - 3)'(w);
       cs_rd_use  = '1;
       @(negedge clk);
       cs_rd_en  = 1'b0;
@@ -331,8 +349,8 @@ module tb_lbo_gf2_elim;
         position = 8 * w + e;
         if (position < nonpivot.size()) begin
           if (cs_rd_data[e].col != got_col[nonpivot[position]]
-              || int'(cs_rd_data[e].idx) != nonpivot[position]
-              || cs_rd_data[e].weight != case_prior[nonpivot[position]]) begin
+              || cs_rd_data[e].idx != orig_col(nonpivot[position])
+              || cs_rd_data[e].weight != case_prior[orig_col(nonpivot[position])]) begin
             fail($sformatf("column store entry %0d of word %0d differs", e, w));
           end
         end else if (cs_rd_data[e] != '0) begin
@@ -365,8 +383,8 @@ module tb_lbo_gf2_elim;
     start        = 1'b0;
     retire_count = 0;
 
-    // Load with random gaps, zero padding past N
-    for (int k = 0; k < N_MAX; k++) begin
+    // Load with random gaps, zero padding past N'
+    for (int k = 0; k < N_OSD; k++) begin
       while ($urandom_range(3) == 0) @(negedge clk);
       shift = 1'b1;
       col   = (k < case_n) ? case_col[k] : '0;
@@ -378,7 +396,7 @@ module tb_lbo_gf2_elim;
 
     for (int k = 0; k < case_n; k++) begin
       step          = 1'b1;
-      step_pos      = COL_W'(k);
+      step_pos      = orig_col(k);
       step_cycle[k] = cycle;
       @(negedge clk);
     end
@@ -428,7 +446,7 @@ module tb_lbo_gf2_elim;
     flags_seen      = 0;
     injections_seen = 0;
     if (!$value$plusargs("cases=%s", path)) begin
-      case (N_MAX)
+      case (N_OSD)
         64: build = "small";
         128: build = "layout";
         default: build = "full";
@@ -452,14 +470,14 @@ module tb_lbo_gf2_elim;
       if (tag == "case") begin
         if ($sscanf(
                 line, "case %d %d %d %d %d", case_id, case_n, case_m, exp_rank, exp_inconsistent
-            ) != 5 || case_n > N_MAX || case_m > M_MAX) begin
+            ) != 5 || case_n > N_OSD || case_m > M_MAX) begin
           $fatal(1, "TEST gf2_elim FAIL unparsed line: %s", line);
         end
       end else if (tag == "syn") begin
         if ($sscanf(line, "syn %h", case_syn) != 1)
           $fatal(1, "TEST gf2_elim FAIL unparsed: %s", line);
       end else if (tag == "col") begin
-        if ($sscanf(line, "col %d", index) != 1 || index >= N_MAX) begin
+        if ($sscanf(line, "col %d", index) != 1 || index >= N_OSD) begin
           $fatal(1, "TEST gf2_elim FAIL unparsed line: %s", line);
         end
         if ($sscanf(
@@ -486,8 +504,8 @@ module tb_lbo_gf2_elim;
       $fatal(1, "TEST gf2_elim FAIL no column store injection reached a read");
     end
     if (errors != 0) $fatal(1, "TEST gf2_elim FAIL %0d errors in %0d cases", errors, cases_run);
-    $display("TEST gf2_elim PASS %0d cases (N_MAX %0d, M_MAX %0d), %0d injections, %0d flagged",
-             cases_run, N_MAX, M_MAX, injections_seen, flags_seen);
+    $display("TEST gf2_elim PASS %0d cases (N_OSD %0d, M_MAX %0d), %0d injections, %0d flagged",
+             cases_run, N_OSD, M_MAX, injections_seen, flags_seen);
     $finish;
   end
 

@@ -5,14 +5,14 @@ module tb_lbo_osd_cs;
   localparam int TRIALS = 60;
   localparam int E_TRIALS = 120;
   localparam int SUBSETS_MAX = 1820;  // C(16, 4)
-  localparam int CS_WORDS = N_MAX / EVALUATORS;
+  localparam int CS_WORDS = N_OSD / EVALUATORS;
   localparam int READ_LAT = 2;
 
   logic                                           clk = 1'b0;
   logic                                           rst_n;
   logic                                           start;
   logic                                           abort;
-  logic          [       NCNT_W-1:0]              nonpivots;
+  logic          [    OSD_CNT_W-1:0]              nonpivots;
   logic          [     LAMBDA_W-1:0]              lambda;
   logic                                           osd_e;
   logic          [      ORDER_W-1:0]              order;
@@ -21,10 +21,10 @@ module tb_lbo_osd_cs;
   logic          [        M_MAX-1:0]              sol0;
   logic                                           cluster_mode = 1'b0;
   logic                                           cluster_ok = 1'b0;
-  logic          [       NCNT_W-1:0]              region_np = '0;
-  logic          [        N_MAX-1:0][CLUSTER_ID_W-1:0] np_cluster = '0;
+  logic          [    OSD_CNT_W-1:0]              region_np = '0;
+  logic          [        N_OSD-1:0][CLUSTER_ID_W-1:0] np_cluster = '0;
   logic                                           rd_en;
-  logic          [        COL_W-4:0]              rd_addr;
+  logic          [    OSD_COL_W-4:0]              rd_addr;
   logic          [CSTORE_CHUNKS-1:0]              rd_use;
   cstore_entry_t [   EVALUATORS-1:0]              rd_data;
   mem_flag_t                                      rd_flag;
@@ -40,7 +40,7 @@ module tb_lbo_osd_cs;
   mem_flag_t                                      mem_flag;
   logic                                           done;
 
-  cstore_entry_t                                  store           [N_MAX];
+  cstore_entry_t                                  store           [N_OSD];
   int                                             errors = 0;
   longint                                         cycle = 0;
 
@@ -92,7 +92,7 @@ module tb_lbo_osd_cs;
   int                       ue_stops = 0;
   int                       unused_plants = 0;
   logic                     rd_valid_r;
-  logic [        COL_W-4:0] rd_addr_r;
+  logic [    OSD_COL_W-4:0] rd_addr_r;
   logic [CSTORE_CHUNKS-1:0] rd_use_r;
 
   function automatic logic [CSTORE_CHUNKS-1:0] expected_use(input int word, input int k);
@@ -198,8 +198,8 @@ module tb_lbo_osd_cs;
     lat = cl ? CL_LAT : CS_LAT;
     profile = cl ? (trial % 7) : -1;
 
-    k = (trial % 5 == 0) ? $urandom_range(0, 20) : $urandom_range(0, N_MAX - 1);
-    nonpivots = NCNT_W'(k);
+    k = (trial % 5 == 0) ? $urandom_range(0, 20) : $urandom_range(0, N_OSD - 1);
+    nonpivots = OSD_CNT_W'(k);
     trial_k = k;
     lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
     osd_e = 1'b0;
@@ -210,7 +210,7 @@ module tb_lbo_osd_cs;
       sol0[r]  = 1'($urandom);
       if (trial % 7 == 3) delta[r] = DELTA_W'(4);
     end
-    for (int c = 0; c < N_MAX; c++) begin
+    for (int c = 0; c < N_OSD; c++) begin
       store[c].col = '0;
       for (int r = 0; r < M_MAX; r += 32) store[c].col[r+:32] = $urandom;
       store[c].idx = COL_W'($urandom);
@@ -226,23 +226,23 @@ module tb_lbo_osd_cs;
     region_np = '0;
     np_cluster = '0;
     if (cl) begin
-      if (profile == 0 || profile == 5) k = $urandom_range(LAMBDA_MAX, N_MAX - 1);
-      nonpivots = NCNT_W'(k);
+      if (profile == 0 || profile == 5) k = $urandom_range(LAMBDA_MAX, N_OSD - 1);
+      nonpivots = OSD_CNT_W'(k);
       trial_k = k;
       kstar = (profile == 4) ? 0 : $urandom_range(0, k);
       if (trial % 3 == 0) kstar = (k < LAMBDA_MAX + 4) ? k : $urandom_range(LAMBDA_MAX - 4, LAMBDA_MAX + 4);
-      region_np = NCNT_W'(kstar);
+      region_np = OSD_CNT_W'(kstar);
       clusters_live = (profile == 1) ? 1 : $urandom_range(2, CLUSTER_MAX);
       for (int r = 0; r < M_MAX; r++) row_cluster[r] = $urandom_range(0, clusters_live - 1);
-      for (int a = 0; a < N_MAX; a++) begin
+      for (int a = 0; a < N_OSD; a++) begin
         np_cluster[a] = CLUSTER_ID_W'($urandom_range(0, clusters_live - 1));
       end
       if (profile == 6) begin
-        k = $urandom_range(LAMBDA_MAX + 1, N_MAX - 1);
-        nonpivots = NCNT_W'(k);
+        k = $urandom_range(LAMBDA_MAX + 1, N_OSD - 1);
+        nonpivots = OSD_CNT_W'(k);
         trial_k = k;
         kstar = $urandom_range(2, LAMBDA_MAX);
-        region_np = NCNT_W'(kstar);
+        region_np = OSD_CNT_W'(kstar);
         np_cluster[0] = CLUSTER_ID_W'(0);
         np_cluster[1] = CLUSTER_ID_W'(1);
       end
@@ -253,16 +253,16 @@ module tb_lbo_osd_cs;
       end
       if (profile == 2) begin
         for (int r = 0; r < M_MAX; r++) delta[r] = '0;
-        for (int c = 0; c < N_MAX; c++) store[c].weight = PRIOR_W'($signed($urandom_range(0, 2)) - 2);
+        for (int c = 0; c < N_OSD; c++) store[c].weight = PRIOR_W'($signed($urandom_range(0, 2)) - 2);
       end
       if (profile == 5) begin
-        for (int c = kstar; c < N_MAX; c++) store[c].weight = PRIOR_W'(-100);
+        for (int c = kstar; c < N_OSD; c++) store[c].weight = PRIOR_W'(-100);
       end
       // u0 and u1 each lower the cost by 3 in clusters 0 and 1, and a single
       // flip past lambda and the region by 6
       if (profile == 6) begin
         for (int r = 0; r < M_MAX; r++) delta[r] = '0;
-        for (int c = 0; c < N_MAX; c++) store[c].weight = '0;
+        for (int c = 0; c < N_OSD; c++) store[c].weight = '0;
         store[0].weight = PRIOR_W'(-3);
         store[1].weight = PRIOR_W'(-3);
         store[k-1].weight = PRIOR_W'(-6);
@@ -608,7 +608,7 @@ module tb_lbo_osd_cs;
     reset_cut = (profile == 7) && ((trial / 8) % 2 == 1);
     w = (trial / 8) % (ORDER_MAX + 1);
     lambda = LAMBDA_W'($urandom_range(0, LAMBDA_MAX));
-    k = $urandom_range(0, N_MAX - 1);
+    k = $urandom_range(0, N_OSD - 1);
     cost0 = COST_W'($signed($urandom_range(0, 4000)) - 2000);
     for (int r = 0; r < M_MAX; r++) begin
       delta[r] = DELTA_W'($signed($urandom_range(0, 256)) - 128);
@@ -633,7 +633,7 @@ module tb_lbo_osd_cs;
         picks = profile + 1;
         w = $urandom_range(picks, ORDER_MAX);
         lambda = LAMBDA_W'($urandom_range(picks, LAMBDA_MAX));
-        k = $urandom_range(int'(lambda), N_MAX - 1);
+        k = $urandom_range(int'(lambda), N_OSD - 1);
         for (int r = 0; r < M_MAX; r++)
         delta[r] = (r < 4) ? DELTA_W'($signed($urandom_range(0, 2)) - 1) : '0;
         for (int l = 0; l < LAMBDA_MAX; l++) lbuf[l].weight = PRIOR_W'(20);
@@ -652,7 +652,7 @@ module tb_lbo_osd_cs;
         int pick[6];
         w = $urandom_range(1, ORDER_MAX);
         lambda = LAMBDA_W'($urandom_range(6, LAMBDA_MAX));
-        k = $urandom_range(int'(lambda), N_MAX - 1);
+        k = $urandom_range(int'(lambda), N_OSD - 1);
         r1 = $urandom_range(0, M_MAX - 1);
         do r2 = $urandom_range(0, M_MAX - 1); while (r2 == r1);
         do r3 = $urandom_range(0, M_MAX - 1); while (r3 == r1 || r3 == r2);
@@ -704,7 +704,7 @@ module tb_lbo_osd_cs;
       default: ;
     endcase
     if (trial % 5 == 4) k = $urandom_range(0, 20);
-    nonpivots = NCNT_W'(k);
+    nonpivots = OSD_CNT_W'(k);
     trial_k = k;
     order = ORDER_W'(w);
     osd_e = 1'b1;
