@@ -10,7 +10,7 @@ module lbo_egress
     input  logic                                          i_cut_valid,
     input  logic        [SLOT_IDX_W-1:0]                  i_cut_slot,
     input  slot_rec_t   [     SLOTS-1:0]                  i_rec,
-    input  map_entry_t  [     SLOTS-1:0][      N_MAX-1:0] i_rec_map,
+    input  pivot_col_t  [     SLOTS-1:0][      M_MAX-1:0] i_rec_pivots,
     input  bank_param_t [           1:0]                  i_bank_param,
     input  logic                                          i_flush,
     output logic                                          o_released_valid,
@@ -46,6 +46,7 @@ module lbo_egress
   localparam int FLIP_BITS = (2 ** FLIP_SEL_W) * AXIS_W;
   localparam int BUF_BEATS = 2 ** BEAT_SEL_W;
   localparam int BUF_BITS = BUF_BEATS * AXIS_W;
+  localparam int BUF_WORDS = SLOTS * BUF_BEATS;
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int HALF_W = TIME_W / 2;
   localparam int CHECK_COLS = 8;  // columns per ADJ read
@@ -91,39 +92,49 @@ module lbo_egress
   endfunction
 
   // GATHER SAMPLE STAGE
-  logic                           gather_active_r;
-  logic                           gather_active_nxt;
-  logic       [   SLOT_IDX_W-1:0] gather_slot_r;
-  logic       [   SLOT_IDX_W-1:0] gather_slot_nxt;
-  logic       [   BEAT_SEL_W-1:0] gather_beat_r;
-  logic       [   BEAT_SEL_W-1:0] gather_beat_nxt;
+  logic                          gather_active_r;
+  logic                          gather_active_nxt;
+  logic      [   SLOT_IDX_W-1:0] gather_slot_r;
+  logic      [   SLOT_IDX_W-1:0] gather_slot_nxt;
+  logic      [   BEAT_SEL_W-1:0] gather_beat_r;
+  logic      [   BEAT_SEL_W-1:0] gather_beat_nxt;
   // The egress reads only some fields of the slot record.
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_rec_t                      gather_rec;
+  slot_rec_t                     gather_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       NCNT_W-1:0] gather_n;
-  logic       [   BEAT_CNT_W-1:0] gather_nb;
-  logic                           gather_last;
-  map_entry_t [       AXIS_W-1:0] sample_map;
-  logic       [       AXIS_W-1:0] sample_hd;
-  logic       [       AXIS_W-1:0] sample_flip;
-  logic       [REC_FLIPS_MAX-1:0] flip_here;  // flipped column in the gathered beat
-  logic       [       AXIS_W-1:0] sample_in_range;
-  logic                           gather_stop;
-  logic       [        SLOTS-1:0] committed_r;  // header decided, packet goes ahead
+  logic      [       NCNT_W-1:0] cut_n;
+  logic      [       NCNT_W-1:0] gather_n_r;
+  logic      [   BEAT_CNT_W-1:0] gather_nb_r;
+  logic                          gather_last;
+  logic      [       AXIS_W-1:0] sample_pivot;
+  logic      [       AXIS_W-1:0] sample_sol;  // solution bit of a pivot column
+  logic      [       AXIS_W-1:0] sample_hd;
+  logic      [       AXIS_W-1:0] sample_flip;
+  logic      [REC_FLIPS_MAX-1:0] flip_here;  // flipped column in the gathered beat
+  logic      [       AXIS_W-1:0] sample_in_range;
+  logic                          gather_stop;
+  logic      [        SLOTS-1:0] committed_r;  // header decided, packet goes ahead
 
   always_comb begin
     gather_rec  = i_rec[gather_slot_r];
-    gather_n    = i_bank_param[gather_rec.bank].n;
-    gather_nb   = beat_count(gather_n);
-    gather_last = (BEAT_CNT_W'(gather_beat_r) == gather_nb - 1'b1);
+    gather_last = (BEAT_CNT_W'(gather_beat_r) == gather_nb_r - 1'b1);
 
     for (int i = 0; i < AXIS_W; i++) begin
       logic [COL_W-1:0] col;
       col                = COL_W'((int'(gather_beat_r) << BEAT_SHIFT) + i);
-      sample_map[i]      = i_rec_map[gather_slot_r][col];
       sample_hd[i]       = gather_rec.hd[col];
-      sample_in_range[i] = ({1'b0, col} < gather_n);
+      sample_in_range[i] = ({1'b0, col} < gather_n_r);
+    end
+  end
+
+  // N and NB are taken at the cutoff, because the slot select of the gather
+  // fans out to the whole record. The bank stays locked while its job is held.
+  assign cut_n = i_bank_param[i_rec[i_cut_slot].bank].n;
+
+  always_ff @(posedge i_clk) begin
+    if (i_cut_valid) begin
+      gather_n_r  <= cut_n;
+      gather_nb_r <= beat_count(cut_n);
     end
   end
 
@@ -140,6 +151,31 @@ module lbo_egress
           sample_flip[i] = 1'b1;
         end
       end
+    end
+  end
+
+  // PIVOT COLUMNS OF THE BEAT
+  // The map holds a column per pivot row. Each row in the beat is decoded to
+  // its bit, and every bit ORs its rows, with and without their solution bits.
+  // The record is frozen from the cutoff, so the solution sampled here is the
+  // one the header reports.
+  logic [M_MAX-1:0][AXIS_W-1:0] pivot_bits;
+
+  always_comb begin
+    for (int r = 0; r < M_MAX; r++) begin
+      pivot_col_t entry;
+      entry = i_rec_pivots[gather_slot_r][r];
+      pivot_bits[r] = '0;
+      if (entry.valid && ((int'(entry.col) >> BEAT_SHIFT) == int'(gather_beat_r))) begin
+        pivot_bits[r][entry.col[BEAT_SHIFT-1:0]] = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < AXIS_W; i++) begin
+      logic [M_MAX-1:0] rows;
+      for (int r = 0; r < M_MAX; r++) rows[r] = pivot_bits[r][i];
+      sample_pivot[i] = |rows;
+      sample_sol[i]   = |(rows & gather_rec.sol);
     end
   end
 
@@ -176,16 +212,16 @@ module lbo_egress
   end
 
   // GATHER WRITE STAGE
-  logic                        write_valid_r;
-  logic       [SLOT_IDX_W-1:0] write_slot_r;
-  logic       [BEAT_SEL_W-1:0] write_beat_r;
-  logic                        write_osd_r;
-  map_entry_t [    AXIS_W-1:0] write_map_r;
-  logic       [    AXIS_W-1:0] write_hd_r;
-  logic       [    AXIS_W-1:0] write_flip_r;
-  logic       [    AXIS_W-1:0] write_in_range_r;
-  logic       [    AXIS_W-1:0] write_word;
-  logic       [     M_MAX-1:0] write_sol;
+  logic                  write_valid_r;
+  logic [SLOT_IDX_W-1:0] write_slot_r;
+  logic [BEAT_SEL_W-1:0] write_beat_r;
+  logic                  write_osd_r;
+  logic [    AXIS_W-1:0] write_pivot_r;
+  logic [    AXIS_W-1:0] write_sol_r;
+  logic [    AXIS_W-1:0] write_hd_r;
+  logic [    AXIS_W-1:0] write_flip_r;
+  logic [    AXIS_W-1:0] write_in_range_r;
+  logic [    AXIS_W-1:0] write_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,21 +235,21 @@ module lbo_egress
     write_slot_r     <= gather_slot_r;
     write_beat_r     <= gather_beat_r;
     write_osd_r      <= is_osd_status(gather_rec.status);
-    write_map_r      <= sample_map;
+    write_pivot_r    <= sample_pivot;
+    write_sol_r      <= sample_sol;
     write_hd_r       <= sample_hd;
     write_flip_r     <= sample_flip;
     write_in_range_r <= sample_in_range;
   end
 
   always_comb begin
-    write_sol = i_rec[write_slot_r].sol;
     for (int i = 0; i < AXIS_W; i++) begin
       if (!write_in_range_r[i]) begin
         write_word[i] = 1'b0;
       end else if (!write_osd_r) begin
         write_word[i] = write_hd_r[i];
-      end else if (write_map_r[i].pivot) begin
-        write_word[i] = write_sol[write_map_r[i].row];
+      end else if (write_pivot_r[i]) begin
+        write_word[i] = write_sol_r[i];
       end else begin
         write_word[i] = write_flip_r[i];
       end
@@ -222,6 +258,9 @@ module lbo_egress
 
   // CORRECTION BUFFERS
   logic [SLOTS-1:0][BUF_BITS-1:0] buffer_r;
+  logic [BUF_WORDS-1:0][AXIS_W-1:0] buffer_words;
+
+  assign buffer_words = buffer_r;
 
   always_ff @(posedge i_clk) begin
     if (write_valid_r) buffer_r[write_slot_r][write_beat_r*AXIS_W+:AXIS_W] <= write_word;
@@ -266,8 +305,8 @@ module lbo_egress
     if (header_load) begin
       header_r[gather_slot_r]       <= header_word;
       release_time_r[gather_slot_r] <= gather_rec.release_time;
-      data_beats_r[gather_slot_r]   <= gather_nb;
-      beats_r[gather_slot_r]        <= PACKET_CNT_W'(gather_nb) + gather_fb;
+      data_beats_r[gather_slot_r]   <= gather_nb_r;
+      beats_r[gather_slot_r]        <= PACKET_CNT_W'(gather_nb_r) + gather_fb;
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (prep_valid_r && (prep_slot_r == SLOT_IDX_W'(s))) begin
@@ -339,15 +378,17 @@ module lbo_egress
   // DATA AND FLIP BEAT SEQUENCE
   // Beat b of a packet is loaded into the port flops in cycle R + b - 1. Flip
   // beats are read from the record itself, which is frozen until the slot is
-  // freed after the check.
+  // freed after the check. The data word is picked by a one-hot select that
+  // shifts along the buffer, so the port flops see an AND-OR of the words
+  // rather than a mux on a slot and word count.
   logic                  send_active_r;
   logic                  send_active_nxt;
   logic [SLOT_IDX_W-1:0] send_slot_r;
   logic [SLOT_IDX_W-1:0] send_slot_nxt;
   logic [BEAT_IDX_W-1:0] send_beat_r;
   logic [BEAT_IDX_W-1:0] send_beat_nxt;
-  logic [BEAT_SEL_W-1:0] send_word_r;
-  logic [BEAT_SEL_W-1:0] send_word_nxt;
+  logic [ BUF_WORDS-1:0] send_pick_r;  // buffer word of the next data beat
+  logic [ BUF_WORDS-1:0] send_pick_nxt;
   logic                  send_last_r;
   logic                  send_last_nxt;
   logic                  send_flip_r;
@@ -359,14 +400,14 @@ module lbo_egress
     send_active_nxt = send_active_r;
     send_slot_nxt = send_slot_r;
     send_beat_nxt = send_beat_r;
-    send_word_nxt = send_word_r;
+    send_pick_nxt = send_pick_r;
     send_last_nxt = send_last_r;
     send_flip_nxt = send_flip_r;
     send_flip_word_nxt = send_flip_word_r;
 
     if (send_active_r) begin
       send_beat_nxt = send_beat_r + 1'b1;
-      send_word_nxt = send_word_r + 1'b1;
+      send_pick_nxt = send_pick_r << 1;
       send_last_nxt = (send_beat_r == BEAT_IDX_W'(beats_r[send_slot_r]) - 1'b1);
       send_flip_nxt = (send_beat_r >= BEAT_IDX_W'(data_beats_r[send_slot_r]));
       send_flip_word_nxt = send_flip_r ? send_flip_word_r + 1'b1 : '0;
@@ -377,7 +418,7 @@ module lbo_egress
       send_active_nxt = 1'b1;
       send_slot_nxt = commit_slot;
       send_beat_nxt = BEAT_IDX_W'(1);
-      send_word_nxt = '0;
+      send_pick_nxt = BUF_WORDS'(1) << (int'(commit_slot) * BUF_BEATS);
       send_last_nxt = (beats_r[commit_slot] == PACKET_CNT_W'(1));
       send_flip_nxt = 1'b0;
       send_flip_word_nxt = '0;
@@ -389,7 +430,7 @@ module lbo_egress
       send_active_r <= 1'b0;
       send_slot_r <= '0;
       send_beat_r <= '0;
-      send_word_r <= '0;
+      send_pick_r <= '0;
       send_last_r <= 1'b0;
       send_flip_r <= 1'b0;
       send_flip_word_r <= '0;
@@ -397,7 +438,7 @@ module lbo_egress
       send_active_r <= send_active_nxt;
       send_slot_r <= send_slot_nxt;
       send_beat_r <= send_beat_nxt;
-      send_word_r <= send_word_nxt;
+      send_pick_r <= send_pick_nxt;
       send_last_r <= send_last_nxt;
       send_flip_r <= send_flip_nxt;
       send_flip_word_r <= send_flip_word_nxt;
@@ -425,7 +466,10 @@ module lbo_egress
     end else if (send_flip_r) begin
       cor_data_nxt = send_flips[send_flip_word_r*AXIS_W+:AXIS_W];
     end else begin
-      cor_data_nxt = buffer_r[send_slot_r][send_word_r*AXIS_W+:AXIS_W];
+      cor_data_nxt = '0;
+      for (int k = 0; k < BUF_WORDS; k++) begin
+        cor_data_nxt = cor_data_nxt | (buffer_words[k] & {AXIS_W{send_pick_r[k]}});
+      end
     end
   end
 
@@ -712,6 +756,9 @@ module lbo_egress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cut_valid |-> !gather_active_r || i_flush)
   else $error("cutoff while the previous gather runs");
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(send_pick_r))
+  else $error("two buffer words picked for one beat");
   a_header_during_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !send_active_r)
   else $error("header released inside another packet");

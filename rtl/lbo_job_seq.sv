@@ -74,7 +74,7 @@ module lbo_job_seq
     output logic                                                     o_cut_valid,
     output logic         [   SLOT_IDX_W-1:0]                         o_cut_slot,
     output slot_rec_t    [        SLOTS-1:0]                         o_rec,
-    output map_entry_t   [        SLOTS-1:0][N_MAX-1:0]              o_rec_map,
+    output pivot_col_t   [        SLOTS-1:0][M_MAX-1:0]              o_rec_pivots,
     input  logic                                                     i_released_valid,
     input  logic         [   SLOT_IDX_W-1:0]                         i_released_slot,
     input  logic                                                     i_free_valid,
@@ -89,6 +89,26 @@ module lbo_job_seq
     PH_OSD,
     PH_DONE
   } phase_e;
+
+  // COLUMN MASK
+  localparam int MASK_COLS = (N_MAX < AXIS_W) ? N_MAX : AXIS_W;
+  localparam int MASK_SHIFT = $clog2(MASK_COLS);
+  localparam int MASK_WORDS = N_MAX / MASK_COLS;
+
+  // A column is below N when its 64-column word is below N's word, or is
+  // N's word and its bit is below N's bit. This keeps the mask to one gate a
+  // column at 4,096 columns.
+  function automatic logic [N_MAX-1:0] below_n(input logic [NCNT_W-1:0] n);
+    for (int w = 0; w < MASK_WORDS; w++) begin
+      logic word_below;
+      logic word_at;
+      word_below = (NCNT_W'(w) < (n >> MASK_SHIFT));
+      word_at = (NCNT_W'(w) == (n >> MASK_SHIFT));
+      for (int i = 0; i < MASK_COLS; i++) begin
+        below_n[w*MASK_COLS+i] = word_below || (word_at && (MASK_SHIFT'(i) < n[MASK_SHIFT-1:0]));
+      end
+    end
+  endfunction
 
   // SLOTS
   slot_rec_t   [SLOTS-1:0]                        rec;
@@ -109,7 +129,9 @@ module lbo_job_seq
   logic        [SLOTS-1:0]                        admit;
   logic        [N_MAX-1:0][PRIOR_W-1:0]           adm_prior;
   logic        [N_MAX-1:0]                        prior_hd;
-  logic        [      1:0][  N_MAX-1:0]           col_mask;
+  logic        [      1:0][ NCNT_W-1:0]           bank_n_r;
+  logic        [      1:0][  N_MAX-1:0]           adm_mask;
+  logic        [N_MAX-1:0]                        bp_mask;
 
   // FLUSH AND CUTOFF
   logic        [SLOTS-1:0]                        releasing;
@@ -205,14 +227,30 @@ module lbo_job_seq
     end
   end
 
+  // The masks use N a cycle late, which keeps the parameter port off the
+  // hard-decision flops. A job's bank is locked from before its frame's last
+  // beat until the job leaves, so its N is stable wherever a mask is used.
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      bank_n_r[b] <= i_bank_param[b].n;
+    end
+  end
+
+  // Admission selects between the masks of both banks, so the admitted bank
+  // reaches the hard-decision flops through one mux. A hard decision from BP
+  // is taken only from the slot that holds the engine, so that mask follows
+  // the owner flop rather than the tag of the event.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      for (int j = 0; j < N_MAX; j++) begin
-        col_mask[b][j] = (NCNT_W'(j) < i_bank_param[b].n);
-      end
+      adm_mask[b] = below_n(bank_n_r[b]);
     end
+  end
+
+  assign bp_mask = below_n(bank_n_r[rec[bp_owner_r].bank]);
+
+  always_comb begin
     for (int j = 0; j < N_MAX; j++) begin
-      prior_hd[j] = adm_prior[j][PRIOR_W-1] && col_mask[i_adm_bank][j];
+      prior_hd[j] = adm_prior[j][PRIOR_W-1] && adm_mask[i_adm_bank][j];
     end
   end
 
@@ -292,7 +330,7 @@ module lbo_job_seq
   assign bp_event_ok = |bp_ok;
   assign bp_hd_take = i_bp_hd_wr && bp_event_ok;
   assign bp_conv_take = i_bp_conv && bp_event_ok;
-  assign bp_hd_masked = i_bp_hd & col_mask[rec[bp_event_slot].bank];
+  assign bp_hd_masked = i_bp_hd & bp_mask;
 
   assign osd_event_slot = i_osd_tag.slot;
   assign osd_event_ok = |osd_ok;
@@ -468,7 +506,7 @@ module lbo_job_seq
         .i_released         (releasing[s]),
         .i_free             (free[s]),
         .o_rec              (rec[s]),
-        .o_map              (o_rec_map[s]),
+        .o_pivots           (o_rec_pivots[s]),
         .o_erase            (slot_erase[s]),
         .o_mu               (slot_mu[s]),
         .o_osd_syndrome     (slot_osd_syndrome[s]),

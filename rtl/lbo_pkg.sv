@@ -300,6 +300,12 @@ package lbo_pkg;
     logic [ROW_W-1:0] row;
   } map_entry_t;
 
+  // PIVOT COLUMN OF A ROW, AS KEPT IN THE SLOT RECORD
+  typedef struct packed {
+    logic             valid;
+    logic [COL_W-1:0] col;
+  } pivot_col_t;
+
   // COLUMN STORE ENTRY, A REDUCED NON-PIVOT COLUMN
   typedef struct packed {
     logic [M_MAX-1:0]   col;

@@ -42,7 +42,7 @@ module lbo_slot_rec
     input  logic                                      i_released,
     input  logic                                      i_free,
     output slot_rec_t                                 o_rec,
-    output map_entry_t [        N_MAX-1:0]            o_map,
+    output pivot_col_t [        M_MAX-1:0]            o_pivots,
     output logic       [        N_MAX-1:0]            o_erase,
     output logic       [        M_MAX-1:0][ MU_W-1:0] o_mu,
     output logic       [        M_MAX-1:0]            o_osd_syndrome,
@@ -68,6 +68,8 @@ module lbo_slot_rec
   logic                                      cut_hit_r;
 
   // RECORD FIELDS
+  // The hard decision and the erasure map stay in flops. BP writes the whole
+  // hard decision in one cycle, and the banks read the whole map.
   logic       [     JOB_ID_W-1:0]            job_id_r;
   logic                                      bank_r;
   logic       [       TIME_W-1:0]            release_r;
@@ -87,7 +89,7 @@ module lbo_slot_rec
   logic       [        M_MAX-1:0]            osd_syndrome_r;  // syndrome xor flips
   logic       [        N_MAX-1:0]            erase_r;
   logic       [        TAG_W-1:0]            tag_r;
-  map_entry_t [        N_MAX-1:0]            map_r;
+  pivot_col_t [        M_MAX-1:0]            pivot_r;
 
   // MEMORY ERROR STATE
   logic                                      mem_error_r;
@@ -258,19 +260,21 @@ module lbo_slot_rec
   end
 
   // PIVOT MAP
-  // Pivot flags are cleared at admission so that a map never shows a
-  // previous job's pivots. Row fields take no admission term, which keeps the
-  // admission fan-out to one flag per column, and no map write reaches a slot
-  // in its admission cycle.
+  // The map is kept by pivot row, one column index per row, rather than by
+  // column. Only OSD columns can be pivots, each on its own row, so M_MAX
+  // entries hold every pivot, and the admission clears M_MAX valid bits
+  // instead of N_MAX flags. The egress scatters the rows onto its beat. A
+  // non-pivot write leaves the map as it is, because every column is retired
+  // once per job and the admission has already marked it non-pivot.
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < N_MAX; j++) begin
+    for (int r = 0; r < M_MAX; r++) begin
       if (i_admit) begin
-        map_r[j].pivot <= 1'b0;
-      end else if (i_map_wr && (i_map_col == COL_W'(j))) begin
-        map_r[j].pivot <= i_map_entry.pivot;
+        pivot_r[r].valid <= 1'b0;
+      end else if (i_map_wr && i_map_entry.pivot && (i_map_entry.row == ROW_W'(r))) begin
+        pivot_r[r].valid <= 1'b1;
       end
-      if (i_map_wr && (i_map_col == COL_W'(j))) begin
-        map_r[j].row <= i_map_entry.row;
+      if (i_map_wr && i_map_entry.pivot && (i_map_entry.row == ROW_W'(r))) begin
+        pivot_r[r].col <= i_map_col;
       end
     end
   end
@@ -297,7 +301,7 @@ module lbo_slot_rec
     o_rec.mem_error = mem_error_r;
   end
 
-  assign o_map = map_r;
+  assign o_pivots = pivot_r;
   assign o_erase = erase_r;
   assign o_mu = mu_r;
   assign o_osd_syndrome = osd_syndrome_r;
@@ -327,6 +331,11 @@ module lbo_slot_rec
   a_no_map_at_admit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> !i_map_wr)
   else $error("map write in the admission cycle");
+
+  a_pivot_row_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_map_wr && i_map_entry.pivot) |-> !pivot_r[i_map_entry.row].valid)
+  else $error("second pivot column on one row");
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

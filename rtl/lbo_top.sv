@@ -179,7 +179,7 @@ module lbo_top
   logic                                                       cut_valid;
   logic        [SLOT_IDX_W-1:0]                               cut_slot;
   slot_rec_t   [     SLOTS-1:0]                               rec;
-  map_entry_t  [     SLOTS-1:0][      N_MAX-1:0]              rec_map;
+  pivot_col_t  [     SLOTS-1:0][      M_MAX-1:0]              rec_pivots;
   logic                                                       released_valid;
   logic        [SLOT_IDX_W-1:0]                               released_slot;
   logic                                                       free_valid;
@@ -350,7 +350,7 @@ module lbo_top
       .o_cut_valid        (cut_valid),
       .o_cut_slot         (cut_slot),
       .o_rec              (rec),
-      .o_rec_map          (rec_map),
+      .o_rec_pivots       (rec_pivots),
       .i_released_valid   (released_valid),
       .i_released_slot    (released_slot),
       .i_free_valid       (free_valid),
@@ -444,7 +444,7 @@ module lbo_top
       .i_cut_valid     (cut_valid),
       .i_cut_slot      (cut_slot),
       .i_rec           (rec),
-      .i_rec_map       (rec_map),
+      .i_rec_pivots    (rec_pivots),
       .i_bank_param    (bank_param),
       .i_flush         (flush),
       .o_released_valid(released_valid),

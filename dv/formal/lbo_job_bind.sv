@@ -35,7 +35,7 @@ bind lbo_top lbo_job_checker u_job_checker (
     .i_osd_done         (osd_done),
     .i_osd_mem_ue       (osd_mem_ev && osd_mem_flag.ue.valid),
     .i_rec              (rec),
-    .i_rec_map          (rec_map),
+    .i_rec_pivots       (rec_pivots),
     .i_cor_tvalid       (o_cor_tvalid),
     .i_cor_tdata        (o_cor_tdata),
     .i_cor_tuser        (o_cor_tuser),

@@ -37,7 +37,7 @@ module lbo_job_checker
     input logic                                     i_osd_done,
     input logic                                     i_osd_mem_ue,
     input slot_rec_t   [     SLOTS-1:0]             i_rec,
-    input map_entry_t  [     SLOTS-1:0][N_MAX-1:0]  i_rec_map,
+    input pivot_col_t  [     SLOTS-1:0][M_MAX-1:0]  i_rec_pivots,
     input logic                                     i_cor_tvalid,
     input logic        [    AXIS_W-1:0]             i_cor_tdata,
     input logic        [BEAT_IDX_W-1:0]             i_cor_tuser,
@@ -378,7 +378,7 @@ module lbo_job_checker
 
   // RECORD OF THE PREVIOUS CYCLE
   slot_rec_t  [SLOTS-1:0]           rec_prev_r;
-  map_entry_t [SLOTS-1:0][N_MAX-1:0] map_prev_r;
+  pivot_col_t [SLOTS-1:0][M_MAX-1:0] map_prev_r;
   logic       [SLOTS-1:0]           touched_r;
   logic       [SLOTS-1:0]           map_touched_r;
   logic                             live_r;
@@ -386,7 +386,7 @@ module lbo_job_checker
 
   always_ff @(posedge i_clk) begin
     rec_prev_r <= i_rec;
-    map_prev_r <= i_rec_map;
+    map_prev_r <= i_rec_pivots;
     touched_r <= touched;
     map_touched_r <= map_touched;
     live_r <= live;
@@ -406,7 +406,7 @@ module lbo_job_checker
       prev_rec.released = 1'b0;
       rec_still[s] = !live_r
           || ((touched_r[s] || (now_rec === prev_rec))
-              && (map_touched_r[s] || (i_rec_map[s] === map_prev_r[s])));
+              && (map_touched_r[s] || (i_rec_pivots[s] === map_prev_r[s])));
     end
   end
 
