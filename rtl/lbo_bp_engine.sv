@@ -39,7 +39,7 @@ module lbo_bp_engine
   localparam int ADD_DELAY = NET_LATENCY + 1;  // bank bits, read port to mirror output
   localparam int OK_GROUP = 16;  // lanes per registered convergence group
   localparam int OK_GROUPS = (M_MAX + OK_GROUP - 1) / OK_GROUP;
-  localparam int BANK_BITS = 2 * VN_BANKS;
+  localparam int BANK_BITS = SCHED_BANK_BITS;
 
   // ROUTER
   logic capture;
@@ -212,36 +212,70 @@ module lbo_bp_engine
 
   assign all_ok = &group_ok_r;
 
-  // VARIABLE-NODE BANKS
+  // EFFECTIVE PRIORS
   // The banks reload the prior at every variable pass, so the erasure mux
-  // stays on the live path for the whole job.
-  logic [VN_BANKS-1:0][1:0][POST_W-1:0] post;
+  // stays on the live path for the whole job. Its output is registered and the
+  // banks load a cycle after the router asks, which is still ahead of the
+  // first send and the first add of the pass.
   logic [N_MAX-1:0][PRIOR_W-1:0] prior;
+  logic [N_MAX-1:0][PRIOR_W-1:0] prior_r;
+  logic load_r;
 
   assign prior = eff_priors(i_prior, i_erase, i_param2.erase, i_param2.erase_llr);
 
+  always_ff @(posedge i_clk) begin
+    prior_r <= prior;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= 1'b0;
+    end else begin
+      load_r <= load;
+    end
+  end
+
+  // VARIABLE-NODE BANKS
+  logic [VN_BANKS-1:0][BANK_COLS-1:0][ POST_W-1:0] post;
+  logic [VN_BANKS-1:0][BANK_COLS-1:0][PRIOR_W-1:0] bank_prior;
+
   for (genvar p = 0; p < VN_BANKS; p++) begin : g_bank
+    localparam int FIELD = BANK_SLOT_W * p;
+
+    for (genvar k = 0; k < BANK_COLS; k++) begin : g_prior
+      assign bank_prior[p][k] = prior_r[k*VN_BANKS+p];
+    end
+
     lbo_vnp u_vnp (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_load       (load),
-        .i_prior      (prior[2*p+:2]),
-        .i_send       (send),
-        .i_send_valid (bank_bits_now[2*p]),
-        .i_send_select(bank_bits_now[2*p+1]),
-        .o_send       (bank_send[p]),
-        .i_add        (add),
-        .i_add_valid  (bank_bits_r[ADD_DELAY-1][2*p]),
-        .i_add_select (bank_bits_r[ADD_DELAY-1][2*p+1]),
-        .i_msg        (bank_msg[p]),
-        .o_post       (post[p])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_load      (load_r),
+        .i_prior     (bank_prior[p]),
+        .i_send      (send),
+        .i_send_valid(bank_bits_now[FIELD]),
+        .i_send_index(bank_bits_now[FIELD+1+:BANK_IDX_W]),
+        .o_send      (bank_send[p]),
+        .i_add       (add),
+        .i_add_valid (bank_bits_r[ADD_DELAY-1][FIELD]),
+        .i_add_index (bank_bits_r[ADD_DELAY-1][FIELD+1+:BANK_IDX_W]),
+        .i_msg       (bank_msg[p]),
+        .o_post      (post[p])
     );
   end
 
   // RESULTS
+  // The columns below N are registered as a mask, which keeps the compare with
+  // N off the hard decision outputs. It settles two cycles after the start,
+  // long before the first hard decision is written.
+  logic [N_MAX-1:0] in_range_r;
+
   for (genvar j = 0; j < N_MAX; j++) begin : g_col
-    assign o_post[j] = post[j>>1][j&1];
-    assign o_hd[j]   = post[j>>1][j&1][POST_W-1] && (j < int'(n));
+    always_ff @(posedge i_clk) begin
+      in_range_r[j] <= (j < int'(n));
+    end
+
+    assign o_post[j] = post[j%VN_BANKS][j/VN_BANKS];
+    assign o_hd[j]   = post[j%VN_BANKS][j/VN_BANKS][POST_W-1] && in_range_r[j];
   end
 
   // ASSERTIONS
@@ -266,6 +300,10 @@ module lbo_bp_engine
   a_hd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_hd))
   else $error("BP hard decision unknown");
+  a_hd_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hd_wr |-> in_range_r == N_MAX'((N_MAX + 1)'(1) << n) - 1'b1)
+  else $error("column mask of the hard decision differs from N");
   a_flips_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hd_wr |-> !$isunknown(o_flips))
   else $error("BP flips unknown");
@@ -319,11 +357,17 @@ module lbo_bp_engine
   a_prior_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load && !i_start |-> prior == start_prior)
   else $error("effective prior of a variable pass differs from the one at BP start");
+  a_load_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> !(send || add))
+  else $error("bank send or add in the cycle of a delayed load");
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> !$isunknown(
       i_sched_rd_data[NET_SWITCH_BITS-1:0]
   ))
   else $error("schedule row unknown");
+  a_bank_bits_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> !$isunknown(bank_bits_now))
+  else $error("bank fields of the schedule row unknown");
 `endif
 
 endmodule

@@ -62,7 +62,8 @@ module lbo_bp_router
   localparam int AT_UPDATE = AT_NET + 1;  // lanes update min1, min2, idx, signs
   localparam int AT_DIRECT = AT_NET;  // first check pass, no extrinsic register
   localparam int DEPTH = AT_UPDATE;
-  localparam int CYC_W = 5;
+  // One count past the longest pass, so that cyc_r + 1 cannot wrap.
+  localparam int CYC_W = $clog2(SCHED_SLOTS + CP_FILL + 1);
   localparam logic [CYC_W-1:0] CP_DECIDE = CYC_W'(CP_FILL - 2);
   localparam logic [CYC_W-1:0] CP_LAST = CYC_W'(CP_FILL - 1);
   localparam logic [CYC_W-1:0] VP_DECIDE = CYC_W'(VP_FILL - 2);
@@ -369,8 +370,10 @@ module lbo_bp_router
   assign o_sched_rd_use = issue;
   assign o_capture = issue_r[AT_CAPTURE];
   assign o_send = issue_r[AT_CAPTURE] && (phase_r == PH_CHECK);
-  assign o_msg_slot = issue_slot_r[AT_CAPTURE];
-  assign o_old_slot = issue_slot_r[AT_OLD];
+  // The lanes select the sign bit of a slot a cycle ahead of the message that
+  // uses it, so both slots leave one stage early.
+  assign o_msg_slot = issue_slot_r[AT_CAPTURE-1];
+  assign o_old_slot = issue_slot_r[AT_OLD-1];
   assign o_add = issue_r[AT_ADD] && (phase_r == PH_VAR);
   assign o_direct = issue_r[AT_DIRECT] && issue_direct_r[AT_DIRECT];
   assign o_update = (o_direct || (issue_r[AT_UPDATE] && !issue_direct_r[AT_UPDATE])) &&
@@ -401,7 +404,7 @@ module lbo_bp_router
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (AT_UPDATE + 1 > CP_FILL || AT_DIRECT + 2 > CP_FILL || AT_ADD + 1 > VP_FILL ||
-      AT_DIRECT < 2 ||
+      AT_DIRECT < 2 || AT_CAPTURE < 2 || VP_FILL != CP_FILL ||
       READ_LAT + 2 > CP_FILL || READ_LAT < 2) begin : g_bad_fill
     $error("lbo_bp_router: the pass pipeline does not fit the pass length");
   end

@@ -15,14 +15,14 @@ module lbo_cnp
     input  logic                     i_first,
     input  logic [LAYER_BOUND_W-1:0] i_check_lo,
     input  logic [      CHECK_W-1:0] i_check_hi,
-    input  logic [       SLOT_W-1:0] i_old_slot,
+    input  logic [       SLOT_W-1:0] i_old_slot,     // a cycle ahead of the old message
     input  logic [         POST_W:0] i_post,         // {valid, posterior}
     input  logic                     i_update,
     input  logic                     i_direct,
     input  logic [       SLOT_W-1:0] i_update_slot,
     input  logic                     i_finish,
     input  logic [      ALPHA_W-1:0] i_alpha,
-    input  logic [       SLOT_W-1:0] i_msg_slot,
+    input  logic [       SLOT_W-1:0] i_msg_slot,     // a cycle ahead of o_msg
     input  logic                     i_flip_load,
     output logic [        MSG_W-1:0] o_msg,
     output logic                     o_ok,
@@ -36,14 +36,19 @@ module lbo_cnp
   localparam logic [SLOT_W-1:0] SYN_SLOT = SLOT_W'((1 << SLOT_W) - 1);
   localparam logic [CHECK_W-1:0] CHECK = CHECK_W'(INDEX);
 
-  function automatic logic [MSG_W-1:0] message(
-      input logic [MAG_W-1:0] min1, input logic [MAG_W-1:0] min2, input logic [SLOT_W-1:0] idx,
-      input logic sgn, input logic [SCHED_SLOTS-1:0] signs, input logic [SLOT_W-1:0] slot);
-    logic [MSG_W-1:0] mag;
+  function automatic logic slot_sign(input logic [SCHED_SLOTS-1:0] signs,
+                                     input logic [SLOT_W-1:0] slot);
     logic [(1<<SLOT_W)-1:0] slot_signs;
     slot_signs = (1 << SLOT_W)'(signs);
-    mag = {1'b0, (idx == slot) ? min2 : min1};
-    return (sgn ^ slot_signs[slot]) ? -mag : mag;
+    return slot_signs[slot];
+  endfunction
+
+  function automatic logic [MSG_W-1:0] message(input logic [MAG_W-1:0] min1,
+                                               input logic [MAG_W-1:0] min2, input logic take_min2,
+                                               input logic negative);
+    logic [MSG_W-1:0] mag;
+    mag = {1'b0, take_min2 ? min2 : min1};
+    return negative ? -mag : mag;
   endfunction
 
   function automatic logic [MAG_W-1:0] scale(input logic [MAG_W-1:0] mag,
@@ -69,6 +74,10 @@ module lbo_cnp
   logic [SCHED_SLOTS-1:0] old_sign_r;
 
   // PIPELINE
+  logic old_take_min2_r;
+  logic old_sign_sel_r;
+  logic take_min2_r;
+  logic sign_sel_r;
   logic [MSG_W-1:0] old_msg_r;
   logic [MSG_W-1:0] q_r;
   logic q_valid_r;
@@ -125,14 +134,26 @@ module lbo_cnp
     end
   end
 
+  // MESSAGES
+  // The slot's sign bit and min2 choice are registered a cycle before the
+  // message is formed, to keep the wide slot select off the negation. The
+  // state they read does not change in between: the old state is held for the
+  // whole check pass, and the current state for the whole variable pass.
+  always_ff @(posedge i_clk) begin
+    old_take_min2_r <= (old_idx_r == i_old_slot);
+    old_sign_sel_r <= slot_sign(old_sign_r, i_old_slot);
+    take_min2_r <= (idx_r == i_msg_slot);
+    sign_sel_r <= slot_sign(sign_r, i_msg_slot);
+  end
+
   always_ff @(posedge i_clk) begin
     old_msg_r <= i_first ? '0 : message(
-        old_min1_r, old_min2_r, old_idx_r, old_sgn_r, old_sign_r, i_old_slot
+        old_min1_r, old_min2_r, old_take_min2_r, old_sgn_r ^ old_sign_sel_r
     );
     q_r <= q_nxt;
     q_valid_r <= i_post[POST_W];
     q_hd_r <= i_post[POST_W-1];
-    msg_r <= message(min1_r, min2_r, idx_r, sgn_r, sign_r, i_msg_slot);
+    msg_r <= message(min1_r, min2_r, take_min2_r, sgn_r ^ sign_sel_r);
   end
 
   // STATE UPDATE

@@ -6,8 +6,8 @@ module tb_lbo_bp;
   import lbo_pkg::*;
 
   localparam int SYN_BITS = 256;
-  localparam int COL_BITS = 512;
-  localparam int POST_BITS = 5120;
+  localparam int COL_BITS = 4096;
+  localparam int POST_BITS = 40960;
   localparam int SOFT_BITS = 2048;
   localparam int MAX_ERRORS_SHOWN = 20;
 
@@ -30,6 +30,11 @@ module tb_lbo_bp;
   bank_param3_t param3_in;
   bank_param4_t param4;  // of the next job
   bank_param4_t param4_in;
+  // The bank inputs of a job are driven from its start cycle on, as the slot
+  // drives them, so a load that takes them a cycle early sees the job before.
+  logic [N_MAX-1:0][PRIOR_W-1:0] prior_in;
+  bank_param2_t param2_in;
+  logic [N_MAX-1:0] erase_in;
   logic sched_rd_en;
   logic [SLOT_W-1:0] sched_rd_addr;
   logic sched_rd_use;
@@ -86,6 +91,7 @@ module tb_lbo_bp;
   int cases_run = 0;
   int case_iter_time;
   int iter_time_l12 = -1;
+  int iter_time_lmax = -1;
   longint cycle = 0;
   bit reset_ends = 1'b0;
 
@@ -121,10 +127,10 @@ module tb_lbo_bp;
       .i_abort        (abort),
       .i_release      (release_post),
       .i_param        (param),
-      .i_prior        (prior),
-      .i_param2       (param2),
+      .i_prior        (prior_in),
+      .i_param2       (param2_in),
       .i_alpha_sched  (alpha_sched),
-      .i_erase        (erase),
+      .i_erase        (erase_in),
       .i_mu           (mu_in),
       .i_param3       (param3_in),
       .i_param4       (param4_in),
@@ -197,6 +203,259 @@ module tb_lbo_bp;
     end
   endfunction
 
+  // SCHEDULE
+  // The testbench compiles its own schedule from H. Column j sits in bank
+  // j mod M_MAX at index j div M_MAX. The edges of the lane-bank multigraph are
+  // coloured by alternating paths, so max(row weight, bank degree) slots
+  // suffice, and each slot is routed through the Benes network by the
+  // looping algorithm. Fields the engine must ignore are filled at random.
+  localparam int PORTS = NET_PORTS;
+  localparam int HALF = PORTS / 2;
+
+  int edge_lane[$];
+  int edge_col [$];
+
+  // Stage settings for a permutation, perm[x] the lane port reached from bank
+  // port x. Level d splits 2^d blocks of PORTS >> d ports, block b having its
+  // switches from b * size / 2 in stages d and NET_STAGES - 1 - d.
+  function automatic logic [NET_SWITCH_BITS-1:0] route(input int perm[PORTS]);
+    logic [NET_SWITCH_BITS-1:0] bits;
+    int level[PORTS];
+    int next_level[PORTS];
+    int local_perm[PORTS];
+    int inverse[PORTS];
+    int side[PORTS];
+    int size;
+    int first;
+    int x;
+    bits  = '0;
+    level = perm;
+    for (int d = 0; d < NET_LOG - 1; d++) begin
+      size = PORTS >> d;
+      for (int b = 0; b < (1 << d); b++) begin
+        first = b * size / 2;
+        for (int i = 0; i < size; i++) local_perm[i] = level[b*size+i];
+        for (int i = 0; i < size; i++) inverse[local_perm[i]] = i;
+        for (int i = 0; i < size; i++) side[i] = -1;
+        for (int start = 0; start < size; start += 2) begin
+          if (side[start] != -1) continue;
+          x = start;
+          while (side[x] == -1) begin
+            side[x] = 0;
+            side[x^1] = 1;
+            x = inverse[local_perm[x^1]^1];
+          end
+          if (side[x] != 0) fail("looping algorithm closed a loop on the wrong side");
+        end
+        for (int i = 0; i < size / 2; i++) begin
+          bits[d*HALF+first+i] = side[2*i][0];
+          bits[(NET_STAGES-1-d)*HALF+first+i] = side[inverse[2*i]][0];
+        end
+        for (int i = 0; i < size; i++) begin
+          next_level[b*size+side[i]*(size/2)+i/2] = local_perm[i] / 2;
+        end
+      end
+      level = next_level;
+    end
+    for (int b = 0; b < HALF; b++) bits[(NET_LOG-1)*HALF+b] = (level[2*b] != 0);
+    return bits;
+  endfunction
+
+  // Carries bank ports to lane ports through the settings, as a check of route().
+  function automatic void check_route(input logic [NET_SWITCH_BITS-1:0] bits,
+                                      input int perm[PORTS]);
+    int value  [PORTS];
+    int swapped[PORTS];
+    int size;
+    int first;
+    for (int x = 0; x < PORTS; x++) value[x] = x;
+    // forward through the recursive network, stage by stage
+    for (int t = 0; t < NET_STAGES; t++) begin
+      int d;
+      d = (t < NET_LOG) ? t : NET_STAGES - 1 - t;
+      size = PORTS >> d;
+      for (int b = 0; b < (1 << d); b++) begin
+        first = b * size / 2;
+        for (int i = 0; i < size / 2; i++) begin
+          int lo;
+          int hi;
+          lo = value[b*size+2*i];
+          hi = value[b*size+2*i+1];
+          if (bits[t*HALF+first+i]) begin
+            swapped[b*size+2*i]   = hi;
+            swapped[b*size+2*i+1] = lo;
+          end else begin
+            swapped[b*size+2*i]   = lo;
+            swapped[b*size+2*i+1] = hi;
+          end
+        end
+      end
+      // unshuffle into the halves after a first-half stage, shuffle back after
+      // a second-half one
+      if (t < NET_LOG - 1) begin
+        for (int b = 0; b < (1 << d); b++) begin
+          for (int i = 0; i < size; i++) value[b*size+(i%2)*(size/2)+i/2] = swapped[b*size+i];
+        end
+      end else if (t < NET_STAGES - 1) begin
+        size = PORTS >> (d - 1);
+        for (int b = 0; b < (1 << (d - 1)); b++) begin
+          for (int i = 0; i < size; i++)
+          value[b*size+2*(i%(size/2))+i/(size/2)] = swapped[b*size+i];
+        end
+      end else begin
+        value = swapped;
+      end
+    end
+    for (int y = 0; y < PORTS; y++) begin
+      if (perm[value[y]] != y) begin
+        fail($sformatf("schedule routes bank %0d to lane %0d, not %0d", value[y], y, perm[value[y]]
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // Colours every edge in degree colours, each lane and bank taking one edge
+  // of a colour at most. Returns the colour of each edge, or an empty array.
+  function automatic void colour_edges(input int colours, output int colour[$]);
+    int at_lane[M_MAX][SCHED_SLOTS];
+    int at_bank[VN_BANKS][SCHED_SLOTS];
+    int path[$];
+    int lane;
+    int bank;
+    int a;
+    int b;
+    int node;
+    bit on_bank;
+    int want;
+    int f;
+    colour.delete();
+    for (int i = 0; i < M_MAX; i++) for (int c = 0; c < SCHED_SLOTS; c++) at_lane[i][c] = -1;
+    for (int p = 0; p < VN_BANKS; p++) for (int c = 0; c < SCHED_SLOTS; c++) at_bank[p][c] = -1;
+    for (int e = 0; e < edge_lane.size(); e++) colour.push_back(-1);
+    for (int e = 0; e < edge_lane.size(); e++) begin
+      lane = edge_lane[e];
+      bank = edge_col[e] % VN_BANKS;
+      a = -1;
+      b = -1;
+      for (int c = colours - 1; c >= 0; c--) begin
+        if (at_lane[lane][c] == -1) a = c;
+        if (at_bank[bank][c] == -1) b = c;
+      end
+      if (a < 0 || b < 0) begin
+        fail($sformatf("degree above %0d at lane %0d or bank %0d", colours, lane, bank));
+        colour.delete();
+        return;
+      end
+      if (at_bank[bank][a] != -1) begin
+        path.delete();
+        node = bank;
+        on_bank = 1'b1;
+        want = a;
+        forever begin
+          f = on_bank ? at_bank[node][want] : at_lane[node][want];
+          if (f == -1) break;
+          path.push_back(f);
+          node = on_bank ? edge_lane[f] : edge_col[f] % VN_BANKS;
+          on_bank = !on_bank;
+          want = (want == a) ? b : a;
+        end
+        foreach (path[i]) begin
+          at_lane[edge_lane[path[i]]][colour[path[i]]] = -1;
+          at_bank[edge_col[path[i]]%VN_BANKS][colour[path[i]]] = -1;
+        end
+        foreach (path[i]) begin
+          colour[path[i]] = (colour[path[i]] == a) ? b : a;
+          at_lane[edge_lane[path[i]]][colour[path[i]]] = path[i];
+          at_bank[edge_col[path[i]]%VN_BANKS][colour[path[i]]] = path[i];
+        end
+        if (at_lane[lane][a] != -1 || at_bank[bank][a] != -1) begin
+          fail($sformatf("recolouring failed at edge %0d", e));
+          colour.delete();
+          return;
+        end
+      end
+      colour[e] = a;
+      at_lane[lane][a] = e;
+      at_bank[bank][a] = e;
+    end
+  endfunction
+
+  // Schedule of the loaded case into sched_mem. L becomes the number of slots
+  // the colouring needs where the case asks for fewer.
+  function automatic bit build_schedule();
+    int lane_degree[M_MAX];
+    int bank_degree[VN_BANKS];
+    int degree;
+    int colour[$];
+    int lane_of_bank[PORTS];
+    int index_of_bank[PORTS];
+    int perm[PORTS];
+    bit used[PORTS];
+    int free_lane;
+    logic [NET_SWITCH_BITS-1:0] bits;
+    int field;
+
+    edge_lane.delete();
+    edge_col.delete();
+    for (int i = 0; i < M_MAX; i++) lane_degree[i] = 0;
+    for (int p = 0; p < VN_BANKS; p++) bank_degree[p] = 0;
+    for (int i = 0; i < case_m; i++) begin
+      for (int j = 0; j < case_n; j++) begin
+        if (!h_rows[i][j]) continue;
+        edge_lane.push_back(i);
+        edge_col.push_back(j);
+        lane_degree[i]++;
+        bank_degree[j%VN_BANKS]++;
+      end
+    end
+    degree = 1;
+    foreach (lane_degree[i]) if (lane_degree[i] > degree) degree = lane_degree[i];
+    foreach (bank_degree[p]) if (bank_degree[p] > degree) degree = bank_degree[p];
+    if (degree > SCHED_SLOTS) begin
+      fail($sformatf("case %s needs %0d slots, above L_MAX", case_name, degree));
+      return 1'b0;
+    end
+    colour_edges(degree, colour);
+    if (colour.size() != edge_lane.size()) return 1'b0;
+    if (degree > case_len) case_len = degree;
+
+    for (int slot = 0; slot < SCHED_SLOTS; slot++) begin
+      for (int w = 0; w < SCHED_BITS; w += 32) sched_mem[slot][w+:32] = $urandom;
+      for (int p = 0; p < PORTS; p++) begin
+        lane_of_bank[p] = -1;
+        index_of_bank[p] = 0;
+        used[p] = 1'b0;
+      end
+      foreach (colour[e]) begin
+        if (colour[e] != slot) continue;
+        lane_of_bank[edge_col[e]%VN_BANKS] = edge_lane[e];
+        index_of_bank[edge_col[e]%VN_BANKS] = edge_col[e] / VN_BANKS;
+        used[edge_lane[e]] = 1'b1;
+      end
+      free_lane = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (lane_of_bank[p] >= 0) begin
+          perm[p] = lane_of_bank[p];
+        end else begin
+          while (used[free_lane]) free_lane++;
+          perm[p] = free_lane;
+          used[free_lane] = 1'b1;
+        end
+      end
+      bits = route(perm);
+      check_route(bits, perm);
+      sched_mem[slot][NET_SWITCH_BITS-1:0] = bits;
+      for (int p = 0; p < VN_BANKS; p++) begin
+        field = SCHED_BANK_BASE + BANK_SLOT_W * p;
+        sched_mem[slot][field] = (lane_of_bank[p] >= 0);
+        if (lane_of_bank[p] >= 0)
+          sched_mem[slot][field+1+:BANK_IDX_W] = BANK_IDX_W'(index_of_bank[p]);
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // FILE READING
   function automatic bit next_line(input int fd, output string line);
     while (!$feof(
@@ -214,9 +473,6 @@ module tb_lbo_bp;
     int fd;
     string line;
     int value;
-    longint unsigned offset;
-    logic [63:0] word;
-    int index;
 
     fd = $fopen({dir, "/params.txt"}, "r");
     if (fd == 0) return 1'b0;
@@ -267,25 +523,7 @@ module tb_lbo_bp;
     end
     $fclose(fd);
 
-    fd = $fopen({dir, "/tables.txt"}, "r");
-    if (fd == 0) begin
-      fail({"no tables.txt in ", dir});
-      return 1'b0;
-    end
-    for (int s = 0; s < SCHED_SLOTS; s++) sched_mem[s] = '0;
-    while (next_line(
-        fd, line
-    )) begin
-      if ($sscanf(line, "%h %h", offset, word) != 2) begin
-        fail({"unparsed line in tables.txt: ", line});
-        continue;
-      end
-      if (offset >= 64'(TBL_SCHED_BASE) && offset < 64'(TBL_SCHED_BASE) + 8 * SCHED_WORDS) begin
-        index = int'((offset - 64'(TBL_SCHED_BASE)) / 8);
-        sched_mem[index/SCHED_SLOT_WORDS][(index%SCHED_SLOT_WORDS)*64+:64] = word;
-      end
-    end
-    $fclose(fd);
+    if (!build_schedule()) return 1'b0;
 
     if (lbo_model_load_bank(0, dir) != 0) begin
       fail({"model refused ", dir});
@@ -497,6 +735,9 @@ module tb_lbo_bp;
     tag = job_tag;
     mu_in = mu;
     param3_in = param3;
+    prior_in = prior;
+    param2_in = param2;
+    erase_in = erase;
     param4_in = param4;
     syndrome = s;
     param.n = NCNT_W'(case_n);
@@ -624,7 +865,8 @@ module tb_lbo_bp;
           if (int'(t - s_cycle) - first_hd != t_it)
             fail($sformatf("iteration time %0d at L = %0d", int'(t - s_cycle) - first_hd, len));
           if (len == case_len) case_iter_time = int'(t - s_cycle) - first_hd;
-          if (len == SCHED_SLOTS) iter_time_l12 = int'(t - s_cycle) - first_hd;
+          if (len == 12) iter_time_l12 = int'(t - s_cycle) - first_hd;
+          if (len == SCHED_SLOTS) iter_time_lmax = int'(t - s_cycle) - first_hd;
         end
       end
       if (done === 1'b1 && kind_done) begin
@@ -1279,6 +1521,101 @@ module tb_lbo_bp;
     plain_decode();
   endtask
 
+  // REGULAR CASE
+  // A code with N = N_MAX, M = M_MAX and column weight 6, in which every lane
+  // and every bank has degree exactly L_MAX. Copy k of column j goes to check
+  // (j + offset) mod M_MAX, with six distinct offsets for each index j div
+  // M_MAX, so each check meets each index of every copy once.
+  function automatic string regular_case();
+    string dir;
+    int fd;
+    int offset[COL_WEIGHT_MAX];
+    logic [N_MAX-1:0] rows[M_MAX];
+    bit taken;
+    dir = "";
+    for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
+      dir = $sformatf("/tmp/lbo_bp_regular_%0d_%0d", $urandom, $urandom);
+      if ($system({"mkdir ", dir}) != 0) dir = "";
+    end
+    if (dir.len() == 0) begin
+      fail("no scratch folder for the regular case");
+      return "";
+    end
+    for (int i = 0; i < M_MAX; i++) rows[i] = '0;
+    for (int index = 0; index < BANK_COLS; index++) begin
+      for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
+        do begin
+          offset[k] = $urandom_range(0, M_MAX - 1);
+          taken = 1'b0;
+          for (int q = 0; q < k; q++) if (offset[q] == offset[k]) taken = 1'b1;
+        end while (taken);
+      end
+      for (int p = 0; p < VN_BANKS; p++) begin
+        for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
+          rows[(p+offset[k])%M_MAX][index*VN_BANKS+p] = 1'b1;
+        end
+      end
+    end
+    fd = $fopen({dir, "/params.txt"}, "w");
+    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", N_MAX, M_MAX, SCHED_SLOTS, 12, 3, 8);
+    $fclose(fd);
+    fd = $fopen({dir, "/priors.txt"}, "w");
+    for (int j = 0; j < N_MAX; j++) $fdisplay(fd, "%0d", $urandom_range(6, 40));
+    $fclose(fd);
+    fd = $fopen({dir, "/h.txt"}, "w");
+    for (int i = 0; i < M_MAX; i++) begin
+      for (int j = 0; j < N_MAX; j++) $fwrite(fd, "%0d", rows[i][j]);
+      $fwrite(fd, "\n");
+    end
+    $fclose(fd);
+    return dir;
+  endfunction
+
+  // A short run at L = L_MAX with every index of every bank in use.
+  task automatic run_regular_case();
+    logic [M_MAX-1:0] s;
+    logic [N_MAX-1:0] error;
+    logic [M_MAX-1:0][7:0] value;
+
+    job_len = case_len;
+    inject_clear();
+    plain_decode();
+    if (case_len != SCHED_SLOTS) fail($sformatf("regular case at L = %0d", case_len));
+
+    run_job('0, case_alpha, case_iters, -1, 0, -1);
+    for (int r = 0; r < 3; r++) begin
+      s = random_syndrome($urandom_range(1, 1 + case_n / 64));
+      if (r == 1) inject($urandom_range(0, 4 * job_len - 1), 1'b0);
+      run_job(s, case_alpha, (r == 2) ? 1 : case_iters, -1, $urandom_range(0, 2), -1);
+    end
+
+    // erasure map and a scaling schedule
+    param2.erase = 1'b1;
+    param2.erase_llr = PRIOR_W'(-$urandom_range(0, 20));
+    param2.asched = 1'b1;
+    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(4, ALPHA_MAX));
+    erase = random_map($urandom_range(1, 1 + case_n / 16));
+    run_job(syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 32))), case_alpha,
+            case_iters, -1, 1, -1);
+
+    // soft syndrome, then two layers
+    plain_decode();
+    error = random_map($urandom_range(1, 1 + case_n / 64));
+    value = soft_values(error, random_checks(2), 8, 12, 127);
+    run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+    plain_decode();
+    param3.layers = 1;
+    param4 = even_bounds(2);
+    run_job(random_syndrome($urandom_range(1, 1 + case_n / 64)), case_alpha, case_iters, -1, 1, -1);
+
+    // abort in mid-job, then a full job
+    plain_decode();
+    s = random_syndrome($urandom_range(1, 1 + case_n / 64));
+    run_job(s, case_alpha, case_iters, $urandom_range(1, 2 * (2 * case_len + 16)), 0, -1);
+    run_job(s, case_alpha, case_iters, -1, 0, -1);
+    plain_decode();
+  endtask
+
   // ONE CASE
   task automatic run_case();
     int random_jobs;
@@ -1377,7 +1714,12 @@ module tb_lbo_bp;
     run_job(s, case_alpha, case_iters, 2 * job_len + 16 + job_len + 2, 0, -1);
     run_job(s, case_alpha, case_iters, -1, 0, -1);
 
-    // the same schedule padded with empty slots to L = 12
+    // the same schedule padded with empty slots to L = 12 and to L_MAX
+    if (case_len < 12) begin
+      job_len = 12;
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      job_len = case_len;
+    end
     if (case_len < SCHED_SLOTS) begin
       job_len = SCHED_SLOTS;
       run_job(s, case_alpha, case_iters, -1, 1, -1);
@@ -1412,6 +1754,9 @@ module tb_lbo_bp;
     plain_decode();
     mu_in = mu;
     param3_in = param3;
+    prior_in = prior;
+    param2_in = param2;
+    erase_in = erase;
     param4_in = param4;
     lbo_model_init(N_MAX, M_MAX);
     if (!$value$plusargs("CASES=%s", cases_dir)) begin
@@ -1430,6 +1775,18 @@ module tb_lbo_bp;
       run_case();
       cases_run++;
     end
+
+    dir = regular_case();
+    case_name = "regular";
+    if (dir.len() != 0 && load_case(dir)) begin
+      $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
+               case_alpha, case_iters);
+      run_regular_case();
+      cases_run++;
+    end else begin
+      fail("regular case not loaded");
+    end
+    if (dir.len() != 0) void'($system({"rm -rf ", dir}));
     repeat (4) @(negedge clk);
 
     case_name = "-";
@@ -1449,7 +1806,11 @@ module tb_lbo_bp;
     end else if (iter_time_l12 > 40) begin
       fail($sformatf("iteration time %0d at L = 12 exceeds 40 cycles", iter_time_l12));
     end
+    if (iter_time_lmax != 2 * SCHED_SLOTS + 16) begin
+      fail($sformatf("iteration time %0d at L = L_MAX = %0d", iter_time_lmax, SCHED_SLOTS));
+    end
     $display("MEASURE bp iteration_cycles_L12 %0d", iter_time_l12);
+    $display("MEASURE bp iteration_cycles_Lmax %0d", iter_time_lmax);
 
     $display("cases %0d, jobs %0d: converged %0d (last allowed pass %0d), done %0d, aborted %0d,",
              cases_run, jobs, jobs_conv, jobs_last_iter, jobs_done, jobs_abort);
