@@ -570,3 +570,35 @@ Each row is fixed in the specification.
        the header's memory bit is set. The labeller reads only region
        columns, so an error past k* is never seen.
      - cluster_label_ue, cluster_ue
+
+Review of the large-matrix and sliding-window plan
+--------------------------------------------------
+
+Release 2.0 lets a bank hold up to 4,096 columns with OSD on the 512 least
+reliable, and adds sliding-window banks. A reviewer who had no part in the plan
+read it against the requirements and the 1.4 specification and interface. It
+recomputed the budgets and found them as the plan gives them: OSD-CS at full
+large size completes at T_L + 8,942, so D = 9,216 leaves 265 cycles for the
+frame, a 69-beat erasure frame included, one frame every 8,192 cycles finds a
+free slot, and the table map fits 256 KiB a bank. Three findings are serious.
+V3 concerns the large matrices and is fixed below. V1, V2, V4 and V5 concern
+the window banks and are listed with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V3
+     - The plan grew the layout build to 256 columns, while the requirements
+       name a 128-column, 64-check build for the layout.
+     - serious
+     - The layout build stays 128 x 64 with N_OSD = 128 and L_MAX = 12, and
+       decodes as release 1.4 does. The restricted OSD runs in the small
+       build (N_MAX 128, N_OSD 64) in CI, coverage and the proofs, and goes
+       through synthesis in the full build.
+     - make pnr on the 128 x 64 build, every layout row of make test
