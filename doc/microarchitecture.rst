@@ -4,7 +4,8 @@ Lempa-BPOSD microarchitecture
 We build the block from the units below, all on one clock. The specification
 fixes the cycle of every observable event, so every unit boundary below is
 also a timing contract. Port lists are in lbo_top.sv, and shared constants and
-types in lbo_pkg.sv, which imports the build's lbo_cfg_pkg.
+types in lbo_pkg.sv, which imports the build's lbo_cfg_pkg (N_MAX, M_MAX, N_OSD
+and L_MAX).
 
 Units
 -----
@@ -13,13 +14,16 @@ Units
 unit              job
 ================= ==========================================================
 lbo_ingress       stream framing, bank binding, admission checks, R
-lbo_job_seq       two slots and their records (lbo_slot_rec: record, map and
-                  cutoff time), engine grants, cutoff, flush
+lbo_job_seq       two slots and their records (lbo_slot_rec: record, pivot
+                  map and cutoff time), engine grants, cutoff, flush
 lbo_bp_engine     BP engine top: lbo_bp_router, lbo_benes (two), M_MAX
-                  lbo_cnp lanes, N_MAX/2 lbo_vnp banks
+                  lbo_cnp lanes, M_MAX lbo_vnp banks of N_MAX / M_MAX
+                  columns
 lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
-                  lbo_cluster_label, lbo_osd0, lbo_osd_cs (with lbo_cs_gen,
-                  eight lbo_cs_eval and lbo_cluster_best)
+                  lbo_cluster_label, lbo_osd0, lbo_osd_cs (with
+                  lbo_cs_lookup, eight lbo_cs_eval and lbo_cluster_best)
+lbo_cs_lookup     candidate lookup of the sweep: lbo_cs_gen, the pair table,
+                  and per lane the flipped positions, limits and cluster
 lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
@@ -27,7 +31,8 @@ lbo_time_ref      registered time base, discontinuity detection
 lbo_ram_1p        one-port RAM wrapper, flops up to 4,096 bits, else ASAP7
                   fakeram macros: fakeram7_256x32 for widths up to 32,
                   fakeram7_64x256 up to 64 words, fakeram7_128x64 for
-                  widths up to 96, else fakeram7_256x256, with an optional
+                  widths up to 96, else fakeram7_256x256, stacked in depth
+                  where the RAM is deeper than the macro, with an optional
                   hold register on the read data
 ================= ==========================================================
 
@@ -116,10 +121,11 @@ ingress logic on the registered reset leaves reset at the same edge.
 Sequencer and engines
 ---------------------
 
-The sequencer keeps for each slot a record (lbo_pkg::slot_rec_t) and a
-column-to-pivot-row map. Every engine write carries a job_tag_t (slot and a
-4-bit admission count). A write is taken only when the slot is busy, the tag
-matches, and the slot has not been cut off, including in the cutoff cycle.
+The sequencer keeps for each slot a record (lbo_pkg::slot_rec_t) and a pivot
+map, which holds the pivot column of each row (see Large matrices). Every
+engine write carries a job_tag_t (slot and a 4-bit admission count). A write
+is taken only when the slot is busy, the tag matches, and the slot has not
+been cut off, including in the cutoff cycle.
 
 lbo_slot_rec forms R - 9 in halves, the low one in the admission cycle A and
 the high one in A + 1, and the slot is armed from A + 2. cut_hit_r is
@@ -167,7 +173,13 @@ BP engine:
 * i_param is sampled at i_start. i_prior must hold the bound bank's priors for
   the whole job, because the banks reload them at every variable pass.
 * o_iters is I at o_done. o_hd bits of columns at or above N are 0, and o_post
-  of those columns is undefined.
+  of those columns is undefined. The columns below N are a registered mask,
+  settled two cycles after i_start.
+* Column j is held in bank j mod M_MAX at index j div M_MAX. A bank takes its
+  fields of the schedule row at ``SCHED_BANK_BASE + BANK_SLOT_W p``, the valid
+  bit lowest and the index above it. A send reads one entry by index and
+  registers it. An add reads, adds and writes one entry in the same cycle,
+  because a column can take messages in consecutive slots.
 * After o_done the engine holds o_post until i_release (in cycle H, the same
   cycle as the OSD i_start) and is free from H + 1. After o_conv it is free
   from C_k + 1. i_abort in any cycle makes it free from the next cycle.
@@ -184,10 +196,11 @@ BP engine:
   read them at every check pass start and at every flip. A lane at or above M
   has no edge and s = 0, so its sign stays positive and it never flips,
   whatever its mu.
-* A soft lane starts its state with min1 = mu, min2 = 63 and idx set to slot
-  index 15, which no schedule slot uses, so every data edge takes min1 while
-  the syndrome node holds it. Ties keep the syndrome node, because an edge
-  replaces min1 only when it is strictly lower.
+* A soft lane starts its state with min1 = mu, min2 = 63 and idx set to the
+  all-ones slot index ``2^SLOT_W - 1``, which no schedule slot uses, so every
+  data edge takes min1 while the syndrome node holds it. Ties keep the
+  syndrome node, because an edge replaces min1 only when it is strictly
+  lower.
 * The lane takes its flip in the last cycle of the check pass, one cycle after
   finish, from the min1, min2 and sign that finish has scaled. This keeps the
   compare with mu off the scaling path. The lane keeps s xor its flip, which
@@ -203,11 +216,12 @@ OSD engine:
 
 * i_start in cycle H samples i_post. o_busy is high from H + 1 until the
   engine is free.
-* The loader reads one dense column a cycle with o_dense_rd_use (table word d
-  of a column below N counts when 64 d < M) and takes the column and
-  i_dense_rd_flag two cycles later. It keeps the first CE and the first UE of
-  the load for E0.
-* o_map_wr writes map entries as sorted columns retire, before E0.
+* The loader reads one dense column a cycle for each of the N_OSD sorted
+  positions, with o_dense_rd_use (table word d of a position below N' counts
+  when 64 d < M), and takes the column and i_dense_rd_flag two cycles later.
+  It keeps the first CE and the first UE of the load for E0.
+* o_map_wr writes map entries as the OSD columns retire, before E0. The sort
+  length and N' are worked out at i_start.
 * o_osd0_wr at E0 with o_rank, o_inconsistent and o_sol0 (the solution on the
   pivot rows). A load with a flag pulses o_mem_ev at E0 with o_mem_ram =
   RAM_DENSE and the kept flags. With a UE there is no o_osd0_wr, o_done is at
@@ -244,16 +258,21 @@ Egress:
 
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
 * The egress samples the frozen record for the NB beats in c + 1 to c + NB
-  into a per-slot buffer. It stores the header word and R in c + 1, forms
-  R - 1 in c + 2 (low half) and c + 3 (high half), and arms the slot from
-  c + 4.
+  into a per-slot buffer. N and NB of the slot's bank are registered at c,
+  because the gather's slot select already fans out to the whole record, and
+  the bank stays locked while its job is held. It stores the header word and
+  R in c + 1, forms R - 1 in c + 2 (low half) and c + 3 (high half), and arms
+  the slot from c + 4.
 * Flip beats need no gather. They are selected from the record's flips, 64
   checks a beat, as they are loaded into the port flops, because the record
   stays frozen until the slot is freed at E, after its packet.
 * In R - 1 an armed slot whose R - 1 equals the time base, with no
   discontinuity (i_step_now) and no flush in that cycle, commits its header:
   the header word is selected into the port flops. Data beat b is loaded in
-  R + b - 1 and is on the port in R + b.
+  R + b - 1 and is on the port in R + b. The buffer word of the next data
+  beat is picked by a one-hot select that shifts by one word a beat, so the
+  port flops see an AND-OR of the buffer words of both slots (128 at full
+  size) rather than a multiplexer on slot and word count.
 * o_released_valid is high in R, from the flop that marks the header on the
   port. The H.e check starts at Q and o_free_valid pulses at E. The sequencer
   frees the slot at the end of E.
@@ -290,32 +309,51 @@ The logic behind them runs through that first cycle and is cleared a cycle
 later. An overflow of a beat lost in the first cycle of reset reaches the
 registers while they are in reset and is not counted.
 
-Gather rule for OSD statuses: a column whose map entry is a pivot takes the
-best solution's bit on its row, and any other column is 1 when it is one of the
-valid flipped columns. Columns at or above N are 0.
+Gather rule for OSD statuses: a pivot column takes the best solution's bit on
+its row, and any other column is 1 when it is one of the valid flipped columns.
+Columns at or above N are 0. The pivot map holds a column per row, so the
+gather scatters the rows onto its beat. Each valid row whose column falls in
+the beat is decoded to one of 64 bits, and every bit ORs its rows once for the
+pivot flag and once with the rows' solution bits. The solution is sampled with
+the map, from the record frozen at the cutoff.
 
 Code store
 ----------
 
 Both banks' PARAM, PARAM2, PARAM3, PARAM4 and PRIOR are flops, and every bank
-output is visible at all times. Reset clears PARAM2, PARAM3 and PARAM4 only. SCHED, DENSE and
-ADJ are lbo_ram_ecc instances per bank, and SCHED is split into sub-RAMs of
-four table words (one table unit), so a schedule unit is written without a
-write mask. The read ports carry a bank select, and data and flags come back
-two cycles after the read. A locked bank is never written, so reads and writes
-never meet on one RAM.
+output is visible at all times. The priors stay in flops at full size (65,536
+bits for both banks), because the BP banks reload every prior at each variable
+pass. Reset clears PARAM2, PARAM3 and PARAM4 only. SCHED, DENSE and ADJ are
+lbo_ram_ecc instances per bank, and SCHED is split into sub-RAMs of four table
+words (one table unit), so a schedule unit is written without a write mask.
+A sub-RAM is max(L_MAX, 64) deep. The layout build's 12 slots would otherwise
+fall to flops, whose read multiplexer loads the read request that every
+sub-RAM repeats. The read ports carry a bank select, and data and flags come
+back two cycles after the read. A locked bank is never written, so reads and
+writes never meet on one RAM.
 
 lbo_tbl_axi takes one burst at a time. It gathers each unit in a buffer and
 writes it in the cycle after the unit's last beat, so every write has taken
 effect when BVALID rises two cycles after the last beat. PARAM, PARAM3,
 PARAM4 and ALPHA words are checked on their beat, and a word that fails is not
-written. AWREADY, WREADY and BVALID are flops loaded with a decode of the next
+written. PARAM takes N from bits 12:0 and L from bits 38:32 (1 to L_MAX).
+AWREADY, WREADY and BVALID are flops loaded with a decode of the next
 state, and BRESP is the error flop itself. lbo_tbl_axi and lbo_regs take
 both resets: i_port_rst_n (the block's reset input) clears the port flops, and
 i_rst_n (rst_n_r) the logic. In the last cycle of the logic reset the port
 flops load the idle port (the readies high except the table port's WREADY, the
 valids and o_irq low), because the state they decode is only cleared at the
 end of that cycle.
+
+The table map is decoded from the bases in lbo_pkg. The small and layout
+builds keep the 64 KiB banks of release 1.4, and the full build has 256 KiB
+banks with the bank in address bit 18. A table owns the offsets from its base
+up to the next base above it, and words past its size are refused. The word
+offset width follows the map. The schedule unit is taken straight from the
+address bits below the table's span, which holds because the base is aligned
+to the span, and all slots are matched against it in parallel, so no chain of
+L_MAX compares lies on the address path. The slot hit selects its start unit,
+which gives the chunk.
 
 lbo_bank_switch handles an arm in three stages after the request, which comes
 in the cycle the SWITCH_ARM write takes effect:
@@ -339,11 +377,34 @@ Timing structure
 
 * The Beneš networks are registered every few stages. The check pass is
   L + 8 cycles from its start to the convergence decision, and the variable
-  pass L + 8 cycles to the new hard decision.
-* The loader shifts in all N_MAX sorted positions, and positions at or above N
-  enter as zero columns, so sorted column 0 reaches the retire position. The
-  sorter's histogram pass counts, for every key, the columns below it, so no
-  separate prefix pass is needed.
+  pass L + 8 cycles to the new hard decision. The router's pass counter is
+  ``$clog2(L_MAX + 9)`` bits wide, one count past the longest pass.
+* The effective priors (the erasure mux over all N_MAX columns) are
+  registered in lbo_bp_engine, and the banks load them a cycle after the
+  router asks. That is still ahead of the first send and the first add of the
+  pass, so no cycle changes (assertion a_load_late).
+* A lane selects the sign bit of a slot from its L_MAX sign bits, and the
+  min2 choice, a cycle before it forms the message, to keep the wide select
+  off the negation. The router drives both slot numbers one stage earlier for
+  this. The state they read does not change in between, because the old
+  state is held for the whole check pass and the current state for the whole
+  variable pass.
+* The loader shifts in all N_OSD sorted positions, and positions at or above
+  N' enter as zero columns, so sorted column 0 reaches the retire position.
+  The sorter's histogram pass counts, for every key, the columns below it, so
+  no separate prefix pass is needed.
+* Each sort pass covers ``max(ceil(N/8), N_OSD/8)`` groups of eight columns,
+  so every OSD position is written when N < N_OSD, and the sort is done
+  2G + 3 cycles after its start (G groups a pass). The snapshot keeps only
+  the 6-bit bins. A column at or above N gets the last key from a compare on
+  the group counter as its group enters the pass, so N_MAX compares with N
+  are avoided. The permutation table keeps N_OSD positions with eight writes
+  a cycle, and a write at a position from N_OSD on is dropped.
+* The lookup of the retiring column's index and effective prior starts three
+  cycles ahead of its step, positions 0 to 2 in the last three load cycles.
+  The prior read selects one of N_MAX columns in two registered steps, first
+  within each group of ``2^(COL_W/2)`` columns (64 at full size) and then
+  between the groups.
 * The elimination pivot loop is one cycle per column. A column retires one
   cycle after its step, and rank, pivot rows and the reduced syndrome are final
   two cycles after the last step. The full row operation
@@ -360,6 +421,17 @@ Timing structure
 * The cluster bests take two stages after the OSD-CS merge, one for the
   per-cluster update and one for the combination, and the record choice is
   compared a cycle before the cluster merge.
+* lbo_osd0 gates only the column store's write enable and the injection-used
+  pulse with i_abort. The address select and the injection flip take the
+  write request without it, which keeps the abort off the RAM's address and
+  data pins. A write never meets a read, so the select holds.
+* The sequencer builds its column masks (columns below N) from the 64-column
+  word of N and the bit within it, which is one gate a column at 4,096
+  columns. It uses a copy of each bank's N registered a cycle late, which
+  keeps the parameter ports off the hard-decision flops, and the bank is
+  locked wherever a mask is used. Admission selects between the masks of the
+  two banks, and the mask of a BP hard decision follows the engine-owner
+  flop rather than the event's tag.
 * 64-bit additions (R, B + D) take two cycles.
 * Every path from i_time_base ends at a flop, through one 64-bit equality
   compare (see Time reference).
@@ -371,6 +443,60 @@ Timing structure
   in reset. The registered reset also gives the reset tree a whole cycle.
 * An event flop loaded in a flush cycle is qualified with the flush, so a job
   or switch that the flush removes has no event in the next cycle.
+
+Large matrices
+--------------
+
+A bank holds up to N_MAX columns (4,096 at full size), while the elimination
+array, the loader, the column store, the labeller and the sweep stay N_OSD
+wide (512), which is what N_MAX was in release 1.4. The sorter ranks all N
+columns and passes the first N' sorted positions on. Inside the OSD units the
+widths of positions and counts are OSD_COL_W and OSD_CNT_W, and a column store
+entry keeps the original column index in COL_W bits. The schedule has L_MAX
+slots, and a lane keeps L_MAX sign bits.
+
+The state that grows with N_MAX was placed as follows (sizes at full size):
+
+=========================== ============================== ===================
+state                       kept as                        size
+=========================== ============================== ===================
+pivot map, per slot         M_MAX entries {valid, column}  256 x 13 bits
+                            (pivot_col_t), flops
+hard decision, per slot     flops                          4,096 bits
+erasure map, per slot       flops                          4,096 bits
+egress buffer, per slot     flops                          4,096 bits
+sorter snapshot             6-bit bin per column, flops    4,096 x 6 bits
+bank posteriors             M_MAX banks of N_MAX / M_MAX   4,096 x 10 bits
+                            registers
+lane sign bits              L_MAX per lane, flops          96 x 256 bits
+priors, per bank            flops                          4,096 x 8 bits
+DENSE, ADJ, SCHED, per bank lbo_ram_ecc, macros            see Memory
+                                                           protection
+=========================== ============================== ===================
+
+Pivot map. The column map of release 1.4, a pivot flag and row for every
+column, would take N_MAX x 9 bits a slot, or 74 kbit for both slots at full
+size. Only OSD columns can be pivots, each on its own row, so we keep the map
+by pivot row instead, as the column of each pivot row with a valid bit, about
+6.7 kbit for both slots.
+Admission clears only the M_MAX valid bits. A pivot write sets the entry of
+its row, and a non-pivot write leaves the map alone, because every OSD column
+is retired once per job and the admission has already marked it non-pivot.
+The map so gives the same answer as the 1.4 column map, and assertion
+a_pivot_row_once checks that no row takes a second pivot. The egress scatters
+the rows onto each 64-column beat (see Egress).
+
+Hard decision, erasure map and egress buffer stay in flops. BP writes the
+whole hard decision in one cycle and the banks read the whole erasure map at
+every variable pass, so a RAM would need wide ports on both. The egress
+buffer is written a beat a cycle by the gather and read through the one-hot
+select.
+
+The variable-node banks keep their posteriors in registers with one send read
+and one add per cycle. The sorter's snapshot holds the bins alone, and the
+test for N moved to the pass (see Timing structure). The priors stay in flops
+in the code store. The BP engine registers their effective value over all
+N_MAX columns, and the OSD engine reads one column in two steps.
 
 Erasure map and scaling schedule
 --------------------------------
@@ -424,10 +550,10 @@ map bit and its bank's ERASE and ERASE_LLR through them.
   the other parameters and reads the ALPHA table live, because the job's bank
   is locked until it is released. alpha_k is loaded when iteration k begins,
   a whole check pass before the lanes scale with it.
-* lbo_osd_engine takes i_param2 and i_erase of its job. The loader registers
-  ``eff_prior`` of i_prior[idx] and i_erase[idx] where it registered
-  ``i_prior[idx]``, so every soft weight downstream is the effective prior and
-  the load takes N_MAX + 5 cycles as before.
+* lbo_osd_engine takes i_param2 and i_erase of its job. The retire lookup
+  registers ``eff_prior`` of the prior and map bit of the retiring column,
+  after the two-step read, so every soft weight downstream is the effective
+  prior and the load takes N_OSD + 5 cycles.
 
 Soft syndromes and exhaustive sweep
 -----------------------------------
@@ -499,7 +625,9 @@ OSD-CS reads the column store. The wait cycle turns each lane's set into a
 bit is the parity of that set under the row's 16 lambda-buffer bits. OSD-CS
 pairs go through the same network, which replaces the two 16-to-1 column
 multiplexers of release 1.2. The weight of up to four columns is summed over
-the select stage and the first evaluator stage.
+the select stage and the first evaluator stage. lbo_cs_lookup holds the
+generator, the pair table and the per-lane lookup, and registers each lane's
+positions, set, limit and cluster class for the select stage.
 
 A lane carries its buffer positions down the pipeline, and only the four pair
 winners of the group minimum turn them into original column indices, beside
@@ -589,7 +717,7 @@ The elimination gives o_in_span, a register that is high once the syndrome
 column has no one outside the pivot rows of the retired columns. Both operands
 are taken outside the pivot loop, the pivot rows from the registered retire
 outputs, so the loop carries no new load. With t0 the cycle of the first step
-(``E0 - N - 19``), column j steps in t0 + j and retires in t0 + j + 1, and in
+(``E0 - N' - 19``), column j steps in t0 + j and retires in t0 + j + 1, and in
 t0 + j + 2 o_in_span tells whether k* <= j.
 
 ============ =============================================================
@@ -614,7 +742,7 @@ t0 + j + 7 the loop applies the merge of column j - 1 the same way, adds its
 target when columns j - 1 and j share a check, and picks the id: the smallest
 touched id, else the smallest free id, else 7. Merged ids go back to the free
 set at the end of that cycle. The loop registers have separate copies for the
-fan-out to the 256 checks and the N_MAX non-pivot entries, kept apart so that
+fan-out to the 256 checks and the N_OSD non-pivot entries, kept apart so that
 synthesis does not merge them.
 
 Each region non-pivot gets an entry in sorted non-pivot order, written with
@@ -625,7 +753,7 @@ the labeller issues no read and no o_done, because the elimination still
 retires the column stepped in the abort cycle and the bank may be written from
 then on.
 
-Read-port sharing. The loader issues its N_MAX reads in the load phase and the
+Read-port sharing. The loader issues its N_OSD reads in the load phase and the
 labeller issues only during elimination, so they never meet. A label read
 loads the loader's address, use-mask and keep registers through the same
 permutation lookup, with an enable flop of its own, and the column comes back
@@ -660,8 +788,8 @@ port             width                        meaning
 ================ ============================ ===============================
 i_cluster_mode   1                            the bound bank has CLUSTER set
 i_cluster_ok     1                            the labelling ended with no UE
-i_region_np      ``NCNT_W``                   K*
-i_np_cluster     ``N_MAX`` x ``CLUSTER_ID_W`` final cluster id of non-pivot
+i_region_np      ``OSD_CNT_W``                K*
+i_np_cluster     ``N_OSD`` x ``CLUSTER_ID_W`` final cluster id of non-pivot
                                               a, valid for a < K*
 ================ ============================ ===============================
 
@@ -679,10 +807,10 @@ i_np_cluster     ``N_MAX`` x ``CLUSTER_ID_W`` final cluster id of non-pivot
 Pipeline, with C = E0 + 11 + x the cycle in which group x is in the cost
 stage:
 
-* E0 + 4 + x, beside the pair lookup: each lane is classified. A weight-1 lane
-  of non-pivot a counts when a < K*, with id i_np_cluster[a]. A pair (a, b)
-  counts when b < K* and both ids are equal. The count bit and the id travel
-  in the lane tag.
+* E0 + 4 + x, in lbo_cs_lookup beside the pair lookup: each lane is
+  classified. A weight-1 lane of non-pivot a counts when a < K*, with id
+  i_np_cluster[a]. A pair (a, b) counts when b < K* and both ids are equal.
+  The count bit and the id travel in the lane tag.
 * C + 1: every lane compares its cost with every other lane (28 comparators),
   and a lane wins its cluster when it beats every counting lane of the same
   id, a lower lane keeping a tie. The one-hot winners are registered with a
@@ -797,24 +925,32 @@ Acts and reports:
 
 lbo_ram_1p places a word that overhangs its last full macro slice by at most
 32 bits (the check bits, mostly) apart from the slices: in flops when that
-array is at most 1,024 bits, else in fakeram7_256x32. The decode stage reads
-the macros directly (the wrapper's hold register is off), because its own
-register holds the word. The RAMs of the three builds are placed as follows:
+array is at most 1,024 bits, else in fakeram7_256x32. A RAM deeper than its
+macro is stacked in depth, with the stack of a read registered for the output
+select. The decode stage reads the macros directly (the wrapper's hold
+register is off), because its own register holds the word. The RAMs of the
+three builds are placed as follows (code store RAMs per bank):
 
-================= ============== ========== ==========================================
-RAM               build          word       placement, per bank
-================= ============== ========== ==========================================
-schedule sub-RAM  all            64 x 288   fakeram7_64x256, fakeram7_256x32
-dense image       small          64 x 40    flops
-dense image       layout         128 x 72   fakeram7_128x64, 8 bits in flops
-dense image       full           512 x 288  two fakeram7_256x256, two fakeram7_256x32
-column adjacency  small, layout  N/8 x 544  two fakeram7_64x256, 32 bits in flops
-column adjacency  full           64 x 544   two fakeram7_64x256, fakeram7_256x32
-column store      small          8 x 416    flops
-column store      layout         16 x 712   three fakeram7_64x256
-column store      full           64 x 2464  ten fakeram7_64x256
-================= ============== ========== ==========================================
+================= ============== =========== ==================================
+RAM               build          word        placement
+================= ============== =========== ==================================
+schedule sub-RAM  small, layout  64 x 288    fakeram7_64x256, fakeram7_256x32
+schedule sub-RAM  full           96 x 288    fakeram7_256x256, fakeram7_256x32
+dense image       small          128 x 40    fakeram7_128x64
+dense image       layout         128 x 72    fakeram7_128x64, 8 bits in flops
+dense image       full           4,096 x 288 16 fakeram7_256x256, 16
+                                             fakeram7_256x32
+column adjacency  small, layout  16 x 544    two fakeram7_64x256, 32 bits in
+                                             flops
+column adjacency  full           512 x 544   four fakeram7_256x256, two
+                                             fakeram7_256x32
+column store      small          8 x 424     flops
+column store      layout         16 x 712    three fakeram7_64x256
+column store      full           64 x 2488   ten fakeram7_64x256
+================= ============== =========== ==================================
 
-The schedule has one sub-RAM in the small build, two in the layout build and
-ten in the full build, and the column store has one instance. The layout
-build so has 17 macros (13 in release 1.0) and the full build 64.
+The schedule has two sub-RAMs in the small and layout builds and 13 in the
+full build, and the column store has one instance. The layout build so has 17
+macros, as in release 1.4, and the small build 14. The full build has 138: the
+code store's 128 (66 fakeram7_256x256 and 62 fakeram7_256x32) and the column
+store's ten.
