@@ -567,15 +567,6 @@ module tb_lbo_bp;
     lbo_model_set_soft(SOFT_BITS'(soft_value));
   endfunction
 
-  function automatic int model_conv(input logic [M_MAX-1:0] s, input int alpha, input int iters);
-    bit [ SYN_BITS-1:0] s_wide;
-    bit [ COL_BITS-1:0] hd_model;
-    bit [POST_BITS-1:0] post_model;
-    s_wide = SYN_BITS'(s);
-    model_setup(alpha, iters);
-    return lbo_model_bp_trace(0, s_wide, 0, hd_model, post_model);
-  endfunction
-
   function automatic logic [N_MAX-1:0] random_map(input int weight);
     logic [N_MAX-1:0] map;
     map = '0;
@@ -649,1098 +640,1125 @@ module tb_lbo_bp;
     return flag;
   endfunction
 
-  // ONE JOB
-  // The job starts at the next negedge. Every cycle is sampled and driven at the
-  // negedge, so the values seen belong to that cycle. The task returns in the
-  // last cycle the engine serves the job, so the engine must be free in the
-  // cycle the next job is driven. The job runs at L = job_len, which may pad
-  // the case's schedule with empty slots, and with the planted flags.
-  //   abort_at: cycles after S of an abort, or -1
-  //   hold: cycles from done to release
-  //   reset_at: cycles after S of a two-cycle reset, or -1
-  task automatic run_job(input logic [M_MAX-1:0] s, input int alpha, input int iters,
-                         input int abort_at, input int hold, input int reset_at);
-    bit [SYN_BITS-1:0] s_wide;
-    bit [COL_BITS-1:0] hd_model[ITER_MAX+1];
-    bit [SYN_BITS-1:0] flips_model[ITER_MAX+1];
-    bit [COL_BITS-1:0] hd_scratch;
-    bit [POST_BITS-1:0] post_model;
-    bit [POST_BITS-1:0] post_scratch;
-    logic [N_MAX-1:0][POST_W-1:0] post_held;
-    job_tag_t job_tag;
-    mem_flag_t flag_expected;
-    int conv_k;
-    int last_k;
-    int last_pass;
-    int ue_pass;
-    bit stopped;
-    int len;
-    int t_cp;
-    int t_it;
-    longint s_cycle;
-    longint end_cycle;
-    longint t;
-    bit kind_conv;
-    bit kind_hd;
-    bit kind_done;
-    bit kind_mem;
-    int k_hd;
-    int first_hd;
-    bit is_abort;
-    bit flipped;
+  // JOBS AND CASES
+  // The job and case tasks are static methods of a class, because Verilator
+  // copies a module task into every caller, and the job task alone has some
+  // seventy callers. As methods they are compiled once each.
+  class test_tasks;
 
-    s_wide = SYN_BITS'(s);
-    model_setup(alpha, iters);
-    conv_k = lbo_model_bp_trace(0, s_wide, 0, hd_model[0], post_scratch);
-    lbo_model_trace_flips(flips_model[0]);
-    if (flips_model[0] != '0) fail("model flips at iteration 0");
-    if (conv_k > iters) fail($sformatf("model converged at %0d past I = %0d", conv_k, iters));
-    last_k = (conv_k >= 0) ? conv_k : iters;
-    for (int k = 1; k <= last_k; k++) begin
-      void'(lbo_model_bp_trace(0, s_wide, k, hd_model[k], post_scratch));
-      lbo_model_trace_flips(flips_model[k]);
-    end
-    void'(lbo_model_bp_trace(0, s_wide, iters, hd_scratch, post_model));
+    // MODEL TRACE
+    // The model always writes 4,096 columns. They are cut to N_MAX at once, so
+    // that no wide value is passed on.
+    static function int trace(input logic [M_MAX-1:0] s, input int k, output bit [N_MAX-1:0] hd_out,
+                              output bit [N_MAX-1:0][POST_W-1:0] post_out);
+      bit [SYN_BITS-1:0] s_wide;
+      bit [COL_BITS-1:0] hd_wide;
+      bit [POST_BITS-1:0] post_wide;
+      s_wide = SYN_BITS'(s);
+      trace = lbo_model_bp_trace(0, s_wide, k, hd_wide, post_wide);
+      hd_out = hd_wide[N_MAX-1:0];
+      post_out = post_wide[N_MAX*POST_W-1:0];
+    endfunction
 
-    len = job_len;
-    t_cp = len + 8;
-    t_it = 2 * len + 16;
-    job_tag = job_tag_t'($urandom);
+    static function int model_conv(input logic [M_MAX-1:0] s, input int alpha, input int iters);
+      bit [N_MAX-1:0] hd_model;
+      bit [N_MAX-1:0][POST_W-1:0] post_model;
+      model_setup(alpha, iters);
+      return trace(s, 0, hd_model, post_model);
+    endfunction
 
-    // The first pass with a UE stops the job at its end, if the job gets there.
-    last_pass = 2 * last_k;
-    ue_pass = -1;
-    for (int i = 0; i < inject_count; i++) begin
-      if (inject_ue[i] && (ue_pass < 0 || inject_read[i] / len < ue_pass)) begin
-        ue_pass = inject_read[i] / len;
+    // ONE JOB
+    // The job starts at the next negedge. Every cycle is sampled and driven at the
+    // negedge, so the values seen belong to that cycle. The task returns in the
+    // last cycle the engine serves the job, so the engine must be free in the
+    // cycle the next job is driven. The job runs at L = job_len, which may pad
+    // the case's schedule with empty slots, and with the planted flags.
+    //   abort_at: cycles after S of an abort, or -1
+    //   hold: cycles from done to release
+    //   reset_at: cycles after S of a two-cycle reset, or -1
+    static task run_job(input logic [M_MAX-1:0] s, input int alpha, input int iters,
+                        input int abort_at, input int hold, input int reset_at);
+      bit [N_MAX-1:0] hd_model[ITER_MAX+1];
+      bit [SYN_BITS-1:0] flips_model[ITER_MAX+1];
+      bit [N_MAX-1:0] hd_scratch;
+      bit [N_MAX-1:0][POST_W-1:0] post_model;
+      bit [N_MAX-1:0][POST_W-1:0] post_scratch;
+      logic [N_MAX-1:0][POST_W-1:0] post_held;
+      job_tag_t job_tag;
+      mem_flag_t flag_expected;
+      int conv_k;
+      int last_k;
+      int last_pass;
+      int ue_pass;
+      bit stopped;
+      int len;
+      int t_cp;
+      int t_it;
+      longint s_cycle;
+      longint end_cycle;
+      longint t;
+      bit kind_conv;
+      bit kind_hd;
+      bit kind_done;
+      bit kind_mem;
+      int k_hd;
+      int first_hd;
+      bit is_abort;
+      bit flipped;
+
+      model_setup(alpha, iters);
+      conv_k = trace(s, 0, hd_model[0], post_scratch);
+      lbo_model_trace_flips(flips_model[0]);
+      if (flips_model[0] != '0) fail("model flips at iteration 0");
+      if (conv_k > iters) fail($sformatf("model converged at %0d past I = %0d", conv_k, iters));
+      last_k = (conv_k >= 0) ? conv_k : iters;
+      for (int k = 1; k <= last_k; k++) begin
+        void'(trace(s, k, hd_model[k], post_scratch));
+        lbo_model_trace_flips(flips_model[k]);
       end
-    end
-    stopped = (ue_pass >= 0) && (ue_pass <= last_pass);
-    if (stopped) last_pass = ue_pass;
-    for (int k = 0; k <= ITER_MAX; k++) begin
-      job_hd[k] = '0;
-      job_flips[k] = '0;
-    end
-    job_post = '0;
-    job_conv = -1;
+      void'(trace(s, iters, hd_scratch, post_model));
 
-    @(negedge clk);
-    s_cycle = cycle;
-    if (reset_ends) begin
-      rst_n = 1'b1;
-      reset_ends = 1'b0;
-    end
-    if (busy !== 1'b0) fail("engine busy in the start cycle");
-    start = 1'b1;
-    tag = job_tag;
-    mu_in = mu;
-    param3_in = param3;
-    prior_in = prior;
-    param2_in = param2;
-    erase_in = erase;
-    param4_in = param4;
-    syndrome = s;
-    param.n = NCNT_W'(case_n);
-    param.m = MCNT_W'(case_m);
-    param.sched_len = SLOT_W'(len);
-    param.alpha = ALPHA_W'(alpha);
-    param.iters = ITER_W'(iters);
-    param.lambda = LAMBDA_W'(case_lambda);
+      len = job_len;
+      t_cp = len + 8;
+      t_it = 2 * len + 16;
+      job_tag = job_tag_t'($urandom);
 
-    if (stopped) end_cycle = pass_end(s_cycle, ue_pass, t_cp, t_it);
-    else if (conv_k >= 0) end_cycle = s_cycle + conv_k * t_it + t_cp - 1;
-    else end_cycle = s_cycle + iters * t_it + t_cp - 1 + ((hold < 1) ? 1 : hold);
-    is_abort = (abort_at >= 0) && (s_cycle + abort_at <= end_cycle);
-    if (is_abort) end_cycle = s_cycle + abort_at;
-    first_hd = -1;
-    flipped  = 1'b0;
-
-    for (t = s_cycle; t <= end_cycle; t++) begin
-      if (t > s_cycle) begin
-        @(negedge clk);
-        drive_idle();
-        scramble_inputs();
-      end
-
-      // Reset in mid-job for two cycles. The next job starts in the first
-      // cycle after it, where no event of this one may show.
-      if (reset_at >= 0 && t >= s_cycle + reset_at) begin
-        if (t == s_cycle + reset_at) begin
-          rst_n = 1'b0;
-        end else begin
-          if (conv || done || hd_wr || busy || mem_ev) fail("event or busy in reset");
-          reset_ends = 1'b1;
-          jobs_reset++;
-          inject_clear();
-          return;
-        end
-        continue;
-      end
-
-      // busy from S + 1 up to the last cycle of the job
-      if (t > s_cycle && busy !== (t <= end_cycle)) begin
-        fail($sformatf(
-             "o_busy %b at S + %0d, job ends at S + %0d", busy, t - s_cycle, end_cycle - s_cycle));
-      end
-
-      // expected event in this cycle
-      kind_conv = 1'b0;
-      kind_hd = 1'b0;
-      kind_done = 1'b0;
-      kind_mem = 1'b0;
-      flag_expected = '0;
-      k_hd = 0;
-      for (int p = 0; p <= last_pass; p++) begin
-        if (t != pass_end(s_cycle, p, t_cp, t_it)) continue;
-        flag_expected = pass_flag(p);
-        kind_mem = flag_expected.ce.valid || flag_expected.ue.valid;
-        if (stopped && p == ue_pass) continue;
-        if (p % 2 == 0) begin
-          kind_conv = (conv_k == p / 2);
-          kind_done = (conv_k < 0) && (p / 2 == iters);
-        end else begin
-          kind_hd = 1'b1;
-          k_hd = (p - 1) / 2;
+      // The first pass with a UE stops the job at its end, if the job gets there.
+      last_pass = 2 * last_k;
+      ue_pass = -1;
+      for (int i = 0; i < inject_count; i++) begin
+        if (inject_ue[i] && (ue_pass < 0 || inject_read[i] / len < ue_pass)) begin
+          ue_pass = inject_read[i] / len;
         end
       end
-      if (t > end_cycle) begin
+      stopped = (ue_pass >= 0) && (ue_pass <= last_pass);
+      if (stopped) last_pass = ue_pass;
+      for (int k = 0; k <= ITER_MAX; k++) begin
+        job_hd[k] = '0;
+        job_flips[k] = '0;
+      end
+      job_post = '0;
+      job_conv = -1;
+
+      @(negedge clk);
+      s_cycle = cycle;
+      if (reset_ends) begin
+        rst_n = 1'b1;
+        reset_ends = 1'b0;
+      end
+      if (busy !== 1'b0) fail("engine busy in the start cycle");
+      start = 1'b1;
+      tag = job_tag;
+      mu_in = mu;
+      param3_in = param3;
+      prior_in = prior;
+      param2_in = param2;
+      erase_in = erase;
+      param4_in = param4;
+      syndrome = s;
+      param.n = NCNT_W'(case_n);
+      param.m = MCNT_W'(case_m);
+      param.sched_len = SLOT_W'(len);
+      param.alpha = ALPHA_W'(alpha);
+      param.iters = ITER_W'(iters);
+      param.lambda = LAMBDA_W'(case_lambda);
+
+      if (stopped) end_cycle = pass_end(s_cycle, ue_pass, t_cp, t_it);
+      else if (conv_k >= 0) end_cycle = s_cycle + conv_k * t_it + t_cp - 1;
+      else end_cycle = s_cycle + iters * t_it + t_cp - 1 + ((hold < 1) ? 1 : hold);
+      is_abort = (abort_at >= 0) && (s_cycle + abort_at <= end_cycle);
+      if (is_abort) end_cycle = s_cycle + abort_at;
+      first_hd = -1;
+      flipped  = 1'b0;
+
+      for (t = s_cycle; t <= end_cycle; t++) begin
+        if (t > s_cycle) begin
+          @(negedge clk);
+          drive_idle();
+          scramble_inputs();
+        end
+
+        // Reset in mid-job for two cycles. The next job starts in the first
+        // cycle after it, where no event of this one may show.
+        if (reset_at >= 0 && t >= s_cycle + reset_at) begin
+          if (t == s_cycle + reset_at) begin
+            rst_n = 1'b0;
+          end else begin
+            if (conv || done || hd_wr || busy || mem_ev) fail("event or busy in reset");
+            reset_ends = 1'b1;
+            jobs_reset++;
+            inject_clear();
+            return;
+          end
+          continue;
+        end
+
+        // busy from S + 1 up to the last cycle of the job
+        if (t > s_cycle && busy !== (t <= end_cycle)) begin
+          fail($sformatf("o_busy %b at S + %0d, job ends at S + %0d", busy, t - s_cycle,
+                         end_cycle - s_cycle));
+        end
+
+        // expected event in this cycle
         kind_conv = 1'b0;
-        kind_hd   = 1'b0;
+        kind_hd = 1'b0;
         kind_done = 1'b0;
-        kind_mem  = 1'b0;
-      end
-
-      // An abort cycle may or may not show the event already registered for it.
-      if (is_abort && t == end_cycle) begin
-        if (!conv) kind_conv = 1'b0;
-        if (!done) kind_done = 1'b0;
-        if (!hd_wr) kind_hd = 1'b0;
-        if (!mem_ev) kind_mem = 1'b0;
-      end
-
-      if (conv !== kind_conv)
-        fail($sformatf("o_conv %b at S + %0d, expected %b", conv, t - s_cycle, kind_conv));
-      if (done !== kind_done)
-        fail($sformatf("o_done %b at S + %0d, expected %b", done, t - s_cycle, kind_done));
-      if (hd_wr !== kind_hd)
-        fail($sformatf("o_hd_wr %b at S + %0d, expected %b", hd_wr, t - s_cycle, kind_hd));
-      if (mem_ev !== kind_mem)
-        fail($sformatf("o_mem_ev %b at S + %0d, expected %b", mem_ev, t - s_cycle, kind_mem));
-
-      if (mem_ev === 1'b1 && kind_mem) begin
-        if (mem_flag !== flag_expected) begin
-          fail($sformatf(
-               "o_mem_flag %h at S + %0d, expected %h", mem_flag, t - s_cycle, flag_expected));
-        end
-        if (tag_out !== job_tag) fail("o_tag wrong at o_mem_ev");
-      end
-      if (conv === 1'b1 && kind_conv) begin
-        if (iters_out !== ITER_W'(conv_k))
-          fail($sformatf("o_iters %0d at convergence %0d", iters_out, conv_k));
-        if (tag_out !== job_tag) fail("o_tag wrong at convergence");
-        job_conv = conv_k;
-        jobs_conv++;
-      end
-      if (hd_wr === 1'b1 && kind_hd) begin
-        if (iters_out !== ITER_W'(k_hd + 1))
-          fail($sformatf("o_iters %0d at variable pass %0d", iters_out, k_hd));
-        if (tag_out !== job_tag) fail("o_tag wrong at o_hd_wr");
-        if (hd !== hd_model[k_hd+1][N_MAX-1:0]) begin
-          fail($sformatf("o_hd differs from the model after %0d iterations", k_hd + 1));
-        end
-        job_hd[k_hd+1] = hd;
-        if (flips !== flips_model[k_hd+1][M_MAX-1:0]) begin
-          fail($sformatf(
-               "o_flips %h, model %h after %0d iterations",
-               flips,
-               flips_model[k_hd+1][M_MAX-1:0],
-               k_hd + 1
-               ));
-        end
-        if (!param3.soft_syn && flips !== '0) fail("o_flips set in a hard job");
-        job_flips[k_hd+1] = flips;
-        if (flips != '0) flipped = 1'b1;
-        if (k_hd == 0) first_hd = int'(t - s_cycle);
-        if (k_hd == 1) begin
-          if (int'(t - s_cycle) - first_hd != t_it)
-            fail($sformatf("iteration time %0d at L = %0d", int'(t - s_cycle) - first_hd, len));
-          if (len == case_len) case_iter_time = int'(t - s_cycle) - first_hd;
-          if (len == 12) iter_time_l12 = int'(t - s_cycle) - first_hd;
-          if (len == SCHED_SLOTS) iter_time_lmax = int'(t - s_cycle) - first_hd;
-        end
-      end
-      if (done === 1'b1 && kind_done) begin
-        if (iters_out !== ITER_W'(iters)) fail($sformatf("o_iters %0d at done", iters_out));
-        if (tag_out !== job_tag) fail("o_tag wrong at o_done");
-        for (int j = 0; j < case_n; j++) begin
-          if (post[j] !== post_model[POST_W*j+:POST_W]) begin
-            fail($sformatf(
-                 "o_post[%0d] %0d, model %0d",
-                 j,
-                 $signed(
-                     post[j]
-                 ),
-                 $signed(
-                     post_model[POST_W*j+:POST_W]
-                 )
-                 ));
+        kind_mem = 1'b0;
+        flag_expected = '0;
+        k_hd = 0;
+        for (int p = 0; p <= last_pass; p++) begin
+          if (t != pass_end(s_cycle, p, t_cp, t_it)) continue;
+          flag_expected = pass_flag(p);
+          kind_mem = flag_expected.ce.valid || flag_expected.ue.valid;
+          if (stopped && p == ue_pass) continue;
+          if (p % 2 == 0) begin
+            kind_conv = (conv_k == p / 2);
+            kind_done = (conv_k < 0) && (p / 2 == iters);
+          end else begin
+            kind_hd = 1'b1;
+            k_hd = (p - 1) / 2;
           end
         end
-        post_held = post;
-        job_post  = post;
-        jobs_done++;
-      end
+        if (t > end_cycle) begin
+          kind_conv = 1'b0;
+          kind_hd   = 1'b0;
+          kind_done = 1'b0;
+          kind_mem  = 1'b0;
+        end
 
-      // posteriors held from done to release
-      if (conv_k < 0 && !stopped && t > s_cycle + iters * t_it + t_cp - 1 && t <= end_cycle) begin
-        if (post !== post_held) fail("o_post changed while held");
-      end
+        // An abort cycle may or may not show the event already registered for it.
+        if (is_abort && t == end_cycle) begin
+          if (!conv) kind_conv = 1'b0;
+          if (!done) kind_done = 1'b0;
+          if (!hd_wr) kind_hd = 1'b0;
+          if (!mem_ev) kind_mem = 1'b0;
+        end
 
-      if (t == end_cycle && t > s_cycle) begin
-        if (is_abort) begin
-          abort = 1'b1;
-          jobs_abort++;
-          if (ue_pass >= 0) jobs_ue_aborted++;
-        end else if (conv_k < 0 && !stopped) begin
-          release_post = 1'b1;
+        if (conv !== kind_conv)
+          fail($sformatf("o_conv %b at S + %0d, expected %b", conv, t - s_cycle, kind_conv));
+        if (done !== kind_done)
+          fail($sformatf("o_done %b at S + %0d, expected %b", done, t - s_cycle, kind_done));
+        if (hd_wr !== kind_hd)
+          fail($sformatf("o_hd_wr %b at S + %0d, expected %b", hd_wr, t - s_cycle, kind_hd));
+        if (mem_ev !== kind_mem)
+          fail($sformatf("o_mem_ev %b at S + %0d, expected %b", mem_ev, t - s_cycle, kind_mem));
+
+        if (mem_ev === 1'b1 && kind_mem) begin
+          if (mem_flag !== flag_expected) begin
+            fail($sformatf(
+                 "o_mem_flag %h at S + %0d, expected %h", mem_flag, t - s_cycle, flag_expected));
+          end
+          if (tag_out !== job_tag) fail("o_tag wrong at o_mem_ev");
+        end
+        if (conv === 1'b1 && kind_conv) begin
+          if (iters_out !== ITER_W'(conv_k))
+            fail($sformatf("o_iters %0d at convergence %0d", iters_out, conv_k));
+          if (tag_out !== job_tag) fail("o_tag wrong at convergence");
+          job_conv = conv_k;
+          jobs_conv++;
+        end
+        if (hd_wr === 1'b1 && kind_hd) begin
+          if (iters_out !== ITER_W'(k_hd + 1))
+            fail($sformatf("o_iters %0d at variable pass %0d", iters_out, k_hd));
+          if (tag_out !== job_tag) fail("o_tag wrong at o_hd_wr");
+          if (hd !== hd_model[k_hd+1]) begin
+            fail($sformatf("o_hd differs from the model after %0d iterations", k_hd + 1));
+          end
+          job_hd[k_hd+1] = hd;
+          if (flips !== flips_model[k_hd+1][M_MAX-1:0]) begin
+            fail($sformatf(
+                 "o_flips %h, model %h after %0d iterations",
+                 flips,
+                 flips_model[k_hd+1][M_MAX-1:0],
+                 k_hd + 1
+                 ));
+          end
+          if (!param3.soft_syn && flips !== '0) fail("o_flips set in a hard job");
+          job_flips[k_hd+1] = flips;
+          if (flips != '0) flipped = 1'b1;
+          if (k_hd == 0) first_hd = int'(t - s_cycle);
+          if (k_hd == 1) begin
+            if (int'(t - s_cycle) - first_hd != t_it)
+              fail($sformatf("iteration time %0d at L = %0d", int'(t - s_cycle) - first_hd, len));
+            if (len == case_len) case_iter_time = int'(t - s_cycle) - first_hd;
+            if (len == 12) iter_time_l12 = int'(t - s_cycle) - first_hd;
+            if (len == SCHED_SLOTS) iter_time_lmax = int'(t - s_cycle) - first_hd;
+          end
+        end
+        if (done === 1'b1 && kind_done) begin
+          if (iters_out !== ITER_W'(iters)) fail($sformatf("o_iters %0d at done", iters_out));
+          if (tag_out !== job_tag) fail("o_tag wrong at o_done");
+          for (int j = 0; j < case_n; j++) begin
+            if (post[j] !== post_model[j]) begin
+              fail($sformatf(
+                   "o_post[%0d] %0d, model %0d",
+                   j,
+                   $signed(
+                       post[j]
+                   ),
+                   $signed(
+                       post_model[j]
+                   )
+                   ));
+            end
+          end
+          post_held = post;
+          job_post  = post;
+          jobs_done++;
+        end
+
+        // posteriors held from done to release
+        if (conv_k < 0 && !stopped && t > s_cycle + iters * t_it + t_cp - 1 && t <= end_cycle) begin
+          if (post !== post_held) fail("o_post changed while held");
+        end
+
+        if (t == end_cycle && t > s_cycle) begin
+          if (is_abort) begin
+            abort = 1'b1;
+            jobs_abort++;
+            if (ue_pass >= 0) jobs_ue_aborted++;
+          end else if (conv_k < 0 && !stopped) begin
+            release_post = 1'b1;
+          end
+        end
+        if (t == end_cycle && t == s_cycle && is_abort) begin
+          fail("abort in the start cycle is not a test case");
+        end
+        if (t == end_cycle) break;
+      end
+      jobs++;
+      if (param3.layers != '0) begin
+        jobs_layered++;
+        if (param3.soft_syn) jobs_layered_soft++;
+      end
+      if (param2.asched) jobs_sched++;
+      if (param2.erase && erase != '0) jobs_erase++;
+      if (param3.soft_syn) begin
+        jobs_soft++;
+        if (param2.asched) jobs_soft_sched++;
+        if (flipped) jobs_flipped++;
+        if (empty_row && !is_abort) jobs_empty_row++;
+        if (conv_k >= 1 && flips_model[conv_k] != '0 && !is_abort && !stopped) jobs_flip_conv++;
+      end
+      if (conv_k >= 0 && conv_k == iters && !is_abort && !stopped) jobs_last_iter++;
+      if (stopped && !is_abort) jobs_ue++;
+      else if (inject_count > 0 && !is_abort) jobs_ce++;
+      inject_clear();
+    endtask
+
+    // DECODING INPUTS OF RELEASE 1.2
+    // Without ASCHED the table is filled at random, since it must be ignored.
+    static function void plain_decode();
+      param2 = '0;
+      erase = '0;
+      param3 = '0;
+      param4 = '0;
+      soft_value = '0;
+      for (int i = 0; i < M_MAX; i++) mu[i] = MU_W'(MU_MAX);
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+    endfunction
+
+    static function void save_run();
+      saved_hd = job_hd;
+      saved_post = job_post;
+      saved_conv = job_conv;
+      saved_flips = job_flips;
+    endfunction
+
+    // Results of the last job against those saved from an earlier one.
+    static function void compare_runs(input string what);
+      if (job_conv != saved_conv) begin
+        fail($sformatf("%s: converged at %0d, the plain run at %0d", what, job_conv, saved_conv));
+      end
+      for (int k = 0; k <= ITER_MAX; k++) begin
+        if (job_hd[k] !== saved_hd[k])
+          fail($sformatf("%s: o_hd differs after %0d iterations", what, k));
+        if (job_flips[k] !== saved_flips[k])
+          fail($sformatf("%s: o_flips differs after %0d iterations", what, k));
+      end
+      if (job_post !== saved_post) fail($sformatf("%s: o_post differs at done", what));
+      jobs_same++;
+    endfunction
+
+    // Jobs on syndromes that converge in the last allowed check pass, until count are found
+    // within 200 tries.
+    static task run_last_pass(input int count);
+      logic [M_MAX-1:0] s;
+      int found;
+      int conv_k;
+      found = 0;
+      for (int tries = 0; tries < 200 && found < count; tries++) begin
+        s = random_syndrome($urandom_range(1, 1 + case_n / 8));
+        conv_k = model_conv(s, case_alpha, ITER_MAX);
+        if (conv_k >= 1) begin
+          run_job(s, case_alpha, conv_k, -1, 0, -1);
+          found++;
         end
       end
-      if (t == end_cycle && t == s_cycle && is_abort) begin
-        fail("abort in the start cycle is not a test case");
-      end
-      if (t == end_cycle) break;
-    end
-    jobs++;
-    if (param3.layers != '0) begin
-      jobs_layered++;
-      if (param3.soft_syn) jobs_layered_soft++;
-    end
-    if (param2.asched) jobs_sched++;
-    if (param2.erase && erase != '0) jobs_erase++;
-    if (param3.soft_syn) begin
-      jobs_soft++;
-      if (param2.asched) jobs_soft_sched++;
-      if (flipped) jobs_flipped++;
-      if (empty_row && !is_abort) jobs_empty_row++;
-      if (conv_k >= 1 && flips_model[conv_k] != '0 && !is_abort && !stopped) jobs_flip_conv++;
-    end
-    if (conv_k >= 0 && conv_k == iters && !is_abort && !stopped) jobs_last_iter++;
-    if (stopped && !is_abort) jobs_ue++;
-    else if (inject_count > 0 && !is_abort) jobs_ce++;
-    inject_clear();
-  endtask
+    endtask
 
-  // DECODING INPUTS OF RELEASE 1.2
-  // Without ASCHED the table is filled at random, since it must be ignored.
-  function automatic void plain_decode();
-    param2 = '0;
-    erase = '0;
-    param3 = '0;
-    param4 = '0;
-    soft_value = '0;
-    for (int i = 0; i < M_MAX; i++) mu[i] = MU_W'(MU_MAX);
-    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
-  endfunction
+    // SCALING SCHEDULE
+    static task run_schedule_cases();
+      logic [M_MAX-1:0] s;
+      int pos;
+      int constant;
+      int other;
 
-  function automatic void save_run();
-    saved_hd = job_hd;
-    saved_post = job_post;
-    saved_conv = job_conv;
-    saved_flips = job_flips;
-  endfunction
-
-  // Results of the last job against those saved from an earlier one.
-  function automatic void compare_runs(input string what);
-    if (job_conv != saved_conv) begin
-      fail($sformatf("%s: converged at %0d, the plain run at %0d", what, job_conv, saved_conv));
-    end
-    for (int k = 0; k <= ITER_MAX; k++) begin
-      if (job_hd[k] !== saved_hd[k])
-        fail($sformatf("%s: o_hd differs after %0d iterations", what, k));
-      if (job_flips[k] !== saved_flips[k])
-        fail($sformatf("%s: o_flips differs after %0d iterations", what, k));
-    end
-    if (job_post !== saved_post) fail($sformatf("%s: o_post differs at done", what));
-    jobs_same++;
-  endfunction
-
-  // Jobs on syndromes that converge in the last allowed check pass, until count are found
-  // within 200 tries.
-  task automatic run_last_pass(input int count);
-    logic [M_MAX-1:0] s;
-    int found;
-    int conv_k;
-    found = 0;
-    for (int tries = 0; tries < 200 && found < count; tries++) begin
-      s = random_syndrome($urandom_range(1, 1 + case_n / 8));
-      conv_k = model_conv(s, case_alpha, ITER_MAX);
-      if (conv_k >= 1) begin
-        run_job(s, case_alpha, conv_k, -1, 0, -1);
-        found++;
-      end
-    end
-  endtask
-
-  // SCALING SCHEDULE
-  task automatic run_schedule_cases();
-    logic [M_MAX-1:0] s;
-    int pos;
-    int constant;
-    int other;
-
-    // 16 and 0 in turn, from either end
-    param2 = '0;
-    param2.asched = 1'b1;
-    for (int start = 0; start < 2; start++) begin
-      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ((k + start) % 2 == 0) ? 5'd16 : 5'd0;
-      for (int r = 0; r < 2; r++) begin
-        s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-        run_job(s, $urandom_range(0, ALPHA_MAX), (r == 0) ? ITER_MAX : case_iters, -1, 1, -1);
-      end
-    end
-
-    // A new value every iteration with 0, 16, 0 in a row. Entries at or above I
-    // are unknown, so a read of one shows in the results.
-    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
-    pos = $urandom_range(0, case_iters - 1);
-    for (int d = 0; d < 3; d++) begin
-      if (pos + d < ITER_MAX) alpha_sched[pos+d] = (d == 1) ? 5'd16 : 5'd0;
-    end
-    for (int k = case_iters; k < ITER_MAX; k++) alpha_sched[k] = 'x;
-    for (int r = 0; r < 3; r++) begin
-      s = random_syndrome($urandom_range(1, 2 + case_n / 8));
-      run_job(s, case_alpha, case_iters, -1, $urandom_range(0, 2), -1);
-    end
-
-    // abort in mid-job, then a full job
-    s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-    run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-
-    // convergence in the last allowed check pass
-    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
-    run_last_pass(1);
-
-    // A constant table decodes as the same PARAM alpha without ASCHED, whatever
-    // PARAM alpha the scheduled run carries.
-    for (int r = 0; r < 3; r++) begin
-      constant = (r == 0) ? 0 : (r == 1) ? ALPHA_MAX : $urandom_range(1, ALPHA_MAX - 1);
-      other = (constant + $urandom_range(1, ALPHA_MAX)) % (ALPHA_MAX + 1);
-      s = random_syndrome($urandom_range(1, 2 + case_n / 8));
-      plain_decode();
-      run_job(s, constant, case_iters, -1, 1, -1);
-      save_run();
+      // 16 and 0 in turn, from either end
+      param2 = '0;
       param2.asched = 1'b1;
-      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'(constant);
-      run_job(s, other, case_iters, -1, 1, -1);
-      compare_runs("constant table");
-    end
-    plain_decode();
-  endtask
+      for (int start = 0; start < 2; start++) begin
+        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ((k + start) % 2 == 0) ? 5'd16 : 5'd0;
+        for (int r = 0; r < 2; r++) begin
+          s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+          run_job(s, $urandom_range(0, ALPHA_MAX), (r == 0) ? ITER_MAX : case_iters, -1, 1, -1);
+        end
+      end
 
-  // ERASURE MAP
-  task automatic run_erasure_cases();
-    logic [M_MAX-1:0] s;
-    logic [N_MAX-1:0] error;
-    logic [N_MAX-1:0] positive;
-    logic [N_MAX-1:0] negative;
-    int c;
+      // A new value every iteration with 0, 16, 0 in a row. Entries at or above I
+      // are unknown, so a read of one shows in the results.
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+      pos = $urandom_range(0, case_iters - 1);
+      for (int d = 0; d < 3; d++) begin
+        if (pos + d < ITER_MAX) alpha_sched[pos+d] = (d == 1) ? 5'd16 : 5'd0;
+      end
+      for (int k = case_iters; k < ITER_MAX; k++) alpha_sched[k] = 'x;
+      for (int r = 0; r < 3; r++) begin
+        s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+        run_job(s, case_alpha, case_iters, -1, $urandom_range(0, 2), -1);
+      end
 
-    for (int j = 0; j < N_MAX; j++) begin
-      positive[j] = (j < case_n) && !prior[j][PRIOR_W-1];
-      negative[j] = (j < case_n) && prior[j][PRIOR_W-1];
-    end
+      // abort in mid-job, then a full job
+      s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+      run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
 
-    // ERASE_LLR of 0, then of the other sign from the bank prior of the erased
-    // columns, with errors inside the erased set and, last, one outside it
-    plain_decode();
-    param2.erase = 1'b1;
-    for (int r = 0; r < 4; r++) begin
-      case (r)
-        0: param2.erase_llr = '0;
-        1: param2.erase_llr = PRIOR_W'(-128);
-        default: param2.erase_llr = PRIOR_W'(-$urandom_range(1, 40));
-      endcase
-      erase = random_map($urandom_range(1, 1 + case_n / 6));
-      if (r > 0) erase &= positive;
-      error = erase & random_map($urandom_range(1, 1 + case_n / 8));
-      if (r == 3) error[$urandom_range(0, case_n-1)] = 1'b1;
-      run_job(syndrome_of(error), case_alpha, case_iters, -1, 1, -1);
-    end
-    if (negative != '0) begin
-      param2.erase_llr = PRIOR_W'(127);
-      erase = negative & random_map($urandom_range(1, case_n));
+      // convergence in the last allowed check pass
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+      run_last_pass(1);
+
+      // A constant table decodes as the same PARAM alpha without ASCHED, whatever
+      // PARAM alpha the scheduled run carries.
+      for (int r = 0; r < 3; r++) begin
+        constant = (r == 0) ? 0 : (r == 1) ? ALPHA_MAX : $urandom_range(1, ALPHA_MAX - 1);
+        other = (constant + $urandom_range(1, ALPHA_MAX)) % (ALPHA_MAX + 1);
+        s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+        plain_decode();
+        run_job(s, constant, case_iters, -1, 1, -1);
+        save_run();
+        param2.asched = 1'b1;
+        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'(constant);
+        run_job(s, other, case_iters, -1, 1, -1);
+        compare_runs("constant table");
+      end
+      plain_decode();
+    endtask
+
+    // ERASURE MAP
+    static task run_erasure_cases();
+      logic [M_MAX-1:0] s;
+      logic [N_MAX-1:0] error;
+      logic [N_MAX-1:0] positive;
+      logic [N_MAX-1:0] negative;
+      int c;
+
+      for (int j = 0; j < N_MAX; j++) begin
+        positive[j] = (j < case_n) && !prior[j][PRIOR_W-1];
+        negative[j] = (j < case_n) && prior[j][PRIOR_W-1];
+      end
+
+      // ERASE_LLR of 0, then of the other sign from the bank prior of the erased
+      // columns, with errors inside the erased set and, last, one outside it
+      plain_decode();
+      param2.erase = 1'b1;
+      for (int r = 0; r < 4; r++) begin
+        case (r)
+          0: param2.erase_llr = '0;
+          1: param2.erase_llr = PRIOR_W'(-128);
+          default: param2.erase_llr = PRIOR_W'(-$urandom_range(1, 40));
+        endcase
+        erase = random_map($urandom_range(1, 1 + case_n / 6));
+        if (r > 0) erase &= positive;
+        error = erase & random_map($urandom_range(1, 1 + case_n / 8));
+        if (r == 3) error[$urandom_range(0, case_n-1)] = 1'b1;
+        run_job(syndrome_of(error), case_alpha, case_iters, -1, 1, -1);
+      end
+      if (negative != '0) begin
+        param2.erase_llr = PRIOR_W'(127);
+        erase = negative & random_map($urandom_range(1, case_n));
+        run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 1,
+                -1);
+      end
+
+      // One erased column of prior -128 that the syndrome points at, which
+      // converges in check pass 0 where the other priors are positive.
+      c = $urandom_range(0, case_n - 1);
+      param2.erase_llr = PRIOR_W'(-128);
+      erase = '0;
+      erase[c] = 1'b1;
+      error = '0;
+      error[c] = 1'b1;
+      run_job(syndrome_of(error), case_alpha, case_iters, -1, 0, -1);
+
+      // every column erased, with map bits at or above N set as well
+      param2.erase_llr = '0;
+      erase = '1;
       run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 1,
               -1);
-    end
 
-    // One erased column of prior -128 that the syndrome points at, which
-    // converges in check pass 0 where the other priors are positive.
-    c = $urandom_range(0, case_n - 1);
-    param2.erase_llr = PRIOR_W'(-128);
-    erase = '0;
-    erase[c] = 1'b1;
-    error = '0;
-    error[c] = 1'b1;
-    run_job(syndrome_of(error), case_alpha, case_iters, -1, 0, -1);
+      // map and schedule together, then an abort and a reset with a map
+      param2.erase_llr = PRIOR_W'(-$urandom_range(1, 128));
+      param2.asched = 1'b1;
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+      erase = random_map($urandom_range(1, 1 + case_n / 6));
+      s = syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 8)));
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+      run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 2 * case_len + 16));
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
 
-    // every column erased, with map bits at or above N set as well
-    param2.erase_llr = '0;
-    erase = '1;
-    run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 1, -1);
-
-    // map and schedule together, then an abort and a reset with a map
-    param2.erase_llr = PRIOR_W'(-$urandom_range(1, 128));
-    param2.asched = 1'b1;
-    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
-    erase = random_map($urandom_range(1, 1 + case_n / 6));
-    s = syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 8)));
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-    run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
-    run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 2 * case_len + 16));
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-
-    // A map without ERASE is ignored, and an empty map with ERASE changes
-    // nothing.
-    plain_decode();
-    s = random_syndrome($urandom_range(1, 2 + case_n / 8));
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-    save_run();
-    param2.erase_llr = PRIOR_W'(-128);
-    erase = random_map($urandom_range(1, case_n));
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-    compare_runs("map without ERASE");
-    param2.erase = 1'b1;
-    erase = '0;
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-    compare_runs("empty map");
-    plain_decode();
-  endtask
-
-  // SOFT SYNDROMES
-  // A readout byte of bit b with magnitude mag, as the control system would
-  // send it: -mag for b = 1, where -128 is the largest.
-  function automatic logic [7:0] readout(input bit b, input int mag);
-    if (b) return 8'(-((mag < 1) ? 1 : (mag > 128) ? 128 : mag));
-    return 8'((mag > 127) ? 127 : mag);
-  endfunction
-
-  // Takes the bytes of checks below M, drives s and mu of a soft job from them
-  // and returns s. Bytes and mu of the checks at or above M are random, since
-  // the engine must ignore them.
-  function automatic logic [M_MAX-1:0] soft_apply(input logic [M_MAX-1:0][7:0] value);
-    logic [M_MAX-1:0] s;
-    int magnitude;
-    s = '0;
-    param3.soft_syn = 1'b1;
-    for (int i = 0; i < M_MAX; i++) begin
-      if (i < case_m) begin
-        soft_value[i] = value[i];
-        s[i] = value[i][7];
-        magnitude = value[i][7] ? 256 - int'(value[i]) : int'(value[i]);
-        mu[i] = MU_W'((magnitude > MU_MAX) ? MU_MAX : magnitude);
-      end else begin
-        soft_value[i] = 8'($urandom);
-        mu[i] = MU_W'($urandom);
-      end
-    end
-    return s;
-  endfunction
-
-  // Bytes for a data error with measurement errors on the checks in flip_set.
-  // A wrong check reads a magnitude from 0 to wrong_max, every other one from
-  // right_min to right_max.
-  function automatic logic [M_MAX-1:0][7:0] soft_values(
-      input logic [N_MAX-1:0] error, input logic [M_MAX-1:0] flip_set, input int wrong_max,
-      input int right_min, input int right_max);
-    logic [M_MAX-1:0][7:0] value;
-    logic [M_MAX-1:0] s;
-    s = syndrome_of(error) ^ flip_set;
-    value = '0;
-    for (int i = 0; i < case_m; i++) begin
-      value[i] = flip_set[i] ? readout(s[i], $urandom_range(0, wrong_max)) :
-          readout(s[i], $urandom_range(right_min, right_max));
-    end
-    return value;
-  endfunction
-
-  function automatic logic [M_MAX-1:0] random_checks(input int count);
-    logic [M_MAX-1:0] set;
-    set = '0;
-    for (int c = 0; c < count; c++) set[$urandom_range(0, case_m-1)] = 1'b1;
-    return set;
-  endfunction
-
-  // Flips of the model at iteration k, with the inputs as they stand.
-  function automatic logic [M_MAX-1:0] model_flips(input logic [M_MAX-1:0] s, input int k);
-    bit [ SYN_BITS-1:0] s_wide;
-    bit [ COL_BITS-1:0] hd_model;
-    bit [POST_BITS-1:0] post_model;
-    bit [ SYN_BITS-1:0] f;
-    s_wide = SYN_BITS'(s);
-    void'(lbo_model_bp_trace(0, s_wide, k, hd_model, post_model));
-    lbo_model_trace_flips(f);
-    return f[M_MAX-1:0];
-  endfunction
-
-  // The case with one more check that has no edge. The schedule stays as it
-  // is, since it routes nothing to the lane of the new check, and the model
-  // takes the case from a copy with an empty row in a scratch folder.
-  function automatic string empty_row_case();
-    string dir;
-    int fd;
-    dir = "";
-    for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
-      dir = $sformatf("/tmp/lbo_bp_empty_row_%0d_%0d", $urandom, $urandom);
-      if ($system({"mkdir ", dir}) != 0) dir = "";
-    end
-    if (dir.len() == 0) begin
-      fail("no scratch folder for the empty-row case");
-      return "";
-    end
-    fd = $fopen({dir, "/params.txt"}, "w");
-    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", case_n, case_m + 1, case_len, case_alpha, case_iters,
-              case_lambda);
-    $fclose(fd);
-    fd = $fopen({dir, "/priors.txt"}, "w");
-    // The prior goes through a byte variable, because Verilator printed 32 bits
-    // of the packed array for the indexed select.
-    for (int j = 0; j < case_n; j++) begin
-      logic signed [PRIOR_W-1:0] value;
-      value = prior[j];
-      $fdisplay(fd, "%0d", value);
-    end
-    $fclose(fd);
-    fd = $fopen({dir, "/h.txt"}, "w");
-    for (int i = 0; i <= case_m; i++) begin
-      for (int j = 0; j < case_n; j++) $fwrite(fd, "%0d", (i < case_m) ? h_rows[i][j] : 1'b0);
-      $fwrite(fd, "\n");
-    end
-    $fclose(fd);
-    return dir;
-  endfunction
-
-  task automatic run_empty_row_cases();
-    string dir;
-    logic [M_MAX-1:0][7:0] value;
-    logic [N_MAX-1:0] error;
-    int last;
-
-    if (case_m >= M_MAX) return;
-    dir = empty_row_case();
-    if (dir.len() == 0) return;
-    if (lbo_model_load_bank(0, dir) != 0) begin
-      fail({"model refused the empty-row copy in ", dir});
-      void'($system({"rm -rf ", dir}));
-      return;
-    end
-    case_m++;
-    last = case_m - 1;
-    empty_row = 1'b1;
-
-    // a wrong check of low mu, which flips; one of mu 63 with s = 1, which
-    // never can; a right one; and the hard job with s = 1 there
-    for (int r = 0; r < 4; r++) begin
+      // A map without ERASE is ignored, and an empty map with ERASE changes
+      // nothing.
       plain_decode();
-      if (r == 1) param2.asched = 1'b1;
-      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(8, ALPHA_MAX));
-      error = random_map($urandom_range(0, 1 + case_n / 12));
-      value = soft_values(error, '0, 0, 30, 127);
-      case (r)
-        0, 1: value[last] = readout(1'b1, $urandom_range(0, 6));
-        2: value[last] = 8'h80;
-        default: value[last] = readout(1'b0, $urandom_range(0, 63));
-      endcase
-      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
-    end
-    plain_decode();
-    error = random_map($urandom_range(0, 1 + case_n / 12));
-    run_job(syndrome_of(error) | (M_MAX'(1) << last), case_alpha, 2, -1, 1, -1);
-
-    empty_row = 1'b0;
-    case_m--;
-    void'($system({"rm -rf ", dir}));
-    if (lbo_model_load_bank(0, case_dir) != 0) fail({"model refused ", case_dir});
-  endtask
-
-  task automatic run_soft_cases();
-    logic [M_MAX-1:0][7:0] value;
-    logic [M_MAX-1:0] flip_set;
-    int wrong_max;
-    int right_min;
-    logic [M_MAX-1:0] s;
-    logic [N_MAX-1:0] error;
-    int conv_k;
-    int found;
-
-    // Every check at mu 63 decodes as the hard job on the same s, with no
-    // flips. v = -128 is among them.
-    for (int r = 0; r < 2; r++) begin
-      plain_decode();
-      error = random_map($urandom_range(1, 1 + case_n / 10));
-      value = soft_values(error, '0, 0, 63, 127);
-      if (r == 1) begin
-        for (int i = 0; i < case_m; i++) if (value[i][7]) value[i] = 8'h80;
-      end
-      run_job(syndrome_of(error), case_alpha, case_iters, -1, 1, -1);
+      s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
       save_run();
-      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
-      compare_runs("soft job at mu 63");
-    end
+      param2.erase_llr = PRIOR_W'(-128);
+      erase = random_map($urandom_range(1, case_n));
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      compare_runs("map without ERASE");
+      param2.erase = 1'b1;
+      erase = '0;
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      compare_runs("empty map");
+      plain_decode();
+    endtask
 
-    // mu 0 on every check, then on some of them
-    plain_decode();
-    run_job(soft_apply('0), case_alpha, case_iters, -1, 1, -1);
-    for (int r = 0; r < 2; r++) begin
+    // SOFT SYNDROMES
+    // A readout byte of bit b with magnitude mag, as the control system would
+    // send it: -mag for b = 1, where -128 is the largest.
+    static function logic [7:0] readout(input bit b, input int mag);
+      if (b) return 8'(-((mag < 1) ? 1 : (mag > 128) ? 128 : mag));
+      return 8'((mag > 127) ? 127 : mag);
+    endfunction
+
+    // Takes the bytes of checks below M, drives s and mu of a soft job from them
+    // and returns s. Bytes and mu of the checks at or above M are random, since
+    // the engine must ignore them.
+    static function logic [M_MAX-1:0] soft_apply(input logic [M_MAX-1:0][7:0] value);
+      logic [M_MAX-1:0] s;
+      int magnitude;
+      s = '0;
+      param3.soft_syn = 1'b1;
+      for (int i = 0; i < M_MAX; i++) begin
+        if (i < case_m) begin
+          soft_value[i] = value[i];
+          s[i] = value[i][7];
+          magnitude = value[i][7] ? 256 - int'(value[i]) : int'(value[i]);
+          mu[i] = MU_W'((magnitude > MU_MAX) ? MU_MAX : magnitude);
+        end else begin
+          soft_value[i] = 8'($urandom);
+          mu[i] = MU_W'($urandom);
+        end
+      end
+      return s;
+    endfunction
+
+    // Bytes for a data error with measurement errors on the checks in flip_set.
+    // A wrong check reads a magnitude from 0 to wrong_max, every other one from
+    // right_min to right_max.
+    static function logic [M_MAX-1:0][7:0] soft_values(
+        input logic [N_MAX-1:0] error, input logic [M_MAX-1:0] flip_set, input int wrong_max,
+        input int right_min, input int right_max);
+      logic [M_MAX-1:0][7:0] value;
+      logic [M_MAX-1:0] s;
+      s = syndrome_of(error) ^ flip_set;
+      value = '0;
+      for (int i = 0; i < case_m; i++) begin
+        value[i] = flip_set[i] ? readout(s[i], $urandom_range(0, wrong_max)) :
+            readout(s[i], $urandom_range(right_min, right_max));
+      end
+      return value;
+    endfunction
+
+    static function logic [M_MAX-1:0] random_checks(input int count);
+      logic [M_MAX-1:0] set;
+      set = '0;
+      for (int c = 0; c < count; c++) set[$urandom_range(0, case_m-1)] = 1'b1;
+      return set;
+    endfunction
+
+    // Flips of the model at iteration k, with the inputs as they stand.
+    static function logic [M_MAX-1:0] model_flips(input logic [M_MAX-1:0] s, input int k);
+      bit [N_MAX-1:0] hd_model;
+      bit [N_MAX-1:0][POST_W-1:0] post_model;
+      bit [SYN_BITS-1:0] f;
+      void'(trace(s, k, hd_model, post_model));
+      lbo_model_trace_flips(f);
+      return f[M_MAX-1:0];
+    endfunction
+
+    // The case with one more check that has no edge. The schedule stays as it
+    // is, since it routes nothing to the lane of the new check, and the model
+    // takes the case from a copy with an empty row in a scratch folder.
+    static function string empty_row_case();
+      string dir;
+      int fd;
+      dir = "";
+      for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
+        dir = $sformatf("/tmp/lbo_bp_empty_row_%0d_%0d", $urandom, $urandom);
+        if ($system({"mkdir ", dir}) != 0) dir = "";
+      end
+      if (dir.len() == 0) begin
+        fail("no scratch folder for the empty-row case");
+        return "";
+      end
+      fd = $fopen({dir, "/params.txt"}, "w");
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", case_n, case_m + 1, case_len, case_alpha, case_iters,
+                case_lambda);
+      $fclose(fd);
+      fd = $fopen({dir, "/priors.txt"}, "w");
+      // The prior goes through a byte variable, because Verilator printed 32 bits
+      // of the packed array for the indexed select.
+      for (int j = 0; j < case_n; j++) begin
+        logic signed [PRIOR_W-1:0] value;
+        value = prior[j];
+        $fdisplay(fd, "%0d", value);
+      end
+      $fclose(fd);
+      fd = $fopen({dir, "/h.txt"}, "w");
+      for (int i = 0; i <= case_m; i++) begin
+        for (int j = 0; j < case_n; j++) $fwrite(fd, "%0d", (i < case_m) ? h_rows[i][j] : 1'b0);
+        $fwrite(fd, "\n");
+      end
+      $fclose(fd);
+      return dir;
+    endfunction
+
+    static task run_empty_row_cases();
+      string dir;
+      logic [M_MAX-1:0][7:0] value;
+      logic [N_MAX-1:0] error;
+      int last;
+
+      if (case_m >= M_MAX) return;
+      dir = empty_row_case();
+      if (dir.len() == 0) return;
+      if (lbo_model_load_bank(0, dir) != 0) begin
+        fail({"model refused the empty-row copy in ", dir});
+        void'($system({"rm -rf ", dir}));
+        return;
+      end
+      case_m++;
+      last = case_m - 1;
+      empty_row = 1'b1;
+
+      // a wrong check of low mu, which flips; one of mu 63 with s = 1, which
+      // never can; a right one; and the hard job with s = 1 there
+      for (int r = 0; r < 4; r++) begin
+        plain_decode();
+        if (r == 1) param2.asched = 1'b1;
+        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(8, ALPHA_MAX));
+        error = random_map($urandom_range(0, 1 + case_n / 12));
+        value = soft_values(error, '0, 0, 30, 127);
+        case (r)
+          0, 1: value[last] = readout(1'b1, $urandom_range(0, 6));
+          2: value[last] = 8'h80;
+          default: value[last] = readout(1'b0, $urandom_range(0, 63));
+        endcase
+        run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+      end
+      plain_decode();
+      error = random_map($urandom_range(0, 1 + case_n / 12));
+      run_job(syndrome_of(error) | (M_MAX'(1) << last), case_alpha, 2, -1, 1, -1);
+
+      empty_row = 1'b0;
+      case_m--;
+      void'($system({"rm -rf ", dir}));
+      if (lbo_model_load_bank(0, case_dir) != 0) fail({"model refused ", case_dir});
+    endtask
+
+    static task run_soft_cases();
+      logic [M_MAX-1:0][7:0] value;
+      logic [M_MAX-1:0] flip_set;
+      int wrong_max;
+      int right_min;
+      logic [M_MAX-1:0] s;
+      logic [N_MAX-1:0] error;
+      int conv_k;
+      int found;
+
+      // Every check at mu 63 decodes as the hard job on the same s, with no
+      // flips. v = -128 is among them.
+      for (int r = 0; r < 2; r++) begin
+        plain_decode();
+        error = random_map($urandom_range(1, 1 + case_n / 10));
+        value = soft_values(error, '0, 0, 63, 127);
+        if (r == 1) begin
+          for (int i = 0; i < case_m; i++) if (value[i][7]) value[i] = 8'h80;
+        end
+        run_job(syndrome_of(error), case_alpha, case_iters, -1, 1, -1);
+        save_run();
+        run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+        compare_runs("soft job at mu 63");
+      end
+
+      // mu 0 on every check, then on some of them
+      plain_decode();
+      run_job(soft_apply('0), case_alpha, case_iters, -1, 1, -1);
+      for (int r = 0; r < 2; r++) begin
+        plain_decode();
+        error = random_map($urandom_range(1, 1 + case_n / 10));
+        value = soft_values(error, random_checks(2), 8, 10, 127);
+        for (int i = 0; i < case_m; i++) if ($urandom_range(0, 3) == 0) value[i] = '0;
+        run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+      end
+
+      // v = -128 and 127 among low values
       plain_decode();
       error = random_map($urandom_range(1, 1 + case_n / 10));
-      value = soft_values(error, random_checks(2), 8, 10, 127);
-      for (int i = 0; i < case_m; i++) if ($urandom_range(0, 3) == 0) value[i] = '0;
+      value = soft_values(error, random_checks(2), 6, 4, 40);
+      for (int i = 0; i < case_m; i++) begin
+        if ($urandom_range(0, 2) == 0) value[i] = value[i][7] ? 8'h80 : 8'h7f;
+      end
       run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
-    end
 
-    // v = -128 and 127 among low values
-    plain_decode();
-    error = random_map($urandom_range(1, 1 + case_n / 10));
-    value = soft_values(error, random_checks(2), 6, 4, 40);
-    for (int i = 0; i < case_m; i++) begin
-      if ($urandom_range(0, 2) == 0) value[i] = value[i][7] ? 8'h80 : 8'h7f;
-    end
-    run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
-
-    // Jobs that converge only through a flip: measurement errors of low mu
-    // beside a small data error, until two are found within 200 tries.
-    found = 0;
-    for (int tries = 0; tries < 200 && found < 2; tries++) begin
-      plain_decode();
-      error = random_map($urandom_range(0, 1 + case_n / 16));
-      value = soft_values(error, random_checks($urandom_range(1, 2)), 6, 20, 127);
-      s = soft_apply(value);
-      conv_k = model_conv(s, case_alpha, case_iters);
-      if (conv_k >= 1 && model_flips(s, conv_k) != '0) begin
-        run_job(s, case_alpha, case_iters, -1, 0, -1);
-        found++;
+      // Jobs that converge only through a flip: measurement errors of low mu
+      // beside a small data error, until two are found within 200 tries.
+      found = 0;
+      for (int tries = 0; tries < 200 && found < 2; tries++) begin
+        plain_decode();
+        error = random_map($urandom_range(0, 1 + case_n / 16));
+        value = soft_values(error, random_checks($urandom_range(1, 2)), 6, 20, 127);
+        s = soft_apply(value);
+        conv_k = model_conv(s, case_alpha, case_iters);
+        if (conv_k >= 1 && model_flips(s, conv_k) != '0) begin
+          run_job(s, case_alpha, case_iters, -1, 0, -1);
+          found++;
+        end
       end
-    end
-    if (found == 0) fail("no soft job that converges only through a flip");
+      if (found == 0) fail("no soft job that converges only through a flip");
 
-    // random soft jobs with ASCHED off and on, and the flips after an abort,
-    // a reset and before a hard job
-    for (int r = 0; r < 8; r++) begin
-      plain_decode();
-      if (r % 2 == 1) begin
-        param2.asched = 1'b1;
-        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+      // random soft jobs with ASCHED off and on, and the flips after an abort,
+      // a reset and before a hard job
+      for (int r = 0; r < 8; r++) begin
+        plain_decode();
+        if (r % 2 == 1) begin
+          param2.asched = 1'b1;
+          for (int k = 0; k < ITER_MAX; k++)
+            alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+        end
+        error = random_map($urandom_range(0, 1 + case_n / 8));
+        flip_set = random_checks($urandom_range(0, 3));
+        wrong_max = $urandom_range(0, 30);
+        right_min = $urandom_range(0, 30);
+        value = soft_values(error, flip_set, wrong_max, right_min, $urandom_range(30, 127));
+        s = soft_apply(value);
+        case (r)
+          4: run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+          5: run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
+          default:
+          run_job(s, case_alpha, (r == 6) ? ITER_MAX : case_iters, -1, $urandom_range(0, 2), -1);
+        endcase
+        if (r >= 4) begin
+          plain_decode();
+          run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 0,
+                  -1);
+        end
       end
-      error = random_map($urandom_range(0, 1 + case_n / 8));
-      flip_set = random_checks($urandom_range(0, 3));
-      wrong_max = $urandom_range(0, 30);
-      right_min = $urandom_range(0, 30);
-      value = soft_values(error, flip_set, wrong_max, right_min, $urandom_range(30, 127));
-      s = soft_apply(value);
-      case (r)
-        4: run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
-        5: run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
-        default:
-        run_job(s, case_alpha, (r == 6) ? ITER_MAX : case_iters, -1, $urandom_range(0, 2), -1);
-      endcase
-      if (r >= 4) begin
+
+      // soft values with an erasure map and a planted CE
+      plain_decode();
+      param2.erase = 1'b1;
+      param2.erase_llr = '0;
+      erase = random_map($urandom_range(1, 1 + case_n / 8));
+      error = erase & random_map($urandom_range(1, 1 + case_n / 8));
+      value = soft_values(error, random_checks(1), 10, 10, 127);
+      inject($urandom_range(0, 2 * job_len - 1), 1'b0);
+      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
+
+      run_empty_row_cases();
+      plain_decode();
+    endtask
+
+    // LAYERED SCHEDULE
+    // Boundaries are drawn up to M, with one in six up to 511, and sorted, so
+    // layers can be empty and can start at or above M.
+    static function bank_param4_t random_bounds();
+      bank_param4_t bounds;
+      logic [LAYER_BOUND_W-1:0] value;
+      int top;
+      for (int g = 0; g < LAYER_BOUNDS; g++) begin
+        top = ($urandom_range(0, 5) == 0) ? (1 << LAYER_BOUND_W) - 1 : case_m;
+        bounds[g] = LAYER_BOUND_W'($urandom_range(0, top));
+      end
+      for (int a = 0; a < LAYER_BOUNDS; a++) begin
+        for (int b = 0; b + 1 < LAYER_BOUNDS - a; b++) begin
+          if (bounds[b] > bounds[b+1]) begin
+            value = bounds[b];
+            bounds[b] = bounds[b+1];
+            bounds[b+1] = value;
+          end
+        end
+      end
+      return bounds;
+    endfunction
+
+    // G layers of equal size over M, and the unused boundaries at random above
+    // the last one.
+    static function bank_param4_t even_bounds(input int layers);
+      bank_param4_t bounds;
+      for (int g = 0; g < LAYER_BOUNDS; g++) begin
+        if (g + 1 < layers) bounds[g] = LAYER_BOUND_W'((g + 1) * case_m / layers);
+        else bounds[g] = LAYER_BOUND_W'($urandom_range(case_m, (1 << LAYER_BOUND_W) - 1));
+      end
+      for (int g = layers; g < LAYER_BOUNDS; g++) begin
+        if (bounds[g] < bounds[g-1]) bounds[g] = bounds[g-1];
+      end
+      return bounds;
+    endfunction
+
+    // A layered job, counted as apart when the flooding decode of the same
+    // syndrome converges in another pass or ends with other posteriors.
+    static task run_layered_job(input logic [M_MAX-1:0] s, input int iters, input int abort_at,
+                                input int hold, input int reset_at);
+      bit [N_MAX-1:0] hd_model;
+      bit [N_MAX-1:0][POST_W-1:0] post_layered;
+      bit [N_MAX-1:0][POST_W-1:0] post_flooding;
+      int conv_layered;
+      int conv_flooding;
+      logic [LAYERS_W-1:0] layers;
+      model_setup(case_alpha, iters);
+      conv_layered = trace(s, iters, hd_model, post_layered);
+      layers = param3.layers;
+      param3.layers = '0;
+      model_setup(case_alpha, iters);
+      conv_flooding = trace(s, iters, hd_model, post_flooding);
+      param3.layers = layers;
+      if (conv_layered != conv_flooding || post_layered != post_flooding) jobs_layered_apart++;
+      run_job(s, case_alpha, iters, abort_at, hold, reset_at);
+    endtask
+
+    static task run_layered_cases();
+      logic [M_MAX-1:0] s;
+      logic [M_MAX-1:0][7:0] value;
+      logic [N_MAX-1:0] error;
+      int iters;
+
+      // Boundaries without LAYERS change nothing.
+      plain_decode();
+      s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      save_run();
+      param4 = random_bounds();
+      run_job(s, case_alpha, case_iters, -1, 1, -1);
+      compare_runs("boundaries on a flooding job");
+
+      // G from 2 to 8, in even layers and at random
+      for (int g = 2; g <= LAYERS_MAX; g++) begin
+        plain_decode();
+        param3.layers = LAYERS_W'(g - 1);
+        for (int r = 0; r < 2; r++) begin
+          param4 = (r == 0) ? even_bounds(g) : random_bounds();
+          s = random_syndrome($urandom_range(1, 2 + case_n / 8));
+          iters = (g == LAYERS_MAX && r == 1) ? ITER_MAX : case_iters;
+          run_layered_job(s, iters, -1, $urandom_range(0, 2), -1);
+        end
+      end
+
+      // LAYERS set and PARAM4 at reset, so every check is in the last layer
+      plain_decode();
+      param3.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX - 1));
+      run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+
+      // one check in a layer of its own, first and last
+      plain_decode();
+      param3.layers = 2;
+      param4 = '1;
+      param4[0] = LAYER_BOUND_W'($urandom_range(0, case_m - 1));
+      param4[1] = param4[0] + 1'b1;
+      run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+      param3.layers = 1;
+      param4 = '1;
+      param4[0] = LAYER_BOUND_W'(case_m - 1);
+      run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+
+      // convergence in the last allowed pass
+      plain_decode();
+      param3.layers = LAYERS_W'($urandom_range(1, 3));
+      param4 = even_bounds(int'(param3.layers) + 1);
+      run_last_pass(1);
+
+      // with a scaling schedule and with an erasure map
+      param2.asched = 1'b1;
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
+      run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+      param2.erase = 1'b1;
+      param2.erase_llr = '0;
+      erase = random_map($urandom_range(1, 1 + case_n / 6));
+      s = syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 8)));
+      run_layered_job(s, case_iters, -1, 1, -1);
+
+      // soft jobs with measurement errors, one with a schedule
+      for (int r = 0; r < 3; r++) begin
+        plain_decode();
+        param3.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX - 1));
+        param4 = (r == 0) ? even_bounds(int'(param3.layers) + 1) : random_bounds();
+        if (r == 2) begin
+          param2.asched = 1'b1;
+          for (int k = 0; k < ITER_MAX; k++)
+            alpha_sched[k] = ALPHA_W'($urandom_range(4, ALPHA_MAX));
+        end
+        error = random_map($urandom_range(0, 1 + case_n / 10));
+        value = soft_values(error, random_checks($urandom_range(1, 3)), 8, 12, 127);
+        run_layered_job(soft_apply(value), case_iters, -1, 1, -1);
+      end
+
+      // An abort and a reset in mid-job, each followed by a flooding job and a
+      // layered one, whose lanes must start from zero messages again.
+      for (int r = 0; r < 2; r++) begin
+        plain_decode();
+        param3.layers = 3;
+        param4 = even_bounds(4);
+        s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+        if (r == 0) begin
+          run_layered_job(s, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+        end else begin
+          run_layered_job(s, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
+        end
         plain_decode();
         run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 0,
                 -1);
+        param3.layers = 1;
+        param4 = even_bounds(2);
+        run_layered_job(s, case_iters, -1, 0, -1);
       end
-    end
+      plain_decode();
+    endtask
 
-    // soft values with an erasure map and a planted CE
-    plain_decode();
-    param2.erase = 1'b1;
-    param2.erase_llr = '0;
-    erase = random_map($urandom_range(1, 1 + case_n / 8));
-    error = erase & random_map($urandom_range(1, 1 + case_n / 8));
-    value = soft_values(error, random_checks(1), 10, 10, 127);
-    inject($urandom_range(0, 2 * job_len - 1), 1'b0);
-    run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
-
-    run_empty_row_cases();
-    plain_decode();
-  endtask
-
-  // LAYERED SCHEDULE
-  // Boundaries are drawn up to M, with one in six up to 511, and sorted, so
-  // layers can be empty and can start at or above M.
-  function automatic bank_param4_t random_bounds();
-    bank_param4_t bounds;
-    logic [LAYER_BOUND_W-1:0] value;
-    int top;
-    for (int g = 0; g < LAYER_BOUNDS; g++) begin
-      top = ($urandom_range(0, 5) == 0) ? (1 << LAYER_BOUND_W) - 1 : case_m;
-      bounds[g] = LAYER_BOUND_W'($urandom_range(0, top));
-    end
-    for (int a = 0; a < LAYER_BOUNDS; a++) begin
-      for (int b = 0; b + 1 < LAYER_BOUNDS - a; b++) begin
-        if (bounds[b] > bounds[b+1]) begin
-          value = bounds[b];
-          bounds[b] = bounds[b+1];
-          bounds[b+1] = value;
+    // REGULAR CASE
+    // A code with N = N_MAX, M = M_MAX and column weight 6, in which every lane
+    // and every bank has degree exactly L_MAX. Copy k of column j goes to check
+    // (j + offset) mod M_MAX, with six distinct offsets for each index j div
+    // M_MAX, so each check meets each index of every copy once.
+    static function string regular_case();
+      string dir;
+      int fd;
+      int offset[COL_WEIGHT_MAX];
+      logic [N_MAX-1:0] rows[M_MAX];
+      bit taken;
+      dir = "";
+      for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
+        dir = $sformatf("/tmp/lbo_bp_regular_%0d_%0d", $urandom, $urandom);
+        if ($system({"mkdir ", dir}) != 0) dir = "";
+      end
+      if (dir.len() == 0) begin
+        fail("no scratch folder for the regular case");
+        return "";
+      end
+      for (int i = 0; i < M_MAX; i++) rows[i] = '0;
+      for (int index = 0; index < BANK_COLS; index++) begin
+        for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
+          do begin
+            offset[k] = $urandom_range(0, M_MAX - 1);
+            taken = 1'b0;
+            for (int q = 0; q < k; q++) if (offset[q] == offset[k]) taken = 1'b1;
+          end while (taken);
+        end
+        for (int p = 0; p < VN_BANKS; p++) begin
+          for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
+            rows[(p+offset[k])%M_MAX][index*VN_BANKS+p] = 1'b1;
+          end
         end
       end
-    end
-    return bounds;
-  endfunction
-
-  // G layers of equal size over M, and the unused boundaries at random above
-  // the last one.
-  function automatic bank_param4_t even_bounds(input int layers);
-    bank_param4_t bounds;
-    for (int g = 0; g < LAYER_BOUNDS; g++) begin
-      if (g + 1 < layers) bounds[g] = LAYER_BOUND_W'((g + 1) * case_m / layers);
-      else bounds[g] = LAYER_BOUND_W'($urandom_range(case_m, (1 << LAYER_BOUND_W) - 1));
-    end
-    for (int g = layers; g < LAYER_BOUNDS; g++) begin
-      if (bounds[g] < bounds[g-1]) bounds[g] = bounds[g-1];
-    end
-    return bounds;
-  endfunction
-
-  // A layered job, counted as apart when the flooding decode of the same
-  // syndrome converges in another pass or ends with other posteriors.
-  task automatic run_layered_job(input logic [M_MAX-1:0] s, input int iters, input int abort_at,
-                                 input int hold, input int reset_at);
-    bit [SYN_BITS-1:0] s_wide;
-    bit [COL_BITS-1:0] hd_model;
-    bit [POST_BITS-1:0] post_layered;
-    bit [POST_BITS-1:0] post_flooding;
-    int conv_layered;
-    int conv_flooding;
-    logic [LAYERS_W-1:0] layers;
-    s_wide = SYN_BITS'(s);
-    model_setup(case_alpha, iters);
-    conv_layered = lbo_model_bp_trace(0, s_wide, iters, hd_model, post_layered);
-    layers = param3.layers;
-    param3.layers = '0;
-    model_setup(case_alpha, iters);
-    conv_flooding = lbo_model_bp_trace(0, s_wide, iters, hd_model, post_flooding);
-    param3.layers = layers;
-    if (conv_layered != conv_flooding || post_layered != post_flooding) jobs_layered_apart++;
-    run_job(s, case_alpha, iters, abort_at, hold, reset_at);
-  endtask
-
-  task automatic run_layered_cases();
-    logic [M_MAX-1:0] s;
-    logic [M_MAX-1:0][7:0] value;
-    logic [N_MAX-1:0] error;
-    int iters;
-
-    // Boundaries without LAYERS change nothing.
-    plain_decode();
-    s = random_syndrome($urandom_range(1, 2 + case_n / 8));
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-    save_run();
-    param4 = random_bounds();
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-    compare_runs("boundaries on a flooding job");
-
-    // G from 2 to 8, in even layers and at random
-    for (int g = 2; g <= LAYERS_MAX; g++) begin
-      plain_decode();
-      param3.layers = LAYERS_W'(g - 1);
-      for (int r = 0; r < 2; r++) begin
-        param4 = (r == 0) ? even_bounds(g) : random_bounds();
-        s = random_syndrome($urandom_range(1, 2 + case_n / 8));
-        iters = (g == LAYERS_MAX && r == 1) ? ITER_MAX : case_iters;
-        run_layered_job(s, iters, -1, $urandom_range(0, 2), -1);
+      fd = $fopen({dir, "/params.txt"}, "w");
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", N_MAX, M_MAX, SCHED_SLOTS, 12, 3, 8);
+      $fclose(fd);
+      fd = $fopen({dir, "/priors.txt"}, "w");
+      for (int j = 0; j < N_MAX; j++) $fdisplay(fd, "%0d", $urandom_range(6, 40));
+      $fclose(fd);
+      fd = $fopen({dir, "/h.txt"}, "w");
+      for (int i = 0; i < M_MAX; i++) begin
+        for (int j = 0; j < N_MAX; j++) $fwrite(fd, "%0d", rows[i][j]);
+        $fwrite(fd, "\n");
       end
-    end
+      $fclose(fd);
+      return dir;
+    endfunction
 
-    // LAYERS set and PARAM4 at reset, so every check is in the last layer
-    plain_decode();
-    param3.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX - 1));
-    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
+    // A short run at L = L_MAX with every index of every bank in use.
+    static task run_regular_case();
+      logic [M_MAX-1:0] s;
+      logic [N_MAX-1:0] error;
+      logic [M_MAX-1:0][7:0] value;
 
-    // one check in a layer of its own, first and last
-    plain_decode();
-    param3.layers = 2;
-    param4 = '1;
-    param4[0] = LAYER_BOUND_W'($urandom_range(0, case_m - 1));
-    param4[1] = param4[0] + 1'b1;
-    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
-    param3.layers = 1;
-    param4 = '1;
-    param4[0] = LAYER_BOUND_W'(case_m - 1);
-    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
-
-    // convergence in the last allowed pass
-    plain_decode();
-    param3.layers = LAYERS_W'($urandom_range(1, 3));
-    param4 = even_bounds(int'(param3.layers) + 1);
-    run_last_pass(1);
-
-    // with a scaling schedule and with an erasure map
-    param2.asched = 1'b1;
-    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(0, ALPHA_MAX));
-    run_layered_job(random_syndrome($urandom_range(1, 2 + case_n / 8)), case_iters, -1, 1, -1);
-    param2.erase = 1'b1;
-    param2.erase_llr = '0;
-    erase = random_map($urandom_range(1, 1 + case_n / 6));
-    s = syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 8)));
-    run_layered_job(s, case_iters, -1, 1, -1);
-
-    // soft jobs with measurement errors, one with a schedule
-    for (int r = 0; r < 3; r++) begin
+      job_len = case_len;
+      inject_clear();
       plain_decode();
-      param3.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX - 1));
-      param4 = (r == 0) ? even_bounds(int'(param3.layers) + 1) : random_bounds();
-      if (r == 2) begin
-        param2.asched = 1'b1;
-        for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(4, ALPHA_MAX));
+      if (case_len != SCHED_SLOTS) fail($sformatf("regular case at L = %0d", case_len));
+
+      run_job('0, case_alpha, case_iters, -1, 0, -1);
+      for (int r = 0; r < 3; r++) begin
+        s = random_syndrome($urandom_range(1, 1 + case_n / 64));
+        if (r == 1) inject($urandom_range(0, 4 * job_len - 1), 1'b0);
+        run_job(s, case_alpha, (r == 2) ? 1 : case_iters, -1, $urandom_range(0, 2), -1);
       end
-      error = random_map($urandom_range(0, 1 + case_n / 10));
-      value = soft_values(error, random_checks($urandom_range(1, 3)), 8, 12, 127);
-      run_layered_job(soft_apply(value), case_iters, -1, 1, -1);
-    end
 
-    // An abort and a reset in mid-job, each followed by a flooding job and a
-    // layered one, whose lanes must start from zero messages again.
-    for (int r = 0; r < 2; r++) begin
+      // erasure map and a scaling schedule
+      param2.erase = 1'b1;
+      param2.erase_llr = PRIOR_W'(-$urandom_range(0, 20));
+      param2.asched = 1'b1;
+      for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(4, ALPHA_MAX));
+      erase = random_map($urandom_range(1, 1 + case_n / 16));
+      run_job(syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 32))), case_alpha,
+              case_iters, -1, 1, -1);
+
+      // soft syndrome, then two layers
       plain_decode();
-      param3.layers = 3;
-      param4 = even_bounds(4);
-      s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-      if (r == 0) begin
-        run_layered_job(s, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
-      end else begin
-        run_layered_job(s, case_iters, -1, 0, $urandom_range(1, 3 * (2 * case_len + 16)));
-      end
+      error = random_map($urandom_range(1, 1 + case_n / 64));
+      value = soft_values(error, random_checks(2), 8, 12, 127);
+      run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
       plain_decode();
-      run_job(random_syndrome($urandom_range(1, 1 + case_n / 8)), case_alpha, case_iters, -1, 0,
-              -1);
       param3.layers = 1;
       param4 = even_bounds(2);
-      run_layered_job(s, case_iters, -1, 0, -1);
-    end
-    plain_decode();
-  endtask
+      run_job(random_syndrome($urandom_range(1, 1 + case_n / 64)), case_alpha, case_iters, -1, 1,
+              -1);
 
-  // REGULAR CASE
-  // A code with N = N_MAX, M = M_MAX and column weight 6, in which every lane
-  // and every bank has degree exactly L_MAX. Copy k of column j goes to check
-  // (j + offset) mod M_MAX, with six distinct offsets for each index j div
-  // M_MAX, so each check meets each index of every copy once.
-  function automatic string regular_case();
-    string dir;
-    int fd;
-    int offset[COL_WEIGHT_MAX];
-    logic [N_MAX-1:0] rows[M_MAX];
-    bit taken;
-    dir = "";
-    for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
-      dir = $sformatf("/tmp/lbo_bp_regular_%0d_%0d", $urandom, $urandom);
-      if ($system({"mkdir ", dir}) != 0) dir = "";
-    end
-    if (dir.len() == 0) begin
-      fail("no scratch folder for the regular case");
-      return "";
-    end
-    for (int i = 0; i < M_MAX; i++) rows[i] = '0;
-    for (int index = 0; index < BANK_COLS; index++) begin
-      for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
-        do begin
-          offset[k] = $urandom_range(0, M_MAX - 1);
-          taken = 1'b0;
-          for (int q = 0; q < k; q++) if (offset[q] == offset[k]) taken = 1'b1;
-        end while (taken);
-      end
-      for (int p = 0; p < VN_BANKS; p++) begin
-        for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
-          rows[(p+offset[k])%M_MAX][index*VN_BANKS+p] = 1'b1;
-        end
-      end
-    end
-    fd = $fopen({dir, "/params.txt"}, "w");
-    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", N_MAX, M_MAX, SCHED_SLOTS, 12, 3, 8);
-    $fclose(fd);
-    fd = $fopen({dir, "/priors.txt"}, "w");
-    for (int j = 0; j < N_MAX; j++) $fdisplay(fd, "%0d", $urandom_range(6, 40));
-    $fclose(fd);
-    fd = $fopen({dir, "/h.txt"}, "w");
-    for (int i = 0; i < M_MAX; i++) begin
-      for (int j = 0; j < N_MAX; j++) $fwrite(fd, "%0d", rows[i][j]);
-      $fwrite(fd, "\n");
-    end
-    $fclose(fd);
-    return dir;
-  endfunction
-
-  // A short run at L = L_MAX with every index of every bank in use.
-  task automatic run_regular_case();
-    logic [M_MAX-1:0] s;
-    logic [N_MAX-1:0] error;
-    logic [M_MAX-1:0][7:0] value;
-
-    job_len = case_len;
-    inject_clear();
-    plain_decode();
-    if (case_len != SCHED_SLOTS) fail($sformatf("regular case at L = %0d", case_len));
-
-    run_job('0, case_alpha, case_iters, -1, 0, -1);
-    for (int r = 0; r < 3; r++) begin
+      // abort in mid-job, then a full job
+      plain_decode();
       s = random_syndrome($urandom_range(1, 1 + case_n / 64));
-      if (r == 1) inject($urandom_range(0, 4 * job_len - 1), 1'b0);
-      run_job(s, case_alpha, (r == 2) ? 1 : case_iters, -1, $urandom_range(0, 2), -1);
-    end
+      run_job(s, case_alpha, case_iters, $urandom_range(1, 2 * (2 * case_len + 16)), 0, -1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
+      plain_decode();
+    endtask
 
-    // erasure map and a scaling schedule
-    param2.erase = 1'b1;
-    param2.erase_llr = PRIOR_W'(-$urandom_range(0, 20));
-    param2.asched = 1'b1;
-    for (int k = 0; k < ITER_MAX; k++) alpha_sched[k] = ALPHA_W'($urandom_range(4, ALPHA_MAX));
-    erase = random_map($urandom_range(1, 1 + case_n / 16));
-    run_job(syndrome_of(erase & random_map($urandom_range(1, 1 + case_n / 32))), case_alpha,
-            case_iters, -1, 1, -1);
+    // ONE CASE
+    static task run_case();
+      int random_jobs;
+      int conv_k;
+      int alpha;
+      int iters;
+      logic [M_MAX-1:0] s;
 
-    // soft syndrome, then two layers
-    plain_decode();
-    error = random_map($urandom_range(1, 1 + case_n / 64));
-    value = soft_values(error, random_checks(2), 8, 12, 127);
-    run_job(soft_apply(value), case_alpha, case_iters, -1, 1, -1);
-    plain_decode();
-    param3.layers = 1;
-    param4 = even_bounds(2);
-    run_job(random_syndrome($urandom_range(1, 1 + case_n / 64)), case_alpha, case_iters, -1, 1, -1);
+      if (!$value$plusargs("RANDOM_JOBS=%d", random_jobs)) random_jobs = (N_MAX <= 64) ? 12 : 3;
 
-    // abort in mid-job, then a full job
-    plain_decode();
-    s = random_syndrome($urandom_range(1, 1 + case_n / 64));
-    run_job(s, case_alpha, case_iters, $urandom_range(1, 2 * (2 * case_len + 16)), 0, -1);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-    plain_decode();
-  endtask
+      case_iter_time = -1;
+      job_len = case_len;
+      inject_clear();
+      plain_decode();
 
-  // ONE CASE
-  task automatic run_case();
-    int random_jobs;
-    int conv_k;
-    int alpha;
-    int iters;
-    logic [M_MAX-1:0] s;
+      // zero syndrome
+      run_job('0, case_alpha, case_iters, -1, 0, -1);
 
-    if (!$value$plusargs("RANDOM_JOBS=%d", random_jobs)) random_jobs = (N_MAX <= 64) ? 12 : 3;
+      // random errors at the case parameters, some with a flag in the first passes
+      for (int r = 0; r < random_jobs; r++) begin
+        s = random_syndrome($urandom_range(1, 1 + case_n / 12));
+        if ($urandom_range(0, 3) == 0)
+          inject($urandom_range(0, 4 * job_len - 1), $urandom_range(0, 1));
+        run_job(s, case_alpha, case_iters, -1, $urandom_range(0, 4), -1);
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
 
-    case_iter_time = -1;
-    job_len = case_len;
-    inject_clear();
-    plain_decode();
+      // alpha sweep
+      for (int a = 0; a < 4; a++) begin
+        alpha = (a == 0) ? 0 : (a == 1) ? 16 : (a == 2) ? 8 : $urandom_range(1, 15);
+        s = random_syndrome($urandom_range(1, 1 + case_n / 10));
+        run_job(s, alpha, case_iters, -1, 1, -1);
+      end
 
-    // zero syndrome
-    run_job('0, case_alpha, case_iters, -1, 0, -1);
+      // iteration limit sweep
+      for (int v = 0; v < 4; v++) begin
+        iters = (v == 0) ? 1 : (v == 1) ? 2 : (v == 2) ? ITER_MAX : $urandom_range(3, 12);
+        s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+        run_job(s, case_alpha, iters, -1, 2, -1);
+      end
 
-    // random errors at the case parameters, some with a flag in the first passes
-    for (int r = 0; r < random_jobs; r++) begin
-      s = random_syndrome($urandom_range(1, 1 + case_n / 12));
-      if ($urandom_range(0, 3) == 0)
-        inject($urandom_range(0, 4 * job_len - 1), $urandom_range(0, 1));
-      run_job(s, case_alpha, case_iters, -1, $urandom_range(0, 4), -1);
-      repeat ($urandom_range(0, 2)) @(negedge clk);
-    end
+      // convergence in the last allowed check pass
+      run_last_pass(2);
 
-    // alpha sweep
-    for (int a = 0; a < 4; a++) begin
-      alpha = (a == 0) ? 0 : (a == 1) ? 16 : (a == 2) ? 8 : $urandom_range(1, 15);
-      s = random_syndrome($urandom_range(1, 1 + case_n / 10));
-      run_job(s, alpha, case_iters, -1, 1, -1);
-    end
+      // aborts, each followed at once by a full job
+      for (int a = 0; a < 3; a++) begin
+        s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+        run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+        s = random_syndrome($urandom_range(1, 1 + case_n / 8));
+        run_job(s, case_alpha, case_iters, -1, 0, -1);
+      end
 
-    // iteration limit sweep
-    for (int v = 0; v < 4; v++) begin
-      iters = (v == 0) ? 1 : (v == 1) ? 2 : (v == 2) ? ITER_MAX : $urandom_range(3, 12);
+      // reset in mid-job, then a job in the first cycle after it
       s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-      run_job(s, case_alpha, iters, -1, 2, -1);
-    end
-
-    // convergence in the last allowed check pass
-    run_last_pass(2);
-
-    // aborts, each followed at once by a full job
-    for (int a = 0; a < 3; a++) begin
-      s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-      run_job(s, case_alpha, case_iters, $urandom_range(1, 3 * (2 * case_len + 16)), 0, -1);
+      run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 2 * case_len + 16));
       s = random_syndrome($urandom_range(1, 1 + case_n / 8));
       run_job(s, case_alpha, case_iters, -1, 0, -1);
-    end
 
-    // reset in mid-job, then a job in the first cycle after it
-    s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-    run_job(s, case_alpha, case_iters, -1, 0, $urandom_range(1, 2 * case_len + 16));
-    s = random_syndrome($urandom_range(1, 1 + case_n / 8));
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
+      // schedule flags on a job that runs at least two iterations
+      s = '0;
+      for (int tries = 0; tries < 200; tries++) begin
+        s = random_syndrome($urandom_range(2, 2 + case_n / 8));
+        conv_k = model_conv(s, case_alpha, case_iters);
+        if (conv_k < 0 || conv_k >= 2) break;
+      end
 
-    // schedule flags on a job that runs at least two iterations
-    s = '0;
-    for (int tries = 0; tries < 200; tries++) begin
-      s = random_syndrome($urandom_range(2, 2 + case_n / 8));
-      conv_k = model_conv(s, case_alpha, case_iters);
-      if (conv_k < 0 || conv_k >= 2) break;
-    end
-
-    // CE on the first read of check pass 0 and the last of variable pass 0
-    inject(0, 1'b0);
-    inject(2 * job_len - 1, 1'b0);
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-
-    // CE only in variable pass 1
-    inject(3 * job_len + job_len / 2, 1'b0);
-    run_job(s, case_alpha, case_iters, -1, 1, -1);
-
-    // UE in check pass 1 behind two CEs, the later CE planted first
-    inject(2 * job_len + job_len - 1, 1'b0);
-    inject(2 * job_len + job_len - 1, 1'b1);
-    inject(2 * job_len, 1'b0);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-    run_job(random_syndrome(1), case_alpha, case_iters, -1, 0, -1);
-
-    // UE in variable pass 0 after a CE in the same pass
-    inject(job_len, 1'b0);
-    inject(job_len + job_len / 2, 1'b1);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-
-    // UE on the first read of the job, stop at C_0
-    inject(0, 1'b1);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-    run_job(random_syndrome(2), case_alpha, case_iters, -1, 0, -1);
-
-    // UE in check pass 1, aborted before C_1, so it never acts
-    inject(2 * job_len + 1, 1'b1);
-    run_job(s, case_alpha, case_iters, 2 * job_len + 16 + job_len + 2, 0, -1);
-    run_job(s, case_alpha, case_iters, -1, 0, -1);
-
-    // the same schedule padded with empty slots to L = 12 and to L_MAX
-    if (case_len < 12) begin
-      job_len = 12;
+      // CE on the first read of check pass 0 and the last of variable pass 0
+      inject(0, 1'b0);
+      inject(2 * job_len - 1, 1'b0);
       run_job(s, case_alpha, case_iters, -1, 1, -1);
-      job_len = case_len;
-    end
-    if (case_len < SCHED_SLOTS) begin
-      job_len = SCHED_SLOTS;
+
+      // CE only in variable pass 1
+      inject(3 * job_len + job_len / 2, 1'b0);
       run_job(s, case_alpha, case_iters, -1, 1, -1);
-      inject(SCHED_SLOTS + 1, 1'b1);
+
+      // UE in check pass 1 behind two CEs, the later CE planted first
+      inject(2 * job_len + job_len - 1, 1'b0);
+      inject(2 * job_len + job_len - 1, 1'b1);
+      inject(2 * job_len, 1'b0);
       run_job(s, case_alpha, case_iters, -1, 0, -1);
-      job_len = case_len;
-    end
+      run_job(random_syndrome(1), case_alpha, case_iters, -1, 0, -1);
 
-    run_schedule_cases();
-    run_erasure_cases();
-    run_soft_cases();
-    run_layered_cases();
-    plain_decode();
+      // UE in variable pass 0 after a CE in the same pass
+      inject(job_len, 1'b0);
+      inject(job_len + job_len / 2, 1'b1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
 
-    if (case_iter_time < 0) begin
-      fail("no iteration time measured");
-    end else begin
-      $display("case %s: iteration time %0d cycles at L = %0d", case_name, case_iter_time,
-               case_len);
-    end
-  endtask
+      // UE on the first read of the job, stop at C_0
+      inject(0, 1'b1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
+      run_job(random_syndrome(2), case_alpha, case_iters, -1, 0, -1);
+
+      // UE in check pass 1, aborted before C_1, so it never acts
+      inject(2 * job_len + 1, 1'b1);
+      run_job(s, case_alpha, case_iters, 2 * job_len + 16 + job_len + 2, 0, -1);
+      run_job(s, case_alpha, case_iters, -1, 0, -1);
+
+      // the same schedule padded with empty slots to L = 12 and to L_MAX
+      if (case_len < 12) begin
+        job_len = 12;
+        run_job(s, case_alpha, case_iters, -1, 1, -1);
+        job_len = case_len;
+      end
+      if (case_len < SCHED_SLOTS) begin
+        job_len = SCHED_SLOTS;
+        run_job(s, case_alpha, case_iters, -1, 1, -1);
+        inject(SCHED_SLOTS + 1, 1'b1);
+        run_job(s, case_alpha, case_iters, -1, 0, -1);
+        job_len = case_len;
+      end
+
+      run_schedule_cases();
+      run_erasure_cases();
+      run_soft_cases();
+      run_layered_cases();
+      plain_decode();
+
+      if (case_iter_time < 0) begin
+        fail("no iteration time measured");
+      end else begin
+        $display("case %s: iteration time %0d cycles at L = %0d", case_name, case_iter_time,
+                 case_len);
+      end
+    endtask
+
+  endclass
 
   // MAIN
   initial begin
@@ -1751,7 +1769,7 @@ module tb_lbo_bp;
     drive_idle();
     scramble_inputs();
     param.lambda = '0;
-    plain_decode();
+    test_tasks::plain_decode();
     mu_in = mu;
     param3_in = param3;
     prior_in = prior;
@@ -1772,16 +1790,16 @@ module tb_lbo_bp;
       if (cases_dir.len() == 0 || !load_case(dir)) continue;
       $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
                case_alpha, case_iters);
-      run_case();
+      test_tasks::run_case();
       cases_run++;
     end
 
-    dir = regular_case();
+    dir = test_tasks::regular_case();
     case_name = "regular";
     if (dir.len() != 0 && load_case(dir)) begin
       $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
                case_alpha, case_iters);
-      run_regular_case();
+      test_tasks::run_regular_case();
       cases_run++;
     end else begin
       fail("regular case not loaded");
