@@ -98,8 +98,34 @@ Open items
        at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
+   * - Sliding-window decoding is not built yet
+     - The later work's sliding-window decoding (window banks, the carry of
+       committed corrections into the next window's syndrome, the chain and
+       its rejection reason) is not in this tree. The large matrices that it
+       builds on are. VERSION still reads 1.4 for that reason, although the
+       table map, the PARAM fields and the full build's geometry are those of
+       release 2.0.
+   * - Logical failures of the 4,096-column code outside the band
+     - make lfr-large gives 8,211 fixed-point failures against 6,978 in
+       double precision on full/hgp4096 at p = 0.001 (ratio 1.177, band 0.9
+       to 1.1), and 6,933 for the double build with OSD over all 4,096
+       columns, so restricting OSD to 512 columns costs little there. The
+       fixed-point BP converges less often than double on this code with
+       rows of weight 96 (135 against 194 of the first 500 samples). The
+       cause is not analysed. The run is listed as a known failure.
+   * - lbo_code_store alone misses timing with an ideal clock at full size
+     - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
+       by the layout estimate and -1,479 ps with an ideal clock, on the path
+       from the i_dense_rd_bank input, which the unit-alone constraints start
+       at 40 % of the period, to the address pins of the 32 dense macros of
+       a bank, a fan-out that synthesis leaves unbuffered. In the block the
+       input comes from a flop of the OSD engine, and make synth meets on the
+       full build (+8.6 ps by the layout estimate, +66 ps with an ideal
+       clock).
    * - lbo_osd0 alone misses timing with an ideal clock
-     - make synth-unit UNIT=lbo_osd0 gives +209.1 ps by the layout estimate
+     - These figures are from release 1.4 and were not measured again on
+       the large-matrix RTL, which changed the unit's abort gating.
+       make synth-unit UNIT=lbo_osd0 gives +209.1 ps by the layout estimate
        but -69 ps with an ideal clock, on the path from the i_finish input,
        which the unit-alone constraints start at 40 % of the period, to the
        write data of the column store. The 1.1 RTL gives the same -69 ps. In
@@ -191,12 +217,10 @@ Limitations
        and 2t + 1, so the valid slots of a combination are not packed from
        slot 0. No port shows the record, and the egress matches every valid
        slot.
-   * - lbo_osd_cs is past the usual size of a unit
-     - lbo_osd_cs holds about 670 lines of logic (533 at release 1.3), above
-       the house limit of about 600. The cluster bests and the record choice
-       went into lbo_cluster_best, and the lane classification and the record
-       pipeline stayed in lbo_osd_cs because they sit on its pair lookup and
-       merge signals. lbo_egress (640) and lbo_regs (690) are also past it.
+   * - Two units are past the usual size of a unit
+     - lbo_egress and lbo_regs hold more than the house limit of about 600
+       lines of logic. lbo_osd_cs is back under it (about 585), because its
+       candidate lookup moved to lbo_cs_lookup.
    * - The block does not check a schedule
      - A bank whose schedule does not hold every edge exactly once gives
        undefined BP results, as the interface document states.
@@ -218,6 +242,14 @@ Verification gaps
 
    * - issue
      - reason and status
+   * - The large-feature test checks agreement with the model only
+     - large_features runs every bank feature with N > N_OSD and compares
+       each packet with the model. It does not show on its own that each
+       feature changed the decode, which the feature tests of earlier
+       releases show at N <= N_OSD.
+   * - The large-matrix logical-failure run is outside make lfr
+     - The run of full/hgp4096 takes about as long as all the other runs of
+       make lfr together, so it runs under make lfr-large, outside make ci.
    * - Mutant proofs rest on assumptions
      - M10, M30 and M33 are proved equivalent by eqy on the small build
        (dv/mutants/README.rst). Those proofs assume that a RAM ignores its
