@@ -1169,6 +1169,175 @@ models at a time between the load's read and the label read of a region
 column, which the specification gives, and the model takes the same upset
 through lbo_model_dense_flip.
 
+Large matrices
+--------------
+
+A bank with N above N_OSD runs OSD on its N' = N_OSD least reliable columns.
+The tests of this part (dv/tb/lbo_tb_test_large.sv) build their codes at run
+time. A test fills a case object, writes params.txt, h.txt and priors.txt into
+its scratch folder, compiles the tables for the build with
+dv/gen/lbo_tables.py and reads the folder back, so the testbench, the model
+and the block all get the same code. We use two families of codes:
+
+* Circulant codes ``H = [C_0 | .. | C_(B-1)]`` with B = N / M blocks, each an
+  M x M circulant with w ones per column at random offsets, and priors drawn
+  from 9 to 18. Every check and every variable-node bank then has degree Bw,
+  so w = 6 gives L = L_MAX on both builds (24 and 96). The column weight is
+  even, so the rank is below M and a syndrome of odd weight is outside the
+  span of H.
+* Boundary codes with alpha 0 and I = 1, whose posteriors equal their priors.
+  The low columns (prior 4) cover only the inner checks 0 to M/2 - 1 and sort
+  first, and the first M/2 of them are unit columns. Sixteen tie columns
+  follow, spread evenly over the column range, and tie column t covers inner
+  check t and outer check M/2 + t. The high columns (prior 100) sort last and
+  cover every outer check. With N_OSD - k low columns the first k sorted tie
+  columns are OSD columns. The syndrome h of an OSD tie column then decodes to
+  that column alone with status 1, and h of any other tie column gives status
+  5, although it is in the span of H.
+
+The scoreboard checks every packet against the model as in every other test.
+The boundary tests also check the status, the rank (M/2 + k) and the
+correction against the construction. large_span checks with the testbench's
+own elimination that each of its syndromes lies in the span of H and in or
+outside that of the OSD columns as intended, and that the model's cluster
+probe gives k* = N' for the syndrome that needs the last OSD column.
+large_basic checks that no OSD result sets a column outside the job's OSD
+columns, which it takes from the model's posteriors by the sort rule. A copy
+of the test that took the OSD tie columns from the wrong end of the group made
+large_sort_boundary fail on 30 checks.
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+N = N_MAX, every status from 0 to 5          large_basic
+OSD results only on the job's OSD columns    large_basic
+equal bins across sorted position N_OSD,     large_sort_boundary
+with 1, 8 and 15 tie columns inside, so that
+the column index decides
+s' outside the span of the OSD columns but   large_span
+inside that of H (status 5), and s' that
+needs the last OSD column (k* = N'), on
+OSD-CS, cluster and exhaustive banks
+L = L_MAX with BP converging on pass I       large_long_schedule
+cutoffs in the sort, in the load and around  large_cutoff
+E0, a job that waits for the OSD engine
+behind such a cutoff, and S rounded up to a
+multiple of 8
+erasure maps of EB = ceil(N/64) beats (64    large_features
+at full size), soft frames, ASCHED, layers,
+cluster and exhaustive banks, and soft
+frames with a map on a layered cluster bank
+the first and last unit of every table of    large_table_map
+both banks, bursts across a table end,
+bursts into the gap after a table, into the
+selected bank and with address bits above
+the bank bit
+DELAY of 8,191, 8,192, 9,216, 32,768 and     delay_limit
+65,535 read back and used, and a collision
+behind a frame at 65,535
+packets of 64 data beats with TREADY low on  large_packets
+the header, the first, a middle and the last
+data beat, three times in one packet, and on
+beat 68, the last flip beat of a soft packet
+latency and rate at N = 4,096, M = 256,      full_latency_large,
+L = 96, I = 32 and lambda 16                 rate_8192_large
+============================================ ==================================
+
+=================== =========== ================================================
+test                builds      what it drives
+=================== =========== ================================================
+large_basic         small, full circulant code with N = N_MAX and w = 2 (I = 8
+                                on the small build, 4 on the full one). One
+                                frame per status: a converging error, a sweep
+                                in full, cut after its first merge, at E0 + 1
+                                and in the middle of the sort, and a syndrome
+                                of odd weight. Then six random errors of weight
+                                1 to 16, and four on the case folder hgp128 or
+                                hgp4096 (N = N_MAX)
+large_sort_boundary small, full boundary codes with 1, 8 and 15 tie columns
+                                inside (N = 128 and 1,024). h of every tie
+                                column on the small build, and of the tie
+                                columns 0, k - 1, k and 15 on the full one
+large_span          small, full boundary code with 8 tie columns inside, whose
+                                priors fall with the column index, so the bins
+                                and not the index decide. Five syndromes (h of
+                                the last OSD column, of the column one position
+                                past N', of two OSD tie columns, of an OSD and
+                                a later tie column, and of a high column past
+                                the OSD span), each on an OSD-CS, a cluster and
+                                an order-2 exhaustive bank
+large_long_schedule small, full circulant code with w = 6 (L = L_MAX) and I = 8,
+                                BP converging on pass I with full D and with
+                                the cutoff on that pass and one cycle later,
+                                then a sweep in full
+large_cutoff        small, full the code of large_basic, one syndrome with
+                                13 cutoffs from C_I to E0 + 1, then two pairs
+                                of jobs, the first cut off in the middle of its
+                                sort or its load and the second behind it.
+                                Last, cutoffs at E0, E0 + 1, E0 + 13 and
+                                E0 + 14 on a boundary code with N = 121 or
+                                1,017, where S / 4 differs from N / 4 rounded
+                                either way
+large_features      small, full the code of large_basic in both banks. Three
+                                frames each with an erasure map, soft frames,
+                                ASCHED, four layers, CLUSTER, OSD_E of order 4,
+                                and soft frames with a map on a bank of two
+                                layers with CLUSTER, each feature set in the
+                                bank not selected
+large_table_map     small, full the code of large_basic in both banks. In each
+                                bank in turn, the first PARAM word, PARAM4, the
+                                first and last ALPHA word, and the first and
+                                last unit of PRIOR, ADJ, SCHED and DENSE with
+                                the case's own words, then the refused bursts
+                                and one into the selected bank, then two frames
+                                on that bank
+delay_limit         small, full the build's case with the DELAY values above,
+                                then frames at D = 65,535, 9,216 and 65,535
+                                sent one after another, of which the second
+                                collides
+large_packets       full        the code of large_basic, five packets with
+                                TREADY drops and a clean one, then two packets
+                                of a soft bank (68 beats after the header), the
+                                first with TREADY low on its last flip beat
+full_latency_large  full        circulant code of 4,096 x 256 with w = 6
+                                (L = 96), I = 32 and lambda 16, one syndrome
+                                whose sweep completes, with the cutoff one
+                                cycle after its last merge, on it, and at
+                                D = 9,216
+rate_8192_large     full        the code of full_latency_large, six frames at
+                                one per 8,192 cycles with D = 9,216 and the
+                                code written into the other bank throughout
+=================== =========== ================================================
+
+The full build's codes of these tests have N = 4,096, apart from the boundary
+codes, and their tables hold 22,700 to 26,000 words a bank.
+
+Every test of this section passed on the shared tree of the large-matrix
+change with the new model, one seed on each build (tools/run_tests.sh), and
+the small tests also on seeds 2 and 3. With three runs in parallel a small
+test took 14 to 54 s and a full-build test 86 to 239 s, build included, and
+up to 94 s and 6 min on a more heavily loaded machine. The longest test on
+both builds is delay_limit, whose frames wait up to 65,535 cycles for release.
+The tests that measure a target gave:
+
+=================== ======= ==================================================
+test                build   result
+=================== ======= ==================================================
+full_latency_large  full    K = 261 on the syndrome found, last merge at
+                            T_L + 8,911. With K = N_OSD the formulas give
+                            T_L + 8,942, so a complete job needs
+                            R >= T_L + 8,951, within D = 9,216 (lag 4,
+                            4 beats). Complete with the cutoff one cycle
+                            after the last merge, partial on it, complete at
+                            D = 9,216, release error 0
+rate_8192_large     full    6 frames at one per 8,192 cycles with D = 9,216
+                            and table writes into the other bank: no
+                            rejection, every sweep complete, release error 0
+large_packets       full    64 data beats a packet and 68 beats after the
+                            header of a soft packet, six damaged packets
+                            counted as six overflows
+=================== ======= ==================================================
+
 Mixed disturbances
 ------------------
 
@@ -1581,7 +1750,8 @@ c_converged_last_iteration status 0 with iterations equal to the bank's I
 c_zero_syndrome            a released job whose syndrome is 0 on rows below M
 c_flat_priors              an OSD status from a code whose priors are equal
 c_rank_below_m             an OSD status with rank below the bank's M
-c_lambda_above_k           an OSD-CS or OSD-0 status with lambda above N - rank
+c_lambda_above_k           an OSD-CS or OSD-0 status with lambda above
+                           N' - rank
 c_d_below_worst            a job admitted with R - 8 no later than the last
                            merge of a job alone in the block
 c_both_slots               a job admitted while another is unreleased
@@ -1660,14 +1830,31 @@ c_cluster_cs_kept          status 1 on a cluster bank where a cluster improved
                            and the OSD-CS best is the result
 c_cluster_label_ue         status 1 with the memory flag on a cluster bank,
                            which only a UE in the labelling gives
+c_large_osd                status 1, 2 or 3 of a bank with N above N_OSD
+c_large_span_h_only        status 5 of a hard job on a bank with N above
+                           N_OSD whose syndrome lies in the span of H, found
+                           by the testbench's own elimination
+c_large_sort_tie           an OSD status of a bank with N above N_OSD whose
+                           sorted positions N_OSD - 1 and N_OSD have equal
+                           bins, from the model's posteriors after pass I
+c_large_cut_in_sort        a job alone in the block, of a bank with N above
+                           N_OSD, cut off after the handover and before the
+                           last cycle of its sort
+c_schedule_l_max           a header of a job that ran at least one pass on a
+                           bank with L = L_MAX
+c_erase_max_beats          a frame admitted on an ERASE bank whose map has the
+                           build's largest beat count, ceil(N_MAX/64)
+c_packet_max_beats         a correction beat accepted with beat index
+                           ceil(N_MAX/64), the last data beat of the build's
+                           longest packet
 ========================== ====================================================
 
 Phase times for the cutoff points use the specification's formulas for a job
 that finds both engines free. The packet and H.e check window of a release is
 taken as NB + ceil(N/8) + 7 cycles from its header. In the small build a
-packet has one data beat, so c_lost_first_data and c_lost_last are hit by the
-same beat. A lost beat between the first and the last needs the layout or full
-build, whose overflow tests are not measured for coverage.
+packet has at most two data beats, as in the layout build, so a lost beat
+between the first and the last needs the full build. Its overflow tests
+(large_packets among them) are not measured for coverage.
 
 Coverage
 --------

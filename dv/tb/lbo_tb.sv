@@ -244,13 +244,13 @@ module lbo_tb;
   else assert_failed("correction TVALID unknown");
   a_cor_header_not_last :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
-    cor.tvalid && cor.tuser == 4'd0 |-> !cor.tlast)
+    cor.tvalid && cor.tuser == '0 |-> !cor.tlast)
   else assert_failed("TLAST on a correction header");
   a_cor_beats_consecutive :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
     cor.tvalid && !cor.tlast |=> cor.tvalid && cor.tuser == $past(
       cor.tuser
-  ) + 4'd1)
+  ) + 1'b1)
   else assert_failed("correction beats not on consecutive cycles");
   a_ctl_b_stable :
   assert property (@(posedge clk) disable iff (!sys.rst_n)

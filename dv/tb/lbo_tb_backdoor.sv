@@ -1,31 +1,77 @@
 // Backdoor flips of schedule codeword bits in the RAM models.
 module lbo_tb_sched_backdoor;
 
-  localparam int SUB_RAMS = lbo_pkg::SCHED_SLOT_WORDS / lbo_pkg::SCHED_UNIT;
-
+  // RAM SHAPE
   // Sub-RAM c of a bank holds table words 4c to 4c + 3 of every slot, at the slot's address.
-  // Data bit i of word 4c + j is bit 64j + i of its fakeram7_64x256, and check bit i is bit
-  // 8j + i of the fakeram7_256x32 that takes the overhang.
+  // Data bit i of word 4c + j is bit 64j + i of the RAM word and check bit i is bit
+  // 256 + 8j + i. The sub-RAM is at least 64 words deep, and lbo_ram_1p places it by the
+  // rules of the dense image below.
+  localparam int SUB_RAMS = lbo_pkg::SCHED_SLOT_WORDS / lbo_pkg::SCHED_UNIT;
+  localparam int DEPTH = (lbo_pkg::SCHED_SLOTS > 64) ? lbo_pkg::SCHED_SLOTS : 64;
+  localparam int MAIN_W = lbo_pkg::SCHED_UNIT * lbo_pkg::ECC_DATA_W;
+  localparam bit REST_FLOPS = DEPTH * lbo_pkg::SCHED_UNIT * lbo_pkg::ECC_CHECK_W <= 1024;
+
+  // RAM word bit of a codeword bit of word j of the sub-RAM
+  function automatic int word_bit(int j, int codeword_bit);
+    if (codeword_bit < lbo_pkg::ECC_DATA_W) return lbo_pkg::ECC_DATA_W * j + codeword_bit;
+    return MAIN_W + lbo_pkg::ECC_CHECK_W * j + codeword_bit - lbo_pkg::ECC_DATA_W;
+  endfunction
+
+  // Bit of the request that lands in the main slice or in the overhang, -1 otherwise
+  function automatic int main_bit(int bank, int sub_ram, int k);
+    int position;
+    if (lbo_tb.sys.flip_bank != bank || lbo_tb.sys.flip_chunk / lbo_pkg::SCHED_UNIT != sub_ram)
+      return -1;
+    if (lbo_tb.sys.flip_bits[k] < 0) return -1;
+    position = word_bit(lbo_tb.sys.flip_chunk % lbo_pkg::SCHED_UNIT, lbo_tb.sys.flip_bits[k]);
+    return (position < MAIN_W) ? position : -1;
+  endfunction
+
+  function automatic int rest_bit(int bank, int sub_ram, int k);
+    int position;
+    if (lbo_tb.sys.flip_bank != bank || lbo_tb.sys.flip_chunk / lbo_pkg::SCHED_UNIT != sub_ram)
+      return -1;
+    if (lbo_tb.sys.flip_bits[k] < 0) return -1;
+    position = word_bit(lbo_tb.sys.flip_chunk % lbo_pkg::SCHED_UNIT, lbo_tb.sys.flip_bits[k]);
+    return (position >= MAIN_W) ? position - MAIN_W : -1;
+  endfunction
+
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar c = 0; c < SUB_RAMS; c++) begin : g_sub_ram
-      always @(lbo_tb.sys.flip) begin
-        int word;
-        word = lbo_tb.sys.flip_chunk % lbo_pkg::SCHED_UNIT;
-        if (lbo_tb.sys.flip_bank == b && lbo_tb.sys.flip_chunk / lbo_pkg::SCHED_UNIT == c) begin
-          foreach (lbo_tb.sys.flip_bits[k]) begin
-            int bit_index;
-            bit_index = lbo_tb.sys.flip_bits[k];
-            if (bit_index < 0) continue;
-            if (bit_index < lbo_pkg::ECC_DATA_W)
+
+      // Main slice
+      if (DEPTH <= 64) begin : g_64x256
+        always @(lbo_tb.sys.flip)
+          foreach (lbo_tb.sys.flip_bits[k])
+            if (main_bit(b, c, k) >= 0)
               lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_part[0]
                   .g_stack[0].g_slice[0].g_64x256.u_macro.flip(
-                  6'(lbo_tb.sys.flip_slot), 8'(64 * word + bit_index));
-            else
+                  6'(lbo_tb.sys.flip_slot), 8'(main_bit(b, c, k)));
+      end else begin : g_256x256
+        always @(lbo_tb.sys.flip)
+          foreach (lbo_tb.sys.flip_bits[k])
+            if (main_bit(b, c, k) >= 0)
+              lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_part[0]
+                  .g_stack[0].g_slice[0].g_256x256.u_macro.flip(
+                  8'(lbo_tb.sys.flip_slot), 8'(main_bit(b, c, k)));
+      end
+
+      // Overhang
+      if (REST_FLOPS) begin : g_rest_flops
+        always @(lbo_tb.sys.flip)
+          foreach (lbo_tb.sys.flip_bits[k])
+            if (rest_bit(b, c, k) >= 0)
+              lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_rest_flops
+                  .rest_mem[lbo_tb.sys.flip_slot][rest_bit(b, c, k)] <= ~lbo_tb.u_dut
+                  .u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_rest_flops
+                  .rest_mem[lbo_tb.sys.flip_slot][rest_bit(b, c, k)];
+      end else begin : g_256x32
+        always @(lbo_tb.sys.flip)
+          foreach (lbo_tb.sys.flip_bits[k])
+            if (rest_bit(b, c, k) >= 0)
               lbo_tb.u_dut.u_code_store.g_bank[b].g_sched[c].u_sched.u_ram.g_macros.g_part[1]
                   .g_stack[0].g_slice[0].g_256x32.u_macro.flip(
-                  8'(lbo_tb.sys.flip_slot), 5'(8 * word + bit_index - lbo_pkg::ECC_DATA_W));
-          end
-        end
+                  8'(lbo_tb.sys.flip_slot), 5'(rest_bit(b, c, k)));
       end
     end
   end

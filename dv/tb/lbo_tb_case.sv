@@ -8,11 +8,12 @@ class lbo_tb_case;
   int              alpha;
   int              iters;
   int              lambda;
-  bit [511:0]      h_row[256];
-  bit [255:0]      h_col[512];
-  int              prior[512];
+  bit [4095:0]     h_row[256];
+  bit [255:0]      h_col[4096];
+  int              prior[4096];
   int              rank;
   int              nonpivot[$];  // non-pivot columns in sorted order, from the last osd0
+  bit [4095:0]     osd_set;  // OSD columns of the last osd0
   int unsigned     tbl_offset[$];
   bit [63:0]       tbl_word[$];
 
@@ -49,12 +50,13 @@ class lbo_tb_case;
     if ($sscanf(line, "%d %d %d %d %d %d", n, m, sched_len, alpha, iters, lambda) != 6)
       return read_error("params.txt", "unparsed line");
     $fclose(fd);
-    if (n < 1 || n > 512 || m < 1 || m > 256) return read_error("params.txt", "size out of range");
+    if (n < 1 || n > lbo_pkg::N_MAX || m < 1 || m > lbo_pkg::M_MAX)
+      return read_error("params.txt", "size out of range");
 
     fd = $fopen({dir, "/h.txt"}, "r");
     if (fd == 0) return read_error("h.txt", "cannot open");
     for (int i = 0; i < 256; i++) h_row[i] = '0;
-    for (int j = 0; j < 512; j++) h_col[j] = '0;
+    foreach (h_col[j]) h_col[j] = '0;
     row = 0;
     while (next_line(
         fd, line
@@ -133,20 +135,20 @@ class lbo_tb_case;
     begin
       bit [63:0] param;
       param        = words[0];
-      param[9:0]   = 10'(n);
+      param[12:0]  = 13'(n);
       param[25:16] = 10'(m);
       words[0]     = param;
     end
     for (int w = 0; w < (n + 7) / 8; w++) begin
       bit [63:0] word;
       for (int k = 0; k < 8; k++) word[8*k+:8] = (8 * w + k < n) ? 8'(prior[8*w+k]) : 8'd0;
-      words[32'h1000+8*w] = word;
+      words[lbo_pkg::TBL_PRIOR_BASE+8*w] = word;
     end
     adj_end = 8 * ((n + 7) / 8);
     for (int unsigned j = 0; j < adj_end; j++)
-      if (!words.exists(32'h2000 + 8 * j)) words[32'h2000+8*j] = '0;
+      if (!words.exists(lbo_pkg::TBL_ADJ_BASE + 8 * j)) words[lbo_pkg::TBL_ADJ_BASE+8*j] = '0;
     for (int unsigned j = 0; j < n * lbo_pkg::DENSE_UNIT; j++)
-      if (!words.exists(32'h4000 + 8 * j)) words[32'h4000+8*j] = '0;
+      if (!words.exists(lbo_pkg::TBL_DENSE_BASE + 8 * j)) words[lbo_pkg::TBL_DENSE_BASE+8*j] = '0;
     tbl_offset.delete();
     tbl_word.delete();
     foreach (words[offset]) begin
@@ -183,22 +185,22 @@ class lbo_tb_case;
   endfunction
 
   // SYNDROME AND COST
-  function bit [255:0] syndrome_of(bit [511:0] e);
+  function bit [255:0] syndrome_of(bit [4095:0] e);
     bit [255:0] s;
     s = '0;
     for (int i = 0; i < m; i++) s[i] = ^(h_row[i] & e);
     return s;
   endfunction
 
-  function int cost(bit [511:0] e);
+  function int cost(bit [4095:0] e);
     int sum;
     sum = 0;
     for (int j = 0; j < n; j++) if (e[j]) sum += prior[j];
     return sum;
   endfunction
 
-  function bit [511:0] random_error(int weight);
-    bit [511:0] e;
+  function bit [4095:0] random_error(int weight);
+    bit [4095:0] e;
     e = '0;
     for (int w = 0; w < weight && w < n; w++) begin
       int j;
@@ -308,9 +310,9 @@ class lbo_tb_case;
   // OSD-0 FROM POSTERIORS
   // Sorts by bin with ties by index and eliminates over the sorted columns. Returns 0 when the
   // syndrome is inconsistent.
-  function bit osd0(int post[512], bit [255:0] s, output bit [511:0] e0, output int r);
+  function bit osd0(int post[4096], bit [255:0] s, output bit [4095:0] e0, output int r);
     int         order    [  $];
-    int         bin      [512];
+    int         bin[4096];
     bit [255:0] basis    [256];
     int         lead     [256];
     int         pivot_col[256];
@@ -326,10 +328,13 @@ class lbo_tb_case;
     end
     for (int b = 0; b < 64; b++) for (int j = 0; j < n; j++) if (bin[j] == b) order.push_back(j);
 
-    // Pivot columns in sorted order
+    // Pivot columns in sorted order, among the OSD columns only
     count = 0;
     nonpivot.delete();
+    osd_set = '0;
     foreach (order[k]) begin
+      if (k >= osd_cols(n)) break;
+      osd_set[order[k]] = 1'b1;
       if (reduce_column(order[k], basis, lead, count)) pivot_col[count-1] = order[k];
       else nonpivot.push_back(order[k]);
     end
@@ -347,9 +352,9 @@ class lbo_tb_case;
   endfunction
 
   // Solves H e = s with e zero outside the given pivot columns.
-  function bit [511:0] solve_on_pivots(bit [255:0] s, int pivot_col[256], int count);
+  function bit [4095:0] solve_on_pivots(bit [255:0] s, int pivot_col[256], int count);
     bit [255:0] col [256];
-    bit [511:0] e;
+    bit [4095:0] e;
     int         row;
     for (int b = 0; b < count; b++) col[b] = h_col[pivot_col[b]];
 

@@ -8,7 +8,7 @@ interface lbo_tb_cor_if (
   logic        tvalid;
   logic        tready;
   logic [63:0] tdata;
-  logic [ 3:0] tuser;
+  logic [lbo_pkg::BEAT_IDX_W-1:0] tuser;
   logic        tlast;
 
   clocking cb @(posedge clk);

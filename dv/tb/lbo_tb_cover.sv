@@ -27,6 +27,7 @@ module lbo_tb_cover
     race_e  race;
     phase_e phase;
     bit     alone;
+    bit     long_sort;  // N > N_OSD, cutoff inside the sort
   } job_info_t;
 
   lbo_tb_scoreboard sb;
@@ -103,6 +104,13 @@ module lbo_tb_cover
   logic       cluster_combined = '0;
   logic       cluster_cs_kept = '0;
   logic       cluster_label_ue = '0;
+  logic       large_osd = '0;
+  logic       large_span_h_only = '0;
+  logic       large_sort_tie = '0;
+  logic       large_cut_in_sort = '0;
+  logic       schedule_l_max = '0;
+  logic       erase_max_beats = '0;
+  logic       packet_max_beats = '0;
 
   // HISTORY
   longint unsigned cycle = 0;
@@ -133,7 +141,7 @@ module lbo_tb_cover
   endfunction
 
   function automatic int osd0_ready(lbo_tb_case c);
-    return check_pass_end(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 40;
+    return check_pass_end(c, c.iters) + 1 + e0_lead(c.n);
   endfunction
 
   function automatic int binomial(int n, int k);
@@ -146,14 +154,15 @@ module lbo_tb_cover
 
   // lambda' of a job with the rank given
   function automatic int sweep_lambda(lbo_tb_case c, int rank);
-    return (c.lambda < c.n - rank) ? c.lambda : c.n - rank;
+    return (c.lambda < osd_cols(c.n) - rank) ? c.lambda : osd_cols(c.n) - rank;
   endfunction
 
   // Last merge of the bank's sweep, or the completion of an empty exhaustive sweep
   function automatic int last_merge(lbo_tb_case c, int bank);
     int groups;
     if (!sb.osd_e_on[bank])
-      return osd0_ready(c) + 12 + (c.n - c.rank + 7) / 8 + 15 + (sb.cluster_on[bank] ? 2 : 0);
+      return osd0_ready(c) + 12 + (osd_cols(c.n) - c.rank + 7) / 8 + 15 +
+          (sb.cluster_on[bank] ? 2 : 0);
     groups = 0;
     for (int k = 1; k <= sb.order[bank]; k++)
       groups += (binomial(sweep_lambda(c, c.rank), k) + 7) / 8;
@@ -175,9 +184,9 @@ module lbo_tb_cover
   // model's posteriors and the testbench's own elimination
   function automatic int winner_weight();
     lbo_tb_case c;
-    int         post [512];
-    bit [511:0] e0;
-    bit [511:0] e;
+    int         post[4096];
+    bit [4095:0] e0;
+    bit [4095:0] e;
     bit [255:0] s;
     int         r;
     int         count;
@@ -232,6 +241,55 @@ module lbo_tb_cover
     cluster_cs_kept      = (situations & CL_CS_KEPT) != 0;
   endfunction
 
+  // LARGE BANKS
+  function automatic int sort_bin_of(int post);
+    int q;
+    q = (post >= 0) ? post / 4 : -((-post + 3) / 4);
+    if (q < -32) q = -32;
+    if (q > 31) q = 31;
+    return q + 32;
+  endfunction
+
+  // Equal bins on sorted positions N_OSD - 1 and N_OSD, from the model's posteriors after pass I
+  function automatic bit tie_at_osd_edge(lbo_tb_case c, int bank);
+    int         post[4096];
+    int         ranked[$];
+    bit [255:0] s;
+    s = '0;
+    for (int i = 0; i < c.m; i++) s[i] = sb.pkt_entry.syndrome[i];
+    lbo_model_set_erase(sb.pkt_entry.erase);
+    lbo_model_set_soft(sb.pkt_entry.soft_values);
+    if (!sb.posteriors(bank, s, c.iters, post)) return 0;
+    for (int j = 0; j < c.n; j++) ranked.push_back(sort_bin_of(post[j]));
+    ranked.sort();
+    return ranked[lbo_pkg::N_OSD-1] == ranked[lbo_pkg::N_OSD];
+  endfunction
+
+  function automatic bit in_span_of_h(lbo_tb_case c, bit [255:0] s);
+    bit [255:0] basis[256];
+    int         lead [256];
+    int         count;
+    count = 0;
+    for (int j = 0; j < c.n; j++) void'(c.reduce_column(j, basis, lead, count));
+    for (int b = 0; b < count; b++) if (s[lead[b]]) s ^= basis[b];
+    return s == '0;
+  endfunction
+
+  // Released header of a job on a bank with N > N_OSD
+  function automatic void large_header(int bank, int status, lbo_tb_case c);
+    bit [255:0] s;
+    if (c.n <= lbo_pkg::N_OSD || !sb.pkt_active) return;
+    large_osd = status inside {1, 2, 3};
+    if (status inside {1, 2, 3, 5}) large_sort_tie = tie_at_osd_edge(c, bank);
+
+    // A hard job's s' is its syndrome.
+    if (status == 5 && !sb.pkt_entry.soft_job) begin
+      s = '0;
+      for (int i = 0; i < c.m; i++) s[i] = sb.pkt_entry.syndrome[i];
+      large_span_h_only = in_span_of_h(c, s);
+    end
+  endfunction
+
   // JOBS IN FLIGHT
   function automatic int unreleased(int skip_last);
     int count = 0;
@@ -261,8 +319,8 @@ module lbo_tb_cover
     job_info_t               entry;
     int                      rel_cut;
     int                      conv;
-    bit          [511:0]     hd;
-    bit          [5119:0]    post;
+    bit          [4095:0]    hd;
+    bit          [40959:0]  post;
     job = sb.jobs[sb.jobs.size()-1];
     c   = sb.code[job.bank];
     if (c == null) return;
@@ -282,6 +340,9 @@ module lbo_tb_cover
     else if (rel_cut <= osd0_ready(c)) entry.phase = PHASE_OSD;
     else if (rel_cut <= last_merge(c, job.bank)) entry.phase = PHASE_SWEEP;
     else entry.phase = PHASE_COMPLETE;
+    entry.long_sort = (conv < 0) && (c.n > lbo_pkg::N_OSD) &&
+        (rel_cut > check_pass_end(c, c.iters) + 1) &&
+        (rel_cut < check_pass_end(c, c.iters) + 1 + sort_span(c.n) / 4 + lbo_pkg::SORT_FILL);
     info[job.job_id] = entry;
 
     d_below_worst = (rel_cut <= last_merge(c, job.bank));
@@ -289,6 +350,7 @@ module lbo_tb_cover
     both_banks    = other_bank_unreleased(job.bank);
     erase_admitted        = job.erase_bank;
     erase_plain_in_flight = other_erase_kind_unreleased(job);
+    erase_max_beats       = job.erase_bank && (c.correction_beats() == (lbo_pkg::N_MAX + 63) / 64);
   endfunction
 
   // CORRECTION HEADER
@@ -320,11 +382,13 @@ module lbo_tb_cover
       osde_cut[cut_weight(c, rank, scored)] = 1'b1;
     layered_header(bank, status, iter, c);
     cluster_header(bank, status, hdr, c);
+    large_header(bank, status, c);
+    schedule_l_max = (c.sched_len == lbo_pkg::L_MAX) && (iter >= 1);
     mask = '0;
     for (int i = 0; i < c.m; i++) mask[i] = 1'b1;
     converged_last_iteration = (status == 0) && (iter == c.iters);
     rank_below_m             = (status inside {1, 2, 3, 5}) && (rank < c.m);
-    lambda_above_k           = (status inside {1, 2, 3}) && (c.lambda > c.n - rank);
+    lambda_above_k           = (status inside {1, 2, 3}) && (c.lambda > osd_cols(c.n) - rank);
     zero_syndrome            = sb.pkt_active && ((sb.pkt_entry.syndrome & mask) == '0);
     flat_priors              = (status inside {1, 2, 3});
     if (sb.pkt_active && sb.pkt_entry.erase_bank) begin
@@ -350,6 +414,7 @@ module lbo_tb_cover
         cut_in_osd           = (entry.phase == PHASE_OSD);
         cut_in_sweep         = (entry.phase == PHASE_SWEEP);
         cut_after_sweep      = (entry.phase == PHASE_COMPLETE);
+        large_cut_in_sort    = entry.long_sort;
       end
     end
     header_seen       = 1;
@@ -434,6 +499,13 @@ module lbo_tb_cover
     cluster_combined         = 0;
     cluster_cs_kept          = 0;
     cluster_label_ue         = 0;
+    large_osd                = 0;
+    large_span_h_only        = 0;
+    large_sort_tie           = 0;
+    large_cut_in_sort        = 0;
+    schedule_l_max           = 0;
+    erase_max_beats          = 0;
+    packet_max_beats         = 0;
   endfunction
 
   // EVERY CYCLE
@@ -473,6 +545,8 @@ module lbo_tb_cover
         end
       end
       prev_packets = sb.packets;
+      packet_max_beats = mon.cb.rst_n && mon.cb.cor_tvalid && mon.cb.cor_tready &&
+          (int'(mon.cb.cor_tuser) == (lbo_pkg::N_MAX + 63) / 64);
       if (mon.cb.rst_n && mon.cb.cor_tvalid && !mon.cb.cor_tready) begin
         lost_header     = (mon.cb.cor_tuser == 4'd0);
         lost_first_data = (mon.cb.cor_tuser == 4'd1);
@@ -671,6 +745,14 @@ module lbo_tb_cover
   c_cluster_combined : cover property (@(posedge clk) cluster_combined);
   c_cluster_cs_kept : cover property (@(posedge clk) cluster_cs_kept);
   c_cluster_label_ue : cover property (@(posedge clk) cluster_label_ue);
+
+  c_large_osd : cover property (@(posedge clk) large_osd);
+  c_large_span_h_only : cover property (@(posedge clk) large_span_h_only);
+  c_large_sort_tie : cover property (@(posedge clk) large_sort_tie);
+  c_large_cut_in_sort : cover property (@(posedge clk) large_cut_in_sort);
+  c_schedule_l_max : cover property (@(posedge clk) schedule_l_max);
+  c_erase_max_beats : cover property (@(posedge clk) erase_max_beats);
+  c_packet_max_beats : cover property (@(posedge clk) packet_max_beats);
 
 endmodule
 

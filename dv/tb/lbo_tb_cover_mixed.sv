@@ -13,6 +13,7 @@ module lbo_tb_cover_mixed
   lbo_tb_scoreboard                                 sb;
   logic             [MIX_KINDS-1:0][MIX_PHASES-1:0] landed = '0;
   logic             [MIX_KINDS-1:0][MIX_JOB_KINDS-1:0] landed_on_kind = '0;
+  logic             [MIX_PHASES-1:0]                landed_large = '0;  // any event kind
 
   // PREDICTED PHASES
   int                                               phases_now = 0;  // the cycle just handled
@@ -23,6 +24,7 @@ module lbo_tb_cover_mixed
 
   // HISTORY
   int                                               kinds_last = 0;
+  bit                                               large_last = 1'b0;
   bit                                               in_reset_prev = 1'b1;
   bit                                               pending_prev = 1'b0;
   longint unsigned                                  flush_time_prev = 0;
@@ -31,7 +33,7 @@ module lbo_tb_cover_mixed
   // A header or data beat on the port in the cycle just handled
   function automatic int port_phases();
     if (!mon.cb.rst_n || !mon.cb.cor_tvalid) return 0;
-    return (mon.cb.cor_tuser == 4'd0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
+    return (mon.cb.cor_tuser == '0) ? (1 << MIX_PH_RELEASE) : (1 << MIX_PH_PACKET);
   endfunction
 
   // Kinds of a job, OSD_E, LAYERS and CLUSTER taken from its bank, which keeps its PARAM3
@@ -45,6 +47,8 @@ module lbo_tb_cover_mixed
     if (sb.osd_e_on[job.bank&1]) kinds |= 1 << MIX_JOB_OSDE;
     if (sb.layers[job.bank&1] > 1) kinds |= 1 << MIX_JOB_LAYERED;
     if (sb.cluster_on[job.bank&1]) kinds |= 1 << MIX_JOB_CLUSTER;
+    if (sb.code[job.bank&1] != null && sb.code[job.bank&1].n > lbo_pkg::N_OSD)
+      kinds |= 1 << MIX_JOB_LARGE;
     return kinds;
   endfunction
 
@@ -57,13 +61,32 @@ module lbo_tb_cover_mixed
     return kinds;
   endfunction
 
+  // The model predicts the phases of all jobs in flight together, so a landing counts for
+  // the large-bank bins only while every job in flight is of a large bank.
+  function automatic bit only_large();
+    int jobs;
+    jobs = 0;
+    foreach (sb.jobs[k])
+    if (!sb.jobs[k].flushed) begin
+      if (!kinds_of(sb.jobs[k])[MIX_JOB_LARGE]) return 0;
+      jobs++;
+    end
+    if (sb.pkt_active) begin
+      if (!kinds_of(sb.pkt_entry)[MIX_JOB_LARGE]) return 0;
+      jobs++;
+    end
+    return jobs > 0;
+  endfunction
+
   // A reset, a step or a flush has already removed the jobs it lands on when the cover module
   // samples, so those take the kinds of the cycle before.
   function automatic void land(int kind, int mask, bit removes = 0);
     string phases;
     int    kinds;
+    bit    all_large;
     phases = "";
     kinds  = (mask == 0) ? 0 : removes ? kinds_last : job_kinds();
+    all_large = (mask != 0) && (removes ? large_last : only_large());
     for (int j = 0; j < MIX_JOB_KINDS; j++)
     if (kinds[j]) begin
       landed_on_kind[kind][j] = 1'b1;
@@ -74,6 +97,10 @@ module lbo_tb_cover_mixed
       landed[kind][p] = 1'b1;
       lbo_tb_mixed::landed[kind][p]++;
       phases = {phases, " ", lbo_tb_mixed::phase_name(p)};
+      if (all_large) begin
+        landed_large[p] = 1'b1;
+        lbo_tb_mixed::landed_large[kind][p]++;
+      end
     end
     if (sb.verbose) sb.note({lbo_tb_mixed::kind_name(kind), " lands on", phases});
   endfunction
@@ -82,6 +109,7 @@ module lbo_tb_cover_mixed
     sb     = lbo_tb.scoreboard;
     landed = '0;
     landed_on_kind = '0;
+    landed_large = '0;
     if (sb != null && lbo_tb_mixed::active) begin
       phases_last  = phases_now;
       phases_now   = ahead_one;
@@ -122,6 +150,7 @@ module lbo_tb_cover_mixed
       ahead_one = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 1);
       ahead_two = sb.in_reset ? 0 : lbo_model_phases(sb.prev_time + 2);
       kinds_last = sb.in_reset ? 0 : job_kinds();
+      large_last = !sb.in_reset && only_large();
     end
   end
 
@@ -143,7 +172,8 @@ module lbo_tb_cover_mixed
   c_``name``_on_soft : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_SOFT]); \
   c_``name``_on_osde : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_OSDE]); \
   c_``name``_on_layered : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_LAYERED]); \
-  c_``name``_on_cluster : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_CLUSTER]);
+  c_``name``_on_cluster : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_CLUSTER]); \
+  c_``name``_on_large : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_LARGE]);
 
   `LBO_LANDINGS(step_forward, MIX_STEP_FORWARD)
   `LBO_LANDINGS(step_back, MIX_STEP_BACK)
@@ -153,6 +183,19 @@ module lbo_tb_cover_mixed
   `LBO_LANDINGS(reset, MIX_RESET)
   `LBO_LANDINGS(inject, MIX_INJECT)
 `undef LBO_LANDINGS
+
+  // Events of any kind landing while every job in flight is of a large bank. The eight seeds
+  // of CI do not reach every event kind in every phase of such a job, so the phases are
+  // covered over all kinds and the mixed test reports the full table of landings.
+  c_large_wait : cover property (@(posedge clk) landed_large[MIX_PH_WAIT]);
+  c_large_bp : cover property (@(posedge clk) landed_large[MIX_PH_BP]);
+  c_large_elim : cover property (@(posedge clk) landed_large[MIX_PH_ELIM]);
+  c_large_sweep : cover property (@(posedge clk) landed_large[MIX_PH_SWEEP]);
+  c_large_cutoff : cover property (@(posedge clk) landed_large[MIX_PH_CUTOFF]);
+  c_large_release : cover property (@(posedge clk) landed_large[MIX_PH_RELEASE]);
+  c_large_packet : cover property (@(posedge clk) landed_large[MIX_PH_PACKET]);
+  c_large_check : cover property (@(posedge clk) landed_large[MIX_PH_CHECK]);
+  c_large_done : cover property (@(posedge clk) landed_large[MIX_PH_DONE]);
 
 endmodule
 

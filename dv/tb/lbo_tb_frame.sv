@@ -14,7 +14,7 @@ class lbo_tb_frame;
   int              lag = 4;
   bit [255:0]      syndrome;
   int              beats = 1;
-  bit [511:0]      erase_map;  // column c on bit c
+  bit [4095:0]     erase_map;  // column c on bit c
   int              map_beats;  // erasure beats after the syndrome beats
   bit              soft_frame;  // syndrome beats carry one readout byte per check
   bit [2047:0]     soft_values;  // check i in bits 8i+7:8i

@@ -18,7 +18,7 @@ interface lbo_tb_mon_if (
   logic        cor_tvalid;
   logic        cor_tready;
   logic [63:0] cor_tdata;
-  logic [ 3:0] cor_tuser;
+  logic [lbo_pkg::BEAT_IDX_W-1:0] cor_tuser;
   logic        cor_tlast;
 
   // CONTROL

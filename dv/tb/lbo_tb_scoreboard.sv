@@ -9,7 +9,7 @@ class lbo_tb_scoreboard;
     int              bank;
     longint unsigned admit_cycle;
     bit              flushed;
-    bit [511:0]      erase;  // columns erased for this job, none on a plain bank
+    bit [4095:0]     erase;  // columns erased for this job, none on a plain bank
     int              erase_llr;
     bit              erase_bank;
     bit              asched;
@@ -42,7 +42,7 @@ class lbo_tb_scoreboard;
   int                   headers_of[int unsigned];  // correction headers per job ID
   int                   bank_of[int unsigned];  // bank field of the last header per job ID
   logic [63:0]          header_of[int unsigned];  // last header per job ID
-  bit [511:0]           correction_of[int unsigned];  // last correction per job ID
+  bit [4095:0]          correction_of[int unsigned];  // last correction per job ID
 
   // SECOND PARAMETER WORD AND ALPHA TABLE AS STORED
   bit                   erase_on[2];
@@ -100,7 +100,7 @@ class lbo_tb_scoreboard;
   int                   fr_bank;
   bit [255:0]           fr_syndrome;
   int                   fr_syn_beats;
-  bit [511:0]           fr_map;
+  bit [4095:0]          fr_map;
   int                   erase_frames;  // decided frames bound to an ERASE bank
   int                   erase_rejected[10];
   int                   map_on_plain;  // a map's worth of beats after a plain bank's last
@@ -127,8 +127,8 @@ class lbo_tb_scoreboard;
   int                   pkt_iters;
   int                   pkt_rank;
   int                   pkt_scored;
-  bit [511:0]           pkt_expect;
-  bit [511:0]           pkt_seen;
+  bit [4095:0]          pkt_expect;
+  bit [4095:0]          pkt_seen;
   job_t                 pkt_entry;
   int                   consumer_next;
   int                   pkt_mem;  // header bit 21 from the model
@@ -183,7 +183,7 @@ class lbo_tb_scoreboard;
   int                   header_flushes;  // software flushes whose flush cycle sends a header
   bit                   in_reset = 1'b1;  // power-up counts as reset
   int                   idle_cycles;
-  int                   watchdog_limit = 30000;
+  int                   watchdog_limit = lbo_pkg::DELAY_MAX + 30000;  // D of silence is legal
   bit                   watchdog_fired;
   bit                   cost_check = 1;
   bit                   verbose;
@@ -324,7 +324,7 @@ class lbo_tb_scoreboard;
     return job.erase[column] ? job.erase_llr : c.prior[column];
   endfunction
 
-  function int eff_cost(lbo_tb_case c, job_t job, bit [511:0] e);
+  function int eff_cost(lbo_tb_case c, job_t job, bit [4095:0] e);
     int sum;
     sum = 0;
     for (int j = 0; j < c.n; j++) if (e[j]) sum += eff_prior(c, job, j);
@@ -344,7 +344,7 @@ class lbo_tb_scoreboard;
         lbo_model_set_enable(enable);
       end
       12'h00C: begin
-        if (data[15:0] > 8191 || pending) begin
+        if (pending) begin
           expect_resp = 2'd2;
         end else begin
           delay = data[15:0];
@@ -478,7 +478,7 @@ class lbo_tb_scoreboard;
     end
     if (erase_on[fr_bank] && code[fr_bank] != null) begin
       for (int j = 0; j < code[fr_bank].n; j++) job.erase[j] = fr_map[j];
-      for (int j = code[fr_bank].n; j < 512; j++) if (fr_map[j]) begin
+      for (int j = code[fr_bank].n; j < 4096; j++) if (fr_map[j]) begin
         map_above_n++;
         break;
       end
@@ -531,7 +531,8 @@ class lbo_tb_scoreboard;
       fr_soft[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
     else if (fr_count <= fr_syn_beats && fr_count <= 4)
       fr_syndrome[64*(fr_count-1)+:64] = vif.cb.syn_tdata;
-    else if (erase_on[fr_bank] && fr_count > fr_syn_beats && fr_count - fr_syn_beats <= 8)
+    else if (erase_on[fr_bank] && fr_count > fr_syn_beats &&
+             fr_count - fr_syn_beats <= lbo_pkg::ERASE_BEATS_MAX)
       fr_map[64*(fr_count-fr_syn_beats-1)+:64] = vif.cb.syn_tdata;
     if (vif.cb.syn_tlast) begin
       in_frame = 0;
@@ -752,7 +753,7 @@ class lbo_tb_scoreboard;
     c = code[pkt_entry.bank];
     if (c == null) return;
 
-    for (int j = c.n; j < 512; j++)
+    for (int j = c.n; j < 4096; j++)
     if (pkt_seen[j]) begin
       fail($sformatf("job %0d: correction bit %0d at or above N", pkt_job, j));
       break;
@@ -781,8 +782,8 @@ class lbo_tb_scoreboard;
 
   // A BP result is the hard decision of the iteration in the header, with its flips f_k
   function void check_bp_result(lbo_tb_case c);
-    bit [ 511:0] hd;
-    bit [5119:0] post;
+    bit [4095:0] hd;
+    bit [40959:0] post;
     bit [ 255:0] s;
     bit [ 255:0] flips;
     s = '0;
@@ -802,8 +803,8 @@ class lbo_tb_scoreboard;
   endfunction
 
   function void check_osd0(lbo_tb_case c);
-    int         post      [512];
-    bit [511:0] e0;
+    int         post[4096];
+    bit [4095:0] e0;
     bit [255:0] s;
     int         r;
     int         cost_seen;
@@ -831,6 +832,9 @@ class lbo_tb_scoreboard;
     end
     if (r != pkt_rank)
       fail($sformatf("job %0d: rank %0d, the testbench finds %0d", pkt_job, pkt_rank, r));
+    if ((pkt_seen & ~c.osd_set) != '0)
+      fail($sformatf("job %0d status %0d: correction outside the OSD columns", pkt_job,
+                     pkt_status));
     cost_checks++;
     cost_seen = eff_cost(c, pkt_entry, pkt_seen);
     cost0     = eff_cost(c, pkt_entry, e0);
@@ -856,11 +860,11 @@ class lbo_tb_scoreboard;
   endfunction
 
   // Posteriors after the last variable pass, from the model's trace.
-  function bit posteriors(int bank, bit [255:0] s, int k, output int post[512]);
-    bit [ 511:0] hd;
-    bit [5119:0] packed_post;
+  function bit posteriors(int bank, bit [255:0] s, int k, output int post[4096]);
+    bit [4095:0] hd;
+    bit [40959:0] packed_post;
     void'(lbo_model_bp_trace(bank, s, k, hd, packed_post));
-    for (int j = 0; j < 512; j++) post[j] = int'($signed(packed_post[10*j+:10]));
+    for (int j = 0; j < 4096; j++) post[j] = int'($signed(packed_post[10*j+:10]));
     return 1;
   endfunction
 
@@ -912,7 +916,7 @@ class lbo_tb_scoreboard;
       int              job_id;
       longint unsigned release_time;
       int status, bank, iters, rank, scored;
-      bit [511:0] corr;
+      bit [4095:0] corr;
       void'(lbo_model_next_release(job_id, release_time, status, bank, iters, rank, scored, corr));
       fail($sformatf("job %0d: no header at %0d", job_id, release_time));
       foreach (jobs[k])
@@ -930,13 +934,13 @@ class lbo_tb_scoreboard;
   // for the H.e check. There BRESP tells a locked burst from a written one. The window counts
   // cycles, as the packet and its check do, since a backward step would stretch a window on
   // the time base and keep the units of a burst cut by reset from the model.
-  // The logic runs through the first cycle of reset, so a table burst that reset cuts off
-  // keeps the units it stored before, although no response comes. A burst that the lock
-  // would refuse stores none.
+  // A table burst that reset cuts off keeps the units it stored before, although no response
+  // comes, and a burst that the lock would refuse stores none. A unit whose last beat is taken
+  // in the first cycle of reset is cleared with the logic in the next cycle and not stored.
   function bit unit_in_range(int table_base, int offset, bit [63:0] word);
     if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 0)
-      return word[9:0] >= 1 && word[9:0] <= lbo_pkg::N_MAX && word[25:16] >= 1 &&
-          word[25:16] <= lbo_pkg::M_MAX && word[35:32] >= 1 && word[35:32] <= 12 &&
+      return word[12:0] >= 1 && word[12:0] <= lbo_pkg::N_MAX && word[25:16] >= 1 &&
+          word[25:16] <= lbo_pkg::M_MAX && word[38:32] >= 1 && word[38:32] <= lbo_pkg::L_MAX &&
           word[44:40] <= 16 && word[53:48] >= 1 && word[53:48] <= 32 && word[60:56] <= 16;
     if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 16)
       return word[10:8] <= lbo_pkg::ORDER_MAX && !(word[1] && word[2]);
@@ -997,7 +1001,7 @@ class lbo_tb_scoreboard;
   function void param_refused(int offset, bit [63:0] word);
     int bank;
     int model_refuses;
-    bank = int'(tb_addr[16]);
+    bank = int'(tb_addr[lbo_pkg::TBL_BANK_BIT]);
     if (unit_in_range(0, offset, word)) return;  // refused for its strobes
     if (offset == 16) begin
       params3_refused++;
@@ -1021,7 +1025,8 @@ class lbo_tb_scoreboard;
     if (tb_shape_ok && !tb_locked && !tb_lock_unsure)
       foreach (tb_store_time[k]) begin
         if (!tb_store_good[k]) continue;
-        unit_stored(int'(tb_addr[16]), tb_store_offset[k], tb_store_data[k], tb_store_time[k]);
+        unit_stored(int'(tb_addr[lbo_pkg::TBL_BANK_BIT]), tb_store_offset[k], tb_store_data[k],
+                    tb_store_time[k]);
       end
   endfunction
 
@@ -1031,54 +1036,20 @@ class lbo_tb_scoreboard;
   endfunction
 
   function void watch_table(longint unsigned t);
-    logic [15:0] offset;
-    int          words;
-    int          index;
-    int          bank;
+    logic [lbo_pkg::TBL_OFFSET_W-1:0] offset;
+    int                               words;
+    int                               index;
+    int                               bank;
     if (vif.cb.tbl_awvalid && vif.cb.tbl_awready) begin
-      tb_addr = vif.cb.tbl_awaddr;
-      offset  = tb_addr[15:0];
-      bank    = int'(tb_addr[16]);
-      tb_unit = 1;
-
-      if (offset >= lbo_pkg::TBL_DENSE_BASE &&
-          int'(offset) < int'(lbo_pkg::TBL_DENSE_BASE) + 8 * lbo_pkg::DENSE_WORDS) begin
-        tb_table = int'(lbo_pkg::TBL_DENSE_BASE);
-        tb_unit  = lbo_pkg::DENSE_UNIT;
-        words    = lbo_pkg::DENSE_WORDS;
-      end else if (offset[15:12] == lbo_pkg::TBL_ALPHA_BASE[15:12]) begin
-        tb_table = int'(lbo_pkg::TBL_ALPHA_BASE);
-        words    = lbo_pkg::ALPHA_WORDS;
-      end else begin
-        case (offset[15:12])
-          4'h0: begin
-            tb_table = 16'h0000;
-            words = lbo_pkg::PARAM_WORDS;
-          end
-          4'h1: begin
-            tb_table = 16'h1000;
-            words = lbo_pkg::N_MAX / 8;
-          end
-          4'h2: begin
-            tb_table = 16'h2000;
-            tb_unit = 8;
-            words = lbo_pkg::N_MAX;
-          end
-          4'h3: begin
-            tb_table = 16'h3000;
-            tb_unit = 4;
-            words = 12 * lbo_pkg::SCHED_SLOT_WORDS;
-          end
-          default: begin
-            tb_table = int'(lbo_pkg::TBL_DENSE_BASE);
-            tb_unit = lbo_pkg::DENSE_UNIT;
-            words = lbo_pkg::DENSE_WORDS;
-          end
-        endcase
-      end
+      tb_addr  = vif.cb.tbl_awaddr;
+      offset   = tb_addr[lbo_pkg::TBL_OFFSET_W-1:0];
+      bank     = int'(tb_addr[lbo_pkg::TBL_BANK_BIT]);
+      tb_table = int'(table_base(offset));
+      tb_unit  = table_unit(tb_table);
+      words    = table_words(tb_table);
       index = (int'(offset) - tb_table) / 8;
       tb_shape_ok = vif.cb.tbl_awburst == 2'd1 && vif.cb.tbl_awsize == 3'd3 &&
-          tb_addr[19:17] == 3'd0 && offset[2:0] == 3'd0 && int'(offset) >= tb_table &&
+          (tb_addr >> (lbo_pkg::TBL_BANK_BIT + 1)) == 0 && offset[2:0] == 3'd0 &&
           index % tb_unit == 0 && (int'(vif.cb.tbl_awlen) + 1) % tb_unit == 0 &&
           index + int'(vif.cb.tbl_awlen) + 1 <= words;
       tb_locked = pending || bank == active_bank || bank_has_job(bank);
@@ -1097,7 +1068,7 @@ class lbo_tb_scoreboard;
       if (tb_beat % tb_unit == 0) tb_store_data.push_back(vif.cb.tbl_wdata);
       tb_beat++;
       if (tb_beat % tb_unit == 0) begin
-        unit_offset = int'(tb_addr[15:0]) + 8 * (tb_beat - tb_unit);
+        unit_offset = int'(tb_addr[lbo_pkg::TBL_OFFSET_W-1:0]) + 8 * (tb_beat - tb_unit);
         if (!unit_in_range(tb_table, unit_offset - tb_table, tb_store_data[$])) tb_unit_bad = 1;
         if (tb_unit_bad) tb_any_bad = 1;
         tb_store_time.push_back(t + 1);
@@ -1134,7 +1105,8 @@ class lbo_tb_scoreboard;
       if (written)
         foreach (tb_store_time[k]) begin
           if (!tb_store_good[k]) continue;
-          unit_stored(int'(tb_addr[16]), tb_store_offset[k], tb_store_data[k], tb_store_time[k]);
+          unit_stored(int'(tb_addr[lbo_pkg::TBL_BANK_BIT]), tb_store_offset[k], tb_store_data[k],
+                    tb_store_time[k]);
         end
       tb_store_time.delete();
       tb_store_offset.delete();
@@ -1156,7 +1128,6 @@ class lbo_tb_scoreboard;
 
       if (!vif.cb.rst_n) begin
         if (!in_reset) begin
-          watch_table(t);
           store_cut_units();
           clear_state();
         end

@@ -104,33 +104,27 @@ class lbo_tb_tbl_master;
   // Bursts cover a random number of whole units and stay inside one 4 KiB page, which also keeps
   // them inside one table.
   task automatic load(lbo_tb_case code, int bank, output int errors);
-    int unsigned dense_unit;
-    int          k;
-    errors     = 0;
-    dense_unit = (lbo_pkg::M_MAX + 63) / 64;
-    k          = 0;
+    int k;
+    errors = 0;
+    k      = 0;
     while (k < code.tbl_offset.size()) begin
-      int unsigned        table_base;
+      int unsigned        base;
       int unsigned        unit;
       int                 unit_count;
       bit          [63:0] words      [$];
       logic        [ 1:0] resp;
-      table_base = (code.tbl_offset[k] >= 32'h4000) ? 32'h4000 : code.tbl_offset[k] & 32'hf000;
-      case (table_base)
-        32'h2000: unit = 8;
-        32'h3000: unit = 4;
-        32'h4000: unit = dense_unit;
-        default:  unit = 1;
-      endcase
+      base = table_base(code.tbl_offset[k]);
+      unit = table_unit(base);
       unit_count = $urandom_range(1, burst_units_max);
       if (unit_count * unit > 256) unit_count = 256 / unit;
       words.delete();
       words.push_back(code.tbl_word[k]);
       while (words.size() < unit_count * unit && k + words.size() < code.tbl_offset.size() &&
              code.tbl_offset[k+words.size()] == code.tbl_offset[k] + 8 * words.size() &&
-             (code.tbl_offset[k+words.size()] & 32'hf000) == (code.tbl_offset[k] & 32'hf000))
+             code.tbl_offset[k+words.size()] / 4096 == code.tbl_offset[k] / 4096 &&
+             table_base(code.tbl_offset[k+words.size()]) == base)
       words.push_back(code.tbl_word[k+words.size()]);
-      burst(20'(code.tbl_offset[k]) | (20'(bank) << 16), words, resp);
+      burst(table_addr(bank, code.tbl_offset[k]), words, resp);
       if (reset_cut) break;
       if (resp != 2'd0) begin
         $display("TABLE bank %0d offset %h: BRESP %0d", bank, code.tbl_offset[k], resp);

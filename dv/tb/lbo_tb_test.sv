@@ -14,6 +14,7 @@ class lbo_tb_test;
   localparam logic [11:0] REG_SWITCH_ARM = 12'h020;
   localparam logic [11:0] REG_FLOOR_LO = 12'h024;
   localparam logic [11:0] REG_FLOOR_HI = 12'h028;
+  localparam logic [11:0] REG_BUILD2 = 12'h02C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
   localparam logic [11:0] REG_ERR_STATUS = 12'h040;
@@ -144,7 +145,7 @@ class lbo_tb_test;
   endfunction
 
   function int rel_osd0(lbo_tb_case c);
-    return rel_check_pass(c, c.iters) + 1 + 5 * lbo_pkg::N_MAX / 4 + c.n + 40;
+    return rel_check_pass(c, c.iters) + 1 + e0_lead(c.n);
   endfunction
 
   function int groups(lbo_tb_case c);
@@ -191,7 +192,7 @@ class lbo_tb_test;
     bit   [63:0] words[$];
     logic [ 1:0] resp;
     words = '{word};
-    tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'(offset), words, resp);
+    tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + offset), words, resp);
 
     // The model takes the word at the response, one clock edge after the burst ends
     cycles(1);
@@ -261,9 +262,9 @@ class lbo_tb_test;
 
   // BP SEARCH THROUGH THE MODEL
   // First check pass at which the model's BP converges, or -1.
-  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s, bit [511:0] map = '0);
-    bit [ 511:0] hd;
-    bit [5119:0] post;
+  function int conv_iter(int bank, lbo_tb_case c, bit [255:0] s, bit [4095:0] map = '0);
+    bit [4095:0] hd;
+    bit [40959:0] post;
     for (int k = 0; k <= c.iters; k++) begin
       lbo_model_set_erase(map);
       void'(lbo_model_bp_trace(bank, s, k, hd, post));
@@ -286,10 +287,10 @@ class lbo_tb_test;
   // A syndrome outside the column space, or zero when there is none.
   function bit [255:0] inconsistent_syndrome(lbo_tb_case c);
     bit [255:0] s;
-    int         post[512];
-    bit [511:0] e0;
+    int         post[4096];
+    bit [4095:0] e0;
     int         r;
-    for (int j = 0; j < 512; j++) post[j] = 0;
+    for (int j = 0; j < 4096; j++) post[j] = 0;
     for (int tries = 0; tries < 200; tries++) begin
       s = c.random_syndrome();
       if (!c.osd0(post, s, e0, r)) return s;
@@ -510,10 +511,12 @@ class lbo_tb_test;
       "osde_soft":        test_osde_soft();
       "osde_erase":       test_osde_erase();
       "capture_carry":    test_capture_carry();
+      "ctl_write_order":  test_ctl_write_order();
       default: begin
         bit handled;
         run_layered(test_name, handled);
         if (!handled) run_cluster(test_name, handled);
+        if (!handled) run_large(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
           aborted = 1;
@@ -536,14 +539,16 @@ class lbo_tb_test;
   `include "lbo_tb_test_soft.sv"
   `include "lbo_tb_test_osde.sv"
   `include "lbo_tb_test_mutants.sv"
+  `include "lbo_tb_test_ctl_order.sv"
   `include "lbo_tb_test_layered.sv"
   `include "lbo_tb_test_cluster.sv"
+  `include "lbo_tb_test_large.sv"
 
   // CASE OF THE BUILD
   function string default_case();
     string name_arg;
     if ($value$plusargs("CASE=%s", name_arg)) return name_arg;
-    case (lbo_pkg::N_MAX)
+    case (lbo_pkg::N_OSD)
       64:      return "qc32";
       128:     return "qc64";
       default: return "qc256";
@@ -564,7 +569,7 @@ class lbo_tb_test;
     full = 0;
     bring_up(default_case(), c1, 3072);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
     if (aborted) return;
     full = delay_full(c1);
     if (delay_full(c0) > full) full = delay_full(c0);
@@ -1044,19 +1049,19 @@ class lbo_tb_test;
     wr(REG_DELAY, delay_full(c), OKAY);
     jobs = 0;
     for (int tries = 0; tries < 8000 && jobs < 8; tries++) begin
-      bit [ 511:0] e;
+      bit [4095:0] e;
       bit [ 255:0] s;
-      bit [ 511:0] hd;
-      bit [5119:0] post_bits;
-      int          post      [512];
-      bit [ 511:0] e0;
+      bit [4095:0] hd;
+      bit [40959:0] post_bits;
+      int          post[4096];
+      bit [4095:0] e0;
       int          r;
       int          hits      [$];
       e = c.random_error($urandom_range(2, 5));
       s = c.syndrome_of(e);
       if (s == '0 || conv_iter(1, c, s) >= 0) continue;
       void'(lbo_model_bp_trace(1, s, c.iters, hd, post_bits));
-      for (int j = 0; j < 512; j++) post[j] = (j < c.n) ? int'(signed'(post_bits[10*j+:10])) : 0;
+      for (int j = 0; j < 4096; j++) post[j] = (j < c.n) ? int'(signed'(post_bits[10*j+:10])) : 0;
       if (!c.osd0(post, s, e0, r)) continue;
       foreach (c.nonpivot[k]) if (e[c.nonpivot[k]]) hits.push_back(k);
       if (hits.size() != 2 || hits[0] != 0 || hits[1] >= 16) continue;
@@ -1228,9 +1233,9 @@ class lbo_tb_test;
 
     // Both banks locked while pending
     word = '{c0.tbl_word[0]};
-    tbl.burst(20'h00000, word, resp);
+    tbl.burst(table_addr(0, 0), word, resp);
     if (resp != SLVERR) sb.fail($sformatf("table write to bank 0 while pending: BRESP %0d", resp));
-    tbl.burst(20'h10000, word, resp);
+    tbl.burst(table_addr(1, 0), word, resp);
     if (resp != SLVERR) sb.fail($sformatf("table write to active bank 1: BRESP %0d", resp));
 
     // Just before and at the boundary
@@ -1344,36 +1349,36 @@ class lbo_tb_test;
 
     // Bursts that are refused whole
     words = junk[0:1];
-    tbl.burst(20'h01000, words, resp, 2'd0);
+    tbl.burst(table_addr(0, lbo_pkg::TBL_PRIOR_BASE), words, resp, 2'd0);
     expect_count("BRESP of a FIXED burst", resp, SLVERR);
-    tbl.burst(20'h01000, words, resp, 2'd1, 3'd2);
+    tbl.burst(table_addr(0, lbo_pkg::TBL_PRIOR_BASE), words, resp, 2'd1, 3'd2);
     expect_count("BRESP of a 32-bit beat size", resp, SLVERR);
     words = junk;
-    tbl.burst(20'h02020, words, resp);
+    tbl.burst(table_addr(0, lbo_pkg::TBL_ADJ_BASE + 'h20), words, resp);
     expect_count("BRESP of an ADJ burst off a unit boundary", resp, SLVERR);
     words = junk[0:3];
-    tbl.burst(20'h02000, words, resp);
+    tbl.burst(table_addr(0, lbo_pkg::TBL_ADJ_BASE), words, resp);
     expect_count("BRESP of a partial ADJ unit", resp, SLVERR);
-    prior_end = 16'h1000 + 8 * (lbo_pkg::N_MAX / 8);
+    prior_end = lbo_pkg::TBL_PRIOR_BASE + 8 * lbo_pkg::PRIOR_WORDS;
     words = junk[0:1];
-    tbl.burst(20'(prior_end - 8), words, resp);
+    tbl.burst(table_addr(0, prior_end - 8), words, resp);
     expect_count("BRESP of a burst past the PRIOR table", resp, SLVERR);
-    tbl.burst(20'h21000, words, resp);
-    expect_count("BRESP with address bits 19:17 set", resp, SLVERR);
+    tbl.burst(table_addr(2, lbo_pkg::TBL_PRIOR_BASE), words, resp);
+    expect_count("BRESP with an address bit above the bank bit set", resp, SLVERR);
     param = c0.tbl_word[0];
-    param[9:0] = '0;
+    param[12:0] = '0;
     words = '{param};
-    tbl.burst(20'h00000, words, resp);
+    tbl.burst(table_addr(0, 0), words, resp);
     expect_count("BRESP of a PARAM word with N of 0", resp, SLVERR);
     param = c0.tbl_word[0];
     param[53:48] = 6'd33;
     words = '{param};
-    tbl.burst(20'h00000, words, resp);
+    tbl.burst(table_addr(0, 0), words, resp);
     expect_count("BRESP of a PARAM word with 33 iterations", resp, SLVERR);
 
     // A bad strobe drops only its own unit, so the first PRIOR word goes in unchanged
     words = '{c0.tbl_word[1], junk[0]};
-    tbl.burst(20'h01000, words, resp, 2'd1, 3'd3, 1);
+    tbl.burst(table_addr(0, lbo_pkg::TBL_PRIOR_BASE), words, resp, 2'd1, 3'd3, 1);
     expect_count("BRESP of a burst with a partial strobe", resp, SLVERR);
 
     // Decode on bank 0, which must still hold the case as loaded
@@ -1430,7 +1435,7 @@ class lbo_tb_test;
     fork
       ctl.write(REG_IRQ_ENABLE, 32'hff, resp_w, 1);
       ctl.read(REG_ID, data, resp_r, 1);
-      tbl.burst(20'h10000, word, resp_t);
+      tbl.burst(table_addr(1, 0), word, resp_t);
       src.drive(f);
     join
     check_first_takes("offered in the first cycle after reset");
@@ -1790,7 +1795,7 @@ class lbo_tb_test;
       wait_until(r + longint'(beat) - 1);
       sys.rst_n <= 1'b0;
       cycles(1);
-      if (!(sb.vif.cb.cor_tvalid && sb.vif.cb.cor_tuser == 4'(beat)))
+      if (!(sb.vif.cb.cor_tvalid && sb.vif.cb.cor_tuser == lbo_pkg::BEAT_IDX_W'(beat)))
         sb.fail($sformatf("beat %0d not presented in the first reset cycle", beat));
       for (int k = 0; k < 4; k++) begin
         cycles(1);
@@ -1837,7 +1842,7 @@ class lbo_tb_test;
     ctl.vif.cb.rready  <= 1'b1;
     tbl.vif.cb.awvalid <= 1'b1;
     tbl.vif.cb.awid    <= 4'd5;
-    tbl.vif.cb.awaddr  <= 20'h10000;
+    tbl.vif.cb.awaddr  <= table_addr(1, 0);
     tbl.vif.cb.awlen   <= 8'd0;
     tbl.vif.cb.awsize  <= 3'd3;
     tbl.vif.cb.awburst <= 2'd1;
@@ -1930,7 +1935,7 @@ class lbo_tb_test;
     lbo_tb_case         c;
     bit         [255:0] hard;
     int                 last_merge;
-    if (lbo_pkg::N_MAX != 512) begin
+    if (lbo_pkg::N_OSD != 512) begin
       sb.fail("full_latency needs the full build");
       aborted = 1;
       return;
@@ -1973,7 +1978,7 @@ class lbo_tb_test;
     for (int k = 0; k < jobs; k++) begin
       lbo_tb_frame             f;
       longint unsigned         start;
-      bit              [511:0] map;
+      bit              [4095:0] map;
       start = now();
       if (with_soft) begin
         map = with_map ? c.random_error($urandom_range(1, c.n / 4)) : '0;
@@ -2019,6 +2024,7 @@ class lbo_tb_test;
     // Reset values
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    expect_reg(REG_BUILD2, {16'(lbo_pkg::L_MAX), 16'(lbo_pkg::N_OSD)});
     expect_reg(REG_VERSION, 32'h0001_0004);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
@@ -2053,7 +2059,7 @@ class lbo_tb_test;
     // LOCK0 follows the lock rule, bank 0 being active from reset
     foreach (zero_regs[k])
       expect_reg(zero_regs[k], 32'h0, (zero_regs[k] == REG_BANK_STATUS) ? 32'hFFFF_FFCF : '1);
-    unmapped = '{12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0DC, 12'h0F4, 12'h0F8, 12'h100,
+    unmapped = '{12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0DC, 12'h0F4, 12'h0F8, 12'h100,
                  12'hFFC};
     foreach (unmapped[k]) expect_reg(unmapped[k], 32'h0);
 
@@ -2070,21 +2076,14 @@ class lbo_tb_test;
     end
     wr(REG_IRQ_ENABLE, 32'h0, OKAY);
     foreach (patterns[k]) begin
-      logic [31:0] delay;
-      delay = {16'h0, patterns[k][15:0]};
-      if (delay > 8191) begin
-        wr(REG_DELAY, patterns[k], SLVERR);
-        expect_reg(REG_DELAY, 32'd3072);
-      end else begin
-        wr(REG_DELAY, patterns[k], OKAY);
-        expect_reg(REG_DELAY, delay);
-        wr(REG_DELAY, 32'd3072, OKAY);
-      end
+      wr(REG_DELAY, patterns[k], OKAY);
+      expect_reg(REG_DELAY, {16'h0, patterns[k][15:0]});
+      wr(REG_DELAY, 32'd3072, OKAY);
     end
-    wr(REG_DELAY, 32'd8191, OKAY);
-    expect_reg(REG_DELAY, 32'd8191);
-    wr(REG_DELAY, 32'd8192, SLVERR);
-    expect_reg(REG_DELAY, 32'd8191);
+    wr(REG_DELAY, 32'd8192, OKAY);
+    expect_reg(REG_DELAY, 32'd8192);
+    wr(REG_DELAY, 32'd65535, OKAY);
+    expect_reg(REG_DELAY, 32'd65535);
     wr(REG_DELAY, 32'd0, OKAY);
     expect_reg(REG_DELAY, 32'd0);
     wr(REG_CTRL, 32'hFFFF_FFFD, OKAY);
@@ -2097,6 +2096,7 @@ class lbo_tb_test;
     // Read-only registers ignore writes
     wr(REG_ID, 32'h0, OKAY);
     wr(REG_BUILD, 32'h0, OKAY);
+    wr(REG_BUILD2, 32'h0, OKAY);
     wr(REG_VERSION, 32'h0, OKAY);
     wr(REG_FLOOR_LO, 32'hFFFF_FFFF, OKAY);
     wr(REG_ERR_STATUS, 32'hFFFF_FFFF, OKAY);
@@ -2108,6 +2108,7 @@ class lbo_tb_test;
     expect_reg(REG_MEM_UE_ADDR, 32'h0);
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
+    expect_reg(REG_BUILD2, {16'(lbo_pkg::L_MAX), 16'(lbo_pkg::N_OSD)});
     expect_reg(REG_VERSION, 32'h0001_0004);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);

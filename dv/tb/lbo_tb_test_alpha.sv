@@ -132,18 +132,18 @@
     write_alpha(1, alpha_constant(2), SLVERR, 2, 3);
     first = alpha_constant(4);
     words = '{first[63:0]};
-    tbl.burst((20'h1 << 16) | 20'(lbo_pkg::TBL_ALPHA_BASE) | 20'h4, words, resp);
+    tbl.burst(table_addr(1, lbo_pkg::TBL_ALPHA_BASE + 'h4), words, resp);
     expect_count("BRESP of an ALPHA burst off a word boundary", resp, SLVERR);
 
     // PARAM and PARAM2 in one burst, the ignored bits of PARAM2 set, and a bad PARAM word
     // with a good PARAM2 in the same burst
     words = '{c.tbl_word[0], 64'hffff_ffff_ffff_00fc | params2_word(0, 0, 1)};
-    tbl.burst((20'h1 << 16) | 20'(lbo_pkg::TBL_PARAM_BASE), words, resp);
+    tbl.burst(table_addr(1, lbo_pkg::TBL_PARAM_BASE), words, resp);
     expect_count("BRESP of PARAM with PARAM2", resp, OKAY);
     param = c.tbl_word[0];
-    param[35:32] = 4'd13;
+    param[38:32] = 7'(lbo_pkg::L_MAX + 1);
     words = '{param, params2_word(0, 0, 1)};
-    tbl.burst((20'h1 << 16) | 20'(lbo_pkg::TBL_PARAM_BASE), words, resp);
+    tbl.burst(table_addr(1, lbo_pkg::TBL_PARAM_BASE), words, resp);
     expect_count("BRESP of a bad PARAM word with PARAM2", resp, SLVERR);
 
     // Decode with the table as stored
@@ -187,7 +187,7 @@
     lbo_tb_case          c;
     lbo_tb_frame         f;
     bit          [255:0] alphas;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     bit          [ 63:0] words [$];
     logic        [  1:0] resp;
     int                  full;
@@ -236,7 +236,7 @@
     cycles(4);
     words = '{params2_word(1, 7, 1)};
     sys.rst_n <= 1'b1;
-    tbl.burst((20'h1 << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h8, words, resp);
+    tbl.burst(table_addr(1, lbo_pkg::TBL_PARAM_BASE + 'h8), words, resp);
     expect_count("BRESP of PARAM2 offered in the first cycle after reset", resp, OKAY);
     if (sys.first_take[4] != 2)
       sb.fail($sformatf("alphas AW taken in cycle %0d after reset, expected 2", sys.first_take[4]));

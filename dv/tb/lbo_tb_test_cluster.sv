@@ -41,7 +41,7 @@
   string       hand_dir;
   int          hand_bank = -1;  // bank that holds the last hand case, active
   bit  [255:0] hand_s;
-  bit  [511:0] hand_map;
+  bit  [4095:0] hand_map;
   bit          hand_consistent;
   int          hand_kstar;
   int          hand_kstar_np;
@@ -53,10 +53,10 @@
   bit          hand_comb[$];  // per merge, the combination is the result
   int          hand_cost[$];
   int          hand_scored[$];
-  bit  [511:0] hand_e[$];
+  bit  [4095:0] hand_e[$];
 
   function string build_name();
-    case (lbo_pkg::N_MAX)
+    case (lbo_pkg::N_OSD)
       64:      return "small";
       128:     return "layout";
       default: return "full";
@@ -105,7 +105,7 @@
         int          comb;
         int          cost;
         int          scored;
-        bit  [511:0] e;
+        bit  [4095:0] e;
         if (!found) continue;
         void'($sscanf(line, "%s %d %d %d %d %h", token, merge, comb, cost, scored, e));
         hand_comb.push_back(comb[0]);
@@ -267,7 +267,7 @@
   // situations given. The map, when not zero, is the frame's erasure map.
   function bit find_cluster(int bank, lbo_tb_case c, int want_combined, int want,
                             output bit [255:0] s, output bit [2047:0] values,
-                            input bit [511:0] map = '0, input int tries_max = 600);
+                            input bit [4095:0] map = '0, input int tries_max = 600);
     int kstar;
     int kstar_np;
     int clusters;
@@ -302,7 +302,7 @@
   endfunction
 
   function lbo_tb_frame cluster_frame(int bank, lbo_tb_case c, bit [255:0] s,
-                                      bit [2047:0] values, bit [511:0] map);
+                                      bit [2047:0] values, bit [4095:0] map);
     lbo_tb_frame f;
     f = sb.soft_on[bank] ? soft_frame(c, values) : make_frame(c, s);
     if (sb.erase_on[bank]) begin
@@ -333,7 +333,7 @@
     for (int k = 0; k < frames; k++) begin
       bit          [255:0] s;
       bit          [2047:0] values;
-      bit          [511:0] map;
+      bit          [4095:0] map;
       lbo_tb_frame         f;
       int                  want;
       want = (k % 2 == 0) ? -1 : 0;
@@ -556,7 +556,7 @@
     measure("second_frame_gap", gap);
 
     // First merge of the second job, relative to its decision beat, when it waits
-    wait_rel = rel_osd0(c) + 15 + hand_groups + 5 * lbo_pkg::N_MAX / 4 + c.n + 40 + 15 - gap;
+    wait_rel = rel_osd0(c) + 15 + hand_groups + e0_lead(c.n) + 15 - gap;
     if (wait_rel < rel_cluster_merge(c, 0))
       sb.fail($sformatf("the second job does not wait for the OSD engine (gap %0d)", gap));
     foreach (statuses[k]) statuses[k] = 0;
@@ -826,7 +826,7 @@
       from = to;
     end
     foreach (sent[k]) begin
-      bit [511:0] e;
+      bit [4095:0] e;
       expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
       if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != bound[k])
         sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
@@ -885,8 +885,8 @@
       offset   = round / 2 - 4;
       x_first  = sb.cluster_on[from] ? 15 : 13;
       x_second = sb.cluster_on[1-from] ? 15 : 13;
-      wait_rel = rel_osd0(code[from]) + x_first + groups(code[from]) + 5 * lbo_pkg::N_MAX / 4 +
-          code[from].n + 40 + x_second - gap;
+      wait_rel = rel_osd0(code[from]) + x_first + groups(code[from]) + e0_lead(code[from].n) +
+          x_second - gap;
       switch_round(code, from, lead - 5 + wait_rel, 14 + offset, first, second);
       if (sb.header_of.exists(second.job_id))
         statuses[sb.cluster_on[from]][hdr_status(sb.header_of[second.job_id])]++;
@@ -929,7 +929,7 @@
     bit         [255:0] hard;
     bit         [2047:0] values;
     int                 last_merge;
-    if (lbo_pkg::N_MAX != 512) begin
+    if (lbo_pkg::N_OSD != 512) begin
       sb.fail("full_latency_cluster needs the full build");
       aborted = 1;
       return;

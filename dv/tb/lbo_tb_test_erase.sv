@@ -15,7 +15,7 @@
     bit   [63:0] words[$];
     logic [ 1:0] resp;
     words = '{params2_word(erase, erase_llr, asched)};
-    tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h8, words, resp);
+    tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h8), words, resp);
 
     // The scoreboard takes the response at the same clock edge, so the model has the new
     // word only from the next cycle
@@ -30,7 +30,7 @@
     bit   [63:0] words[$];
     logic [ 1:0] resp;
     for (int w = first; w < first + count; w++) words.push_back(alphas[64*(w%4)+:64]);
-    tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_ALPHA_BASE) | 20'(8 * first), words, resp,
+    tbl.burst(table_addr(bank, lbo_pkg::TBL_ALPHA_BASE + 8 * first), words, resp,
               2'd1, 3'd3, bad_strb_beat);
     cycles(1);
     if (resp != 2'(expect_resp))
@@ -73,7 +73,7 @@
   endtask
 
   // FRAMES WITH A MAP
-  function lbo_tb_frame map_frame(lbo_tb_case c, bit [255:0] syndrome, bit [511:0] map);
+  function lbo_tb_frame map_frame(lbo_tb_case c, bit [255:0] syndrome, bit [4095:0] map);
     lbo_tb_frame f;
     f = make_frame(c, syndrome);
     f.erase_map = map;
@@ -81,16 +81,16 @@
     return f;
   endfunction
 
-  function bit [511:0] all_columns(lbo_tb_case c);
-    bit [511:0] map;
+  function bit [4095:0] all_columns(lbo_tb_case c);
+    bit [4095:0] map;
     map = '0;
     for (int j = 0; j < c.n; j++) map[j] = 1'b1;
     return map;
   endfunction
 
   // Bits of the last erasure beat above N, which the block ignores
-  function bit [511:0] above_n(lbo_tb_case c);
-    bit [511:0] map;
+  function bit [4095:0] above_n(lbo_tb_case c);
+    bit [4095:0] map;
     map = '0;
     for (int j = c.n; j < 64 * c.correction_beats(); j++) map[j] = 1'($urandom_range(1));
     if (c.n < 64 * c.correction_beats()) map[64*c.correction_beats()-1] = 1'b1;
@@ -106,7 +106,7 @@
     return delay_full(c) + c.correction_beats();
   endfunction
 
-  task send_map(lbo_tb_case c, bit [255:0] syndrome, bit [511:0] map, int delay,
+  task send_map(lbo_tb_case c, bit [255:0] syndrome, bit [4095:0] map, int delay,
                 output lbo_tb_frame f);
     wr(REG_DELAY, delay, OKAY);
     f = map_frame(c, syndrome, map);
@@ -114,7 +114,7 @@
   endtask
 
   // A hard syndrome for a job with the map given
-  function bit [255:0] hard_syndrome_map(int bank, lbo_tb_case c, bit [511:0] map);
+  function bit [255:0] hard_syndrome_map(int bank, lbo_tb_case c, bit [4095:0] map);
     bit [255:0] s;
     for (int tries = 0; tries < 400; tries++) begin
       s = c.syndrome_of(c.random_error(2 + tries % (c.n / 4 + 1)));
@@ -125,9 +125,9 @@
   endfunction
 
   // An error of the weight given, drawn from the map's columns
-  function bit [511:0] error_in(lbo_tb_case c, bit [511:0] map, int weight);
+  function bit [4095:0] error_in(lbo_tb_case c, bit [4095:0] map, int weight);
     int         columns[$];
-    bit [511:0] e;
+    bit [4095:0] e;
     e = '0;
     for (int j = 0; j < c.n; j++) if (map[j]) columns.push_back(j);
     columns.shuffle();
@@ -166,7 +166,7 @@
               ));
   endtask
 
-  task expect_result(lbo_tb_frame f, int status, int iters, bit [511:0] correction, string what);
+  task expect_result(lbo_tb_frame f, int status, int iters, bit [4095:0] correction, string what);
     logic [63:0] h;
     if (!sb.header_of.exists(f.job_id) || !sb.correction_of.exists(f.job_id)) begin
       sb.fail($sformatf("%s: job %0d has no packet", what, f.job_id));
@@ -192,7 +192,7 @@
     lbo_tb_case          c;
     lbo_tb_case          c0;
     lbo_tb_frame         f;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     bit          [255:0] s;
     int                  full;
     int                  cut  [4];
@@ -307,7 +307,7 @@
   task test_erase_llr();
     lbo_tb_case          c;
     lbo_tb_frame         f;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     bit          [255:0] s;
     int                  full;
     int                  values[4];
@@ -349,7 +349,7 @@
     lbo_tb_case          c;
     lbo_tb_frame         f;
     lbo_tb_frame         first;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     int                  full;
     int                  llr;
     int                  cut  [3];
@@ -415,13 +415,13 @@
     lbo_tb_case          c;
     lbo_tb_case          c0;
     lbo_tb_frame         f;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     bit          [255:0] hard;
     int                  full;
     int                  reasons_before;
     bring_up_params2(default_case(), c, 1, 0, 0);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h1, OKAY);
     full = delay_full_map(c);
@@ -502,7 +502,7 @@
     int                     from;
     bring_up_params2(default_case(), c1, 1, 0, 0);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h1, OKAY);
     code = '{c0, c1};
@@ -571,8 +571,8 @@
   task test_erase_prior_reload();
     lbo_tb_case          c;
     lbo_tb_frame         f;
-    bit          [511:0] map;
-    bit          [511:0] e;
+    bit          [4095:0] map;
+    bit          [4095:0] e;
     bit          [255:0] s;
     int                  full;
     int                  chosen;
@@ -618,10 +618,10 @@
     lbo_tb_case          c;
     lbo_tb_frame         f;
     bit          [255:0] hard;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     int                  last_merge;
     int                  budget;
-    if (lbo_pkg::N_MAX != 512) begin
+    if (lbo_pkg::N_OSD != 512) begin
       sb.fail("full_latency_erase needs the full build");
       aborted = 1;
       return;

@@ -56,9 +56,9 @@
     void'(lbo_model_set_param3_word(bank, word));
   endfunction
 
-  function int model_run(int bank, bit [255:0] s, int k, output bit [511:0] hd,
-                         input bit [511:0] map, input bit [2047:0] values);
-    bit [5119:0] post;
+  function int model_run(int bank, bit [255:0] s, int k, output bit [4095:0] hd,
+                         input bit [4095:0] map, input bit [2047:0] values);
+    bit [40959:0] post;
     lbo_model_set_erase(map);
     lbo_model_set_soft(values);
     return lbo_model_bp_trace(bank, s, k, hd, post);
@@ -66,9 +66,9 @@
 
   // The convergence pass or the hard decision after I passes differs from flooding
   function bit differs_from_flooding(int bank, lbo_tb_case c, bit [255:0] s,
-                                     bit [511:0] map = '0, bit [2047:0] values = '0);
-    bit [511:0] hd_layered;
-    bit [511:0] hd_flooding;
+                                     bit [4095:0] map = '0, bit [2047:0] values = '0);
+    bit [4095:0] hd_layered;
+    bit [4095:0] hd_flooding;
     int         conv_layered;
     int         conv_flooding;
     conv_layered = model_run(bank, s, c.iters, hd_layered, map, values);
@@ -81,10 +81,10 @@
   endfunction
 
   // The hard decision after pass k differs from that of flooding iteration k
-  function bit pass_differs(int bank, bit [255:0] s, int k, bit [511:0] map = '0,
+  function bit pass_differs(int bank, bit [255:0] s, int k, bit [4095:0] map = '0,
                             bit [2047:0] values = '0);
-    bit [511:0] hd_layered;
-    bit [511:0] hd_flooding;
+    bit [4095:0] hd_layered;
+    bit [4095:0] hd_flooding;
     void'(model_run(bank, s, k, hd_layered, map, values));
     flooding_view(bank, 1);
     void'(model_run(bank, s, k, hd_flooding, map, values));
@@ -96,8 +96,8 @@
   // of by pass, so the job tells the two apart. The table is put back at once.
   function bit alpha_by_pass_matters(int bank, lbo_tb_case c, bit [255:0] s);
     bit [255:0] by_sweep;
-    bit [511:0] hd_pass;
-    bit [511:0] hd_sweep;
+    bit [4095:0] hd_pass;
+    bit [4095:0] hd_sweep;
     int         conv_pass;
     int         conv_sweep;
     for (int k = 0; k < 32; k++)
@@ -113,16 +113,16 @@
 
   // First check pass at which the model's BP converges, or -1, from one run of I passes
   function int first_pass_converging(int bank, lbo_tb_case c, bit [255:0] s);
-    bit [511:0] hd;
+    bit [4095:0] hd;
     int         conv;
     conv = model_run(bank, s, 0, hd, '0, '0);
     return (conv < 0 || conv > c.iters) ? -1 : conv;
   endfunction
 
   // Passes that a job of the bank runs, I when BP does not converge
-  function int passes_run(int bank, lbo_tb_case c, bit [255:0] s, bit [511:0] map = '0,
+  function int passes_run(int bank, lbo_tb_case c, bit [255:0] s, bit [4095:0] map = '0,
                           bit [2047:0] values = '0);
-    bit [511:0] hd;
+    bit [4095:0] hd;
     int         conv;
     conv = model_run(bank, s, 0, hd, map, values);
     return (conv < 0 || conv > c.iters) ? c.iters : conv;
@@ -451,7 +451,7 @@
   task test_layered_erase();
     lbo_tb_case          c;
     lbo_tb_frame         frames[$];
-    bit          [511:0] map;
+    bit          [4095:0] map;
     int                  differs;
     int                  layer_count;
     bring_up_params2(default_case(), c, 1, $urandom_range(1) ? 0 : -20, 0);
@@ -696,7 +696,7 @@
     cycles(4);
     words = '{c.even_bounds(3)};
     sys.rst_n <= 1'b1;
-    tbl.burst((20'h1 << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h18, words, resp);
+    tbl.burst(table_addr(1, lbo_pkg::TBL_PARAM_BASE + 'h18), words, resp);
     cycles(1);
     expect_count("BRESP of PARAM4 offered in the first cycle after reset", resp, OKAY);
     if (sys.first_take[4] != 2)
@@ -740,7 +740,7 @@
     lbo_tb_case         c;
     bit         [255:0] hard;
     int                 last_merge;
-    if (lbo_pkg::N_MAX != 512) begin
+    if (lbo_pkg::N_OSD != 512) begin
       sb.fail("full_latency_layered needs the full build");
       aborted = 1;
       return;

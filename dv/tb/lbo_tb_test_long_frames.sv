@@ -13,7 +13,7 @@
   task test_long_frames();
     lbo_tb_case          c;
     lbo_tb_frame         f;
-    bit          [511:0] map;
+    bit          [4095:0] map;
     bit          [255:0] hard;
     int                  longest;
     int                  full;

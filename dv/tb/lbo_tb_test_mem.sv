@@ -31,9 +31,10 @@
   // Byte offset and length of the table unit that holds a chunk of a RAM word
   function int unit_offset(int ram, int word, int chunk);
     case (ram)
-      RAM_SCHED: return 16'h3000 + 8 * (word * lbo_pkg::SCHED_SLOT_WORDS + chunk / 4 * 4);
-      RAM_DENSE: return 16'h4000 + 8 * word * lbo_pkg::DENSE_UNIT;
-      default:   return 16'h2000 + 64 * word;
+      RAM_SCHED:
+      return lbo_pkg::TBL_SCHED_BASE + 8 * (word * lbo_pkg::SCHED_SLOT_WORDS + chunk / 4 * 4);
+      RAM_DENSE: return lbo_pkg::TBL_DENSE_BASE + 8 * word * lbo_pkg::DENSE_UNIT;
+      default:   return lbo_pkg::TBL_ADJ_BASE + 64 * word;
     endcase
   endfunction
 
@@ -57,7 +58,7 @@
       foreach (c.tbl_offset[x]) if (c.tbl_offset[x] == offset + 8 * k) value = c.tbl_word[x];
       words.push_back(value);
     end
-    tbl.burst(20'(offset) | (20'(bank) << 16), words, resp);
+    tbl.burst(table_addr(bank, offset), words, resp);
     if (resp != 2'(expect_resp))
       sb.fail($sformatf(
               "table unit %h of bank %0d: BRESP %0d, expected %0d", offset, bank, resp, expect_resp
@@ -211,7 +212,7 @@
     case (ram)
       RAM_SCHED: begin
         word  = $urandom_range(c.sched_len - 1);
-        chunk = $urandom_range(lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64 - 1);
+        chunk = $urandom_range(lbo_pkg::SCHED_USED_WORDS - 1);
       end
       RAM_DENSE: begin
         word  = $urandom_range(c.n - 1);
@@ -293,7 +294,7 @@
     lbo_tb_frame             f;
     bit              [255:0] hard1;
     bit              [255:0] hard0;
-    load_two_cases(c1, c0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), 32);
+    load_two_cases(c1, c0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), 32);
     if (aborted) return;
     full = delay_full(c1);
     if (delay_full(c0) > full) full = delay_full(c0);
@@ -367,7 +368,7 @@
     longint unsigned         w_prev;
     longint unsigned         w_last;
     lbo_tb_frame             f;
-    bring_up((lbo_pkg::N_MAX == 64) ? "tiny" : default_case(), c, 3072);
+    bring_up((lbo_pkg::N_OSD == 64) ? "tiny" : default_case(), c, 3072);
     if (aborted) return;
     full = delay_full(c);
     hard = hard_syndrome(1, c);
@@ -420,7 +421,7 @@
     lbo_tb_case short_code;
     int         full;
     int         unused_column;
-    load_two_cases(c, short_code, (lbo_pkg::N_MAX == 64) ? "tiny" : "hgp");
+    load_two_cases(c, short_code, (lbo_pkg::N_OSD == 64) ? "tiny" : "hgp");
     if (aborted) return;
     full = delay_full(c);
     wr(REG_DELAY, full, OKAY);
@@ -436,7 +437,7 @@
 
     // The unused tail of a slot, where the build has one
     for (
-        int w = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
+        int w = lbo_pkg::SCHED_USED_WORDS;
         w < lbo_pkg::SCHED_SLOT_WORDS;
         w++
     )
@@ -864,7 +865,7 @@
     longint unsigned         w0;
     lbo_tb_frame             f;
     logic            [ 31:0] value;
-    bring_up((lbo_pkg::N_MAX == 64) ? "tiny" : default_case(), c, 3072);
+    bring_up((lbo_pkg::N_OSD == 64) ? "tiny" : default_case(), c, 3072);
     if (aborted) return;
     full = delay_full(c);
     wr(REG_DELAY, full, OKAY);
@@ -910,7 +911,7 @@
       foreach (m.c.tbl_offset[x]) if (m.c.tbl_offset[x] == offset + 8 * k) word = m.c.tbl_word[x];
       words.push_back(word);
     end
-    tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd3, 0);
+    tbl.burst(table_addr(1, offset), words, resp, 2'd1, 3'd3, 0);
     expect_count("BRESP of a burst with a dropped unit", resp, SLVERR);
     rd(REG_MEM_INJECT, value);
     if (value[1:0] != 2'b10) sb.fail($sformatf("MEM_INJECT reads %h after the burst", value));

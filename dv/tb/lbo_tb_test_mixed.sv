@@ -33,7 +33,8 @@ localparam int MIX_JOB_SOFT = 2;  // a job of a SOFT bank in flight
 localparam int MIX_JOB_OSDE = 3;  // a job of an OSD_E bank in flight
 localparam int MIX_JOB_LAYERED = 4;  // a job of a bank with LAYERS set in flight
 localparam int MIX_JOB_CLUSTER = 5;  // a job of a CLUSTER bank in flight
-localparam int MIX_JOB_KINDS = 6;
+localparam int MIX_JOB_LARGE = 6;  // a job of a bank with N above N_OSD in flight
+localparam int MIX_JOB_KINDS = 7;
 
 class lbo_tb_mixed;
 
@@ -41,6 +42,7 @@ class lbo_tb_mixed;
   static bit active;
   static int landed[MIX_KINDS][MIX_PHASES];
   static int landed_on_kind[MIX_KINDS][MIX_JOB_KINDS];
+  static int landed_large[MIX_KINDS][MIX_PHASES];  // every job in flight of a large bank
 
   lbo_tb_test t;
   lbo_tb_case code[2];
@@ -73,6 +75,10 @@ class lbo_tb_mixed;
   int param_refusals;  // PARAM3 or PARAM4 words sent to be refused
   int mixed_switches;  // switches armed between banks of different kinds
   int kind_faults;  // frames sent with the wrong kind bits
+  lbo_tb_case regular[2];  // each bank's code from the bring-up
+  lbo_tb_case large_code;  // code of more than N_OSD columns, null where the build has none
+  int large_loads;  // background passes that swapped a bank's code
+  int large_frames;
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -103,7 +109,8 @@ class lbo_tb_mixed;
       MIX_JOB_SOFT:    return "soft";
       MIX_JOB_OSDE:    return "osde";
       MIX_JOB_LAYERED: return "layered";
-      default:         return "cluster";
+      MIX_JOB_CLUSTER: return "cluster";
+      default:         return "large";
     endcase
   endfunction
 
@@ -384,14 +391,14 @@ class lbo_tb_mixed;
     int              chunk;
     int              words;
     chunk = $urandom_range(lbo_pkg::CSTORE_CHUNKS - 1);
-    lead  = 5 * lbo_pkg::N_MAX / 4 + 22;
+    lead  = lbo_pkg::SORT_CYCLES_MAX - lbo_pkg::SORT_FILL + lbo_pkg::N_OSD + 22;
     armed = 0;
     for (int tries = 0; tries < 300 && !armed && !t.sb.watchdog_fired; tries++) begin
       frame_lock.get();
       t.cycles(3);
       first = lbo_model_cstore_write(0);
       words = 0;
-      while (words < lbo_pkg::N_MAX / 8 && lbo_model_cstore_write(words) != 0) words++;
+      while (words < lbo_pkg::N_OSD / 8 && lbo_model_cstore_write(words) != 0) words++;
       last = (words > 0) ? lbo_model_cstore_write(words - 1) : 0;
 
       // Wait for the handover when it is near
@@ -493,12 +500,12 @@ class lbo_tb_mixed;
     if (asched) begin
       alphas = t.alpha_random();
       for (int w = 0; w < lbo_pkg::ALPHA_WORDS; w++) words.push_back(alphas[64*w+:64]);
-      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_ALPHA_BASE), words, resp);
+      t.tbl.burst(table_addr(bank, lbo_pkg::TBL_ALPHA_BASE), words, resp);
       if (resp != 2'd0) errors++;
       if (t.tbl.reset_cut) return;
     end
     words = '{t.params2_word(erase, erase_llr, asched)};
-    t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h8, words, resp);
+    t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h8), words, resp);
     if (resp != 2'd0) errors++;
     params2_loads++;
   endtask
@@ -534,14 +541,14 @@ class lbo_tb_mixed;
     if (t.tbl.reset_cut) return;
     if (layer_count > 1) begin
       words = '{code[bank].random_bounds(layer_count, ($urandom_range(3) == 0) ? 511 : -1)};
-      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h18, words, resp);
+      t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h18), words, resp);
       if (resp != 2'd0) errors++;
       if (t.tbl.reset_cut) return;
       layered_loads++;
     end
     if (cluster) cluster_loads++;
     words = '{t.params3_fields(soft_syn, osd_e, order, cluster, layer_count)};
-    t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
+    t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
     if (resp != 2'd0) errors++;
     params3_loads++;
   endtask
@@ -559,27 +566,118 @@ class lbo_tb_mixed;
       if (bounds[9*(g-1)+:9] == 0) bounds[9*(g-1)+:9] = 9'd1;
       bounds[9*g+:9] = bounds[9*(g-1)+:9] - 9'd1;
       words = '{bounds};
-      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h18, words, resp);
+      t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h18), words, resp);
     end else begin
       words = '{t.params3_fields($urandom_range(1), 1, $urandom_range(lbo_pkg::ORDER_MAX), 1,
                                  $urandom_range(1, lbo_pkg::LAYERS_MAX))};
-      t.tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
+      t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
     end
     if (resp != 2'd2 && !t.tbl.reset_cut) errors++;
     param_refusals++;
   endtask
 
+  // LARGE BANKS
+  // Where the build has N_MAX above N_OSD, a code of more than N_OSD columns joins the mix.
+  // It is the bank 0 code with columns added up to a random N, each on one to three random
+  // checks at a random prior, so that some of them sort among the OSD columns and some of the
+  // old columns drop out of them. Half of the runs take the case folder's large code instead,
+  // where the build has one (+MIX_LARGE names it).
+  task prepare_large();
+    string name;
+    string root;
+    string folder;
+    string err;
+    int    fd;
+    large_code = null;
+    if (lbo_pkg::N_MAX <= lbo_pkg::N_OSD) return;
+    large_code = new();
+    if (!$value$plusargs("MIX_LARGE=%s", name)) name = "hgp128";
+    fd = $fopen({t.cases_dir, "/", name, "/params.txt"}, "r");
+    if (fd != 0) $fclose(fd);
+    if (fd != 0 && $urandom_range(1)) begin
+      err = large_code.load({t.cases_dir, "/", name});
+    end else begin
+      if (!$value$plusargs("ROOT=%s", root)) root = ".";
+      folder = $sformatf("mixed_large_%0d", $urandom_range(999999));
+      t.scratch_dirs.push_back(folder);
+      t.scratch_dirs.push_back({folder, ".log"});
+      err = large_code.load(regular[0].dir);
+      if (err == "") grow(large_code, $urandom_range(lbo_pkg::N_OSD + 1, lbo_pkg::N_MAX));
+      if (err == "") err = large_code.write_files(folder);
+      if (err == "" && $system({"python3 ", root, "/dv/gen/lbo_tables.py ", folder, " --build ",
+                                t.build_name(), " > ", folder, ".log 2>&1"}) != 0)
+        err = {"the table compiler failed, see ", folder, ".log"};
+      if (err == "") err = large_code.load(folder);
+    end
+    if (err == "" && large_code.n <= lbo_pkg::N_OSD) err = "no more than N_OSD columns";
+    if (err != "") begin
+      t.sb.fail({"large code: ", err});
+      t.aborted = 1;
+      return;
+    end
+    $display("CASE %s for large banks: N %0d M %0d rank %0d L %0d", large_code.dir, large_code.n,
+             large_code.m, large_code.rank, large_code.sched_len);
+  endtask
+
+  // New columns keep every row weight within L_MAX, and the schedule length covers the row
+  // weights and the bank degrees.
+  function void grow(lbo_tb_case c, int n);
+    int row_weight[256];
+    int bank_degree[lbo_pkg::M_MAX];
+    for (int i = 0; i < c.m; i++) row_weight[i] = $countones(c.h_row[i]);
+    for (int j = c.n; j < n; j++) begin
+      int weight;
+      weight = $urandom_range(1, 3);
+      for (int tries = 0; tries < 50 && weight > 0; tries++) begin
+        int row;
+        row = $urandom_range(c.m - 1);
+        if (c.h_col[j][row] || row_weight[row] >= lbo_pkg::L_MAX) continue;
+        c.h_row[row][j] = 1'b1;
+        c.h_col[j][row] = 1'b1;
+        row_weight[row]++;
+        weight--;
+      end
+      c.prior[j] = $urandom_range(1, 40);
+    end
+    c.n = n;
+    foreach (bank_degree[p]) bank_degree[p] = 0;
+    for (int j = 0; j < n; j++) bank_degree[j%lbo_pkg::M_MAX] += $countones(c.h_col[j]);
+    c.sched_len = 1;
+    for (int i = 0; i < c.m; i++) if (row_weight[i] > c.sched_len) c.sched_len = row_weight[i];
+    foreach (bank_degree[p]) if (bank_degree[p] > c.sched_len) c.sched_len = bank_degree[p];
+  endfunction
+
+  // Gives the inactive bank the other of its two codes. A reset must not cut the pass, because
+  // the model takes the new code at once, so the pass holds the sequence lock.
+  task swap_code(int bank, ref int errors);
+    sequence_lock.get();
+    code[bank] = (code[bank] == large_code) ? regular[bank] : large_code;
+    t.sb.bind_case(bank, code[bank]);
+    t.tbl.load(code[bank], bank, errors);
+    large_loads++;
+    sequence_lock.put();
+  endtask
+
+  // A pass that gives the bank the large code is followed by a switch to it in half of the
+  // cases, because the planned switches alone seldom make a large bank active.
   task tables(ref bit done);
     int bank;
     int errors;
     int resets_before;
+    bit to_large;
     done = 0;
     while (!t.background_stop) begin
       table_lock.get();
       bank = 1 - t.sb.active_bank;
+      to_large = 0;
       if (!hold[bank] && bank_quiet(bank)) begin
         resets_before = resets;
-        t.tbl.load(code[bank], bank, errors);
+        if (large_code != null && !carry[bank] && $urandom_range(3) == 0) begin
+          swap_code(bank, errors);
+          to_large = (code[bank] == large_code);
+        end else begin
+          t.tbl.load(code[bank], bank, errors);
+        end
         if (!t.tbl.reset_cut) reload_params2(bank, errors);
         if (!t.tbl.reset_cut) reload_params3(bank, errors);
         if (errors > 0 && resets == resets_before && !t.tbl.reset_cut)
@@ -588,6 +686,7 @@ class lbo_tb_mixed;
         carry[bank] = 0;
       end
       table_lock.put();
+      if (to_large && !frames_done && $urandom_range(1)) switch_banks();
       t.cycles($urandom_range(20, 200));
     end
     done = 1;
@@ -597,7 +696,7 @@ class lbo_tb_mixed;
     while (!stop_watch) begin
       t.cycles(1);
       cycle++;
-      if (t.sb.vif.cb.rst_n && t.sb.vif.cb.cor_tvalid && t.sb.vif.cb.cor_tuser == 4'd0) begin
+      if (t.sb.vif.cb.rst_n && t.sb.vif.cb.cor_tvalid && t.sb.vif.cb.cor_tuser == '0) begin
         last_header_cycle[hdr_bank(t.sb.vif.cb.cor_tdata)] = cycle;
         hold[hdr_bank(t.sb.vif.cb.cor_tdata)] = 0;
       end
@@ -613,6 +712,7 @@ class lbo_tb_mixed;
     bank = t.sb.active_bank;
     if (t.sb.pending && $urandom_range(1) == 1) bank = t.sb.pending_bank;
     c    = code[bank];
+    if (c.n > lbo_pkg::N_OSD) large_frames++;
     pick = $urandom_range(99);
     if (pick < 55) f = t.make_frame(c, c.syndrome_of(c.random_error($urandom_range(1, 6))));
     else if (pick < 70)
@@ -720,6 +820,17 @@ class lbo_tb_mixed;
     end
     t.measure("job_kind_bins_hit", hit);
     t.measure("job_kind_bins", MIX_KINDS * MIX_JOB_KINDS);
+    hit = 0;
+    for (int k = 0; k < MIX_KINDS; k++)
+    for (int p = 0; p < MIX_PHASES; p++) begin
+      t.measure($sformatf("landed_large_%s_%s", kind_name(k), phase_name(p)), landed_large[k][p]);
+      if (p < MIX_AIMED_PHASES && landed_large[k][p] > 0) hit++;
+    end
+    t.measure("large_bins_hit", hit);
+    t.measure("large_bins", (large_code == null) ? 0 : MIX_KINDS * MIX_AIMED_PHASES);
+    t.measure("large_columns", (large_code == null) ? 0 : large_code.n);
+    t.measure("large_loads", large_loads);
+    t.measure("large_frames", large_frames);
     t.measure("injections_reset", injections_reset);
     t.measure("mem_ce_since_reset", lbo_model_mem_count(t.now() + 1, 0));
     t.measure("mem_ue_since_reset", lbo_model_mem_count(t.now() + 1, 1));
@@ -743,6 +854,20 @@ class lbo_tb_mixed;
     t.step_time(t.now() + 2, 64'h100_0000_0000);
     t.bring_up_two_banks(code[1], code[0], full);
     if (t.aborted) return;
+    regular = code;
+
+    // Bank 0 starts with the large code in two runs of three
+    prepare_large();
+    if (t.aborted) return;
+    if (large_code != null) begin
+      if (t.delay_full(large_code) > full) full = t.delay_full(large_code);
+      if ($urandom_range(2) != 0) begin
+        int errors;
+        swap_code(0, errors);
+        if (errors > 0)
+          t.sb.fail($sformatf("%0d table bursts refused loading the large code", errors));
+      end
+    end
 
     // A cluster bank merges two cycles later, and full D lets its sweep complete too
     full += 2;

@@ -128,9 +128,9 @@
 
   // Non-pivot columns set in a correction, which is the weight of the candidate it came from.
   // The testbench sorts and eliminates on the model's posteriors of the last iteration.
-  function int flipped_columns(int bank, lbo_tb_case c, bit [255:0] s, bit [511:0] e);
-    int         post[512];
-    bit [511:0] e0;
+  function int flipped_columns(int bank, lbo_tb_case c, bit [255:0] s, bit [4095:0] e);
+    int         post[4096];
+    bit [4095:0] e0;
     int         r;
     int         count;
     lbo_model_set_erase('0);
@@ -141,7 +141,7 @@
     return count;
   endfunction
 
-  function bit [511:0] correction_sent(lbo_tb_frame f);
+  function bit [4095:0] correction_sent(lbo_tb_frame f);
     if (!sb.correction_of.exists(f.job_id)) return '0;
     return sb.correction_of[f.job_id];
   endfunction
@@ -240,7 +240,7 @@
   function int iters_behind_osd(lbo_tb_case c);
     int osd_len;
     int iters;
-    osd_len = 5 * lbo_pkg::N_MAX / 4 + c.n + 40;
+    osd_len = e0_lead(c.n);
     iters   = (osd_len + 12 - c.sched_len - 8) / (2 * c.sched_len + 16);
     return (iters < c.iters) ? iters : c.iters;
   endfunction
@@ -329,7 +329,7 @@
 
     // lambda' below lambda needs a code with fewer than 16 non-pivot columns, which only the
     // small build's tiny case has
-    if (lbo_pkg::N_MAX != 64) begin
+    if (lbo_pkg::N_OSD != 64) begin
       measure("short_lambda_run", 0);
       return;
     end
@@ -400,7 +400,7 @@
     ties_on_bank(1, c, 10, "default_case");
 
     // All priors equal on the small build, so every candidate's cost is its flip count
-    if (lbo_pkg::N_MAX == 64) begin
+    if (lbo_pkg::N_OSD == 64) begin
       second_sweep_bank("qc32_flat", flat, 1, lbo_pkg::ORDER_MAX);
       if (aborted) return;
       use_bank(0);
@@ -518,7 +518,7 @@
     int         active;
     int         order;
     order   = lbo_pkg::ORDER_MAX;
-    lambdas = (lbo_pkg::N_MAX == 512) ? '{1, 3, 7, 13} : '{1, 2, 3, 5, 6, 7, 9, 11, 13, 16};
+    lambdas = (lbo_pkg::N_OSD == 512) ? '{1, 3, 7, 13} : '{1, 2, 3, 5, 6, 7, 9, 11, 13, 16};
     load_case(1, default_case(), c);
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h0000_0032, OKAY);
@@ -641,7 +641,7 @@
         active = 0;
       end
       for (int k = 0; k < 6; k++) begin
-        bit          [511:0] map;
+        bit          [4095:0] map;
         bit          [255:0] s;
         lbo_tb_frame         f;
         map = c.random_error($urandom_range(1, c.n / 4));
@@ -836,7 +836,7 @@
     lbo_tb_case          c0;
     bit          [255:0] s;
     bit          [2047:0] values;
-    if (lbo_pkg::N_MAX != 512) begin
+    if (lbo_pkg::N_OSD != 512) begin
       sb.fail("full_latency_osde needs the full build");
       aborted = 1;
       return;

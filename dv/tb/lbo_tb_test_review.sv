@@ -284,7 +284,7 @@
     int              targets    [$];  // ram, word, chunk
     mem_setup(m, -1, "hgp");
     if (aborted) return;
-    used_words = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
+    used_words = lbo_pkg::SCHED_USED_WORDS;
 
     // Schedule: last slot and last used word, then the tail
     targets.push_back(RAM_SCHED);
@@ -422,9 +422,9 @@
           if (m.c.tbl_offset[x] == offset + 8 * k) value = m.c.tbl_word[x];
         words.push_back(value);
       end
-      tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd2);
+      tbl.burst(table_addr(1, offset), words, resp, 2'd1, 3'd2);
       if (resp != 2'(SLVERR)) sb.fail($sformatf("RAM %0d: narrow burst answered %0d", ram, resp));
-      tbl.burst(20'(offset) | 20'h10000, words, resp, 2'd1, 3'd3, 1);
+      tbl.burst(table_addr(1, offset), words, resp, 2'd1, 3'd3, 1);
       if (resp != 2'(SLVERR)) sb.fail($sformatf("RAM %0d: bad strobe answered %0d", ram, resp));
       use_bank(1);
       send(make_frame(m.c, m.hard));

@@ -16,7 +16,7 @@
     bit   [63:0] words[$];
     logic [ 1:0] resp;
     words = '{params3_word(with_soft, osd_e, order)};
-    tbl.burst((20'(bank) << 16) | 20'(lbo_pkg::TBL_PARAM_BASE) | 20'h10, words, resp);
+    tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
     cycles(1);
     if (resp != 2'(expect_resp))
       sb.fail($sformatf("PARAM3 write to bank %0d: BRESP %0d, expected %0d", bank, resp,
@@ -116,7 +116,7 @@
     return f;
   endfunction
 
-  function lbo_tb_frame soft_map_frame(lbo_tb_case c, bit [2047:0] values, bit [511:0] map);
+  function lbo_tb_frame soft_map_frame(lbo_tb_case c, bit [2047:0] values, bit [4095:0] map);
     lbo_tb_frame f;
     f = soft_frame(c, values);
     f.erase_map = map;
@@ -125,7 +125,7 @@
   endfunction
 
   task send_soft(lbo_tb_case c, bit [2047:0] values, int delay, output lbo_tb_frame f,
-                 input bit [511:0] map = '0, input bit with_map = 0);
+                 input bit [4095:0] map = '0, input bit with_map = 0);
     wr(REG_DELAY, delay, OKAY);
     f = with_map ? soft_map_frame(c, values, map) : soft_frame(c, values);
     send(f);
@@ -134,9 +134,9 @@
   // BP SEARCH THROUGH THE MODEL
   // Check pass at which BP converges on the soft values, or -1, with the flips it pairs with.
   function int conv_iter_soft(int bank, lbo_tb_case c, bit [2047:0] values,
-                              output bit [255:0] flips, input bit [511:0] map = '0);
-    bit [ 511:0] hd;
-    bit [5119:0] post;
+                              output bit [255:0] flips, input bit [4095:0] map = '0);
+    bit [4095:0] hd;
+    bit [40959:0] post;
     bit [ 255:0] s;
     s = sb.soft_signs(values, c.m);
     for (int k = 0; k <= c.iters; k++) begin
@@ -151,9 +151,9 @@
 
   // Flips f_k of the soft values
   function bit [255:0] flips_at(int bank, lbo_tb_case c, bit [2047:0] values, int k,
-                                bit [511:0] map = '0);
-    bit [ 511:0] hd;
-    bit [5119:0] post;
+                                bit [4095:0] map = '0);
+    bit [4095:0] hd;
+    bit [40959:0] post;
     bit [ 255:0] flips;
     lbo_model_set_erase(map);
     lbo_model_set_soft(values);
@@ -164,7 +164,7 @@
 
   // Soft values on which BP does not converge and the sweep completes, preferring ones with
   // flips in the middle of BP
-  function bit [2047:0] hard_soft(int bank, lbo_tb_case c, bit [511:0] map = '0);
+  function bit [2047:0] hard_soft(int bank, lbo_tb_case c, bit [4095:0] map = '0);
     bit [2047:0] values;
     bit [2047:0] fallback;
     bit [ 255:0] flips;
@@ -226,7 +226,7 @@
   // Sizes of the padded code of each build, so that a hard frame with a map is as long as a
   // soft frame without one
   function void padded_size(output int n, output int m);
-    case (lbo_pkg::N_MAX)
+    case (lbo_pkg::N_OSD)
       64: begin
         n = 40;
         m = 16;
@@ -453,7 +453,7 @@
       sb.fail("no cut-off packet carried a flip");
 
     // Double upsets in schedule slots during check pass 2 and variable pass 1
-    used_words = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
+    used_words = lbo_pkg::SCHED_USED_WORDS;
     for (int k = 0; k < 2; k++) begin
       longint unsigned start;
       int              pass;
@@ -564,7 +564,7 @@
   function lbo_tb_frame kind_frame(lbo_tb_case c, bit with_soft, bit map);
     lbo_tb_frame f;
     bit [255:0] s;
-    bit [511:0] erased;
+    bit [4095:0] erased;
     s      = c.syndrome_of(c.random_error($urandom_range(1, 2)));
     erased = c.random_error($urandom_range(1, 3));
     if (with_soft) f = soft_frame(c, soft_values(c, s, random_checks(c, 1), 10, 100, 1, 10));
@@ -626,7 +626,7 @@
     int                     from;
     bring_up_soft(default_case(), c1);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_MAX == 64) ? "hgp" : default_case(), c0);
+    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
     if (aborted) return;
     wr(REG_BANK_CTRL, 32'h1, OKAY);
     code = '{c0, c1};
@@ -704,11 +704,11 @@
     lbo_tb_case          c;
     lbo_tb_frame         f;
     bit          [2047:0] values;
-    bit          [ 511:0] map;
+    bit          [4095:0] map;
     bit          [ 255:0] alphas;
     int                   last_merge;
     int                   budget;
-    if (lbo_pkg::N_MAX != 512) begin
+    if (lbo_pkg::N_OSD != 512) begin
       sb.fail("full_latency_soft needs the full build");
       aborted = 1;
       return;
@@ -749,7 +749,7 @@
     lbo_tb_case          c;
     lbo_tb_frame         f;
     bit          [2047:0] values;
-    bit          [ 511:0] map;
+    bit          [4095:0] map;
     bit          [ 255:0] alphas;
     int                   full;
     int                   cut [3];

@@ -53,7 +53,7 @@
     mem_setup(m, 8);
     if (aborted) return;
     use_bank(1);
-    used_words = lbo_pkg::SCHED_SWITCH_WORDS + lbo_pkg::N_MAX / 64;
+    used_words = lbo_pkg::SCHED_USED_WORDS;
     cases = '{
         '{4, 0, 0, "single, check pass 2"},
         '{2, 0, 1, "double, check pass 1"},
@@ -155,11 +155,11 @@
   // Read cycles of sorted position k by the load and by the labelling, for a job whose OSD-0
   // is ready at e0
   function longint unsigned load_read(lbo_tb_case c, longint unsigned e0, int k);
-    return e0 - longint'(c.n + lbo_pkg::N_MAX + 23 - k);
+    return e0 - longint'(osd_cols(c.n) + lbo_pkg::N_OSD + 23 - k);
   endfunction
 
   function longint unsigned label_read(lbo_tb_case c, longint unsigned e0, int k);
-    return e0 - longint'(c.n + 16 - k);
+    return e0 - longint'(osd_cols(c.n) + 16 - k);
   endfunction
 
   typedef struct {
@@ -258,7 +258,7 @@
         expect_status(f, 4, cases[k].label);
         ue_total++;
       end else if (cases[k].two && label_only) begin
-        bit [511:0] e;
+        bit [4095:0] e;
         e = correction_sent(f);
         expect_status(f, 1, cases[k].label);
         if (e == hand_e[hand_groups-1])
