@@ -1877,10 +1877,10 @@ verilator_coverage, and reports the files under rtl/ only:
   same file by the cover file's path, the word ``point``, the point's name and
   a reason. A waiver of a point that is hit or does not exist fails the run.
 
-One seed of the mixed test lands on a part of its 91 bins, and the rarest
-bins (an injection on a packet or on a waiting job) landed in 2 and 3 of the
-first 45 small seeds in the simulator. The script therefore runs the mixed
-test on 80 further seeds, from the one after the highest listed seed
+One seed of the mixed test lands on a part of its 121 cover points, and the
+rarest bins (an injection on a packet or on a waiting job) landed in 2 and 3
+of the first 45 small seeds in the simulator. The script therefore runs the
+mixed test on 80 further seeds, from the one after the highest listed seed
 (MIXED_SEEDS changes the count). Their runs count like the listed ones.
 
 The run fails below 90 % of lines or of branches in total, when a cover point
@@ -1893,54 +1893,64 @@ Exclusions
 
 We exclude only code that cannot run in the measured build: case items of
 state enums that every value already names, constant functions that only set
-parameters, code that needs more than one schedule unit per slot or a longer
-evaluator padding chain, and one branch arm that Verilator does not count
-because the arm is a ``return``. The waiver file gives the reason for each.
+parameters, a longer evaluator padding chain, the one-unit arm of the schedule
+slot decode (no build has one unit per slot), and one branch arm that
+Verilator does not count because the arm is a ``return``. The waiver file
+gives the reason for each.
 
 Results
 ~~~~~~~
 
-Measured by tools/coverage.sh, the script of ``make coverage``, in the
-``make ci`` run of a clean clone of the release 1.2 tree on 8 cores, over the
-106 small-build top-level tests and the 5 small-build unit tests, all passing
-in Verilator, with 52 points excluded.
+Release 1.4, measured by ``make ci`` on a clean clone, hit every line (2,677)
+and branch (846) with 93 points excluded, and all 218 cover points, over 239
+small-build runs.
+
+For the large-matrix change we ran ``OUT=build/coverage bash
+tools/coverage.sh 3`` once on the shared tree, with the small build at
+N_MAX 128, M_MAX 32, N_OSD 64 and L_MAX 24. The RTL it measured is the RTL of
+the change as committed. It took 2,395 s on a loaded machine (the top-level
+build alone about 22 minutes) and queued 247 runs: 161 small-build top-level
+tests, 6 unit runs and 80 extra mixed seeds. Of these, 245 passed and were
+merged. Two did not count:
+
+* The bp unit testbench did not finish building. At that time its job task
+  compiled to one C++ function of about 330,000 lines, which had taken 19
+  minutes of CPU time at -O1 when we stopped it. The testbench has since
+  been restructured and its coverage build takes about a minute.
+* ctl_write_order was added to the test list after the top-level testbench
+  had been compiled, so that build did not know the test.
+
+That run's report gave 2764/2764 lines and 876/877 branches (99.9 %) with 87
+points excluded. The arm not hit is the ``'0`` arm of ``SCHED_CHUNKS == 1``
+in lbo_tbl_axi.sv, which no build can take, and it is now waived. We then
+built the bp unit testbench (68 s) and the top-level testbench (208 s) of the
+current tree with the script's options. We ran bp on seeds 1 and 2, and
+ctl_write_order, delay_limit and the seven small-build large-matrix tests on
+seed 1, and every one passed. Their data merged with that of the run, under the
+script's report and the current waiver file, gives:
 
 ========================== ================== ==================
 file                       lines              branches
 ========================== ================== ==================
-28 files under rtl/        2149/2149, 100 %   692/692, 100 %
+34 files under rtl/        2763/2763, 100 %   875/875, 100 %
 ========================== ================== ==================
 
-Every one of the 61 cover points of lbo_tb_cover.sv is hit, the 14 points of
-the erasure map and the scaling schedule among them.
+Ninety points are excluded. All 241 cover points are hit, the 120 of
+lbo_tb_cover.sv and the 121 of lbo_tb_cover_mixed.sv. Among them are the seven
+points of large banks in lbo_tb_cover.sv and the sixteen of large banks in the
+mixed test. The new points were hit in these counts of cycles:
 
-The first run on the 1.2 RTL did not build the top-level testbench, because
-Verilator takes ``.size()`` on dynamic arrays and queues only and two tests
-called it on fixed arrays. With ``$size`` instead, every small-build test
-passed and the run gave 2143/2143 lines and 690/692 branches (99.7 %), with
-52 points excluded. The two arms not hit were:
-
-* lbo_ingress.sv line 224, the saturation of the beat counter, which needs a
-  frame far longer than the longest frame while no expected last beat
-  applies. long_frames reaches it.
-* The ``'0`` arm of the table port's write strobe, which its enclosing reset
-  condition ruled out. The dead arm has been removed from lbo_tbl_axi.sv.
-
-During the integration of release 1.3 we ran tools/coverage.sh with two jobs
-on the shared tree twice, with the new tests and the 80 extra mixed seeds.
-In the first run twelve of the extra mixed seeds failed in the first reset
-cycle, where the scoreboard checked a table response on the random power-up
-values, a fault since fixed. The second run, on the tree as of the test
-capture_carry, had 208 runs, of which 206 passed and were merged. The two bp
-unit runs failed, each with "model refused the empty-row copy" for the cases
-tiny and hgp and "no soft job with a check that has no edge". With the
-waivers moved to the RTL's new line numbers, the report gave 2356/2356 lines
-and 768/769 branches (99.9 %), with 89 points excluded. The arm not hit is
-the saturation of the ingress beat counter (lbo_ingress.sv line 266), which
-long_frames reached on the 1.2 RTL and did not reach here. Every cover point
-was hit, the 95 of lbo_tb_cover.sv (the 34 of soft syndromes and the
-exhaustive sweep among them) and the 91 of lbo_tb_cover_mixed.sv. This is not
-a result of the release tree, which make ci measures.
+========================== =======
+cover point                hits
+========================== =======
+c_large_osd                356
+c_large_span_h_only        33
+c_large_sort_tie           346
+c_large_cut_in_sort        26
+c_schedule_l_max           4
+c_erase_max_beats          250
+c_packet_max_beats         1285
+========================== =======
 
 Not measured: the layout and full builds (the tests of those builds run in
 ``make test`` only), and code that only those builds reach.
