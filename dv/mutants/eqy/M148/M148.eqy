@@ -1,8 +1,9 @@
-# The fault leaves fan_bit[N_MAX-1] undriven, so the pending row operation
-# can change the column that enters position N_MAX-2. That column is never
-# retired, because the OSD engine shifts in N_MAX columns after every start
-# and then takes at most N_MAX steps. The proof reads the array through
-# lbo_gf2_elim_drive.sv, which drives it in that way, at N_MAX 8 and M_MAX 4.
+# The fault leaves fan_bit[N_OSD-1] undriven, so the pending row operation
+# can change the column that enters position N_OSD-2. That column is never
+# retired, because the OSD engine shifts in N_OSD columns after every start
+# and then takes at most N_OSD steps. The proof reads the array through
+# lbo_gf2_elim_drive.sv, which drives it in that way, at N_OSD 8, N_MAX 16
+# and M_MAX 4.
 # The undriven bit takes any value in every cycle, and every flop stays
 # sequential.
 [gold]

@@ -29,8 +29,8 @@ module lbo_gf2_elim_drive
     DR_ELIM
   } drive_e;
 
-  // A job starts, waits out its sort, shifts in N_MAX columns, waits, and
-  // takes n consecutive steps with n at most N_MAX. An abort ends it at any
+  // A job starts, waits out its sort, shifts in N_OSD columns, waits, and
+  // takes n consecutive steps with n at most N_OSD. An abort ends it at any
   // point, and the next job starts again with a full load.
   drive_e              state_r;
   logic   [NCNT_W-1:0] count_r;
@@ -52,7 +52,7 @@ module lbo_gf2_elim_drive
         DR_IDLE: begin
           if (start) begin
             state_r <= DR_SORT;
-            n_r <= (i_n > NCNT_W'(N_MAX)) ? NCNT_W'(N_MAX) : i_n;
+            n_r <= (i_n > NCNT_W'(N_OSD)) ? NCNT_W'(N_OSD) : i_n;
           end
         end
         DR_SORT: begin
@@ -63,7 +63,7 @@ module lbo_gf2_elim_drive
         end
         DR_LOAD: begin
           count_r <= count_r + 1'b1;
-          if (count_r == NCNT_W'(N_MAX - 1)) state_r <= DR_GAP;
+          if (count_r == NCNT_W'(N_OSD - 1)) state_r <= DR_GAP;
         end
         DR_GAP: begin
           if (!i_wait) begin

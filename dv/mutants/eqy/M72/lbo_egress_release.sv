@@ -10,7 +10,7 @@ module lbo_egress_release
     input  logic                                          i_cut_valid,
     input  logic        [SLOT_IDX_W-1:0]                  i_cut_slot,
     input  slot_rec_t   [     SLOTS-1:0]                  i_rec,
-    input  map_entry_t  [     SLOTS-1:0][      N_MAX-1:0] i_rec_map,
+    input  pivot_col_t  [     SLOTS-1:0][      M_MAX-1:0] i_rec_pivots,
     input  bank_param_t [           1:0]                  i_bank_param,
     input  logic                                          i_flush,
     output logic                                          o_released_valid,
