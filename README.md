@@ -1,6 +1,7 @@
 # Lempa-BPOSD
 
-Release 1.4. The VERSION register reads 1.4.
+Release 1.4 with the large matrices of release 2.0. The VERSION register reads
+1.4, because the sliding-window banks that complete 2.0 are not built yet.
 
 Lempa-BPOSD is a real-time syndrome decoder for one CSS sector of a quantum
 LDPC code, in SystemVerilog. It runs normalized min-sum belief propagation,
@@ -10,7 +11,8 @@ search of order up to 4, on eight evaluators. A bank can take soft
 syndromes, one readout byte per check, and then decodes measurement errors
 jointly with data errors. A bank can run BP layer by layer instead of
 flooding, and can keep a best candidate for each independent cluster of the
-problem and release their combination.
+problem and release their combination. A bank can hold up to 4,096 columns,
+and OSD then runs on its 512 least reliable.
 Every correction leaves in the exact cycle in which the time base equals the
 syndrome's capture time plus a programmed latency D.
 
@@ -30,14 +32,20 @@ syndrome's capture time plus a programmed latency D.
 
 ## Features
 
-- Up to 512 columns and 256 checks per build (`rtl/lbo_full.f`), with a
-  128 x 64 layout build and a 64 x 32 test build from the same RTL.
+- Up to 4,096 columns and 256 checks per build (`rtl/lbo_full.f`), with OSD
+  on the first 512 sorted columns, a 128 x 64 layout build with OSD on all
+  128, and a small test build of 128 x 32 with OSD on 64, from the same RTL.
 - BP with 8-bit priors, 7-bit saturated messages, exact 10-bit posteriors,
   scaling in sixteenths, 1 to 32 iterations and an early stop on convergence.
   Each pass routes messages through a pipelined Beneš network set by a
-  compiled schedule of at most 12 slots.
-- Stable 64-bin counting sort, one-column-per-cycle Gauss-Jordan elimination
-  over up to 256 x 513 bits, OSD-0, and an order-2 sweep with lambda up to 16.
+  compiled schedule of at most 96 slots (12 on the layout build), with the
+  columns held 16 to a variable-node bank at full size.
+- Stable 64-bin counting sort over all N columns, one-column-per-cycle
+  Gauss-Jordan elimination over the first N' = min(N, 512) sorted columns in
+  up to 256 x 513 bits, OSD-0, and an order-2 sweep with lambda up to 16. The
+  other columns stay zero in every OSD result, and a syndrome outside the span
+  of the OSD columns ends OSD inconsistent. A bank with N <= 512 decodes as in
+  release 1.4, in results and cycles.
 - Two job slots, in-order engine grants, a cutoff 8 cycles before release that
   always sends the best result so far with a status code, and rejection records
   for every refused frame.
