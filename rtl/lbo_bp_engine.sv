@@ -360,6 +360,9 @@ module lbo_bp_engine
   a_load_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> !(send || add))
   else $error("bank send or add in the cycle of a delayed load");
+  a_load_delayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_r |-> $past(load))
+  else $error("bank load without a router load in the cycle before");
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> !$isunknown(
       i_sched_rd_data[NET_SWITCH_BITS-1:0]
