@@ -163,6 +163,9 @@ switch_resolve_eve   small (2 seeds)  a pending switch cancelled or completed in
 arm_next_cycle       small (2 seeds)  arms with B one cycle after the applying
                                       cycle, D of 0 and 1, and B near a 32-bit
                                       boundary
+ctl_write_order      small            register writes whose W comes 3 or 1
+                                      cycles before AW, with it, and 1 or 3
+                                      cycles after it, read back
 switch_step_traffic  small (2 seeds)  a header and a DELAY write in a step cycle
                                       and its flush cycle while a switch is
                                       pending
