@@ -317,7 +317,9 @@ Verification gaps
        directed test places an act on the cycle of a step.
    * - Table units of a burst cut by reset
      - The scoreboard takes the units that a burst stored before a reset as
-       written, because no response comes for it. It judges the lock from the
+       written, because no response comes for it. A unit whose last beat is
+       taken in the first cycle of reset is not stored, as the reset rules of
+       the specification give. It judges the lock from the
        active bank, a pending switch and the jobs bound to the bank, and for a
        number of cycles after a header, while the released job may still hold
        its bank for the H.e check, it takes the lock as unsure and stores

@@ -133,14 +133,15 @@ the eqy proof of M30 ran past the 600 s limit that proofs then shared with
 test runs. Proofs now have a limit of their own (`MUTANT_PROOF_TIMEOUT`,
 2,400 s), and the whole of `make ci` was not run again after that change.
 
-Five targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
+Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
 `make synth` synthesizes and times the full
 build. `make pnr` lays out lbo_top of the 128 x 64 layout build as one flat
 block, with every RAM macro placed, from one config (`syn/config.mk`) and one
 SDC (`syn/lbo.sdc`), and proves the routed netlist equal to its RTL.
 `make pnr-unit` lays out its eight units one at a time from the same config
-and SDC (`UNIT=` picks one). `make gates` synthesizes the 64 x 32 small build
+and SDC (`UNIT=` picks one). `make lfr-large` runs the logical-failure
+comparison on the 4,096-column code. `make gates` synthesizes the small build
 and runs the top-level smoke test and a reset check from an unknown state on
 the netlist. The tools behind each step, their versions and their command lines
 are in `tools/`.
@@ -156,25 +157,31 @@ with `dv/gen/lbo_cluster_cases.py` into their scratch folders.
 
 ## Measured results
 
-Every figure below was measured on the release RTL by the make target in its
-row. The build is named where a figure depends on it.
+The figures below were measured on the RTL of this tree by the make target in
+their row, except where a row names release 1.4. The build is named where a
+figure depends on it. make synth, make synth-unit, make pnr and make gates ran
+before the last assertion was added to lbo_bp_engine, which synthesis does
+not read.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles over 4,099 packets in 300 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep, layered and cluster banks and injected RAM errors | `make test` |
-| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases, and a layered pass takes the cycles of a flooding iteration | `make test` (unit bp) |
-| worst-case latency, full build, 32 iterations, lambda 16 | at most 3,072 cycles | with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, for frames with a map (2,580 from capture) and for soft frames (2,608 from capture with 32 soft and 8 erasure beats), and on a layered bank with G = 8 (32 passes); the formula gives 2,586 at K = 512. In cluster mode 2,557 cycles, two more, as the formula gives (2,588 at K = 512). With the exhaustive sweep at w = 4 (315 groups, 2,517 candidates) 2,822 cycles for hard and soft frames (2,839 and 2,867 from capture), as the formula gives | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
-| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048, rate_2048_erase, rate_2048_soft, rate_2048_layered, rate_2048_cluster, rate_2048_osde) |
-| logical failures, 20,000 samples per code and run | within 10 % of double precision | 77 of 87 runs within the band; missed on qc256 with flat p = 0.05 (0.878), the erasure map (0.876), the exhaustive sweep of order 3 (0.883) and 4 (0.882), two layers (0.889), four layers (0.863), cluster mode (0.878) and soft samples at p = 0.04 (0.834), and on qc64 with the map (0.895) and with the map and the scaling schedule (0.878), see known issues. Layered runs at G = 2 and 4 with 32 passes lie at 0.947 to 1.076 on the other codes and report the flooding count on the same samples (full hgp: 2,208 at G = 2 and 2,147 at G = 4 against 2,280 flooding; qc256: 4,175 and 4,443 against 3,982). Cluster runs lie at 0.948 to 1.047 on the other codes and report the OSD-CS count, which they equal on every code but full hgp, where the combination is released on 2 samples. Per case folder also: code-capacity at p = 0.05, erasure samples with and without the map and with a scaling schedule, the exhaustive sweep of order 3 and 4, and soft runs on layout qc64 and hgp and full hgp and qc256 | `make lfr` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,677) and of branches (846), with 93 points excluded, and all 218 cover points of the directed and mixed tests hit, over 239 small-build runs | `make coverage` |
-| mutants | 30 rows, at most two waived | 150 rows run in make ci: 135 killed by their tests, 12 proved equivalent by eqy, 2 waived (M47, M111), and M30, whose eqy proof ran past the 600 s limit there and passes alone in 264 s under the proof limit of 2,400 s; the 34 rows drawn for release 1.4 (M121 to M154) gave 31 kills and 3 proofs | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, also after a soft job, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with PARAM2, PARAM3 and PARAM4 of both banks, the BP flips and the engines' memory acts free, so soft frames, erasure maps, layered and cluster banks and the exhaustive sweep are inside the proofs; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task took 814 s of solver time inside make ci | `make formal` |
-| mixed disturbances with error injection, erasure maps, schedules, soft, exhaustive-sweep, layered and cluster banks, small build, 200 seeds | every seed passes | 200 of 200 passed on the release RTL, all 98 event and phase bins hit, 4,653 packets, 1,194 erasure frames, 953 soft frames, 161 frames with wrong kind bits, 1,104 layered and 750 cluster PARAM3 loads, 287 refused PARAM3 and PARAM4 words, 1,538 switches between banks of different kinds, 4,000 injections, release error 0 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
-| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build (lbo_top, 1,485,272 cells): +58.2 ps by the layout estimate, +134 ps with an ideal clock (run before the lbo_egress change above) | `make synth` |
-| full-build timing of each unit alone, 40 % port budgets | no negative slack | every unit that release 1.4 changed meets by the layout estimate and with an ideal clock: lbo_osd_engine +1.6 ps and +29 ps (a port-to-port path from i_abort to o_done), lbo_cnp +67.8 and +118, lbo_bp_router +251.0 and +292, lbo_bp_engine +67.6 and +268, lbo_gf2_elim +208.9 and +313, lbo_cluster_label +236.6 and +380 (its label loop +1,643 ps with an ideal clock), lbo_osd_cs +67.6 and +233, lbo_cluster_best +362.3 and +464, lbo_slot_rec +53.3 and +92, lbo_job_seq +29.9 and +91, lbo_egress +28.8 and +365, lbo_code_store +132.4 and +296, lbo_tbl_axi +251.0 and +583. The units that 1.4 did not change keep their 1.3 figures, and lbo_osd0 alone still misses by 69 ps with an ideal clock on its input budget (see known issues) | `make synth-unit` |
-| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 345,752 cells (17 of them RAM macros, all placed) in a core of 140,769 um²; 357,554 nets routed with none open and no router DRC violation; worst setup slack +122.0 ps (WC) and +787.9 ps (BC), worst hold slack +33.7 ps (WC) and +6.6 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 156 s, layout 1,113 s and equivalence 261 s on 3 threads of a loaded machine. Laid out flat because the flow takes it whole in minutes, so every path between units is timed The run was made on the RTL before the last change to lbo_egress, which compares the beat of a flipped column at 32 bits instead of 6, and that unit gives the same cells and slack before and after it (make synth-unit, make pnr-unit) | `make pnr FLOW_THREADS=3` |
-| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | eight units (635 to 170,161 cells) routed with no open net and no router DRC violation; worst setup slack +29.2 ps (WC, lbo_code_store), worst hold slack +8.4 ps (BC, lbo_osd_engine); each routed netlist proved equal to its RTL | `make pnr-unit FLOW_THREADS=2` |
-| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build, 205,532 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
+| release error over every decode | 0 cycles | @RELEASE@ | `make test` |
+| BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases; 64 cycles at L = 24 (small) and 208 at L = 96 (full), as T_IT = 2L + 16 gives | `make test` (unit bp) |
+| worst-case latency, full build, N = 512, 32 iterations, lambda 16 | at most 3,072 cycles | the release 1.4 figures hold on every full_latency test: with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, frames with a map and soft frames, and on a layered bank with G = 8; 2,557 in cluster mode; 2,822 with the exhaustive sweep at w = 4; the formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
+| worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the test checks; its job (K = 261) completes its sweep at T_L + 8,911, and with D = 9,216 it is released complete | `make test` (full_latency_large) |
+| one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
+| one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | @LFR@ | `make lfr` |
+| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 8,211 fixed against 6,978 double (1.177, outside the band, see known issues), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
+| RTL line and branch coverage, small build | 90 % | @COV@ | `make coverage` |
+| mutants | 30 rows, at most two waived | @MUT@ | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | @FORMAL@ | `make formal` |
+| mixed disturbances, small build, 200 seeds | every seed passes | not run on this tree. Release 1.4: 200 of 200, all 98 event and phase bins hit. The 8 seeds of make test pass, with large banks, and hit all 16 of their new bins | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
+| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build of 4,096 columns (lbo_top, 2,387,697 cells): +8.6 ps by the layout estimate (a dense-image read to its ECC flag), +66 ps with an ideal clock | `make synth` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | of the units this tree changed: lbo_bp_engine +47.7 ps by the layout estimate and +157 ps with an ideal clock, lbo_sorter +268 and +646, lbo_osd_engine +33.5 and +181, lbo_egress +66.2 and +247, lbo_job_seq +41.6 and +25, lbo_code_store +34.6 by the layout estimate but -1,479 with an ideal clock on an input budget (see known issues). The other units were not run again and keep their release 1.4 figures | `make synth-unit` |
+| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 347,892 cells (17 of them RAM macros, all placed) in a core of 141,947 um²; 359,180 nets routed with none open and no router DRC violation; worst setup slack +231.3 ps (WC) and +929.5 ps (BC), worst hold slack +36.6 ps (WC) and +7.6 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 266 s, layout 1,542 s and equivalence 307 s on 3 threads. Laid out flat because the flow takes it whole in minutes, so every path between units is timed. | `make pnr FLOW_THREADS=3` |
+| layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | not run on this tree. Release 1.4: eight units routed with no open net and no router DRC violation, worst setup slack +29.2 ps, worst hold slack +8.4 ps, each equivalent | `make pnr-unit FLOW_THREADS=2` |
+| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build of 128 x 32, 211,722 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
 ## Known issues
 
