@@ -125,13 +125,11 @@ build, proof and mutant row takes a slot of its own, so a step that is ending
 leaves its cores to the others. The logical-failure runs take no slots and go
 one at a time on the slot of their target. A failing step still fails
 `make ci`, after every other step has finished and printed its verdict. On a
-clean clone of the release 1.4 tree `.ci/run` took 41 minutes 46 seconds on
-8 cores, package installs included (12 minutes 31 seconds at release 1.3),
-because both features add full-build tests and the formal tasks take their
-parameter words free. That run passed every step but make mutants, where
-the eqy proof of M30 ran past the 600 s limit that proofs then shared with
-test runs. Proofs now have a limit of their own (`MUTANT_PROOF_TIMEOUT`,
-2,400 s), and the whole of `make ci` was not run again after that change.
+clean clone of this tree `.ci/run` took 40 minutes 30 seconds on 8 cores with
+an empty HOME and the system PATH, package installs included, and passed
+every step (41 minutes 46 seconds at release 1.4). A full-build test takes
+about 1.7 times its release 1.4 time, because the full build now has 4,096
+columns.
 
 Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
@@ -165,17 +163,17 @@ not read.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | @RELEASE@ | `make test` |
+| release error over every decode | 0 cycles | 0 cycles over 4,330 packets in 320 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep, layered and cluster banks, banks of more columns than OSD takes (up to 4,096) and injected RAM errors | `make test` |
 | BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases; 64 cycles at L = 24 (small) and 208 at L = 96 (full), as T_IT = 2L + 16 gives | `make test` (unit bp) |
 | worst-case latency, full build, N = 512, 32 iterations, lambda 16 | at most 3,072 cycles | the release 1.4 figures hold on every full_latency test: with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, frames with a map and soft frames, and on a layered bank with G = 8; 2,557 in cluster mode; 2,822 with the exhaustive sweep at w = 4; the formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
 | worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the test checks; its job (K = 261) completes its sweep at T_L + 8,911, and with D = 9,216 it is released complete | `make test` (full_latency_large) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
 | one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
-| logical failures, 20,000 samples per code and run | within 10 % of double precision | @LFR@ | `make lfr` |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
 | logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 8,211 fixed against 6,978 double (1.177, outside the band, see known issues), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
-| RTL line and branch coverage, small build | 90 % | @COV@ | `make coverage` |
-| mutants | 30 rows, at most two waived | @MUT@ | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | @FORMAL@ | `make formal` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,763) and of branches (875), with 90 points excluded, and all 241 cover points of the directed and mixed tests hit, the new points of the restricted OSD among them, over 248 small-build runs | `make coverage` |
+| mutants | 30 rows, at most two waived | 186 rows run in make ci: 169 killed by their tests, 15 proved equivalent by eqy, 2 waived (M47, restated for D up to 65,535, and M111). The table moved 116 rows onto the changed RTL, removed 6 whose lines are gone, and drew M155 to M196 for every unit this tree changed | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass on the small build of 128 x 32 with N_OSD 64, at the depths of release 1.4: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the parameter words of both banks, the BP flips and the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task (reach) took 1,123 s inside make ci | `make formal` |
 | mixed disturbances, small build, 200 seeds | every seed passes | not run on this tree. Release 1.4: 200 of 200, all 98 event and phase bins hit. The 8 seeds of make test pass, with large banks, and hit all 16 of their new bins | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build of 4,096 columns (lbo_top, 2,387,697 cells): +8.6 ps by the layout estimate (a dense-image read to its ECC flag), +66 ps with an ideal clock | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | of the units this tree changed: lbo_bp_engine +47.7 ps by the layout estimate and +157 ps with an ideal clock, lbo_sorter +268 and +646, lbo_osd_engine +33.5 and +181, lbo_egress +66.2 and +247, lbo_job_seq +41.6 and +25, lbo_code_store +34.6 by the layout estimate but -1,479 with an ideal clock on an input budget (see known issues). The other units were not run again and keep their release 1.4 figures | `make synth-unit` |
