@@ -18,8 +18,8 @@ i_time_base           in    64     time base, +1 per cycle
 i_syn_tvalid          in    1      syndrome stream
 o_syn_tready          out   1      high except around reset
 i_syn_tdata           in    64     header: capture time; then syndrome bits
-i_syn_tuser           in    18     header: job ID and frame kind; ignored on
-                                   the other beats
+i_syn_tuser           in    19     header: job ID, frame kind and START;
+                                   ignored on the other beats
 i_syn_tlast           in    1      last beat of a frame
 o_cor_tvalid          out   1      correction stream
 i_cor_tready          in    1      must be high whenever a beat is offered
@@ -48,7 +48,7 @@ follow the syndrome beats, and TLAST is on the last of them.
 beat            TDATA                        TUSER
 =============== ============================ ================================
 0               capture time T_c             [15:0] job ID, [16] SOFT_FRAME,
-                                             [17] MAP_FRAME
+                                             [17] MAP_FRAME, [18] START
 1 .. SB, hard   check 64(b-1)+i on bit i     ignored
 1 .. SB, soft   check 8(b-1)+k in byte k     ignored
                 (bits 8k+7:8k), a signed
@@ -67,8 +67,11 @@ MAP_FRAME state the kind of the frame, and a frame whose SOFT_FRAME differs
 from the bound bank's SOFT, or whose MAP_FRAME differs from its ERASE, is
 rejected as a framing error even when its length is right. The length alone
 cannot tell the kinds apart: ``ceil(M/8) = ceil(M/64)`` for M up to 8, and a
-hard frame with a map can be as long as a soft frame without one. The
-admission rules and reason codes are in the specification.
+hard frame with a map can be as long as a soft frame without one. START marks
+the first window of a chain and is allowed only on a frame bound to a bank
+with WINDOW set, and a frame with START bound to any other bank is rejected as
+a framing error. The admission rules and reason codes are in the
+specification.
 
 Correction packets
 ------------------
@@ -78,9 +81,11 @@ specification) is R, which is the cycle the time base equals R, then
 ``NB = ceil(N/64)`` data beats on consecutive cycles. A job bound to a bank
 with SOFT set adds ``FB = ceil(M/64)`` flip beats after the data beats, so a
 packet has ``PB = NB + FB`` beats after its header (FB = 0 for a hard bank).
+A job bound to a bank with WINDOW set sends only its commit columns, in
+``NB = ceil(NC'/64)`` data beats with ``NC' = min(NC, N)``, and no flip beats.
 TUSER carries the beat index (0 for the header, 1 to PB after it) and TLAST is
 on beat PB. Data beat b carries column 64(b-1)+i on bit i, and bits of columns
-at or above N are 0. Flip beat NB + b carries the flip of check 64(b-1)+i on
+at or above N, or at or above NC' for a window job, are 0. Flip beat NB + b carries the flip of check 64(b-1)+i on
 bit i, 1 where the block judged the measurement wrong, and bits of checks at
 or above M are 0.
 
@@ -113,8 +118,9 @@ Error records
 -------------
 
 A record holds the reason code (4 bits), the job ID (16 bits) and a 64-bit
-time. Reasons 1 to 7 are rejections, 8 and 9 flushes, and 10 to 13 memory
-errors (10 schedule, 11 dense image, 12 column adjacency, 13 column store). A
+time. Reasons 1 to 7 and 14 (chain) are rejections, 8 and 9 flushes, and 10 to
+13 memory errors (10 schedule, 11 dense image, 12 column adjacency, 13 column
+store). A
 rejection carries the time of its decision beat, and a flush or memory-error
 record the time base of the cycle before its flush or act cycle, with the rest
 of the rule in the specification. The FIFO holds 16 records. When it is full,
@@ -174,6 +180,7 @@ offset  name            type reset    fields
 0x0D0   FLUSHED         RO   0        flushed jobs
 0x0D4   MEM_CE          RO   0        correctable RAM errors reported
 0x0D8   MEM_UE          RO   0        uncorrectable RAM errors reported
+0x0DC   REJECTED14      RO   0        frames rejected with reason 14 (chain)
 0x0E0   MEM_CE_INFO     RW1C 0        [0] VALID, write 1 to clear; [2:1] RAM,
                                       [3] BANK, [9:4] CHUNK, [16:10] BIT
 0x0E4   MEM_CE_ADDR     RO   0        [11:0] word address
@@ -183,8 +190,8 @@ offset  name            type reset    fields
 0x0F0   MEM_INJECT      RW   0        [0] ARM, [1] DONE (RO), [3:2] RAM,
                                       [4] BANK, [10:5] CHUNK, [17:11] BIT0,
                                       [24:18] BIT1, [25] TWO
-0x0FC   VERSION         RO   00010004 [15:0] MINOR, [31:16] MAJOR, release
-                                      1.4
+0x0FC   VERSION         RO   00020000 [15:0] MINOR, [31:16] MAJOR, release
+                                      2.0
 ======= =============== ==== ======== =========================================
 
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.
@@ -257,7 +264,7 @@ bit 19 must be 0.
 =================== ================ ============ =========================== ====================
 offset, full build  offset, others   table        words                       unit (words)
 =================== ================ ============ =========================== ====================
-0x00000             0x0000           PARAM        4 (PARAM to PARAM4)         1
+0x00000             0x0000           PARAM        5 (PARAM to PARAM5)         1
 0x00800             0x8000           ALPHA        4                           1
 0x01000             0x1000           PRIOR        N_MAX / 8                   1
 0x08000             0x2000           ADJ          N_MAX                       8
@@ -342,15 +349,16 @@ bits     field      meaning
                     flip beats
 1        OSD_E      the exhaustive sweep of order ORDER replaces OSD-CS
 2        CLUSTER    cluster-local OSD on the OSD-CS candidates (release 1.4)
+3        WINDOW     a window bank (release 2.0)
 10:8     ORDER      order w of the exhaustive sweep, 0 to 4
 14:12    LAYERS     layer count less one, 0 (flooding) to 7 (release 1.4)
 ======== ========== ======================================================
 
-A PARAM3 word with ORDER above 4, or with both OSD_E and CLUSTER set, is not
-written and gets SLVERR, like a PARAM word out of range, and the bank keeps its
-PARAM3. ORDER is ignored while OSD_E is clear. Reset clears PARAM3 in both
-banks. Software written for release 1.3 leaves bits 2 and 14:12 at 0 and so
-turns neither release 1.4 feature on.
+A PARAM3 word with ORDER above 4, with both OSD_E and CLUSTER set, or with
+both SOFT and WINDOW set, is not written and gets SLVERR, like a PARAM word out
+of range, and the bank keeps its PARAM3. ORDER is ignored while OSD_E is
+clear. Reset clears PARAM3 in both banks. Software written for release 1.3
+leaves bits 2, 3 and 14:12 at 0 and so turns no later feature on.
 
 PARAM4
 ~~~~~~
@@ -376,6 +384,25 @@ some g from 1 to 6) is not written and gets SLVERR, and the bank keeps its
 PARAM4. Every boundary is checked, also those that the bank's LAYERS does not
 use. Bit 63 is ignored. Reset clears PARAM4 in both banks, which puts every
 check of a layered bank in its last layer.
+
+PARAM5
+~~~~~~
+
+Word 4 of the PARAM table (offset 0x0020) holds the window fields of a bank
+with WINDOW set. It is read only on such a bank.
+
+======== ========== ======================================================
+bits     field      meaning
+======== ========== ======================================================
+12:0     NC         commit columns, 1 to N_MAX
+24:16    SH         shift rows of the carry, 0 to M_MAX
+======== ========== ======================================================
+
+A PARAM5 word with NC of 0 or above N_MAX, or SH above M_MAX, is not written
+and gets SLVERR, and the bank keeps its PARAM5. Bits outside the fields are
+ignored. Reset sets NC = N_MAX and SH = 0 in both banks, so a window bank
+marked valid without a PARAM5 write sends every column and keeps its carry
+unshifted. Software writes PARAM5 before it marks a window bank valid.
 
 ALPHA
 ~~~~~
@@ -500,13 +527,21 @@ two injected RAM writes in one cycle      cannot meet, the table port and the
                                           RAM
 capture clear and an event in one cycle   the event is captured
 memory records of both slots in one cycle both enter, slot 0 first
-PARAM, PARAM2, PARAM3 or PARAM4 write     only to a frame bound to the old
-while a frame bound to the bank is in the bank of a retired switch, which is
-ingress                                   unlocked. Such a frame is late, and
+PARAM to PARAM5 write while a frame       only to a frame bound to the old
+bound to the bank is in the ingress       bank of a retired switch, which is
+                                          unlocked. Such a frame is late, and
                                           a write that changes its length or
                                           the kind its bank expects (SOFT,
                                           ERASE) can make its reason framing
                                           (3) instead of late (6). LAYERS,
                                           CLUSTER and PARAM4 change neither,
                                           so such a frame stays late
+START frame admitted in a flush cycle     admitted, and the chain is valid
+                                          after the cycle
+window frame without START admitted in    rejected with reason 14, because
+the flush cycle of a software flush       the flush breaks the chain first
+UE voiding a window job's check and a     the chain stays valid, and the START
+START admission in one cycle              job takes K, cleared, a cycle later
+window job cut off before its             released with the hard decision of
+predecessor's check ends                  ep, takes K after its release
 ========================================= =====================================

@@ -954,3 +954,73 @@ full build, and the column store has one instance. The layout build so has 17
 macros, as in release 1.4, and the small build 14. The full build has 138: the
 code store's 128 (66 fakeram7_256x256 and 62 fakeram7_256x32) and the column
 store's ten.
+
+Window banks
+------------
+
+Window banks add one register vector, the carry K, and one flag, the chain.
+No phase formula of a non-window job changes, and no RAM is added.
+
+================= ============================================================
+unit              change
+================= ============================================================
+lbo_tbl_axi       PARAM word 4 (PARAM5) range-checked, PARAM3 refused with
+                  SOFT and WINDOW both set
+lbo_code_store    o_bank_param5 per bank, NC = N_MAX and SH = 0 after reset
+lbo_ingress       START at the header beat, the START kind check, the packet
+                  length of a window bank, the chain flag and reason 14
+lbo_job_seq,      window, START, wait and taken bits per slot, K in lbo_carry,
+lbo_slot_rec,     the take, the BP grant held until the take, the chain
+lbo_carry         break of a voided check
+lbo_egress        packets of NC' columns, H e_C beside H e, the carry update
+                  and void at E, the memory bit ORed in at the header commit
+lbo_regs          REJECTED14, VERSION 2.0
+================= ============================================================
+
+The units meet on these signals:
+
+==================== ============== ============================================
+signal               from, to       meaning
+==================== ============== ============================================
+bank_param5          code store,    NC and SH of each bank
+                     ingress,
+                     sequencer,
+                     egress
+adm_window,          ingress,       with adm_valid in A: the job's bank has
+adm_start            sequencer      WINDOW set, and its frame has START
+chain_break          sequencer,     pulse in E of a window job whose check a
+                     ingress        UE voided, when the other slot holds no
+                                    START job
+carry_valid,         egress,        pulse in E of a window job's check that is
+carry_he,            sequencer      not void, with H e_C over columns below
+carry_slot                          NC' (rows below M)
+carry_void           egress,        pulse in E of a window job's voided check
+                     sequencer
+==================== ============== ============================================
+
+Chain flag. The ingress keeps chain_r. It is set in A by the admission of a
+START frame and cleared by a rejection of a frame bound to a window bank, by
+the flush cycle (i_flush) and by chain_break. An admission wins over a break
+in the same cycle. Reason 14 is decided in A after the collision test, from
+chain_r and i_flush of A, so a flush in A rejects a window frame without
+START.
+
+Take. With two slots the predecessor of a window job, when it is pending,
+is the job in the other slot. A job admitted into slot x waits when the
+other slot is busy in A with a window job that is not flushed in A, and
+otherwise takes K in A, with the admission syndrome masked to the rows below
+M and XORed with K on the way into s and s xor f. A waiting job takes K in
+the cycle after the other slot's free pulse (E_P + 1). The taken bit is set
+by the take, so the BP grant and the check start, which both wait for it,
+come at T_K + 1 at the earliest. A START job loads raw and clears K instead.
+A flush clears the wait.
+
+Carry. lbo_carry holds K and a void bit. At carry_valid it loads
+``(K xor carry_he) >> SH'`` with the rows from M - SH' up cleared, for M and
+SH' of the slot's bank. carry_void and a START take clear K, and carry_void
+sets the void bit, which any later write of K clears. A window job without
+START that takes K while the void bit is set sets its mem_error. Its header
+carries the bit when the egress commits the header after that cycle, because
+the egress ORs the live mem_error of the record into header bit 20 at the
+commit. No other write of mem_error comes after the cutoff, so the OR changes
+no other header.

@@ -9,8 +9,11 @@ the order-2 combination candidates (OSD-CS) or an exhaustive search of order
 w. A bank can also take soft syndromes, one readout byte per check, and then
 decodes measurement errors jointly with data errors. A bank can run BP in
 layers instead of flooding, and can keep a best OSD-CS candidate for each
-independent cluster of the problem and release their combination. The correction leaves in the cycle in which the time base
-equals the capture time plus the programmed latency D. This document fixes the
+independent cluster of the problem and release their combination. A window
+bank decodes a circuit-level problem window by window, and the block corrects
+each window's syndrome by what the windows before it committed. The
+correction leaves in the cycle in which the time base equals the capture time
+plus the programmed latency D. This document fixes the
 algorithm bit for bit and the cycle of every phase. Ports, registers and table
 formats are in the interface document.
 
@@ -33,9 +36,10 @@ formula below uses the bound bank's N, M, schedule length L (1 to L_MAX),
 iteration limit I (1 to 32), scaling alpha (0 to 16, in sixteenths),
 lambda (0 to 16), the fields ERASE, ERASE_LLR and ASCHED of its second
 parameter word (see Erasure map and Scaling schedule), the fields SOFT,
-OSD_E, ORDER (0 to 4), LAYERS and CLUSTER of its third (see Soft syndromes,
-Exhaustive sweep, Layered schedule and Cluster-local OSD), and the layer
-boundaries B_1 to B_7 of its fourth.
+OSD_E, ORDER (0 to 4), LAYERS, CLUSTER and WINDOW of its third (see Soft
+syndromes, Exhaustive sweep, Layered schedule, Cluster-local OSD and Window
+banks), the layer boundaries B_1 to B_7 of its fourth, and the commit columns
+NC and shift rows SH of its fifth.
 
 Numbers
 -------
@@ -68,7 +72,8 @@ The effective prior replaces the bank prior in every use:
 * BP's initial posteriors and every posterior sum of a variable pass.
 * The hard decision of ep, which is the result of a job cut off before its
   first variable pass ends, of a job stopped by a schedule error at
-  iteration 0, and of convergence at check pass 0. A job is never cut off
+  iteration 0, of convergence at check pass 0, and of a window job cut off
+  before its BP starts (see Window banks). Any other job is never cut off
   before its BP starts, because the BP engine is free from the cutoff of the
   job that holds it plus one, and the collision rule puts the next cutoff
   later.
@@ -468,9 +473,10 @@ bank has ERASE set, ``EB = ceil(N/64)`` erasure beats (EB = 0 otherwise).
 SOFT set. The bank of the frame is bound from its capture time T_c at the
 header beat (see Bank switch), so its length is known before the first
 syndrome beat. The header beat also carries the frame's kind, two bits that
-say whether it is soft and whether it carries a map. The kind of a frame
-matches its bank when the soft bit equals the bank's SOFT and the map bit
-equals its ERASE. Its decision beat is the first beat that carries TLAST or, for
+say whether it is soft and whether it carries a map, and the START bit of a
+window frame. The kind of a frame matches its bank when the soft bit equals
+the bank's SOFT, the map bit equals its ERASE, and START is clear or the bank
+has WINDOW set. Its decision beat is the first beat that carries TLAST or, for
 a frame bound to a valid bank while enabled, the expected last beat (beat
 ``SB + EB`` after the header), whichever comes first. Let T_L be the time of the decision beat. Beats
 after the decision beat up to and including the next TLAST belong to the same
@@ -495,6 +501,8 @@ code reason        fails when
 7    collision     R < R_prev + 1 + PB_prev, where R_prev and PB_prev, the
                    data and flip beats of its packet, belong to the previous
                    admitted job
+14   chain         the bound bank has WINDOW set, START is clear, and the
+                   chain is broken in the admission cycle (see Window banks)
 ==== ============= ===========================================================
 
 The admission cycle is the second cycle after the decision beat, ``A = T_L + 2``. A rejection writes an error record
@@ -508,7 +516,10 @@ Engine grants
 
 There is one BP engine and one OSD engine, each granted in admission order.
 With F_bp the first cycle in which the BP engine is free, the job's BP starts
-at ``S = max(A + 1, F_bp)``.
+at ``S = max(A + 1, F_bp)``, and a window job's at
+``S = max(A + 1, F_bp, T_K + 1)``, with T_K the cycle in which it takes the
+carry (see Window banks). A job admitted after a window job that waits for
+the carry waits behind it.
 
 BP timing
 ~~~~~~~~~
@@ -558,7 +569,8 @@ held by the job is free from c + 1. The job is released with the record as it
 stands after cycle c - 1.
 
 The header beat is on the correction port in the cycle whose expected time is
-R, and the ``NB = ceil(N/64)`` data beats follow in the NB cycles after it. A
+R, and the ``NB = ceil(N/64)`` data beats follow in the NB cycles after it
+(``NB = ceil(NC'/64)`` for a window job, see Window banks). A
 job bound to a bank with SOFT set then sends ``FB = ceil(M/64)`` flip beats,
 and FB = 0 for a hard bank. The packet has ``PB = NB + FB`` beats after the
 header.
@@ -573,7 +585,10 @@ After release the egress checks H e xor f against s, in release order, with
 f the flips the packet carried (0 for a hard job). With h the
 cycle of the header (the cycle whose expected time is R), the check of a job
 starts at ``Q = max(h + PB + 1, E_prev + 1)``, where E_prev is the end of
-the last check scheduled before it (a flushed job has none), and ends at ``E = Q + ceil(N/8) + 6``. The slot is
+the last check scheduled before it (a flushed job has none), and ends at
+``E = Q + ceil(N/8) + 6``. The check of a window job starts at
+``Q = max(h + PB + 1, E_prev + 1, T_K + 1)``, so it never starts before its
+syndrome has taken the carry. The check covers all N columns of every job. The slot is
 free from E + 1. A mismatch under status 0, 1, 2 or 3 is an internal error; a
 mismatch under status 4 or 5 is counted as an expected fallback mismatch.
 
@@ -686,6 +701,140 @@ before the arm is applied.
 
 A bank is locked against table writes while it is the active bank, while a
 switch is pending (both banks), and while a job in a slot is bound to it.
+
+Window banks
+------------
+
+A window bank decodes a circuit-level detector error model a few rounds at a
+time. Its matrix has one row per detector of W rounds and one column per
+fault mechanism, and each job on it is one window. The decoder commits the
+faults of the first C rounds and the next window starts C rounds later.
+Software orders the matrix so that the committed faults are columns 0 to
+NC - 1, and the rows by round, so that the detectors of the first C rounds are
+rows 0 to SH - 1 and row i + SH of one window is row i of the next. The
+detectors that the next window shares with this one must first be corrected
+by the faults just committed, and the block does that itself, because the
+next frame is on its way before this window's correction has left.
+
+A bank is a window bank when WINDOW is set in its third parameter word. Its
+fifth word holds NC (1 to N_MAX) and SH (0 to M_MAX), and a job uses
+``NC' = min(NC, N)`` and ``SH' = min(SH, M)`` of its own bank. WINDOW is
+never set together with SOFT, because a detector is the XOR of two readouts
+and a circuit-level model already has the measurement errors as columns. The
+erasure map, the scaling schedule, layers, clusters and the exhaustive sweep
+work on window banks as on any other. A job on a window bank is a window job,
+and a window frame whose header has START set starts a chain (a START job).
+
+Carry
+~~~~~
+
+The block keeps one carry vector K of M_MAX bits. A window job decodes the
+syndrome ``s = raw xor K`` on rows 0 to M - 1, where raw is the syndrome of
+its frame, and rows at or above M are 0. A START job decodes ``s = raw``.
+Everything that the sections above say of s, including s' and the H.e check,
+takes this s.
+
+At the end E of a window job's H.e check, K becomes
+``(K xor H e_C) >> SH'``: with ``u = K xor H e_C``, row i of the new K is
+``u[i + SH']`` for ``i + SH' < M`` and 0 otherwise, where H and M are those of
+the job's bank and e_C is the correction it released on columns 0 to NC' - 1,
+with the other columns taken as 0. A window job cut off at its deadline
+commits what it released. A non-window job neither reads nor changes K.
+
+Predecessor
+~~~~~~~~~~~
+
+The predecessor of a window job is the last window job admitted before it
+that was not flushed. A job flushed before its header left has no check and
+is never a predecessor, while a job whose header left before a flush keeps
+its check and stays one. The predecessor is pending in the admission cycle A
+when it holds its slot in A, which it does up to and including its check end
+E_P. A window job takes K in the cycle
+
+``T_K = A`` when no predecessor is pending in A, else ``T_K = E_P + 1``.
+
+Taking K loads s, and the record's s xor f, with raw xor K as K stands at the
+start of T_K, so it sees the update of E_P. A START job takes K in the same
+cycle and the same way, and loads s with raw and K with 0 in T_K, so that the
+last update of an old chain cannot land on the new one. A window job takes K
+in T_K whatever else happens to it, also after its cutoff or its release, and
+only a flush in T_K or before stops it. A flushed job takes nothing.
+
+The job's BP starts at ``S = max(A + 1, F_bp, T_K + 1)`` (see Engine grants)
+and its check at ``Q = max(h + PB + 1, E_prev + 1, T_K + 1)``. A window job
+whose cutoff c comes before S never starts BP: the grant at c does not happen
+and the job is released with the hard decision of ep, status BP hard decision
+and 0 iterations. It still takes K in T_K, and its check and commit use that
+K. Because K changes only at the check end of the predecessor, and at T_K of
+a START job, no two writes of K fall in one cycle.
+
+Chain
+~~~~~
+
+The chain is a flag of the block. It is set by the admission of a START job,
+in its admission cycle, and it is broken by:
+
+* a rejected frame bound to a bank with WINDOW set, whatever the reason, in
+  its admission cycle;
+* every flush, in its flush cycle f, whether or not a job is flushed;
+* a UE that voids the check of a window job t, in its check end E, unless a
+  START job was admitted after t in E or before;
+* reset.
+
+The admission of a START job in a cycle in which the chain is broken leaves
+it set. A window frame without START is rejected with reason 14 when the
+chain is broken in its admission cycle A, that is when it was broken after
+cycle A - 1 or A is a flush cycle. So a window frame without START whose
+admission cycle is the flush cycle of a software flush, which would
+otherwise survive the flush, is rejected. The chain check comes after every
+other check, and a START frame mends the chain. A rejection with reason 14
+writes an error record and counts in its own counter, like the others.
+
+A UE that voids the check of window job t leaves K unknown, so K becomes 0
+in E instead of the update. The window job behind t, admitted in E or before,
+takes that K in E + 1 and decodes with the part of its syndrome that t would
+have corrected left raw. Unless it is a START job, its memory flag is set in
+E + 1, and its header carries the flag when the header is committed after
+that cycle, that is when its header cycle h is E + 3 or later. When its
+header left earlier, the reason-12 record and the broken chain tell software.
+The chain is then broken as listed above. A UE in BP or OSD ends a job with its fallback and memory
+bit as on any bank, and the chain goes on.
+
+A bank switch between window banks keeps the chain and K, and every job uses
+its own bank's NC, SH and M. The first window of an experiment, with no
+earlier rounds, and the last, with the final readout of the data qubits, use
+their own matrices in this way. A switch to a plain bank and back keeps them
+too, because non-window jobs leave both alone.
+
+Packet
+~~~~~~
+
+The packet of a window job carries ``NB = ceil(NC'/64)`` data beats, columns
+0 to NC' - 1, and bits at or above NC' in its last beat are 0. The other
+columns are decided again by the next window and are not sent. A window job
+has no flip beats (FB = 0), so ``PB = NB``, and PB enters the collision rule
+and the check start as for any job. The H.e check still covers all N columns,
+and its result counts as for any job.
+
+Window period
+~~~~~~~~~~~~~
+
+Software sends window t + 1 a period P after window t, with the same D.
+With W_c the compute time from the BP start to the last merge
+(``W_c = BP + S/4 + N_OSD + N' + 40 + X + G``, see Budget) and every check
+starting at h + PB + 1, a stream of windows meets two conditions:
+
+* Compute. Window t + 1 starts BP at E_t + 2 at the earliest and must
+  complete before its cutoff, so ``P >= W_c + PB + ceil(N/8) + 17``. At full
+  size (N = 4,096, M = 256, L = 96, I = 32, lambda 16, NC = 4,096) this is
+  8,940 + 64 + 512 + 17 = 9,533 cycles, whatever D is.
+* Slots. Window t holds its slot up to E_t, and window t + 2 needs it in its
+  admission cycle, so
+  ``2 P >= D + PB + ceil(N/8) + 6 - (T_L - T_c)``. A larger D makes window
+  t + 2 find both slots busy, which rejects it and breaks the chain.
+
+With P = 10,240 and D = 9,216 at that size both conditions hold and every
+window takes K at admission.
 
 Memory protection
 -----------------
@@ -947,9 +1096,11 @@ error injection, and selects bank 0. Table contents
 are kept but both banks are invalid until software marks them valid.
 
 The PARAM2, PARAM3 and PARAM4 words of both banks are cleared by reset, so
-ERASE, ASCHED, SOFT, OSD_E, LAYERS and CLUSTER are off and every boundary is
-0 until software writes them, and software that writes none of them sees the
-decoding of release 1.1. The ALPHA tables are kept like the other
+ERASE, ASCHED, SOFT, OSD_E, LAYERS, CLUSTER and WINDOW are off and every
+boundary is 0 until software writes them, and software that writes none of
+them sees the decoding of release 1.1. Reset sets PARAM5 of both banks to
+NC = N_MAX and SH = 0, clears K and breaks the chain, so the first window
+frame after reset must carry START. The ALPHA tables are kept like the other
 tables.
 
 Every output port is driven from a flop. The block registers i_rst_n once and

@@ -22,7 +22,7 @@
 #define LBO_ERR_TIME_HI      0x04Cu
 #define LBO_ERR_POP          0x050u
 #define LBO_ACCEPTED         0x080u
-#define LBO_REJECTED(reason) (0x084u + 4u * ((reason) - 1u))
+#define LBO_REJECTED(reason) (0x084u + 4u * ((reason) - 1u)) /* reasons 1 to 7 */
 #define LBO_RELEASED(status) (0x0A0u + 4u * (status))
 #define LBO_OVERFLOW         0x0C0u
 #define LBO_HE_ERROR         0x0C4u
@@ -31,6 +31,7 @@
 #define LBO_FLUSHED          0x0D0u
 #define LBO_MEM_CE           0x0D4u
 #define LBO_MEM_UE           0x0D8u
+#define LBO_REJECTED14       0x0DCu
 #define LBO_MEM_CE_INFO      0x0E0u
 #define LBO_MEM_CE_ADDR      0x0E4u
 #define LBO_MEM_UE_INFO      0x0E8u
@@ -40,7 +41,7 @@
 
 /* RESET AND LIMIT VALUES */
 #define LBO_ID_VALUE         0x4C424F44u
-#define LBO_VERSION_VALUE    0x00010004u
+#define LBO_VERSION_VALUE    0x00020000u
 #define LBO_DELAY_RESET      3072u
 #define LBO_DELAY_MAX        65535u
 #define LBO_ERR_DEPTH        16u
@@ -149,10 +150,11 @@
 /* TABLE PORT, BYTE OFFSETS WITHIN A BANK */
 /* Builds of up to 512 columns (BUILD N_MAX) use the 64 KiB map, address bit 16
    selecting the bank. Larger builds use the 256 KiB map, address bit 18
-   selecting the bank. PARAM2 to PARAM4 follow PARAM in both. */
+   selecting the bank. PARAM2 to PARAM5 follow PARAM in both. */
 #define LBO_TBL_PARAM2             0x0008u
 #define LBO_TBL_PARAM3             0x0010u
 #define LBO_TBL_PARAM4             0x0018u
+#define LBO_TBL_PARAM5             0x0020u
 #define LBO_TBL_LARGE_N_MIN        513u
 
 #define LBO_TBL_BANK(bank)         ((unsigned)(bank) << 16)
@@ -201,11 +203,18 @@
 #define LBO_PARAM3_LAYERS_MASK     0x0000000000007000ull
 #define LBO_PARAM3_LAYERS_SHIFT    12
 #define LBO_PARAM3_LAYERS_MAX      7u
+#define LBO_PARAM3_WINDOW          0x0000000000000008ull
 
 /* PARAM4, 64-BIT TABLE WORD, LAYER BOUNDARIES B1 TO B7, NON-DECREASING */
 #define LBO_PARAM4_BOUNDS          7u
 #define LBO_PARAM4_BOUND_MASK      0x1FFull
 #define LBO_PARAM4_BOUND_SHIFT(g)  (9u * ((g) - 1u))
+
+/* PARAM5, 64-BIT TABLE WORD, WINDOW FIELDS */
+#define LBO_PARAM5_NC_MASK         0x0000000000001FFFull
+#define LBO_PARAM5_NC_SHIFT        0
+#define LBO_PARAM5_SH_MASK         0x0000000001FF0000ull
+#define LBO_PARAM5_SH_SHIFT        16
 
 /* ALPHA, FOUR 64-BIT TABLE WORDS, ONE BYTE PER ITERATION */
 #define LBO_ALPHA_WORDS            4u
@@ -233,11 +242,13 @@
 #define LBO_REASON_MEM_DENSE       11u
 #define LBO_REASON_MEM_ADJ         12u
 #define LBO_REASON_MEM_CSTORE      13u
+#define LBO_REASON_CHAIN           14u
 
 /* SYNDROME HEADER BEAT, TUSER */
 #define LBO_SYN_USER_JOB_MASK      0x0FFFFu
 #define LBO_SYN_USER_SOFT_FRAME    0x10000u
 #define LBO_SYN_USER_MAP_FRAME     0x20000u
+#define LBO_SYN_USER_START         0x40000u
 
 /* CORRECTION HEADER BEAT, 64 BITS, LAYOUT OF RELEASE 1.3 */
 #define LBO_COR_JOB_MASK           0x000000000000FFFFull

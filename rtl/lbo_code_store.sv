@@ -29,6 +29,7 @@ module lbo_code_store
     output bank_param2_t [           1:0]                               o_bank_param2,
     output bank_param3_t [           1:0]                               o_bank_param3,
     output bank_param4_t [           1:0]                               o_bank_param4,
+    output bank_param5_t [           1:0]                               o_bank_param5,
     output alpha_sched_t [           1:0]                               o_bank_alpha,
     output logic         [           1:0]                               o_bank_valid,
     output logic         [           1:0]                               o_bank_lock,
@@ -108,6 +109,7 @@ module lbo_code_store
   bank_param2_t                                              wr_param2_word;
   bank_param3_t                                              wr_param3_word;
   bank_param4_t                                              wr_param4_word;
+  bank_param5_t                                              wr_param5_word;
 
   // READ PORTS
   logic         [         1:0]                               sched_rd;
@@ -140,6 +142,7 @@ module lbo_code_store
   bank_param2_t [         1:0]                               param2_r;
   bank_param3_t [         1:0]                               param3_r;
   bank_param4_t [         1:0]                               param4_r;
+  bank_param5_t [         1:0]                               param5_r;
   alpha_sched_t [         1:0]                               alpha_r;
   logic         [         1:0][      N_MAX-1:0][PRIOR_W-1:0] prior_r;
 
@@ -232,13 +235,20 @@ module lbo_code_store
   assign wr_param3_word.order = wr_data[0][10:8];
   assign wr_param3_word.cluster = wr_data[0][2];
   assign wr_param3_word.layers = wr_data[0][14:12];
+  assign wr_param3_word.window = wr_data[0][3];
   assign wr_param4_word = bank_param4_t'(wr_data[0][LAYER_BOUNDS*LAYER_BOUND_W-1:0]);
+  assign wr_param5_word.nc = wr_data[0][NCNT_W-1:0];
+  assign wr_param5_word.sh = wr_data[0][16+:MCNT_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       param2_r <= '0;
       param3_r <= '0;
       param4_r <= '0;
+      for (int b = 0; b < 2; b++) begin
+        param5_r[b].nc <= NCNT_W'(N_MAX);
+        param5_r[b].sh <= '0;
+      end
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(1))) begin
@@ -249,6 +259,9 @@ module lbo_code_store
         end
         if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(3))) begin
           param4_r[b] <= wr_param4_word;
+        end
+        if (wr_param && (wr_bank == b[0]) && (wr_addr == COL_W'(4))) begin
+          param5_r[b] <= wr_param5_word;
         end
       end
     end
@@ -281,6 +294,7 @@ module lbo_code_store
   assign o_bank_param2 = param2_r;
   assign o_bank_param3 = param3_r;
   assign o_bank_param4 = param4_r;
+  assign o_bank_param5 = param5_r;
   assign o_bank_alpha  = alpha_r;
 
   // RAM ACCESS

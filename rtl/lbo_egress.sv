@@ -12,6 +12,7 @@ module lbo_egress
     input  slot_rec_t   [     SLOTS-1:0]                  i_rec,
     input  pivot_col_t  [     SLOTS-1:0][      M_MAX-1:0] i_rec_pivots,
     input  bank_param_t [           1:0]                  i_bank_param,
+    input  bank_param5_t[           1:0]                  i_bank_param5,
     input  logic                                          i_flush,
     output logic                                          o_released_valid,
     output logic        [SLOT_IDX_W-1:0]                  o_released_slot,

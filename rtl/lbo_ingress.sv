@@ -17,6 +17,7 @@ module lbo_ingress
     input  bank_param_t  [           1:0]           i_bank_param,
     input  bank_param2_t [           1:0]           i_bank_param2,
     input  bank_param3_t [           1:0]           i_bank_param3,
+    input  bank_param5_t [           1:0]           i_bank_param5,
     input  logic                                    i_bind_split,
     input  logic                                    i_bind_old,
     input  logic                                    i_bind_new,
@@ -26,6 +27,7 @@ module lbo_ingress
     input  logic         [     SLOTS-1:0]           i_slot_busy,
     input  logic                                    i_flush,
     input  logic                                    i_time_step,
+    input  logic                                    i_chain_break,
     output logic                                    o_adm_valid,
     output logic         [  JOB_ID_W-1:0]           o_adm_job_id,
     output logic                                    o_adm_bank,
@@ -35,6 +37,8 @@ module lbo_ingress
     output logic         [     M_MAX-1:0][MU_W-1:0] o_adm_mu,
     output logic                                    o_adm_soft,
     output logic         [     N_MAX-1:0]           o_adm_erase,
+    output logic                                    o_adm_window,
+    output logic                                    o_adm_start,
     output logic                                    o_rej_valid,
     output err_rec_t                                o_rej_rec
 );
@@ -60,6 +64,10 @@ module lbo_ingress
     FR_BODY,
     FR_DROP
   } frame_state_e;
+
+  // WINDOW FRAMES, NOT BUILT YET
+  assign o_adm_window = 1'b0;
+  assign o_adm_start = 1'b0;
 
   // FRAME STATE
   frame_state_e                                 frame_state_r;

@@ -17,13 +17,17 @@ module lbo_job_seq
     input  logic         [        N_MAX-1:0]                         i_adm_erase,
     input  logic         [        M_MAX-1:0][ MU_W-1:0]              i_adm_mu,
     input  logic                                                     i_adm_soft,
+    input  logic                                                     i_adm_window,
+    input  logic                                                     i_adm_start,
     input  bank_param_t  [              1:0]                         i_bank_param,
     input  logic         [              1:0][N_MAX-1:0][PRIOR_W-1:0] i_bank_prior,
     input  bank_param2_t [              1:0]                         i_bank_param2,
+    input  bank_param5_t [              1:0]                         i_bank_param5,
     input  logic                                                     i_sw_flush,
     output logic         [        SLOTS-1:0]                         o_slot_busy,
     output logic         [        SLOTS-1:0]                         o_slot_bank,
     output logic                                                     o_flush,
+    output logic                                                     o_chain_break,
     output logic         [        SLOTS-1:0]                         o_err_valid,
     output err_rec_t     [        SLOTS-1:0]                         o_err_rec,
     output mem_report_t  [        SLOTS-1:0]                         o_mem_report,
@@ -89,6 +93,9 @@ module lbo_job_seq
     PH_OSD,
     PH_DONE
   } phase_e;
+
+  // WINDOW JOBS, NOT BUILT YET
+  assign o_chain_break = 1'b0;
 
   // COLUMN MASK
   localparam int MASK_COLS = (N_MAX < AXIS_W) ? N_MAX : AXIS_W;

@@ -103,9 +103,10 @@ package lbo_pkg;
   localparam int SOFT_PER_BEAT = AXIS_W / SOFT_W;  // 8 checks per soft beat
   localparam int SOFT_BEATS_MAX = (M_MAX + SOFT_PER_BEAT - 1) / SOFT_PER_BEAT;
   localparam int FLIP_BEATS_MAX = SYN_BEATS_MAX;  // flip beats of a soft packet
-  localparam int SYN_USER_W = JOB_ID_W + 2;  // job ID, then the frame kind
+  localparam int SYN_USER_W = JOB_ID_W + 3;  // job ID, the frame kind, START
   localparam int SYN_KIND_SOFT = JOB_ID_W;  // header TUSER bit, soft frame
   localparam int SYN_KIND_MAP = JOB_ID_W + 1;  // header TUSER bit, erasure map
+  localparam int SYN_START = JOB_ID_W + 2;  // header TUSER bit, first window of a chain
   localparam int CTL_ADDR_W = 12;
   localparam int CTL_DATA_W = 32;
   localparam int TBL_ADDR_W = 20;
@@ -124,7 +125,7 @@ package lbo_pkg;
   localparam logic [TBL_OFFSET_W-1:0] TBL_ADJ_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h08000 : 'h2000);
   localparam logic [TBL_OFFSET_W-1:0] TBL_SCHED_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h10000 : 'h3000);
   localparam logic [TBL_OFFSET_W-1:0] TBL_DENSE_BASE = TBL_OFFSET_W'(TBL_LARGE ? 'h20000 : 'h4000);
-  localparam int PARAM_WORDS = 4;  // PARAM, PARAM2, PARAM3, PARAM4
+  localparam int PARAM_WORDS = 5;  // PARAM to PARAM5
   localparam int PRIOR_WORDS = N_MAX / 8;
   localparam int ADJ_WORDS = N_MAX;  // one word per column
   localparam int ADJ_UNIT = 8;  // words per write unit
@@ -170,9 +171,10 @@ package lbo_pkg;
     RSN_MEM_SCHED = 4'd10,
     RSN_MEM_DENSE = 4'd11,
     RSN_MEM_ADJ = 4'd12,
-    RSN_MEM_CSTORE = 4'd13
+    RSN_MEM_CSTORE = 4'd13,
+    RSN_CHAIN = 4'd14
   } reason_e;
-  localparam int REJECT_REASONS = 7;  // codes 1..7 have counters
+  localparam int REJECT_REASONS = 7;  // codes 1..7 have counters at 0x084, 14 its own
 
   // MEMORY PROTECTION
   localparam int ECC_DATA_W = 64;  // data bits of a full chunk
@@ -272,6 +274,7 @@ package lbo_pkg;
 
   // THIRD BANK PARAMETER WORD
   typedef struct packed {
+    logic                window;    // window bank, never with soft_syn
     logic [LAYERS_W-1:0] layers;    // G - 1, 0 is flooding
     logic                cluster;   // cluster-local OSD, never with osd_e
     logic [ ORDER_W-1:0] order;     // exhaustive sweep order w, 0..4
@@ -283,6 +286,12 @@ package lbo_pkg;
   // Entry g - 1 holds B_g. Layer g is checks B_g to B_(g+1) - 1 with B_0 = 0,
   // and the last layer G - 1 runs from B_(G-1) to the end.
   typedef logic [LAYER_BOUNDS-1:0][LAYER_BOUND_W-1:0] bank_param4_t;
+
+  // FIFTH BANK PARAMETER WORD, WINDOW FIELDS
+  typedef struct packed {
+    logic [MCNT_W-1:0] sh;  // shift rows of the carry, 0..M_MAX
+    logic [NCNT_W-1:0] nc;  // commit columns, 1..N_MAX
+  } bank_param5_t;
 
   // SCALING SCHEDULE, ALPHA OF VARIABLE PASS K AT INDEX K
   typedef logic [ITER_MAX-1:0][ALPHA_W-1:0] alpha_sched_t;

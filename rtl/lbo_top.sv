@@ -76,6 +76,7 @@ module lbo_top
   bank_param2_t [          1:0]                               bank_param2;
   bank_param3_t [          1:0]                               bank_param3;
   bank_param4_t [          1:0]                               bank_param4;
+  bank_param5_t [          1:0]                               bank_param5;
   alpha_sched_t [          1:0]                               bank_alpha;
   logic        [           1:0][      N_MAX-1:0][PRIOR_W-1:0] bank_prior;
   logic        [           1:0]                               bank_valid;
@@ -100,12 +101,15 @@ module lbo_top
   logic        [     M_MAX-1:0]                               adm_syndrome;
   logic        [     M_MAX-1:0][MU_W-1:0]                     adm_mu;
   logic                                                       adm_soft;
+  logic                                                       adm_window;
+  logic                                                       adm_start;
   logic        [     N_MAX-1:0]                               adm_erase;
   logic                                                       rej_valid;
   err_rec_t                                                   rej_rec;
   logic        [     SLOTS-1:0]                               slot_busy;
   logic        [     SLOTS-1:0]                               slot_bank;
   logic                                                       flush;
+  logic                                                       chain_break;
   logic                                                       time_step;
   logic        [     SLOTS-1:0]                               slot_err_valid;
   err_rec_t    [     SLOTS-1:0]                               slot_err_rec;
@@ -254,6 +258,7 @@ module lbo_top
       .i_bank_param    (bank_param),
       .i_bank_param2   (bank_param2),
       .i_bank_param3   (bank_param3),
+      .i_bank_param5   (bank_param5),
       .i_bind_split    (bind_split),
       .i_bind_old      (bind_old),
       .i_bind_new      (bind_new),
@@ -263,6 +268,7 @@ module lbo_top
       .i_slot_busy     (slot_busy),
       .i_flush         (flush),
       .i_time_step     (time_step),
+      .i_chain_break   (chain_break),
       .o_adm_valid     (adm_valid),
       .o_adm_job_id    (adm_job_id),
       .o_adm_bank      (adm_bank),
@@ -272,6 +278,8 @@ module lbo_top
       .o_adm_mu        (adm_mu),
       .o_adm_soft      (adm_soft),
       .o_adm_erase     (adm_erase),
+      .o_adm_window    (adm_window),
+      .o_adm_start     (adm_start),
       .o_rej_valid     (rej_valid),
       .o_rej_rec       (rej_rec)
   );
@@ -293,13 +301,17 @@ module lbo_top
       .i_adm_erase        (adm_erase),
       .i_adm_mu           (adm_mu),
       .i_adm_soft         (adm_soft),
+      .i_adm_window       (adm_window),
+      .i_adm_start        (adm_start),
       .i_bank_param       (bank_param),
       .i_bank_prior       (bank_prior),
       .i_bank_param2      (bank_param2),
+      .i_bank_param5      (bank_param5),
       .i_sw_flush         (sw_flush),
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
       .o_flush            (flush),
+      .o_chain_break      (chain_break),
       .o_err_valid        (slot_err_valid),
       .o_err_rec          (slot_err_rec),
       .o_mem_report       (mem_report),
@@ -446,6 +458,7 @@ module lbo_top
       .i_rec           (rec),
       .i_rec_pivots    (rec_pivots),
       .i_bank_param    (bank_param),
+      .i_bank_param5   (bank_param5),
       .i_flush         (flush),
       .o_released_valid(released_valid),
       .o_released_slot (released_slot),
@@ -501,6 +514,7 @@ module lbo_top
       .o_bank_param2     (bank_param2),
       .o_bank_param3     (bank_param3),
       .o_bank_param4     (bank_param4),
+      .o_bank_param5     (bank_param5),
       .o_bank_alpha      (bank_alpha),
       .o_bank_valid      (bank_valid),
       .o_bank_lock       (bank_lock),
