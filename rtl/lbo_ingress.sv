@@ -65,10 +65,6 @@ module lbo_ingress
     FR_DROP
   } frame_state_e;
 
-  // WINDOW FRAMES, NOT BUILT YET
-  assign o_adm_window = 1'b0;
-  assign o_adm_start = 1'b0;
-
   // FRAME STATE
   frame_state_e                                 frame_state_r;
   frame_state_e                                 frame_state_nxt;
@@ -78,6 +74,7 @@ module lbo_ingress
   logic         [       JOB_ID_W-1:0]           job_id_r;
   logic                                         kind_soft_r;
   logic                                         kind_map_r;
+  logic                                         kind_start_r;
   logic         [          M_MAX-1:0]           syndrome_r;
   logic         [          M_MAX-1:0][MU_W-1:0] mu_r;
   logic         [          N_MAX-1:0]           erase_r;
@@ -106,6 +103,7 @@ module lbo_ingress
   logic         [          PKT_W-1:0]           bank_packet_r      [2];
   logic                                         bank_soft_r        [2];
   logic                                         bank_map_r         [2];
+  logic                                         bank_window_r      [2];
 
   // SYNDROME BEAT STAGE
   logic                                         beat_wr_r;
@@ -182,9 +180,18 @@ module lbo_ingress
   logic         [          M_MAX-1:0]           s2_row_mask_r;
   logic         [          M_MAX-1:0]           s2_mu_keep_r;
   logic                                         s2_soft_r;
+  logic                                         s2_window_r;
+  logic                                         s2_start_r;
+  logic                                         s2_chain_need_r;
   logic         [ERASE_BEATS_MAX-1:0]           s2_map_words_r;
   logic                                         collision;
+  logic                                         chain_fail;
   reason_e                                      reason;
+
+  // CHAIN
+  logic                                         chain_r;
+  logic                                         chain_set;
+  logic                                         chain_clear;
 
   // COLLISION REFERENCE, END OF THE PREVIOUS ADMITTED PACKET
   logic                                         ref_valid_r;
@@ -222,6 +229,8 @@ module lbo_ingress
       logic [BEAT_CNT_W-1:0] map_beats;
       logic [PKT_W-1:0] data_beats;
       logic [PKT_W-1:0] flip_beats;
+      logic [NCNT_W-1:0] commit_cols;
+      logic [PKT_W-1:0] commit_beats;
       hard_beats = BEAT_CNT_W'((32'(i_bank_param[b].m) + BEAT_ROUND) >> BEAT_SHIFT);
       syn_beats = i_bank_param3[b].soft_syn
           ? BEAT_CNT_W'((32'(i_bank_param[b].m) + SOFT_ROUND) >> SOFT_SHIFT) : hard_beats;
@@ -229,12 +238,16 @@ module lbo_ingress
           ? BEAT_CNT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT) : '0;
       data_beats = PKT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT);
       flip_beats = i_bank_param3[b].soft_syn ? PKT_W'(hard_beats) : '0;
+      commit_cols = (i_bank_param5[b].nc < i_bank_param[b].n) ? i_bank_param5[b].nc
+          : i_bank_param[b].n;
+      commit_beats = PKT_W'((32'(commit_cols) + BEAT_ROUND) >> BEAT_SHIFT);
       bank_syn_beats_r[b] <= syn_beats;
       bank_map_beats_r[b] <= map_beats;
       bank_beats_r[b] <= syn_beats + map_beats;
-      bank_packet_r[b] <= data_beats + flip_beats + 1'b1;
+      bank_packet_r[b] <= (i_bank_param3[b].window ? commit_beats : data_beats + flip_beats) + 1'b1;
       bank_soft_r[b] <= i_bank_param3[b].soft_syn;
       bank_map_r[b] <= i_bank_param2[b].erase;
+      bank_window_r[b] <= i_bank_param3[b].window;
     end
   end
 
@@ -252,7 +265,8 @@ module lbo_ingress
   assign frame_beats = bank_beats_r[frame_bank];
   assign frame_live = i_enable && i_bank_valid[frame_bank];
   assign frame_soft = bank_soft_r[frame_bank];
-  assign kind_err = (kind_soft_r != frame_soft) || (kind_map_r != bank_map_r[frame_bank]);
+  assign kind_err = (kind_soft_r != frame_soft) || (kind_map_r != bank_map_r[frame_bank])
+      || (kind_start_r && !bank_window_r[frame_bank]);
 
   assign last_beat = (beat_r + 1'b1) == frame_beats;
   assign last_expected = body_beat && frame_live && last_beat;
@@ -296,6 +310,7 @@ module lbo_ingress
       job_id_r <= i_syn_tuser[JOB_ID_W-1:0];
       kind_soft_r <= i_syn_tuser[SYN_KIND_SOFT];
       kind_map_r <= i_syn_tuser[SYN_KIND_MAP];
+      kind_start_r <= i_syn_tuser[SYN_START];
       bind_split_r <= i_bind_split;
       bind_old_r <= i_bind_old;
       bind_new_r <= i_bind_new;
@@ -504,6 +519,12 @@ module lbo_ingress
       s2_row_mask_r <= row_mask;
       s2_mu_keep_r <= row_mask & {M_MAX{s1_soft_r}};
       s2_soft_r <= s1_soft_r;
+      // The window bit and START are taken here and not at the decision beat,
+      // because a frame decided on its header beat has its bank bound only
+      // from stage 1, and a rejection on a window bank breaks the chain.
+      s2_window_r <= bank_window_r[frame_bank];
+      s2_start_r <= kind_start_r;
+      s2_chain_need_r <= bank_window_r[frame_bank] && !kind_start_r;
       s2_map_words_r <= map_words;
     end
   end
@@ -511,7 +532,8 @@ module lbo_ingress
   // ADMISSION DECISION
   // A time step in the cycle after the decision beat leaves R on the old time
   // base. Its flush cycle is the admission cycle, and the frame is late.
-  assign collision = ref_valid_r && (s2_coll_hi_lt_r || (s2_coll_hi_eq_r && s2_coll_lo_lt_r));
+  assign collision  = ref_valid_r && (s2_coll_hi_lt_r || (s2_coll_hi_eq_r && s2_coll_lo_lt_r));
+  assign chain_fail = s2_chain_need_r && (!chain_r || i_flush);
 
   always_comb begin
     if (s2_pre_reason_r != RSN_NONE) begin
@@ -522,6 +544,8 @@ module lbo_ingress
       reason = RSN_LATE;
     end else if (collision) begin
       reason = RSN_COLLISION;
+    end else if (chain_fail) begin
+      reason = RSN_CHAIN;
     end else begin
       reason = RSN_NONE;
     end
@@ -534,6 +558,8 @@ module lbo_ingress
   assign o_adm_release = s2_release_r;
   assign o_adm_syndrome = syndrome_r & s2_row_mask_r;
   assign o_adm_soft = s2_soft_r;
+  assign o_adm_window = s2_window_r;
+  assign o_adm_start = s2_start_r;
 
   // A hard frame and the checks at or above M read as fully reliable.
   for (genvar i = 0; i < M_MAX; i++) begin : g_mu_out
@@ -550,6 +576,21 @@ module lbo_ingress
   assign o_rej_rec.reason = reason;
   assign o_rej_rec.job_id = s2_job_id_r;
   assign o_rej_rec.time_stamp = s2_decision_time_r;
+
+  // CHAIN FLAG
+  // A START admission wins over a break or a flush in the same cycle.
+  assign chain_set = o_adm_valid && s2_start_r;
+  assign chain_clear = (o_rej_valid && s2_window_r) || i_flush || i_chain_break;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_r <= 1'b0;
+    end else if (chain_set) begin
+      chain_r <= 1'b1;
+    end else if (chain_clear) begin
+      chain_r <= 1'b0;
+    end
+  end
 
   // COLLISION REFERENCE
   always_comb begin
@@ -613,7 +654,8 @@ module lbo_ingress
 
   a_reason_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rej_valid |-> ((reason >= RSN_DISABLED) && (reason <= RSN_COLLISION)))
+    o_rej_valid |-> (((reason >= RSN_DISABLED) && (reason <= RSN_COLLISION))
+      || (reason == RSN_CHAIN)))
   else $error("rejection reason out of range");
 
   a_map_below_n :
@@ -657,6 +699,44 @@ module lbo_ingress
     (decide && kind_err && i_enable && i_bank_valid[frame_bank]) |-> ##2 (o_rej_valid
       && (o_rej_rec.reason == RSN_FRAMING)))
   else $error("frame of the wrong kind on a live bank not rejected for framing");
+
+  a_window_of_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_valid |-> (o_adm_window == i_bank_param3[o_adm_bank].window))
+  else $error("admitted window bit differs from the bound bank's WINDOW");
+
+  a_start_on_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_adm_valid && o_adm_start) |-> o_adm_window)
+  else $error("START frame admitted on a bank with WINDOW clear");
+
+  a_window_needs_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_adm_valid && o_adm_window && !o_adm_start) |-> (chain_r && !i_flush))
+  else $error("window frame without START admitted on a broken chain");
+
+  a_chain_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rej_valid && (o_rej_rec.reason == RSN_CHAIN)) |-> (s2_window_r && !s2_start_r
+      && (!chain_r || i_flush)))
+  else $error("reason 14 for a frame that is not a window frame on a broken chain");
+
+  a_chain_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_set |=> chain_r)
+  else $error("chain broken after a START admission");
+
+  a_chain_broken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!chain_set && ((o_rej_valid && s2_window_r) || i_flush || i_chain_break)) |=> !chain_r)
+  else $error("chain still valid after a break");
+
+  a_chain_mended_by_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!chain_r && !chain_set) |=> !chain_r)
+  else $error("chain valid without a START admission");
+
+  a_chain_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !chain_r)
+  else $error("chain valid after reset");
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_syn_tready)
