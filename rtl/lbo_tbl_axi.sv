@@ -49,6 +49,7 @@ module lbo_tbl_axi
   localparam int BEAT_W = $clog2(ADJ_UNIT);
   localparam logic [12:0] N_LIMIT = 13'(N_MAX);
   localparam logic [9:0] M_LIMIT = 10'(M_MAX);
+  localparam logic [8:0] SHIFT_LIMIT = 9'(M_MAX);
   localparam logic [6:0] L_LIMIT = 7'(SCHED_SLOTS);
   localparam logic [4:0] ALPHA_LIMIT = 5'(ALPHA_MAX);
   localparam logic [5:0] ITER_LIMIT = 6'(ITER_MAX);
@@ -146,6 +147,7 @@ module lbo_tbl_axi
   logic                                       param_ok;
   logic                                       param3_ok;
   logic                                       param4_ok;
+  logic                                       param5_ok;
   logic                                       alpha_ok;
   logic                                       word_ok;
   logic                                       wr_any;
@@ -292,23 +294,32 @@ module lbo_tbl_axi
   endfunction
 
   function automatic logic param3_word_ok(input logic [ORDER_W-1:0] order, input logic osd_e,
-                                          input logic cluster);
-    return (order <= ORDER_LIMIT) && !(osd_e && cluster);
+                                          input logic cluster, input logic soft_syn,
+                                          input logic window);
+    return (order <= ORDER_LIMIT) && !(osd_e && cluster) && !(soft_syn && window);
   endfunction
 
-  assign alpha_ok  = alpha_word_ok(i_tbl_wdata);
-  assign param3_ok = param3_word_ok(i_tbl_wdata[10:8], i_tbl_wdata[1], i_tbl_wdata[2]);
-  assign param4_ok = bounds_word_ok(i_tbl_wdata[LAYER_BOUNDS*LAYER_BOUND_W-1:0]);
+  function automatic logic param5_word_ok(input logic [12:0] commit, input logic [8:0] shift);
+    return (commit != '0) && (commit <= N_LIMIT) && (shift <= SHIFT_LIMIT);
+  endfunction
 
-  // PARAM, PARAM3, PARAM4 and every ALPHA word are checked, PARAM2 takes any
-  // value.
+  assign alpha_ok = alpha_word_ok(i_tbl_wdata);
+  assign param3_ok = param3_word_ok(
+      i_tbl_wdata[10:8], i_tbl_wdata[1], i_tbl_wdata[2], i_tbl_wdata[0], i_tbl_wdata[3]
+  );
+  assign param4_ok = bounds_word_ok(i_tbl_wdata[LAYER_BOUNDS*LAYER_BOUND_W-1:0]);
+  assign param5_ok = param5_word_ok(i_tbl_wdata[12:0], i_tbl_wdata[24:16]);
+
+  // PARAM, PARAM3 to PARAM5 and every ALPHA word are checked, PARAM2 takes
+  // any value.
   always_comb begin
     case (table_r)
       TB_PARAM: begin
-        case (unit_addr_r[1:0])
-          2'd0: word_ok = param_ok;
-          2'd2: word_ok = param3_ok;
-          2'd3: word_ok = param4_ok;
+        case (unit_addr_r[2:0])
+          3'd0: word_ok = param_ok;
+          3'd2: word_ok = param3_ok;
+          3'd3: word_ok = param4_ok;
+          3'd4: word_ok = param5_ok;
           default: word_ok = 1'b1;
         endcase
       end
@@ -561,9 +572,15 @@ module lbo_tbl_axi
   a_param3_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_param && (o_wr_addr == COL_W'(2))) |-> param3_word_ok(
-      o_wr_data[0][10:8], o_wr_data[0][1], o_wr_data[0][2]
+      o_wr_data[0][10:8], o_wr_data[0][1], o_wr_data[0][2], o_wr_data[0][0], o_wr_data[0][3]
   ))
-  else $error("PARAM3 with ORDER above its limit, or CLUSTER with OSD_E, written");
+  else $error("PARAM3 with ORDER above its limit, CLUSTER with OSD_E or WINDOW with SOFT written");
+  a_param5_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wr_param && (o_wr_addr == COL_W'(4))) |-> param5_word_ok(
+      o_wr_data[0][12:0], o_wr_data[0][24:16]
+  ))
+  else $error("PARAM5 with NC of 0 or above N_MAX, or SH above M_MAX, written");
   a_param4_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_param && (o_wr_addr == COL_W'(3))) |-> bounds_word_ok(
