@@ -558,6 +558,10 @@ module lbo_code_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(param3_r[0].cluster && param3_r[0].osd_e) && !(param3_r[1].cluster && param3_r[1].osd_e))
   else $error("bank holds a PARAM3 with both CLUSTER and OSD_E");
+  a_param3_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(param3_r[0].soft_syn && param3_r[0].window) && !(param3_r[1].soft_syn && param3_r[1].window))
+  else $error("bank holds a PARAM3 with both SOFT and WINDOW");
   a_param4_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> (param4_r == '0))
   else $error("PARAM4 not cleared by reset");
@@ -578,6 +582,22 @@ module lbo_code_store
       param4_r[1]
   ))
   else $error("bank holds a PARAM4 with a decreasing boundary");
+  a_param5_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (param5_r[0].nc == NCNT_W'(N_MAX))
+    && (param5_r[1].nc == NCNT_W'(N_MAX)) && (param5_r[0].sh == '0) && (param5_r[1].sh == '0))
+  else $error("PARAM5 not set to NC = N_MAX and SH = 0 by reset");
+
+  function automatic logic window_fields_ok(input bank_param5_t fields);
+    return (fields.nc != '0) && (fields.nc <= NCNT_W'(N_MAX)) && (fields.sh <= MCNT_W'(M_MAX));
+  endfunction
+
+  a_param5_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_fields_ok(
+      param5_r[0]
+  ) && window_fields_ok(
+      param5_r[1]
+  ))
+  else $error("bank holds a PARAM5 with NC of 0 or above N_MAX, or SH above M_MAX");
   a_inject_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {sched_inject, dense_inject, adj_inject}
