@@ -133,7 +133,7 @@ module lbo_regs
   localparam logic [CTL_ADDR_W-1:0] REG_VERSION = 12'h0FC;
 
   localparam logic [CTL_DATA_W-1:0] BLOCK_ID = 32'h4C42_4F44;
-  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd1, 16'd4};  // major, minor
+  localparam logic [CTL_DATA_W-1:0] BLOCK_VERSION = {16'd2, 16'd0};  // major, minor
   localparam logic [DELAY_W-1:0] DELAY_RESET = DELAY_W'(3072);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -162,7 +162,8 @@ module lbo_regs
   localparam int CNT_FLUSHED = 20;
   localparam int CNT_MEM_CE = 21;
   localparam int CNT_MEM_UE = 22;
-  localparam int CNT_SLOTS = 23;
+  localparam int CNT_REJECTED_CHAIN = 23;  // reason 14
+  localparam int CNT_SLOTS = 24;
   localparam int CNT_INDEX_W = $clog2(CNT_SLOTS);
   localparam int CNT_TABLE = 2 ** CNT_INDEX_W;  // read table, unused entries read 0
   localparam int CNT_STEP_W = $clog2(SLOTS + 1);
@@ -608,6 +609,7 @@ module lbo_regs
     for (int r = 1; r <= REJECT_REASONS; r++) begin
       cnt_step[CNT_REJECTED+r-1] = CNT_STEP_W'(rec_valid_r[0] && (rec_r[0].reason == reason_e'(r)));
     end
+    cnt_step[CNT_REJECTED_CHAIN] = CNT_STEP_W'(rec_valid_r[0] && (rec_r[0].reason == RSN_CHAIN));
     for (int s = 0; s < STATUS_CODES; s++) begin
       cnt_step[CNT_RELEASED+s] = CNT_STEP_W'(ev_released_r && (ev_status_r == status_e'(s)));
     end
@@ -803,6 +805,11 @@ module lbo_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((mem_ce_valid != '0) |-> ce_err.valid) and ((mem_ue_valid != '0) |-> ue_known))
   else $error("memory report without its error");
+  a_reject_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_valid_r[0] |-> (((rec_r[0].reason >= RSN_DISABLED) && (rec_r[0].reason <= RSN_COLLISION))
+      || (rec_r[0].reason == RSN_CHAIN)))
+  else $error("rejection record without a rejection reason");
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_enable, o_sw_flush, o_select_wr, o_arm_req, o_irq, o_ctl_bvalid, o_ctl_rvalid}
