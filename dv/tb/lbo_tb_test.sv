@@ -2025,7 +2025,7 @@ class lbo_tb_test;
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
     expect_reg(REG_BUILD2, {16'(lbo_pkg::L_MAX), 16'(lbo_pkg::N_OSD)});
-    expect_reg(REG_VERSION, 32'h0001_0004);
+    expect_reg(REG_VERSION, 32'h0002_0000);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
         REG_CTRL,
@@ -2109,7 +2109,7 @@ class lbo_tb_test;
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
     expect_reg(REG_BUILD2, {16'(lbo_pkg::L_MAX), 16'(lbo_pkg::N_OSD)});
-    expect_reg(REG_VERSION, 32'h0001_0004);
+    expect_reg(REG_VERSION, 32'h0002_0000);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);
     expect_reg(REG_ACCEPTED, 32'h0);
