@@ -92,18 +92,23 @@ the decision beat, so the stage that sees the time base only compares.
   the upper parts are equal, or differ by one with a borrow from the low part,
   and only then does its low part meet the bound. R is completed by a select
   between T_c's upper part and the stored increment. The collision halves and
-  the rejection time stamp are taken here.
-* A: the busy check, a discontinuity flush in A (i_time_step, reason 6) and the
-  collision. The outcome and o_adm_* come from the stage-two flops through
-  this logic alone. The end of every decided frame's packet is loaded into a
+  the rejection time stamp are taken here, and so are the bound bank's WINDOW
+  bit and START with a flag for a window frame without START. A frame decided
+  on its header beat has its bank bound only from this cycle.
+* A: the busy check, a discontinuity flush in A (i_time_step, reason 6), the
+  collision, and last the chain test (reason 14), which is that flag ANDed
+  with chain_r clear or i_flush. The outcome and o_adm_* come from the
+  stage-two flops through this logic alone. The end of every decided frame's packet is loaded into a
   candidate in A, and the collision reference takes it in A + 1 when the frame
   was admitted, so the outcome drives no wide load enable. Stage one compares
   with the candidate in A + 1.
 
-The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT and ERASE
-bits are flops that follow the bank parameters a cycle behind, so no length
-is computed on the beat path. The kind bits are taken at the header beat and
-compared with the bound bank's SOFT and ERASE in the decision beat. A mismatch
+The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT, ERASE and
+WINDOW bits are flops that follow the bank parameters a cycle behind, so no
+length is computed on the beat path. PB of a window bank is
+``ceil(min(NC, N)/64)``. The kind bits and START are taken at the header beat
+and compared with the bound bank's SOFT, ERASE and WINDOW in the decision
+beat. A mismatch
 is held in stage one and gives reason 3 after the disabled and bank-invalid
 checks, and the decision beat stays the one of the bound bank's length.
 
