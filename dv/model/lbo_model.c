@@ -823,6 +823,7 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   int erase = code->erase, erase_llr = code->erase_llr, asched = code->asched;
   int soft = code->soft, osd_e = code->osd_e, order = code->order;
   int layers = code->layers, cluster = code->cluster;
+  int window = code->window, nc = code->nc, sh = code->sh;
   int prior[LBO_N_LIMIT], alpha_sched[LBO_ITER_LIMIT], bounds[7];
   memcpy(bounds, code->bounds, sizeof(bounds));
   memcpy(prior, code->prior, sizeof(prior));
@@ -844,6 +845,9 @@ int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows)
   code->order = order;
   code->layers = layers;
   code->cluster = cluster;
+  code->window = window;
+  code->nc = nc;
+  code->sh = sh;
   memcpy(code->bounds, bounds, sizeof(bounds));
   memcpy(code->alpha_sched, alpha_sched, sizeof(alpha_sched));
   memcpy(code->prior, prior, sizeof(prior));
@@ -937,6 +941,24 @@ void lbo_effective_prior(const lbo_code_t *code, const uint64_t *erase, int *ep)
     ep[j] = code->erase && erase && bit_get(erase, j) ? code->erase_llr : code->prior[j];
 }
 
+void lbo_model_carry_update(const lbo_code_t *code, int nc, int sh, const uint64_t *correction,
+                            uint64_t *carry)
+{
+  int m = code->m;
+  int cols = nc < code->n ? nc : code->n;
+  int shift = sh < m ? sh : m;
+  uint64_t u[LBO_MW];
+
+  for (int w = 0; w < LBO_MW; w++) u[w] = carry[w];
+  for (int c = 0; c < cols; c++)
+    if (correction[c >> 6] >> (c & 63) & 1u)
+      for (int w = 0; w < LBO_MW; w++) u[w] ^= code->col_bits[c][w];
+
+  for (int w = 0; w < LBO_MW; w++) carry[w] = 0;
+  for (int i = 0; i + shift < m; i++)
+    if (u[(i + shift) >> 6] >> ((i + shift) & 63) & 1u) carry[i >> 6] |= (uint64_t)1 << (i & 63);
+}
+
 void lbo_soft_split(int m, const int8_t *values, uint64_t *syndrome, int *mu)
 {
   memset(syndrome, 0, sizeof(uint64_t) * LBO_MW);
@@ -1017,6 +1039,12 @@ typedef struct {
   long long serial;                   /* admission number, names the injection it used */
   int mem_flag;                       /* header bit 21 */
   mem_event_t adj_ce, adj_ue;         /* counted adjacency errors, acting at the check end */
+  int window, start, nb;              /* window job, START frame, data beats */
+  u64 take;                           /* T_K */
+  u64 void_end;                       /* E of a pending predecessor whose check is void */
+  uint64_t raw[LBO_MW];               /* syndrome of the frame, rows below M */
+  uint64_t carry_in[LBO_MW];          /* K as taken */
+  uint64_t carry_out[LBO_MW];         /* K after the check end, 0 after a void */
   u64 cs_last_write;                  /* last column-store write, 0 without one */
   u64 cs_write[LBO_OSD_LIMIT / 8];    /* planned write of each column-store word, 0 for none */
   int mark[4][2];                     /* CE and UE marks per RAM */
@@ -1043,6 +1071,7 @@ typedef struct {
   u64 delay;
   int floor_late;
   int step_late;                       /* a time step between decision and admission */
+  int start;                           /* START on the header beat */
   uint64_t syndrome[LBO_MW];
   uint8_t mu[LBO_M_LIMIT];
   uint64_t erase[LBO_NW];
@@ -1057,6 +1086,9 @@ typedef struct {
   u64 coll_release;
   int coll_pb;
   long long serial_next;
+  int chain;                           /* chain valid */
+  long long start_mark;                /* serial of the last START job plus one, 0 for none */
+  uint64_t carry[LBO_MW];              /* K that the next window job takes */
 } timing_t;
 
 static struct {
@@ -1099,6 +1131,10 @@ static struct {
   int pop_fb;                          /* flip beats and flips of the job popped last */
   uint64_t pop_flips[LBO_MW];
   uint64_t trace_flips[LBO_MW];        /* flips of the last BP trace */
+  int kind_start;                      /* START bit of the next frame */
+  uint64_t carry_base[LBO_MW];         /* K after the last window job that compaction dropped */
+  int pop_window, pop_nb;              /* window outcome of the job popped last */
+  uint64_t pop_syndrome[LBO_MW], pop_carry[LBO_MW];
 } g;
 
 /* RAM contents outlive a reset, like the tables themselves. A backdoor flip is seen by
@@ -1133,6 +1169,10 @@ static void compact(void)
   if (keep > 0 && g.tm.job_count > JOBS_MAX / 2) {
     for (int x = 0; x < keep; x++) {
       job_t *j = &g.jobs[x];
+      if (j->window && !j->flushed) {
+        memcpy(g.carry_base, j->carry_out, sizeof(g.carry_base));
+        if (j->adj_ue.valid && j->serial >= g.tm.start_mark) g.tm.chain = 0;
+      }
       if (archive_count + j->report_count > archive_size) {
         archive_size = 2 * (archive_size + j->report_count);
         archive = (mem_report_t *)realloc(archive, sizeof(mem_report_t) * (size_t)archive_size);
@@ -1158,17 +1198,24 @@ static void compact(void)
   }
 }
 
+/* Records of one cycle enter in lane order, also when a flush is handed over after the
+   rejection that follows it. */
 static void add_record(int reason, int id, u64 t, u64 cycle, int lane)
 {
   if (g.tm.record_count >= RECORDS_MAX) {
     fprintf(stderr, "lbo_model: error records are not being popped\n");
     return;
   }
-  g.records[g.tm.record_count].reason = reason;
-  g.records[g.tm.record_count].id = id;
-  g.records[g.tm.record_count].t = t;
-  g.records[g.tm.record_count].cycle = cycle;
-  g.records[g.tm.record_count].lane = lane;
+  int at = g.tm.record_count;
+  while (at > g.record_head && g.records[at - 1].cycle == cycle && g.records[at - 1].lane > lane) {
+    g.records[at] = g.records[at - 1];
+    at--;
+  }
+  g.records[at].reason = reason;
+  g.records[at].id = id;
+  g.records[at].t = t;
+  g.records[at].cycle = cycle;
+  g.records[at].lane = lane;
   g.tm.record_count++;
 }
 
@@ -1548,6 +1595,26 @@ static u64 cstore_write_cycle(u64 osd0, int n, int k_count, int w)
   return osd0 - 18;
 }
 
+/* Start of a job's H.e check after the check that ends at prev. A window job's check also
+   waits for its take. */
+static u64 check_start_of(const job_t *j, u64 prev)
+{
+  u64 start = max_u64(j->release + (u64)j->pb + 1, prev + 1);
+  return j->window ? max_u64(start, j->take + 1) : start;
+}
+
+/* Check end of job x ahead of its release, as advance_releases will place it. */
+static u64 check_end_ahead(int x)
+{
+  u64 prev = g.check_prev;
+  for (int y = g.release_next; y <= x && y < g.tm.job_count; y++) {
+    const job_t *j = &g.jobs[y];
+    if (j->flushed) continue;
+    prev = check_start_of(j, prev) + (u64)(j->n + 7) / 8 + 6;
+  }
+  return prev;
+}
+
 /* Schedules the H.e check of every job released at or before t. */
 static void advance_releases(u64 t)
 {
@@ -1558,7 +1625,7 @@ static void advance_releases(u64 t)
       continue;
     }
     if (j->release > t) break;
-    u64 start = max_u64(j->release + (u64)j->pb + 1, g.check_prev + 1);
+    u64 start = check_start_of(j, g.check_prev);
     j->check_end = start + (u64)(j->n + 7) / 8 + 6;
     j->released = 1;
     job_act(j, j->check_end, &j->adj_ce, &j->adj_ue);
@@ -1604,6 +1671,7 @@ static void schedule_job(job_t *j)
   u64 it = 2 * (u64)code->sched_len + 16;
   int iters = code->iters;
   u64 start = max_u64(j->admit + 1, j->bp_in);
+  if (j->window) start = max_u64(start, j->take + 1);
   static int sorted_pos[LBO_N_LIMIT];
   static int ep[LBO_N_LIMIT];
   static int mu[LBO_M_LIMIT];
@@ -1633,7 +1701,12 @@ static void schedule_job(job_t *j)
   inject_release(j->serial, 0);
   table_events(RAM_ADJ, j->bank, code, &j->adj_ce, &j->adj_ue);
   job_take_bp(j, 0);
-  if (start >= cut) return;
+  if (start >= cut) {
+    /* A window job cut off while it waits for the carry never takes the engine, and the
+       job behind it is granted from the cycle after the cutoff at the earliest. */
+    if (j->window) j->bp_out = max_u64(j->bp_in, cut + 1);
+    return;
+  }
 
   /* A schedule UE stops BP at the end of the pass that reads it, with the hard decision
      of the variable passes completed before it */
@@ -1768,6 +1841,72 @@ static void schedule_job(job_t *j)
   }
 }
 
+/* WINDOW BANKS */
+/* The chain in admission cycle a: broken by a rejection, a flush or reset as they came, or
+   by a voided check of a window job with no START admitted after it, ending before a. */
+static int chain_broken(u64 admit)
+{
+  if (!g.tm.chain) return 1;
+  for (int x = 0; x < g.tm.job_count; x++) {
+    const job_t *j = &g.jobs[x];
+    if (j->window && !j->flushed && j->released && j->adj_ue.valid &&
+        j->serial >= g.tm.start_mark && j->check_end < admit)
+      return 1;
+  }
+  return 0;
+}
+
+/* Last window job before job x that was not flushed, -1 for none. */
+static int predecessor_of(int x)
+{
+  for (int y = x - 1; y >= 0; y--)
+    if (g.jobs[y].window && !g.jobs[y].flushed) return y;
+  return -1;
+}
+
+/* Take of a newly admitted window job: T_K, the carry and the syndrome raw xor K. */
+static void window_take(job_t *j, int x)
+{
+  const lbo_code_t *code = &g.bank[j->bank].code;
+  int p = predecessor_of(x);
+  j->take = j->admit;
+  j->void_end = 0;
+  if (p >= 0) {
+    const job_t *pj = &g.jobs[p];
+    if (g.tm.slot_job[pj->slot] == p && slot_busy(pj->slot, j->admit)) {
+      u64 end = pj->released ? pj->check_end : check_end_ahead(p);
+      j->take = end + 1;
+      if (pj->adj_ue.valid && !j->start) j->void_end = end;
+    }
+  }
+  if (j->start) memset(j->carry_in, 0, sizeof(j->carry_in));
+  else memcpy(j->carry_in, g.tm.carry, sizeof(j->carry_in));
+  for (int w = 0; w < LBO_MW; w++) j->syndrome[w] = j->raw[w] ^ j->carry_in[w];
+  for (int i = code->m; i < LBO_M_LIMIT; i++) j->syndrome[i >> 6] &= ~((uint64_t)1 << (i & 63));
+}
+
+/* After the job's decode: its update of K at the check end, or 0 after a voided check, and
+   the memory flag of a job behind a voided check, carried by a header committed after
+   E + 1. */
+static void window_commit(job_t *j)
+{
+  if (!j->window) return;
+  const lbo_code_t *code = &g.bank[j->bank].code;
+  memcpy(j->carry_out, j->carry_in, sizeof(j->carry_out));
+  if (j->adj_ue.valid) memset(j->carry_out, 0, sizeof(j->carry_out));
+  else lbo_model_carry_update(code, code->nc, code->sh, j->cor, j->carry_out);
+  memcpy(g.tm.carry, j->carry_out, sizeof(g.tm.carry));
+  if (j->void_end && j->release >= j->void_end + 3) j->mem_flag = 1;
+}
+
+/* K that the next window job takes, after a flush removed window jobs. */
+static void carry_recover(void)
+{
+  int p = predecessor_of(g.tm.job_count);
+  if (p >= 0) memcpy(g.tm.carry, g.jobs[p].carry_out, sizeof(g.tm.carry));
+  else memcpy(g.tm.carry, g.carry_base, sizeof(g.tm.carry));
+}
+
 /* ADMISSION */
 static int decide(const frame_t *f)
 {
@@ -1784,12 +1923,15 @@ static int decide(const frame_t *f)
   if (!reason && (release < f->t_last + 16 || f->floor_late || f->step_late)) reason = LBO_RSN_LATE;
   if (!reason && g.tm.coll_valid && release < g.tm.coll_release + 1 + (u64)g.tm.coll_pb)
     reason = LBO_RSN_COLLISION;
+  int window = g.bank[f->bank].code.window;
+  if (!reason && window && !f->start && chain_broken(admit)) reason = LBO_RSN_CHAIN;
   g.last_reason = reason;
 
   /* A frame decided again gives back what its earlier decision took */
   for (int i = 0; i < g.inj_count; i++)
     if (g.inj[i].used && g.inj[i].user >= g.tm.serial_next) g.inj[i].used = 0;
   if (reason) {
+    if (window) g.tm.chain = 0;
     add_record(reason, f->id, f->t_last, admit, 0);
     return reason;
   }
@@ -1817,7 +1959,21 @@ static int decide(const frame_t *f)
   memcpy(j->erase, f->erase, sizeof(j->erase));
   j->bp_in = g.tm.bp_free;
   j->osd_in = g.tm.osd_free;
+  if (window) {
+    const lbo_code_t *code = &g.bank[f->bank].code;
+    j->window = 1;
+    j->start = f->start;
+    j->nb = ((code->nc < code->n ? code->nc : code->n) + 63) / 64;
+    j->pb = j->nb;
+    memcpy(j->raw, f->syndrome, sizeof(j->raw));
+    window_take(j, g.tm.job_count - 1);
+    if (j->start) {
+      g.tm.chain = 1;
+      g.tm.start_mark = j->serial + 1;
+    }
+  }
   schedule_job(j);
+  window_commit(j);
   g.tm.bp_free = j->bp_out;
   g.tm.osd_free = j->osd_out;
   g.tm.slot_job[slot] = g.tm.job_count - 1;
@@ -1845,6 +2001,7 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     for (int x = 0; x < g.tm.job_count; x++) {
       job_t *j = &g.jobs[x];
       if (j->released) j->check_end = j->check_end >= step_cycle ? j->check_end + (u64)shift : 0;
+      if (j->window && j->take >= step_cycle) j->take += (u64)shift;
       for (int r = 0; r < j->report_count; r++)
         if (j->reports[r].ev.ram == RAM_ADJ && j->reports[r].cycle >= step_cycle) {
           /* An act in the step cycle itself records the time base before the step */
@@ -1863,6 +2020,7 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     if (!j->flushed && j->admit == f) survivor = j;
   }
 
+  g.tm.chain = 0;
   for (int s = 0; s < 2; s++) {
     int x = g.tm.slot_job[s];
     if (x < 0) continue;
@@ -1871,6 +2029,7 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
        release time, on the old time base, past hdr_last. */
     if (j == survivor || j->flushed || !slot_busy(s, f) || j->released) continue;
     j->flushed = 1;
+    if (j->window) carry_recover();
     j->flush_t = f + (u64)shift;
 
     /* No act in the flush cycle or after it, and no column-store write */
@@ -1887,6 +2046,7 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     survivor->bp_in = free_from;
     survivor->osd_in = free_from;
     schedule_job(survivor);
+    window_commit(survivor);
     g.tm.bp_free = survivor->bp_out;
     g.tm.osd_free = survivor->osd_out;
   } else {
@@ -1946,8 +2106,11 @@ static void flush_event(u64 t_prev, u64 t, int reason)
     decide(&g.last);
     flush_at(f, hdr_last, reason, record_t, shift);
     g.last_valid = 0;
-  } else if (!step && g.last_valid && f < g.last.t_last + 2) {
-    /* A flush before the admission cycle of the last frame re-decides that frame. */
+  } else if (!step && g.last_valid &&
+             (f < g.last.t_last + 2 ||
+              (f == g.last.t_last + 2 && g.bank[g.last.bank].code.window))) {
+    /* A flush before the admission cycle of the last frame re-decides that frame, and so
+       does one in the admission cycle of a window frame, whose chain it breaks first. */
     g.tm = g.last_saved;
     flush_at(f, hdr_last, reason, record_t, shift);
     g.last_saved = g.tm;
@@ -2004,6 +2167,9 @@ void lbo_model_init(int n_max, int m_max)
     g.bank[b].code.order = 0;
     g.bank[b].code.layers = 0;
     g.bank[b].code.cluster = 0;
+    g.bank[b].code.window = 0;
+    g.bank[b].code.nc = n_max;
+    g.bank[b].code.sh = 0;
     memset(g.bank[b].code.bounds, 0, sizeof(g.bank[b].code.bounds));
   }
   g.delay = 3072;
@@ -2026,6 +2192,9 @@ int lbo_model_load_bank(int bank, const char *case_dir)
   b->code.order = kept.order;
   b->code.layers = kept.layers;
   b->code.cluster = kept.cluster;
+  b->code.window = kept.window;
+  b->code.nc = kept.nc;
+  b->code.sh = kept.sh;
   memcpy(b->code.bounds, kept.bounds, sizeof(kept.bounds));
   memcpy(b->code.alpha_sched, kept.alpha_sched, sizeof(kept.alpha_sched));
   if (failed) {
@@ -2076,6 +2245,7 @@ void lbo_model_set_params3(int bank, int soft, int osd_e, int order)
 {
   if (bank < 0 || bank > 1 || order < 0 || order > FLIPS_MAX) return;
   if (osd_e && g.bank[bank].code.cluster) return;
+  if (soft && g.bank[bank].code.window) return;
   g.bank[bank].code.soft = soft != 0;
   g.bank[bank].code.osd_e = osd_e != 0;
   g.bank[bank].code.order = order;
@@ -2088,9 +2258,11 @@ int lbo_model_set_param3_word(int bank, unsigned long long word)
   int cluster = (int)(word >> 2 & 1u);
   int order = (int)(word >> 8 & 7u);
   int layers = (int)(word >> 12 & 7u);
-  if (order > FLIPS_MAX || (osd_e && cluster)) return 1;
+  int window = (int)(word >> 3 & 1u);
+  if (order > FLIPS_MAX || (osd_e && cluster) || (soft && window)) return 1;
   if (bank < 0 || bank > 1) return 0;
   lbo_code_t *code = &g.bank[bank].code;
+  code->window = window;
   code->soft = soft;
   code->osd_e = osd_e;
   code->order = order;
@@ -2108,6 +2280,43 @@ int lbo_model_set_param4_word(int bank, unsigned long long word)
   if (bank < 0 || bank > 1) return 0;
   memcpy(g.bank[bank].code.bounds, bounds, sizeof(bounds));
   return 0;
+}
+
+int lbo_model_set_param5_word(int bank, unsigned long long word)
+{
+  int nc = (int)(word & 0x1fffu);
+  int sh = (int)(word >> 16 & 0x1ffu);
+  if (nc < 1 || nc > g.n_max || sh > g.m_max) return 1;
+  if (bank < 0 || bank > 1) return 0;
+  g.bank[bank].code.nc = nc;
+  g.bank[bank].code.sh = sh;
+  return 0;
+}
+
+void lbo_model_set_start(int start) { g.kind_start = start != 0; }
+
+int lbo_model_chain(void) { return g.tm.chain; }
+
+void lbo_model_carry(int bank, const svBitVecVal *correction, const svBitVecVal *carry_in,
+                     svBitVecVal *carry_out)
+{
+  static uint64_t cor[LBO_NW];
+  uint64_t carry[LBO_MW];
+  from_sv(correction, LBO_N_LIMIT, cor);
+  from_sv(carry_in, LBO_M_LIMIT, carry);
+  if (bank >= 0 && bank <= 1) {
+    const lbo_code_t *code = &g.bank[bank].code;
+    lbo_model_carry_update(code, code->nc, code->sh, cor, carry);
+  }
+  to_sv(carry, LBO_M_LIMIT, carry_out);
+}
+
+int lbo_model_job_window(int *nb, svBitVecVal *syndrome, svBitVecVal *carry)
+{
+  *nb = g.pop_nb;
+  to_sv(g.pop_syndrome, LBO_M_LIMIT, syndrome);
+  to_sv(g.pop_carry, LBO_M_LIMIT, carry);
+  return g.pop_window;
 }
 
 void lbo_model_set_kind(int soft, int map)
@@ -2182,6 +2391,8 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
   f->t_header = t_header;
   f->t_last = t_last;
   f->delay = g.delay;
+  f->start = g.kind_start;
+  g.kind_start = 0;
   from_sv(syndrome, LBO_M_LIMIT, f->syndrome);
 
   if (g.held_valid && (t_header == g.held_t || t_header == g.held_t + 1)) {
@@ -2197,7 +2408,8 @@ int lbo_model_frame(int job_id, unsigned long long capture, unsigned long long t
     f->floor_late = g.floor_valid && capture < g.floor;
 
   const bank_t *b = &g.bank[f->bank];
-  int kind_bad = g.kind_soft != b->code.soft || g.kind_map != b->code.erase;
+  int kind_bad = g.kind_soft != b->code.soft || g.kind_map != b->code.erase ||
+                 (f->start && !b->code.window);
   if (!g.enable)
     f->pre_reason = LBO_RSN_DISABLED;
   else if (!b->valid || !b->loaded)
@@ -2255,8 +2467,12 @@ int lbo_model_next_release(int *job_id, unsigned long long *release, int *status
   to_sv(j->cor, LBO_N_LIMIT, correction);
   g.pop_flag = j->mem_flag;
   g.pop_adj_void = j->adj_ue.valid;
-  g.pop_fb = j->pb - (j->n + 63) / 64;
+  g.pop_fb = j->window ? 0 : j->pb - (j->n + 63) / 64;
   memcpy(g.pop_flips, j->flips, sizeof(g.pop_flips));
+  g.pop_window = j->window;
+  g.pop_nb = j->window ? j->nb : (j->n + 63) / 64;
+  memcpy(g.pop_syndrome, j->syndrome, sizeof(g.pop_syndrome));
+  memcpy(g.pop_carry, j->carry_in, sizeof(g.pop_carry));
   return 1;
 }
 
@@ -2600,7 +2816,7 @@ int lbo_model_phases(unsigned long long t)
       check_end = j->check_end;
       check_start = check_end - (u64)(j->n + 7) / 8 - 6;
     } else {
-      check_start = max_u64(j->release + pb + 1, check_prev + 1);
+      check_start = check_start_of(j, check_prev);
       check_end = check_start + (u64)(j->n + 7) / 8 + 6;
       check_prev = check_end;
     }

@@ -46,7 +46,8 @@ enum {
   LBO_RSN_LATE = 6,
   LBO_RSN_COLLISION = 7,
   LBO_RSN_FLUSH_TIME = 8,
-  LBO_RSN_FLUSH_SW = 9
+  LBO_RSN_FLUSH_SW = 9,
+  LBO_RSN_CHAIN = 14
 };
 
 /* PHASES OF A JOB, FOR COVERAGE */
@@ -220,6 +221,24 @@ int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask);
    reach the sweep. */
 int lbo_model_probe_position(int column);
 
+/* WINDOW BANKS
+   PARAM5 of a bank as the table port carries it. Returns 1 when the block refuses it (NC of 0
+   or above N_MAX, SH above M_MAX) and the bank keeps its word. lbo_model_init sets NC = N_MAX
+   and SH = 0 in both banks, as reset does, and lbo_model_load_bank keeps them. PARAM3 is also
+   refused with SOFT and WINDOW both set. */
+int lbo_model_set_param5_word(int bank, unsigned long long word);
+/* START bit of the next frame's header (TUSER bit 18); lbo_model_frame clears it. */
+void lbo_model_set_start(int start);
+/* The carry after the check of a window job on a bank: (K xor H e_C) >> SH' with the rows
+   from M - SH' up cleared, e_C the correction on columns below NC'. */
+void lbo_model_carry(int bank, const svBitVecVal *correction, const svBitVecVal *carry_in,
+                     svBitVecVal *carry_out);
+/* Of the job that next_release gave last: 1 for a window job, with its data beats NB, the
+   syndrome s it decoded (raw xor K, or raw for a START job) and the carry it took. */
+int lbo_model_job_window(int *nb, svBitVecVal *syndrome, svBitVecVal *carry);
+/* Chain flag as it stands after the last call, 1 when valid. */
+int lbo_model_chain(void);
+
 enum {
   LBO_CL_SHARED = 1 << 0,     /* a component found all eight ids live and joined cluster 7 */
   LBO_CL_MERGE = 1 << 1,      /* a region column merged two or more live clusters */
@@ -241,6 +260,7 @@ typedef struct {
   int erase, erase_llr, asched;           /* PARAM2, erase_llr sign-extended */
   int soft, osd_e, order;                 /* PARAM3 */
   int layers, cluster;                    /* PARAM3, layers is G_L - 1 */
+  int window, nc, sh;                     /* PARAM3 WINDOW, PARAM5 as stored */
   int bounds[7];                          /* PARAM4, B1 to B7 */
   int alpha_sched[LBO_ITER_LIMIT];        /* ALPHA table, entry k scales variable pass k */
   int prior[LBO_N_LIMIT];
@@ -278,6 +298,12 @@ int lbo_build_osd(const char *build);
 /* Sets row i of H from a string of '0' and '1', for codes built in place. n_osd is kept,
    and 0 there reads as LBO_OSD_LIMIT. */
 int lbo_code_from_rows(lbo_code_t *code, int n, int m, const char *const *rows);
+
+/* Carry update of a window bank, for the job model and the failure-rate program alike:
+   carry becomes (carry xor H e_C) >> SH' on rows below M, with NC' = min(nc, N),
+   SH' = min(sh, M) and e_C the correction on columns 0 to NC' - 1. */
+void lbo_model_carry_update(const lbo_code_t *code, int nc, int sh, const uint64_t *correction,
+                            uint64_t *carry);
 
 /* Effective priors of a job with the given erasure map (NULL for none): erase_llr on
    every marked column below N when the code has erase set, the prior elsewhere. */

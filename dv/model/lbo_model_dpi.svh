@@ -83,5 +83,14 @@ import "DPI-C" function int lbo_model_probe_cluster(input int bank, input bit [2
 import "DPI-C" function int lbo_model_probe_merge(input int group, output int cost_delta,
                                                  output int improved_mask);
 import "DPI-C" function int lbo_model_probe_position(input int column);
+import "DPI-C" function int lbo_model_set_param5_word(input int bank,
+                                                     input longint unsigned word);
+import "DPI-C" function void lbo_model_set_start(input int start);
+import "DPI-C" function void lbo_model_carry(input int bank, input bit [4095:0] correction,
+                                            input bit [255:0] carry_in,
+                                            output bit [255:0] carry_out);
+import "DPI-C" function int lbo_model_job_window(output int nb, output bit [255:0] syndrome,
+                                                output bit [255:0] carry);
+import "DPI-C" function int lbo_model_chain();
 
 `endif

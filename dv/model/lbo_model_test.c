@@ -302,6 +302,177 @@ static void setup_wide(void)
   lbo_model_set_enable(1);
 }
 
+/* WINDOW BANKS */
+static int carry_is(const uint64_t *carry, uint64_t low)
+{
+  if (carry[0] != low) return 0;
+  for (int w = 1; w < LBO_MW; w++)
+    if (carry[w]) return 0;
+  return 1;
+}
+
+static void test_carry_rule(void)
+{
+  static const char *const rows[] = {"110000", "011000", "001100", "000110"};
+  static const int prior[6] = {10, 10, 10, 10, 10, 10};
+  uint64_t cor[LBO_NW] = {0};
+  uint64_t carry[LBO_MW] = {0};
+
+  make_code(6, 4, rows, prior, 16, 4, 4);
+  cor[0] = bits_from("010010");
+
+  lbo_model_carry_update(&code, 6, 0, cor, carry);
+  CHECK(carry_is(carry, 0xb), "H e over every column, no shift: %llx",
+        (unsigned long long)carry[0]);
+
+  memset(carry, 0, sizeof(carry));
+  lbo_model_carry_update(&code, 2, 1, cor, carry);
+  CHECK(carry_is(carry, 0x1), "NC 2 takes column 1 alone, SH 1 drops row 0: %llx",
+        (unsigned long long)carry[0]);
+
+  memset(carry, 0, sizeof(carry));
+  carry[0] = 0x8;
+  lbo_model_carry_update(&code, 6, 2, cor, carry);
+  CHECK(carry_is(carry, 0x0), "K xor H e_C then SH 2: %llx", (unsigned long long)carry[0]);
+
+  memset(carry, 0, sizeof(carry));
+  carry[0] = 0x4;
+  lbo_model_carry_update(&code, 6, 1, cor, carry);
+  CHECK(carry_is(carry, 0x7), "row i takes row i + 1 and the top row clears: %llx",
+        (unsigned long long)carry[0]);
+
+  memset(carry, 0, sizeof(carry));
+  lbo_model_carry_update(&code, 100, 0, cor, carry);
+  CHECK(carry_is(carry, 0xb), "NC above N reads N: %llx", (unsigned long long)carry[0]);
+
+  for (int sh = 4; sh <= 9; sh += 5) {
+    carry[0] = 0xf;
+    lbo_model_carry_update(&code, 6, sh, cor, carry);
+    CHECK(carry_is(carry, 0x0), "SH %d at or above M clears K", sh);
+  }
+
+  memset(carry, 0, sizeof(carry));
+  carry[0] = 0x30;
+  carry[2] = 1;
+  lbo_model_carry_update(&code, 6, 0, cor, carry);
+  CHECK(carry_is(carry, 0xb), "rows of K at or above M are dropped: %llx",
+        (unsigned long long)carry[0]);
+
+  memset(cor, 0, sizeof(cor));
+  memset(carry, 0, sizeof(carry));
+  carry[0] = 0x6;
+  lbo_model_carry_update(&code, 1, 0, cor, carry);
+  CHECK(carry_is(carry, 0x6), "a zero correction with SH 0 keeps K");
+}
+
+static void window_bank(int nc, int sh)
+{
+  CHECK(lbo_model_set_param3_word(0, 8) == 0, "PARAM3 WINDOW taken");
+  CHECK(lbo_model_set_param5_word(0, (unsigned long long)sh << 16 | (unsigned)nc) == 0,
+        "PARAM5 NC %d SH %d taken", nc, sh);
+}
+
+static int window_frame(int id, unsigned long long capture, unsigned long long last, int start,
+                        int raw)
+{
+  memset(syn_sv, 0, sizeof(syn_sv));
+  syn_sv[0] = (svBitVecVal)raw;
+  lbo_model_set_start(start);
+  return lbo_model_frame(id, capture, capture, last, 0, syn_sv);
+}
+
+static void test_window_jobs(void)
+{
+  int reason, id, nb;
+  unsigned long long t;
+  svBitVecVal syn[8], carry[8];
+  packet_t p;
+
+  /* PARAM words */
+  setup_wide();
+  CHECK(lbo_model_set_param3_word(0, 9) == 1, "PARAM3 with SOFT and WINDOW refused");
+  CHECK(lbo_model_set_param5_word(0, 0) == 1, "PARAM5 NC 0 refused");
+  CHECK(lbo_model_set_param5_word(0, 65) == 1, "PARAM5 NC above N_MAX refused");
+  CHECK(lbo_model_set_param5_word(0, 64 | 33ULL << 16) == 1, "PARAM5 SH above M_MAX refused");
+  CHECK(lbo_model_set_param5_word(0, 64 | 32ULL << 16) == 0, "PARAM5 at its limits taken");
+  window_bank(4, 0);
+  lbo_model_set_params3(0, 1, 0, 0);
+  CHECK(window_frame(1, 1000, 1001, 1, 1) == 0, "SOFT not set over WINDOW");
+
+  /* Reason 14 after reset, START on a plain bank */
+  setup_wide();
+  CHECK(window_frame(1, 1000, 1001, 1, 1) == 3, "START on a plain bank is framing");
+  window_bank(4, 0);
+  CHECK(window_frame(2, 1010, 1011, 0, 1) == 14, "chain broken after reset");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 3 && id == 1, "record 3");
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 14 && id == 2 && t == 1011,
+        "record 14");
+
+  /* START, its commit of columns 0 to 3, and a successor cut off before its BP starts.
+     Job 1: A 1003, R 1201, check 1202 .. 1210, sweep complete with columns 0, 1 and 2 */
+  lbo_model_set_delay(201);
+  CHECK(window_frame(3, 1000, 1001, 1, 1) == 0 && lbo_model_chain() == 1, "START admitted");
+
+  /* Job 2: A 1013, T_K 1211, S 1212 after its cutoff 1203 */
+  CHECK(window_frame(4, 1010, 1011, 0, 1) == 0, "successor admitted");
+
+  lbo_model_set_delay(400);
+  CHECK(window_frame(5, 1200, 1201, 0, 1) == 5, "both slots busy at 1203");
+  CHECK(lbo_model_chain() == 0, "a rejected window frame breaks the chain");
+  CHECK(window_frame(6, 1230, 1231, 0, 1) == 14, "reason 14 after the rejection");
+  CHECK(window_frame(7, 1240, 1241, 1, 0) == 0, "START mends the chain");
+
+  CHECK(pop(&p) == 1 && p.id == 3 && p.status == 1 && sv_is(cor_sv, "111000000000"),
+        "START job: status %d", p.status);
+  CHECK(lbo_model_job_window(&nb, syn, carry) == 1 && nb == 1 && syn[0] == 1 && carry[0] == 0,
+        "START job decodes raw: syndrome %x carry %x", syn[0], carry[0]);
+  CHECK(pop(&p) == 1 && p.id == 4 && p.status == 4 && p.iters == 0 &&
+            sv_is(cor_sv, "111100000000"),
+        "successor cut off before BP: status %d iters %d", p.status, p.iters);
+  CHECK(lbo_model_job_window(&nb, syn, carry) == 1 && syn[0] == 0 && carry[0] == 1,
+        "successor takes K = 1: syndrome %x carry %x", syn[0], carry[0]);
+  CHECK(pop(&p) == 1 && p.id == 7, "START after the break");
+  CHECK(lbo_model_job_window(&nb, syn, carry) == 1 && syn[0] == 0 && carry[0] == 0,
+        "START decodes raw 0");
+
+  /* A waiting successor whose BP starts at T_K + 1 and converges on s = raw xor K = 0 */
+  setup_wide();
+  window_bank(4, 0);
+  lbo_model_set_delay(201);
+  CHECK(window_frame(10, 1000, 1001, 1, 1) == 0, "START");
+  lbo_model_set_delay(400);
+  CHECK(window_frame(11, 1010, 1011, 0, 1) == 0, "waiting successor");
+  CHECK(pop(&p) == 1 && pop(&p) == 1 && p.id == 11 && p.status == 0 && p.iters == 0 &&
+            p.release == 1410,
+        "successor converges at C_0: status %d", p.status);
+
+  /* A window frame admitted in the flush cycle of a software flush: 14 without START */
+  setup_wide();
+  window_bank(12, 0);
+  lbo_model_set_delay(300);
+  CHECK(window_frame(20, 1000, 1001, 1, 1) == 0, "START before the flush");
+  CHECK(window_frame(21, 1100, 1101, 0, 1) == 0, "successor before the flush");
+  lbo_model_flush(1103, 9);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 14 && id == 21,
+        "the rejection of the admission cycle comes first: reason %d job %d", reason, id);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 1 && reason == 9 && id == 20,
+        "then the flush record of slot 0");
+  CHECK(pop(&p) == 0, "nothing left");
+  CHECK(window_frame(22, 1200, 1201, 1, 1) == 0, "START after the flush");
+  lbo_model_flush(1203, 9);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "START in the flush cycle survives");
+  CHECK(pop(&p) == 1 && p.id == 22, "START survivor sent");
+  CHECK(lbo_model_chain() == 1, "the START admission wins over the flush");
+
+  /* PB of a window job is NB = ceil(NC'/64), 1 here, in the collision rule */
+  setup_wide();
+  window_bank(4, 0);
+  lbo_model_set_delay(300);
+  CHECK(window_frame(30, 1000, 1001, 1, 1) == 0, "START");
+  CHECK(window_frame(31, 1001, 1003, 0, 1) == 7, "R one later collides");
+  CHECK(window_frame(32, 1002, 1005, 1, 1) == 0, "R two later is apart");
+}
+
 static void test_cutoff(void)
 {
   /* S = 1004, C_1 = 1030, H = 1031, E0 = 1163, merge x at 1176 + x, G = 17 */
@@ -2832,7 +3003,7 @@ static void test_param_words(void)
   /* bits outside the fields are ignored, and clearing CLUSTER restores E0 + 13 */
   setup_wide();
   lbo_model_set_param3_word(0, cluster);
-  CHECK(lbo_model_set_param3_word(0, 0x8000000000008888ull) == 0, "bits outside PARAM3 fields");
+  CHECK(lbo_model_set_param3_word(0, 0x8000000000008880ull) == 0, "bits outside PARAM3 fields");
   cluster_job(186, &p);
   CHECK(p.status == 2 && p.scored == 12, "CLUSTER clear: status %d scored %d", p.status,
         p.scored);
@@ -3465,6 +3636,8 @@ int main(int argc, char **argv)
   test_cluster_probe();
   test_cluster_memory();
   test_dense_flip();
+  test_carry_rule();
+  test_window_jobs();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
