@@ -21,6 +21,7 @@ class lbo_tb_frame;
   bit              kind_forced;  // send kind_soft and kind_map instead of the real kind
   bit              kind_soft;
   bit              kind_map;
+  bit              start;  // first window of a chain
   fault_e          fault = FRAME_GOOD;
   int              gap;  // idle cycles before the header
   int              beat_gap_max;  // idle cycles between beats, drawn up to this
@@ -45,7 +46,7 @@ class lbo_tb_frame;
   endfunction
 
   function bit [lbo_pkg::SYN_USER_W-1:0] header_user();
-    return {kind(), 16'(job_id)};
+    return {start, kind(), 16'(job_id)};
   endfunction
 
 endclass

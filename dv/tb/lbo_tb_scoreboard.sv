@@ -15,6 +15,9 @@ class lbo_tb_scoreboard;
     bit              asched;
     bit              soft_job;  // bound bank had SOFT set
     bit [2047:0]     soft_values;  // as sent, check i in bits 8i+7:8i
+    bit              window_job;  // bound bank had WINDOW set
+    bit              start;  // START on the header beat
+    bit [255:0]      raw;  // syndrome of the frame, before the carry
   } job_t;
 
   virtual lbo_tb_mon_if vif;
@@ -27,7 +30,7 @@ class lbo_tb_scoreboard;
 
   // TALLIES SINCE RESET
   int                   accepted;
-  int                   rejected[10];
+  int                   rejected[15];
   int                   released[6];
   int                   overflows;
   int                   he_fallback;
@@ -69,6 +72,25 @@ class lbo_tb_scoreboard;
   int                   cluster_refused;  // PARAM3 with CLUSTER and OSD_E
   int                   model_refusal_mismatches;
 
+  // WINDOW BANKS
+  bit                   window_on[2];
+  int                   commit_cols[2];  // NC of PARAM5
+  int                   shift_rows[2];  // SH of PARAM5
+  bit [63:0]            param5_word[2];
+  int                   params5_writes;
+  int                   params5_refused;
+  int                   window_refused;  // PARAM3 with SOFT and WINDOW
+  bit [255:0]           carry;  // K after the last window packet, from the packets seen
+  int                   window_packets;
+  int                   start_packets;
+  int                   carry_checks;  // window syndromes checked against raw xor K
+  int                   carry_nonzero;  // window jobs that took a nonzero K
+  int                   carry_voids;  // window checks the model voids
+  int                   window_cut_before_bp;  // status 4 with 0 iterations on a window job
+  int                   window_mem_flags;  // window headers with the memory bit
+  int                   start_frames;
+  int                   window_frames;
+
   // REGISTER SHADOW
   bit                   enable;
   int                   delay;
@@ -109,6 +131,7 @@ class lbo_tb_scoreboard;
   int                   fr_dropped;
   bit                   fr_kind_soft;  // kind bits of the header beat
   bit                   fr_kind_map;
+  bit                   fr_start;
   bit [2047:0]          fr_soft;
   int                   soft_frames;  // decided frames bound to a SOFT bank
   int                   soft_rejected[10];
@@ -134,6 +157,9 @@ class lbo_tb_scoreboard;
   int                   pkt_mem;  // header bit 21 from the model
   int                   pkt_adj_void;  // the model voids this job's H.e check
   int                   pkt_data_beats;  // NB, the flip beats follow
+  bit                   pkt_window;
+  int                   pkt_commit;  // NC' of a window job
+  bit [4095:0]          pkt_full;  // the model's correction on every column
   bit [255:0]           pkt_flips_expect;
   bit [255:0]           pkt_flips_seen;
   int                   flip_beats_seen;
@@ -217,9 +243,10 @@ class lbo_tb_scoreboard;
     lbo_model_set_params2(bank, int'(erase_on[bank]), erase_llr[bank], int'(asched_on[bank]));
     lbo_model_set_alpha(bank, alpha_table[bank]);
     if (lbo_model_set_param3_word(bank, param3_word[bank]) != 0 ||
-        lbo_model_set_param4_word(bank, param4_word[bank]) != 0)
-      fail($sformatf("the model refuses the stored PARAM3 %h or PARAM4 %h of bank %0d",
-                     param3_word[bank], param4_word[bank], bank));
+        lbo_model_set_param4_word(bank, param4_word[bank]) != 0 ||
+        lbo_model_set_param5_word(bank, param5_word[bank]) != 0)
+      fail($sformatf("the model refuses the stored PARAM3 %h, PARAM4 %h or PARAM5 %h of bank %0d",
+                     param3_word[bank], param4_word[bank], param5_word[bank], bank));
   endfunction
 
   // LAYERS OF A BANK
@@ -248,6 +275,11 @@ class lbo_tb_scoreboard;
     layers      = '{1, 1};
     param3_word = '{0, 0};
     param4_word = '{0, 0};
+    window_on   = '{0, 0};
+    commit_cols = '{lbo_pkg::N_MAX, lbo_pkg::N_MAX};
+    shift_rows  = '{0, 0};
+    param5_word = '{64'(lbo_pkg::N_MAX), 64'(lbo_pkg::N_MAX)};
+    carry       = '0;
     hold_until = '{0, 0};
     lbo_model_init(lbo_pkg::N_MAX, lbo_pkg::M_MAX);
     for (int b = 0; b < 2; b++) if (code[b] == null) params2_to_model(b);
@@ -303,6 +335,12 @@ class lbo_tb_scoreboard;
   function int beats_of(int bank);
     if (code[bank] == null) return 1;
     return syn_beats_of(bank) + (erase_on[bank] ? code[bank].correction_beats() : 0);
+  endfunction
+
+  // NC' of a window bank, and its NB
+  function int commit_of(int bank);
+    if (code[bank] == null) return commit_cols[bank];
+    return (commit_cols[bank] < code[bank].n) ? commit_cols[bank] : code[bank].n;
   endfunction
 
   // Packet beats after the header, PB = NB + FB
@@ -437,6 +475,7 @@ class lbo_tb_scoreboard;
       fr_syndrome = soft_signs(fr_soft, code[fr_bank].m);
     lbo_model_set_erase(fr_map);
     lbo_model_set_kind(int'(fr_kind_soft), int'(fr_kind_map));
+    lbo_model_set_start(int'(fr_start));
     lbo_model_set_soft(fr_soft);
     reason =
         lbo_model_frame(int'(fr_job), fr_capture, fr_header, t, int'(framing_bad), fr_syndrome);
@@ -463,6 +502,11 @@ class lbo_tb_scoreboard;
     job.asched       = asched_on[fr_bank];
     job.soft_job     = soft_on[fr_bank];
     job.soft_values  = fr_soft;
+    job.window_job   = window_on[fr_bank];
+    job.start        = fr_start;
+    job.raw          = fr_syndrome;
+    if (window_on[fr_bank]) window_frames++;
+    if (fr_start) start_frames++;
     if (soft_on[fr_bank]) begin
       soft_frames++;
       if (reason >= 1 && reason <= 7) soft_rejected[reason]++;
@@ -490,7 +534,7 @@ class lbo_tb_scoreboard;
     if (reason == 0) begin
       accepted++;
       jobs.push_back(job);
-    end else if (reason >= 1 && reason <= 7) begin
+    end else if ((reason >= 1 && reason <= 7) || reason == 14) begin
       rejected[reason]++;
     end else begin
       fail($sformatf("model returned reason %0d for job %0d", reason, fr_job));
@@ -514,6 +558,7 @@ class lbo_tb_scoreboard;
       fr_job       = vif.cb.syn_tuser[lbo_pkg::JOB_ID_W-1:0];
       fr_kind_soft = vif.cb.syn_tuser[lbo_pkg::SYN_KIND_SOFT];
       fr_kind_map  = vif.cb.syn_tuser[lbo_pkg::SYN_KIND_MAP];
+      fr_start     = vif.cb.syn_tuser[lbo_pkg::SYN_START];
       fr_header    = t;
       fr_count     = 0;
       fr_syndrome  = '0;
@@ -612,6 +657,9 @@ class lbo_tb_scoreboard;
     bit                     found;
     int                     model_fb;
     int                     flip_beats;
+    int                     model_nb;
+    bit              [255:0] model_syndrome;
+    bit              [255:0] model_carry;
 
     hdr = vif.cb.cor_tdata;
     got = lbo_model_next_release(job_id, release_time, pkt_status, pkt_bank, pkt_iters, pkt_rank,
@@ -623,6 +671,7 @@ class lbo_tb_scoreboard;
     pkt_job = job_id;
     pkt_mem = lbo_model_job_mem(pkt_adj_void);
     model_fb = lbo_model_job_flips(pkt_flips_expect);
+    pkt_window = lbo_model_job_window(model_nb, model_syndrome, model_carry) != 0;
     if (hdr_mem(hdr)) mem_flags_seen++;
     headers_of[hdr[15:0]] = headers_of.exists(hdr[15:0]) ? headers_of[hdr[15:0]] + 1 : 1;
     bank_of[hdr[15:0]]    = hdr_bank(hdr);
@@ -656,6 +705,9 @@ class lbo_tb_scoreboard;
       pkt_entry.capture = 0;
       pkt_entry.release_time = t;
       pkt_entry.soft_job = (model_fb > 0);
+      pkt_entry.window_job = pkt_window;
+      pkt_entry.start = 0;
+      pkt_entry.raw = '0;
     end else begin
       if (hdr[15:0] != 16'(pkt_entry.job_id))
         fail($sformatf("job %0d released where job %0d was next", hdr[15:0], pkt_entry.job_id));
@@ -700,6 +752,11 @@ class lbo_tb_scoreboard;
            ));
     // PB = NB + FB, with FB from the bank the job was bound to at admission
     pkt_data_beats = (code[pkt_bank] != null) ? code[pkt_bank].correction_beats() : 1;
+    if (pkt_window != pkt_entry.window_job)
+      fail($sformatf("job %0d: the model %s it a window job", job_id,
+                     pkt_window ? "makes" : "does not make"));
+    if (pkt_window) window_header(model_nb, model_syndrome);
+    if (pkt_window && hdr_mem(hdr)) window_mem_flags++;
     flip_beats     = flip_beats_of(pkt_bank, pkt_entry.soft_job);
     if (model_fb != flip_beats)
       fail($sformatf("job %0d: the model gives %0d flip beats, the testbench %0d", job_id,
@@ -712,6 +769,54 @@ class lbo_tb_scoreboard;
     pkt_next   = 1;
     pkt_lost   = !vif.cb.cor_tready;
     pkt_seen   = '0;
+  endfunction
+
+  // A window job decodes raw xor K, with K as the packets before it leave it, and sends the
+  // columns below NC' alone.
+  function void window_header(int model_nb, bit [255:0] model_syndrome);
+    int         m;
+    bit [255:0] taken;
+    window_packets++;
+    pkt_commit     = commit_of(pkt_entry.bank);
+    pkt_data_beats = (pkt_commit + 63) / 64;
+    if (model_nb != pkt_data_beats)
+      fail($sformatf("job %0d: the model gives %0d data beats, NC' %0d gives %0d", pkt_job,
+                     model_nb, pkt_commit, pkt_data_beats));
+    if (pkt_entry.start) begin
+      carry = '0;
+      start_packets++;
+    end
+    m = (code[pkt_entry.bank] != null) ? code[pkt_entry.bank].m : 256;
+    taken = carry;
+    for (int i = m; i < 256; i++) begin
+      taken[i] = 0;
+      pkt_entry.raw[i] = 0;
+    end
+    if (taken != '0) carry_nonzero++;
+    pkt_entry.syndrome = pkt_entry.raw ^ taken;
+    carry_checks++;
+    if (model_syndrome != pkt_entry.syndrome)
+      fail($sformatf("job %0d: the model decodes s = %h, raw xor K is %h", pkt_job,
+                     model_syndrome, pkt_entry.syndrome));
+    pkt_full = pkt_expect;
+    for (int j = pkt_commit; j < 4096; j++) pkt_expect[j] = 0;
+    if (pkt_status == 4 && pkt_iters == 0) window_cut_before_bp++;
+  endfunction
+
+  // K after a window job's check: the update by the columns seen, or 0 when the check is void.
+  // The columns past NC' are the model's from here on, for the checks of the whole vector.
+  function void window_end();
+    bit [4095:0] committed;
+    committed = pkt_seen;
+    for (int j = pkt_commit; j < 4096; j++) committed[j] = 0;
+    if (pkt_adj_void) begin
+      carry = '0;
+      carry_voids++;
+    end else begin
+      lbo_model_carry(pkt_entry.bank, committed, carry, carry);
+    end
+    pkt_seen = committed;
+    for (int j = pkt_commit; j < 4096; j++) pkt_seen[j] = pkt_full[j];
   endfunction
 
   function void data_beat();
@@ -750,6 +855,7 @@ class lbo_tb_scoreboard;
       status_seen[pkt_status]++;
     end
     if (pkt_lost) overflows++;
+    if (pkt_window) window_end();
     c = code[pkt_entry.bank];
     if (c == null) return;
 
@@ -943,7 +1049,9 @@ class lbo_tb_scoreboard;
           word[25:16] <= lbo_pkg::M_MAX && word[38:32] >= 1 && word[38:32] <= lbo_pkg::L_MAX &&
           word[44:40] <= 16 && word[53:48] >= 1 && word[53:48] <= 32 && word[60:56] <= 16;
     if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 16)
-      return word[10:8] <= lbo_pkg::ORDER_MAX && !(word[1] && word[2]);
+      return word[10:8] <= lbo_pkg::ORDER_MAX && !(word[1] && word[2]) && !(word[0] && word[3]);
+    if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 32)
+      return word[12:0] >= 1 && word[12:0] <= lbo_pkg::N_MAX && word[24:16] <= lbo_pkg::M_MAX;
     if (table_base == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 24)
       for (int g = 1; g < lbo_pkg::LAYER_BOUNDS; g++)
         if (word[9*g+:9] < word[9*(g-1)+:9]) return 0;
@@ -976,6 +1084,7 @@ class lbo_tb_scoreboard;
       cluster_on[bank]  = word[2];
       order[bank]       = int'(word[10:8]);
       layers[bank]      = int'(word[14:12]) + 1;
+      window_on[bank]   = word[3];
       if (lbo_model_set_param3_word(bank, word) != 0) begin
         model_refusal_mismatches++;
         fail($sformatf("PARAM3 %h of bank %0d: stored, but the model refuses it", word, bank));
@@ -992,6 +1101,17 @@ class lbo_tb_scoreboard;
       params4_writes++;
       return;
     end
+    if (tb_table == int'(lbo_pkg::TBL_PARAM_BASE) && offset == 32) begin
+      param5_word[bank] = word;
+      commit_cols[bank] = int'(word[12:0]);
+      shift_rows[bank]  = int'(word[24:16]);
+      if (lbo_model_set_param5_word(bank, word) != 0) begin
+        model_refusal_mismatches++;
+        fail($sformatf("PARAM5 %h of bank %0d: stored, but the model refuses it", word, bank));
+      end
+      params5_writes++;
+      return;
+    end
     lbo_model_table_store(t, bank, offset, tb_unit);
     table_units_stored++;
   endfunction
@@ -1006,7 +1126,11 @@ class lbo_tb_scoreboard;
     if (offset == 16) begin
       params3_refused++;
       if (word[1] && word[2]) cluster_refused++;
+      if (word[0] && word[3]) window_refused++;
       model_refuses = lbo_model_set_param3_word(bank, word);
+    end else if (offset == 32) begin
+      params5_refused++;
+      model_refuses = lbo_model_set_param5_word(bank, word);
     end else if (offset == 24) begin
       params4_refused++;
       model_refuses = lbo_model_set_param4_word(bank, word);

@@ -32,6 +32,7 @@ class lbo_tb_test;
   localparam logic [11:0] REG_FLUSHED = 12'h0D0;
   localparam logic [11:0] REG_MEM_CE = 12'h0D4;
   localparam logic [11:0] REG_MEM_UE = 12'h0D8;
+  localparam logic [11:0] REG_REJECTED14 = 12'h0DC;
   localparam logic [11:0] REG_MEM_CE_INFO = 12'h0E0;
   localparam logic [11:0] REG_MEM_CE_ADDR = 12'h0E4;
   localparam logic [11:0] REG_MEM_UE_INFO = 12'h0E8;
@@ -356,6 +357,7 @@ class lbo_tb_test;
     check_counter(REG_ACCEPTED, sb.accepted, "ACCEPTED");
     for (int r = 1; r <= 7; r++)
       check_counter(REG_REJECTED + 12'(4 * (r - 1)), sb.rejected[r], $sformatf("REJECTED%0d", r));
+    check_counter(REG_REJECTED14, sb.rejected[14], "REJECTED14");
     for (int s = 0; s < 6; s++)
       check_counter(REG_RELEASED + 12'(4 * s), sb.released[s], $sformatf("RELEASED%0d", s));
     check_counter(REG_OVERFLOW, sb.overflows, "OVERFLOW");
@@ -381,6 +383,7 @@ class lbo_tb_test;
     check_mem_regs();
     rejections = 0;
     for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
+    rejections += sb.rejected[14];
     measure("packets", sb.packets);
     measure("accepted", sb.accepted);
     measure("rejections", rejections);
@@ -517,6 +520,7 @@ class lbo_tb_test;
         run_layered(test_name, handled);
         if (!handled) run_cluster(test_name, handled);
         if (!handled) run_large(test_name, handled);
+        if (!handled) run_window(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
           aborted = 1;
@@ -543,6 +547,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_layered.sv"
   `include "lbo_tb_test_cluster.sv"
   `include "lbo_tb_test_large.sv"
+  `include "lbo_tb_test_window.sv"
 
   // CASE OF THE BUILD
   function string default_case();
@@ -2025,7 +2030,7 @@ class lbo_tb_test;
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
     expect_reg(REG_BUILD2, {16'(lbo_pkg::L_MAX), 16'(lbo_pkg::N_OSD)});
-    expect_reg(REG_VERSION, 32'h0001_0004);
+    expect_reg(REG_VERSION, 32'h0002_0000);
     expect_reg(REG_DELAY, 32'd3072);
     zero_regs = '{
         REG_CTRL,
@@ -2109,7 +2114,7 @@ class lbo_tb_test;
     expect_reg(REG_ID, 32'h4C42_4F44);
     expect_reg(REG_BUILD, {16'(lbo_pkg::M_MAX), 16'(lbo_pkg::N_MAX)});
     expect_reg(REG_BUILD2, {16'(lbo_pkg::L_MAX), 16'(lbo_pkg::N_OSD)});
-    expect_reg(REG_VERSION, 32'h0001_0004);
+    expect_reg(REG_VERSION, 32'h0002_0000);
     expect_reg(REG_FLOOR_LO, 32'h0);
     expect_reg(REG_ERR_STATUS, 32'h0);
     expect_reg(REG_ACCEPTED, 32'h0);
