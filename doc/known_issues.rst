@@ -141,6 +141,13 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
+   * - Window tests fail on the stub window ports
+     - The window tests (window_stream and the other window_ runs of
+       dv/tests/tests.txt) are written from the specification and run the
+       model's carry, chain and reason 14. The RTL of window banks is not
+       merged yet, so its window ports are stubs: a START frame is refused as
+       framing, PARAM5 gets SLVERR, and no job takes the carry. Every window
+       run is listed in dv/tests/known_failures.txt until that RTL lands.
 
 Limitations
 -----------
