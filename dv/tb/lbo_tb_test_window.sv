@@ -112,6 +112,9 @@
     send_window(c, 0);
     expect_reason(0, {what, ", the chain mended"});
     drain();
+
+    // The record FIFO holds 16, so the records of each break are read as they come
+    check_records();
   endtask
 
   function int stream_length();
