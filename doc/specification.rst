@@ -519,7 +519,9 @@ With F_bp the first cycle in which the BP engine is free, the job's BP starts
 at ``S = max(A + 1, F_bp)``, and a window job's at
 ``S = max(A + 1, F_bp, T_K + 1)``, with T_K the cycle in which it takes the
 carry (see Window banks). A job admitted after a window job that waits for
-the carry waits behind it.
+the carry waits behind it. A window job cut off before its BP starts gives
+up its turn, so the job behind it can start from c + 1, with c that job's
+cutoff.
 
 BP timing
 ~~~~~~~~~
@@ -757,8 +759,9 @@ Taking K loads s, and the record's s xor f, with raw xor K as K stands at the
 start of T_K, so it sees the update of E_P. A START job takes K in the same
 cycle and the same way, and loads s with raw and K with 0 in T_K, so that the
 last update of an old chain cannot land on the new one. A window job takes K
-in T_K whatever else happens to it, also after its cutoff or its release, and
-only a flush in T_K or before stops it. A flushed job takes nothing.
+in T_K whatever else happens to it, also after its cutoff or its release,
+unless it is flushed in T_K or before. A job whose header left before a flush
+is not flushed, so it still takes K. A flushed job takes nothing.
 
 The job's BP starts at ``S = max(A + 1, F_bp, T_K + 1)`` (see Engine grants)
 and its check at ``Q = max(h + PB + 1, E_prev + 1, T_K + 1)``. A window job
