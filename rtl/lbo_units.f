@@ -16,6 +16,7 @@ lbo_cs_eval.sv
 lbo_cs_gen.sv
 lbo_cluster_best.sv
 lbo_cs_lookup.sv
+lbo_cs_score.sv
 lbo_osd_cs.sv
 lbo_sorter.sv
 lbo_gf2_elim.sv
