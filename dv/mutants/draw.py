@@ -29,6 +29,7 @@ UNIT_TESTS = {
     "lbo_cs_eval": "unit small osd_cs 1",
     "lbo_cs_gen": "unit small osd_cs 1",
     "lbo_cs_lookup": "unit small osd_cs 1",
+    "lbo_cs_score": "unit small osd_cs 1",
     "lbo_cluster_best": "unit small osd_cs 1",
     "lbo_cluster_label": "unit small cluster_label 1",
     "lbo_ecc_enc": "unit small ecc 1",

@@ -4,7 +4,7 @@
 # sweep are read as black boxes, because neither design changes them, and
 # are then cut at their pins.
 [gold]
-read_slang -D SYNTHESIS --blackboxed-module lbo_sorter --blackboxed-module lbo_gf2_elim --blackboxed-module lbo_osd0 --blackboxed-module lbo_osd_cs --blackboxed-module lbo_cluster_label --blackboxed-module lbo_cluster_best rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_ecc_enc.sv rtl/lbo_ecc_dec.sv rtl/lbo_ram_ecc.sv dv/mutants/eqy/lbo_ram_1p_pins.sv rtl/lbo_cs_gen.sv rtl/lbo_cs_eval.sv rtl/lbo_sorter.sv rtl/lbo_gf2_elim.sv rtl/lbo_osd0.sv rtl/lbo_osd_cs.sv rtl/lbo_cluster_best.sv rtl/lbo_cs_lookup.sv rtl/lbo_cluster_label.sv rtl/lbo_osd_engine.sv --top lbo_osd_engine
+read_slang -D SYNTHESIS --blackboxed-module lbo_sorter --blackboxed-module lbo_gf2_elim --blackboxed-module lbo_osd0 --blackboxed-module lbo_osd_cs --blackboxed-module lbo_cluster_label --blackboxed-module lbo_cluster_best rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_ecc_enc.sv rtl/lbo_ecc_dec.sv rtl/lbo_ram_ecc.sv dv/mutants/eqy/lbo_ram_1p_pins.sv rtl/lbo_cs_gen.sv rtl/lbo_cs_eval.sv rtl/lbo_sorter.sv rtl/lbo_gf2_elim.sv rtl/lbo_osd0.sv rtl/lbo_osd_cs.sv rtl/lbo_cluster_best.sv rtl/lbo_cs_lookup.sv rtl/lbo_cs_score.sv rtl/lbo_cluster_label.sv rtl/lbo_osd_engine.sv --top lbo_osd_engine
 hierarchy -top lbo_osd_engine
 proc
 expose -input t:lbo_sorter t:lbo_gf2_elim t:lbo_osd0 t:lbo_osd_cs %u %u %u %co1 t:lbo_sorter t:lbo_gf2_elim t:lbo_osd0 t:lbo_osd_cs %u %u %u %d
@@ -18,7 +18,7 @@ expose -evert-dff t:$dff w:phase_r %ci1:+[Q] %d
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS --blackboxed-module lbo_sorter --blackboxed-module lbo_gf2_elim --blackboxed-module lbo_osd0 --blackboxed-module lbo_osd_cs --blackboxed-module lbo_cluster_label --blackboxed-module lbo_cluster_best rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_ecc_enc.sv rtl/lbo_ecc_dec.sv rtl/lbo_ram_ecc.sv dv/mutants/eqy/lbo_ram_1p_pins.sv rtl/lbo_cs_gen.sv rtl/lbo_cs_eval.sv rtl/lbo_sorter.sv rtl/lbo_gf2_elim.sv rtl/lbo_osd0.sv rtl/lbo_osd_cs.sv rtl/lbo_cluster_best.sv rtl/lbo_cs_lookup.sv rtl/lbo_cluster_label.sv mutant/rtl/lbo_osd_engine.sv --top lbo_osd_engine
+read_slang -D SYNTHESIS --blackboxed-module lbo_sorter --blackboxed-module lbo_gf2_elim --blackboxed-module lbo_osd0 --blackboxed-module lbo_osd_cs --blackboxed-module lbo_cluster_label --blackboxed-module lbo_cluster_best rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_ecc_enc.sv rtl/lbo_ecc_dec.sv rtl/lbo_ram_ecc.sv dv/mutants/eqy/lbo_ram_1p_pins.sv rtl/lbo_cs_gen.sv rtl/lbo_cs_eval.sv rtl/lbo_sorter.sv rtl/lbo_gf2_elim.sv rtl/lbo_osd0.sv rtl/lbo_osd_cs.sv rtl/lbo_cluster_best.sv rtl/lbo_cs_lookup.sv rtl/lbo_cs_score.sv rtl/lbo_cluster_label.sv mutant/rtl/lbo_osd_engine.sv --top lbo_osd_engine
 hierarchy -top lbo_osd_engine
 proc
 expose -input t:lbo_sorter t:lbo_gf2_elim t:lbo_osd0 t:lbo_osd_cs %u %u %u %co1 t:lbo_sorter t:lbo_gf2_elim t:lbo_osd0 t:lbo_osd_cs %u %u %u %d
