@@ -219,8 +219,9 @@ Limitations
        slot.
    * - Two units are past the usual size of a unit
      - lbo_egress and lbo_regs hold more than the house limit of about 600
-       lines of logic. lbo_osd_cs is back under it (about 585), because its
-       candidate lookup moved to lbo_cs_lookup.
+       lines of logic. lbo_osd_cs is back under it (335 lines that are not
+       blank, comments or assertions), because its candidate lookup and its
+       scoring moved to lbo_cs_lookup and lbo_cs_score.
    * - The block does not check a schedule
      - A bank whose schedule does not hold every edge exactly once gives
        undefined BP results, as the interface document states.

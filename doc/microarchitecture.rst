@@ -21,9 +21,11 @@ lbo_bp_engine     BP engine top: lbo_bp_router, lbo_benes (two), M_MAX
                   columns
 lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
                   lbo_cluster_label, lbo_osd0, lbo_osd_cs (with
-                  lbo_cs_lookup, eight lbo_cs_eval and lbo_cluster_best)
+                  lbo_cs_lookup, lbo_cs_score and lbo_cluster_best)
 lbo_cs_lookup     candidate lookup of the sweep: lbo_cs_gen, the pair table,
                   and per lane the flipped positions, limits and cluster
+lbo_cs_score      candidate scoring of the sweep: lane select, eight
+                  lbo_cs_eval, the group minimum and its improvement flag
 lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
@@ -253,6 +255,68 @@ the write. A part word is written with its dead entries zeroed, so its check
 bits never depend on an earlier word. The sweep ranks candidates by
 their cost minus the OSD-0 cost, which orders them exactly as their costs, so
 the OSD-0 cost itself is not computed.
+
+lbo_osd_cs issues the groups, reads the column store, looks up the candidates
+through lbo_cs_lookup and merges each group winner into the best so far.
+lbo_cs_score holds the scoring between the lookup and the merge. Its select
+stage forms each lane's mask and weight from the lambda buffer or the column
+store word, eight lbo_cs_eval score the lanes, and two compare stages reduce
+the group to its winner, a lower lane keeping a tie. The winner's buffer
+positions become column indices there, and its improvement over the best is
+registered with it, so the merge takes that flag from a flop. Every lane of
+the cost stage also goes to lbo_cluster_best. Group x is in the cost stage in
+E0 + 11 + x and its winner at the merge in E0 + 13 + x. i_drop clears every
+valid bit of the unit's pipeline in the next cycle (assertion
+a_drop_empties), as the flush of the sweep does.
+
+================== ============================ ==============================
+port               width                        meaning
+================== ============================ ==============================
+i_drop             1                            abort, or stop on an
+                                                uncorrectable group
+i_valid            1                            a group in the wait cycle
+i_last             1                            it is the last group
+i_buffered         1                            its lanes come from the lambda
+                                                buffer
+i_pos              ``EVALUATORS`` x             buffer positions of the
+                   ``FLIPS_MAX`` x 4            flipped columns
+i_flip_valid       ``EVALUATORS`` x             flipped columns in use
+                   ``FLIPS_MAX``
+i_set              ``EVALUATORS`` x             one-hot set of the positions
+                   ``LAMBDA_MAX``
+i_ok               ``EVALUATORS``               lane holds a candidate
+i_counts           ``EVALUATORS``               lane counts for a cluster
+i_cluster          ``EVALUATORS`` x             cluster id of the lane
+                   ``CLUSTER_ID_W``
+i_cstore_rd_data   ``EVALUATORS`` entries       column store word of the group
+i_cstore_rd_flag   ``mem_flag_t``               its CE and UE flags
+i_lbuf             ``LAMBDA_MAX`` entries       lambda buffer
+i_delta            ``M_MAX`` x ``DELTA_W``      per-pivot-row cost deltas
+i_best_cost        ``COST_W``                   cost change of the best so far
+i_best_moves       1                            the merge in this cycle moves
+                                                the best
+o_lane_valid       1                            a group in the cost stage
+o_lane_counts      ``EVALUATORS``               lane counts for a cluster
+o_lane_cluster     ``EVALUATORS`` x             cluster id of the lane
+                   ``CLUSTER_ID_W``
+o_lane_cost        ``EVALUATORS`` x ``COST_W``  cost change of the lane
+o_lane_mask        ``EVALUATORS`` x ``M_MAX``   mask of the lane
+o_lane_flip_valid  ``EVALUATORS`` x 2           first two flipped columns in
+                                                use
+o_lane_flip_col    ``EVALUATORS`` x 2 x         first two flipped columns as
+                   ``COL_W``                    column indices
+o_valid            1                            group winner at the merge
+o_last             1                            it is the last group
+o_flag             ``mem_flag_t``               read flags of the group
+o_ok               1                            the group held a candidate
+o_below            1                            winner below the best so far
+o_cost             ``COST_W``                   winner's cost change
+o_mask             ``M_MAX``                    winner's mask
+o_flip_valid       ``FLIPS_MAX``                winner's flipped columns in use
+o_flip_col         ``FLIPS_MAX`` x ``COL_W``    winner's flipped columns as
+                                                column indices
+o_count            4                            candidates in the group
+================== ============================ ==============================
 
 Egress:
 
