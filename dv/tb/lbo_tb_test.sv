@@ -548,6 +548,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_cluster.sv"
   `include "lbo_tb_test_large.sv"
   `include "lbo_tb_test_window.sv"
+  `include "lbo_tb_test_window2.sv"
 
   // CASE OF THE BUILD
   function string default_case();

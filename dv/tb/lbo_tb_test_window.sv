@@ -16,7 +16,7 @@
       "window_flush_admit":    test_window_flush_admit();
       "window_succ_cutoff":    test_window_succ_cutoff();
       "window_check_ue":       test_window_check_ue();
-      default:                 handled = 0;
+      default:                 run_window2(test_name, handled);
     endcase
   endtask
 
@@ -247,6 +247,21 @@
     cycles(6);
     wr(REG_CTRL, 32'h3, OKAY);
     expect_mend(c, "after a flush of a window job");
+
+    // Voided check, of a window job in mid-chain and of a START job. The word is written clean
+    // again before the chain is mended, because every later check would read it too.
+    for (int k = 0; k < 2; k++) begin
+      int column;
+      column = $urandom_range(c.n - 1);
+      inject_aside(c, RAM_ADJ, column / 8, column % 8, 11, 12);
+      send_window(c, k == 1);
+      expect_reason(0, "window job whose check is void");
+      drain();
+      rewrite_aside(c, RAM_ADJ, column / 8, column % 8);
+      expect_mend(c, (k == 0) ? "after a voided check in mid-chain" :
+                  "after the voided check of a START job");
+    end
+    expect_count("voided window checks", sb.carry_voids, 2);
     measure("reason14", sb.rejected[14]);
   endtask
 
