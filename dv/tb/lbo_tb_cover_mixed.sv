@@ -14,6 +14,7 @@ module lbo_tb_cover_mixed
   logic             [MIX_KINDS-1:0][MIX_PHASES-1:0] landed = '0;
   logic             [MIX_KINDS-1:0][MIX_JOB_KINDS-1:0] landed_on_kind = '0;
   logic             [MIX_PHASES-1:0]                landed_large = '0;  // any event kind
+  logic             [MIX_CHAIN_EVENTS-1:0]          landed_chain = '0;
 
   // PREDICTED PHASES
   int                                               phases_now = 0;  // the cycle just handled
@@ -29,6 +30,11 @@ module lbo_tb_cover_mixed
   bit                                               pending_prev = 1'b0;
   longint unsigned                                  flush_time_prev = 0;
   bit                                               inject_done_prev = 1'b0;
+  int                                               window_frames_prev = 0;
+  int                                               reject14_prev = 0;
+  int                                               voids_prev = 0;
+  int                                               cut_waiting_prev = 0;
+  bit                                               refused_since_start = 1'b0;
 
   // A header or data beat on the port in the cycle just handled
   function automatic int port_phases();
@@ -49,6 +55,7 @@ module lbo_tb_cover_mixed
     if (sb.cluster_on[job.bank&1]) kinds |= 1 << MIX_JOB_CLUSTER;
     if (sb.code[job.bank&1] != null && sb.code[job.bank&1].n > lbo_pkg::N_OSD)
       kinds |= 1 << MIX_JOB_LARGE;
+    if (job.window_job) kinds |= 1 << MIX_JOB_WINDOW;
     return kinds;
   endfunction
 
@@ -105,11 +112,51 @@ module lbo_tb_cover_mixed
     if (sb.verbose) sb.note({lbo_tb_mixed::kind_name(kind), " lands on", phases});
   endfunction
 
+  function automatic void chain_event(int event_kind);
+    landed_chain[event_kind] = 1'b1;
+    lbo_tb_mixed::landed_chain[event_kind]++;
+    if (sb.verbose) sb.note({"chain event ", lbo_tb_mixed::chain_name(event_kind)});
+  endfunction
+
+  // Window jobs in a slot other than the one just admitted
+  function automatic int other_windows();
+    int count;
+    count = 0;
+    foreach (sb.jobs[k]) if (!sb.jobs[k].flushed && sb.jobs[k].window_job) count++;
+    if (sb.pkt_active && sb.pkt_window) count++;
+    return count - 1;
+  endfunction
+
+  // Decisions and packets of window jobs, from the scoreboard's tallies. A reset clears the
+  // tallies, so only a rise counts.
+  function automatic void chain_events();
+    if (sb.rejected[14] > reject14_prev) begin
+      chain_event(MIX_CHAIN_REJECT14);
+      refused_since_start = 1'b1;
+    end
+    if (sb.window_frames > window_frames_prev) begin
+      if (sb.last_reason >= 1 && sb.last_reason <= 7) chain_event(MIX_CHAIN_REJECT);
+      if (sb.last_reason == 0 && sb.last_job.start) begin
+        chain_event(MIX_CHAIN_START);
+        if (refused_since_start) chain_event(MIX_CHAIN_MEND);
+        refused_since_start = 1'b0;
+      end
+      if (sb.last_reason == 0 && other_windows() > 0) chain_event(MIX_CHAIN_BEHIND);
+    end
+    if (sb.carry_voids > voids_prev) chain_event(MIX_CHAIN_VOID);
+    if (sb.window_cut_before_bp > cut_waiting_prev) chain_event(MIX_CHAIN_CUT_WAITING);
+    window_frames_prev = sb.window_frames;
+    reject14_prev      = sb.rejected[14];
+    voids_prev         = sb.carry_voids;
+    cut_waiting_prev   = sb.window_cut_before_bp;
+  endfunction
+
   always @(negedge clk) begin
     sb     = lbo_tb.scoreboard;
     landed = '0;
     landed_on_kind = '0;
     landed_large = '0;
+    landed_chain = '0;
     if (sb != null && lbo_tb_mixed::active) begin
       phases_last  = phases_now;
       phases_now   = ahead_one;
@@ -141,6 +188,8 @@ module lbo_tb_cover_mixed
         // Injection applied to a stored write in the cycle just handled
         if ((lbo_model_inject_status(sb.prev_time + 1) & 2) && !inject_done_prev)
           land(MIX_INJECT, phases_now);
+
+        chain_events();
       end
       inject_done_prev = !sb.in_reset && (lbo_model_inject_status(sb.prev_time + 1) & 2);
       flush_time_prev = sb.last_flush_cycle_time;
@@ -173,7 +222,8 @@ module lbo_tb_cover_mixed
   c_``name``_on_osde : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_OSDE]); \
   c_``name``_on_layered : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_LAYERED]); \
   c_``name``_on_cluster : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_CLUSTER]); \
-  c_``name``_on_large : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_LARGE]);
+  c_``name``_on_large : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_LARGE]); \
+  c_``name``_on_window : cover property (@(posedge clk) landed_on_kind[kind][MIX_JOB_WINDOW]);
 
   `LBO_LANDINGS(step_forward, MIX_STEP_FORWARD)
   `LBO_LANDINGS(step_back, MIX_STEP_BACK)
@@ -196,6 +246,15 @@ module lbo_tb_cover_mixed
   c_large_packet : cover property (@(posedge clk) landed_large[MIX_PH_PACKET]);
   c_large_check : cover property (@(posedge clk) landed_large[MIX_PH_CHECK]);
   c_large_done : cover property (@(posedge clk) landed_large[MIX_PH_DONE]);
+
+  // Chains of window banks among the disturbances
+  c_chain_start : cover property (@(posedge clk) landed_chain[MIX_CHAIN_START]);
+  c_chain_mend : cover property (@(posedge clk) landed_chain[MIX_CHAIN_MEND]);
+  c_chain_reject14 : cover property (@(posedge clk) landed_chain[MIX_CHAIN_REJECT14]);
+  c_chain_reject : cover property (@(posedge clk) landed_chain[MIX_CHAIN_REJECT]);
+  c_chain_behind : cover property (@(posedge clk) landed_chain[MIX_CHAIN_BEHIND]);
+  c_chain_void : cover property (@(posedge clk) landed_chain[MIX_CHAIN_VOID]);
+  c_chain_cut_waiting : cover property (@(posedge clk) landed_chain[MIX_CHAIN_CUT_WAITING]);
 
 endmodule
 

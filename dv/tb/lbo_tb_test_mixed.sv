@@ -34,7 +34,18 @@ localparam int MIX_JOB_OSDE = 3;  // a job of an OSD_E bank in flight
 localparam int MIX_JOB_LAYERED = 4;  // a job of a bank with LAYERS set in flight
 localparam int MIX_JOB_CLUSTER = 5;  // a job of a CLUSTER bank in flight
 localparam int MIX_JOB_LARGE = 6;  // a job of a bank with N above N_OSD in flight
-localparam int MIX_JOB_KINDS = 7;
+localparam int MIX_JOB_WINDOW = 7;  // a job of a WINDOW bank in flight
+localparam int MIX_JOB_KINDS = 8;
+
+// CHAIN EVENTS OF WINDOW BANKS
+localparam int MIX_CHAIN_START = 0;  // START job admitted
+localparam int MIX_CHAIN_MEND = 1;  // START job admitted after a reason 14 since the last START
+localparam int MIX_CHAIN_REJECT14 = 2;  // window frame refused for a broken chain
+localparam int MIX_CHAIN_REJECT = 3;  // window frame rejected with reason 1 to 7
+localparam int MIX_CHAIN_BEHIND = 4;  // window job admitted with another window job in a slot
+localparam int MIX_CHAIN_VOID = 5;  // window check voided by a UE
+localparam int MIX_CHAIN_CUT_WAITING = 6;  // window job cut off before its BP
+localparam int MIX_CHAIN_EVENTS = 7;
 
 class lbo_tb_mixed;
 
@@ -43,6 +54,7 @@ class lbo_tb_mixed;
   static int landed[MIX_KINDS][MIX_PHASES];
   static int landed_on_kind[MIX_KINDS][MIX_JOB_KINDS];
   static int landed_large[MIX_KINDS][MIX_PHASES];  // every job in flight of a large bank
+  static int landed_chain[MIX_CHAIN_EVENTS];
 
   lbo_tb_test t;
   lbo_tb_case code[2];
@@ -79,6 +91,11 @@ class lbo_tb_mixed;
   lbo_tb_case large_code;  // code of more than N_OSD columns, null where the build has none
   int large_loads;  // background passes that swapped a bank's code
   int large_frames;
+  int window_rate;  // PARAM3 loads with WINDOW, per 100 loads without SOFT
+  int window_loads;
+  bit window_loaded;  // the last pass set WINDOW
+  int start_frames;  // START frames sent to window banks
+  int start_on_plain;  // START frames sent to banks without WINDOW
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -110,7 +127,20 @@ class lbo_tb_mixed;
       MIX_JOB_OSDE:    return "osde";
       MIX_JOB_LAYERED: return "layered";
       MIX_JOB_CLUSTER: return "cluster";
-      default:         return "large";
+      MIX_JOB_LARGE:   return "large";
+      default:         return "window";
+    endcase
+  endfunction
+
+  static function string chain_name(int event_kind);
+    case (event_kind)
+      MIX_CHAIN_START:    return "start";
+      MIX_CHAIN_MEND:     return "mend";
+      MIX_CHAIN_REJECT14: return "reject14";
+      MIX_CHAIN_REJECT:   return "reject";
+      MIX_CHAIN_BEHIND:   return "behind";
+      MIX_CHAIN_VOID:     return "void";
+      default:            return "cut_waiting";
     endcase
   endfunction
 
@@ -139,6 +169,7 @@ class lbo_tb_mixed;
     if ($value$plusargs("MIX_TREADY=%d", value)) rate[MIX_TREADY] = value;
     if ($value$plusargs("MIX_RESET=%d", value)) rate[MIX_RESET] = value;
     if ($value$plusargs("MIX_INJECT=%d", value)) rate[MIX_INJECT] = value;
+    if (!$value$plusargs("MIX_WINDOW=%d", window_rate)) window_rate = 70;
   endfunction
 
   // Each kind gets rate x jobs / 100 events, each requested after a random job. Resets come
@@ -467,9 +498,10 @@ class lbo_tb_mixed;
     return cycle > last_header_cycle[bank] + longint'(margin);
   endfunction
 
-  // CLUSTER, layers, OSD_E, SOFT, ASCHED and ERASE of a bank, 0 for a plain one
+  // WINDOW, CLUSTER, layers, OSD_E, SOFT, ASCHED and ERASE of a bank, 0 for a plain one
   function int bank_kind(int bank);
     return {
+      t.sb.window_on[bank],
       t.sb.cluster_on[bank],
       t.sb.layers[bank] > 1,
       t.sb.osd_e_on[bank],
@@ -522,6 +554,8 @@ class lbo_tb_mixed;
     bit          cluster;
     int          order;
     int          layer_count;
+    bit          window;
+    window_loaded = 0;
     if ($urandom_range(1) == 0) return;
     soft_syn    = $urandom_range(1);
     osd_e       = $urandom_range(1);
@@ -547,18 +581,43 @@ class lbo_tb_mixed;
       layered_loads++;
     end
     if (cluster) cluster_loads++;
-    words = '{t.params3_fields(soft_syn, osd_e, order, cluster, layer_count)};
+    window = !soft_syn && $urandom_range(99) < window_rate;
+    if (window) begin
+      reload_params5(bank, errors);
+      if (t.tbl.reset_cut) return;
+      window_loads++;
+    end
+    words = '{t.params3_fields(soft_syn, osd_e, order, cluster, layer_count) | (64'(window) << 3)};
     t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
     if (resp != 2'd0) errors++;
     params3_loads++;
+    window_loaded = window && resp == 2'd0;
   endtask
 
-  // A PARAM4 word with one boundary below the one before it, or a PARAM3 word with CLUSTER
-  // and OSD_E. The bank keeps its words, which the scoreboard checks through the model.
+  // NC and SH at random over their whole range, so that NC is often above N
+  task reload_params5(int bank, ref int errors);
+    bit   [63:0] words[$];
+    logic [ 1:0] resp;
+    words = '{t.param5_of($urandom_range(1, lbo_pkg::N_MAX), $urandom_range(lbo_pkg::M_MAX))};
+    t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h20), words, resp);
+    if (resp != 2'd0) errors++;
+  endtask
+
+  // A PARAM4 word with one boundary below the one before it, a PARAM3 word with CLUSTER and
+  // OSD_E, or now and then one with SOFT and WINDOW or a PARAM5 word out of range. The bank
+  // keeps its words, which the scoreboard checks through the model.
   task refused_param(int bank, ref int errors);
     bit   [63:0] words[$];
     logic [ 1:0] resp;
-    if ($urandom_range(1)) begin
+    if ($urandom_range(3) == 0) begin
+      if ($urandom_range(1)) begin
+        words = '{t.params3_fields(1, 0, 0, 0, 1) | 64'h8};
+        t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
+      end else begin
+        words = '{($urandom_range(1)) ? t.param5_of(0, 0) : t.param5_of(1, lbo_pkg::M_MAX + 1)};
+        t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h20), words, resp);
+      end
+    end else if ($urandom_range(1)) begin
       bit [63:0] bounds;
       int        g;
       bounds = code[bank].random_bounds(lbo_pkg::LAYERS_MAX, 511);
@@ -658,35 +717,37 @@ class lbo_tb_mixed;
     sequence_lock.put();
   endtask
 
-  // A pass that gives the bank the large code is followed by a switch to it in half of the
-  // cases, because the planned switches alone seldom make a large bank active.
+  // A pass that gives the bank the large code or WINDOW is followed by a switch to it in half
+  // of the cases, because the planned switches alone seldom make such a bank active.
   task tables(ref bit done);
     int bank;
     int errors;
     int resets_before;
-    bit to_large;
+    bit to_switch;
     done = 0;
     while (!t.background_stop) begin
       table_lock.get();
       bank = 1 - t.sb.active_bank;
-      to_large = 0;
+      to_switch = 0;
       if (!hold[bank] && bank_quiet(bank)) begin
         resets_before = resets;
         if (large_code != null && !carry[bank] && $urandom_range(3) == 0) begin
           swap_code(bank, errors);
-          to_large = (code[bank] == large_code);
+          to_switch = (code[bank] == large_code);
         end else begin
           t.tbl.load(code[bank], bank, errors);
         end
         if (!t.tbl.reset_cut) reload_params2(bank, errors);
+        window_loaded = 0;
         if (!t.tbl.reset_cut) reload_params3(bank, errors);
+        if (window_loaded) to_switch = 1;
         if (errors > 0 && resets == resets_before && !t.tbl.reset_cut)
           t.sb.fail($sformatf("%0d table bursts refused writing inactive bank %0d", errors, bank));
         if (carry[bank]) hold[bank] = 1;
         carry[bank] = 0;
       end
       table_lock.put();
-      if (to_large && !frames_done && $urandom_range(1)) switch_banks();
+      if (to_switch && !frames_done && $urandom_range(1)) switch_banks();
       t.cycles($urandom_range(20, 200));
     end
     done = 1;
@@ -737,6 +798,16 @@ class lbo_tb_mixed;
                                     128, 1, 12);
     end
 
+    // START goes mostly to a window bank whose chain is broken, and now and then to a plain
+    // bank, which rejects it as framing
+    if (t.sb.window_on[bank]) begin
+      f.start = (lbo_model_chain() != 0) ? ($urandom_range(9) == 0) : ($urandom_range(3) != 0);
+      if (f.start) start_frames++;
+    end else if ($urandom_range(59) == 0) begin
+      f.start = 1;
+      start_on_plain++;
+    end
+
     // A few frames carry kind bits that differ from the bank's
     if ($urandom_range(49) == 0) begin
       {f.kind_map, f.kind_soft} = f.kind() ^ 2'($urandom_range(1, 3));
@@ -767,7 +838,7 @@ class lbo_tb_mixed;
     logic [31:0] status;
     logic [31:0] expected;
     int          rejections;
-    rejections = 0;
+    rejections = t.sb.rejected[14];
     for (int r = 1; r <= 7; r++) rejections += t.sb.rejected[r];
     expected = {
       24'h0, t.sb.flushed > 0, 3'b000, t.sb.time_steps > 0, 1'b0, t.sb.overflows > 0, rejections > 0
@@ -831,6 +902,19 @@ class lbo_tb_mixed;
     t.measure("large_columns", (large_code == null) ? 0 : large_code.n);
     t.measure("large_loads", large_loads);
     t.measure("large_frames", large_frames);
+    hit = 0;
+    for (int e = 0; e < MIX_CHAIN_EVENTS; e++) begin
+      t.measure({"landed_chain_", chain_name(e)}, landed_chain[e]);
+      if (landed_chain[e] > 0) hit++;
+    end
+    t.measure("chain_bins_hit", hit);
+    t.measure("chain_bins", MIX_CHAIN_EVENTS);
+    t.measure("window_loads", window_loads);
+    t.measure("start_frames", start_frames);
+    t.measure("start_on_plain", start_on_plain);
+    t.measure("window_packets", t.sb.window_packets);
+    t.measure("carry_checks", t.sb.carry_checks);
+    t.measure("reason14_since_reset", t.sb.rejected[14]);
     t.measure("injections_reset", injections_reset);
     t.measure("mem_ce_since_reset", lbo_model_mem_count(t.now() + 1, 0));
     t.measure("mem_ue_since_reset", lbo_model_mem_count(t.now() + 1, 1));
@@ -875,8 +959,9 @@ class lbo_tb_mixed;
     t.write_alpha(0, t.alpha_random());
     t.write_params2(0, 1, $urandom_range(255) - 128, $urandom_range(1));
 
-    // Bank 0 also takes SOFT, OSD_E or both, or one run in three layers with CLUSTER, and
-    // half of the runs start on it
+    // Bank 0 also takes SOFT, OSD_E or both, or one run in three layers with CLUSTER, then
+    // WINDOW in some of the runs without SOFT, and half of the runs start on it
+    read_knobs();
     begin
       bit soft_syn;
       int layer_count;
@@ -888,10 +973,13 @@ class lbo_tb_mixed;
         t.write_params3(0, soft_syn, !soft_syn || $urandom_range(1),
                         $urandom_range(lbo_pkg::ORDER_MAX));
       end
+      if (!soft_syn && $urandom_range(99) < window_rate) begin
+        t.write_param5(0, $urandom_range(1, lbo_pkg::N_MAX), $urandom_range(lbo_pkg::M_MAX));
+        t.write_param_word(0, 16, t.sb.param3_word[0] | 64'h8, lbo_tb_test::OKAY, "PARAM3");
+      end
       if ($urandom_range(1)) t.use_bank(0);
     end
     t.wr(lbo_tb_test::REG_IRQ_ENABLE, 32'h9f, lbo_tb_test::OKAY);
-    read_knobs();
     plan(after_job);
     active             = 1;
     t.ctl.delay_max    = 3;
