@@ -1341,6 +1341,176 @@ large_packets       full    64 data beats a packet and 68 beats after the
                             counted as six overflows
 =================== ======= ==================================================
 
+Window banks
+------------
+
+A window job decodes raw xor K, where K is the carry that the checks of the
+windows before it leave. The scoreboard keeps its own K from the packets it
+has seen: a START header clears it, and at the end of each window packet it
+takes the update of the committed columns (through the model's carry rule,
+``lbo_model_carry``), or 0 when the model voids the check. Every window
+header is then checked twice: the model's s against raw xor K, and the data
+beats against the model's correction on the NC' commit columns, with NB =
+ceil(NC'/64). The tests are in dv/tb/lbo_tb_test_window.sv and
+dv/tb/lbo_tb_test_window2.sv. Where a test needs a window to decode a chosen
+syndrome, it sends raw = s xor K with K from the scoreboard, after the window
+before it has left.
+
+============================================ ==================================
+item                                         tests
+============================================ ==================================
+a stream of windows, some taking K at        window_stream
+admission and some waiting for the check of
+the window before
+START in mid-chain, with its predecessor     window_start_mid
+pending and after it
+each rejection reason on a window bank, an   window_chain_break
+empty flush, a flush of a window job and a
+voided check (of a window in mid-chain and
+of a START job), each followed by reason 14
+until a START mends the chain
+PARAM5 at its reset value (V5)               window_param5_reset
+NC from 1 to N_MAX and SH from 0 to M_MAX    window_limits
+PARAM3 with SOFT and WINDOW, PARAM5 out of   window_soft_refused
+range, a soft frame on a window bank and
+START on a plain bank
+reset in mid-chain, a frame in the first     window_reset
+cycle after it, reason 14 until START
+a flush that leaves a released predecessor   window_flush_survivor
+in its check, and a START right behind it
+(V1 case a)
+a software flush in the admission cycle of   window_flush_admit
+a window frame, with and without START
+(V1 case b)
+a successor cut off before its BP, which     window_succ_cutoff
+still takes K
+a UE that voids a check, with the header of  window_check_ue
+the successor before and after E + 3 (V4)
+a predecessor cut off in BP, on OSD-0 and in window_pred_cutoff
+the sweep, whose commit the successor takes,
+after the check and waiting for it
+D too large for the window period: busy      window_large_delay
+rejections, reason 14 after them, recovery
+with a START and a period that meets the
+slot rule (V2)
+first, steady and last windows on banks of   window_switch
+their own code, NC and SH through bank
+switches, and a plain bank in mid-chain
+erasure maps, ASCHED, layers, cluster and    window_features
+the exhaustive sweep on window banks
+latency and rate at N = 4,096, M = 256,      full_latency_window, rate_window
+L = 96, I = 32 and lambda 16
+window banks among random disturbances       mixed
+============================================ ==================================
+
+===================== ============ ==============================================
+test                  builds       what it drives
+===================== ============ ==============================================
+window_stream         small,       the build's case with NC = N/2 and SH = M/4,
+                      layout, full 10 windows (4 on the full build), three in
+                                   four at the period that waits for the check
+                                   before and one at the period that finds it
+                                   done
+window_start_mid      small,       9 windows with START on the first, fourth
+                      layout       and seventh
+window_chain_break    small,       after each rejection reason 1 to 7, an empty
+                      layout       software flush, a flush of a window in BP and
+                                   a voided check, two windows without START
+                                   (reason 14), a START and a window after it
+window_param5_reset   small,       5 windows on a window bank that never had a
+                      layout       PARAM5 write, before and after a reset
+window_limits         small,       4 windows for each of six NC and SH pairs,
+                      layout       from NC = 1 to N_MAX and SH = 0 to M_MAX
+window_soft_refused   small,       refused PARAM3 and PARAM5 words, then a soft
+                      layout, full frame on a window bank and START on a plain
+                                   bank (reason 3)
+window_reset          small,       three resets in mid-chain, a frame in the
+                      layout       first cycle after each, then a window
+                                   without START
+window_flush_survivor small,       a software flush in the cycle of the
+                      layout       predecessor's header and one and two cycles
+                                   later, with a START at once
+window_flush_admit    small,       a software flush in the admission cycle of a
+                      layout, full window frame, twice with START and twice
+                                   without
+window_succ_cutoff    small,       successors two to four cycles behind a START,
+                      layout       cut off while they wait for its check
+window_check_ue       small,       an adjacency UE in bank 1, a START and a
+                      layout       successor 4 cycles or D/2 behind it, then a
+                                   window that is refused with reason 14
+window_pred_cutoff    small,       8 predecessors on syndromes where BP fails,
+                      layout       cut off after check pass 2 (status 4), at
+                                   E0 + 1 (status 3) and at E0 + 14 and E0 + 16
+                                   (status 2), each followed by a successor at
+                                   full D, four times after the check and four
+                                   times right behind it
+window_large_delay    small,       D = 2P + 64 with the period P that waits for
+                      layout       the check, 10 windows with START on the
+                                   first and seventh, then 8 windows with START
+                                   on the first at P = (D + NB + ceil(N/8) +
+                                   6) / 2 + 8 and the same D
+window_switch         small,       bank 1 with hgp (NC = 3N/4, SH = M/2) and
+                      layout       bank 0 with the build's case (NC = N/2,
+                                   SH = M/4): 2 first windows, a switch with the
+                                   second in flight, 4 steady windows while
+                                   bank 1 is loaded with surface3 (NC = N,
+                                   SH = M/2), a switch back and 2 last windows,
+                                   then bank 0 plain with 2 frames and 3
+                                   windows on bank 1 without START
+window_features       small,       the build's case in both banks, 4 windows
+                      layout       each with an erasure map, ASCHED, four
+                                   layers, CLUSTER, OSD_E of order 4, order 2
+                                   with ASCHED, and a map with two layers and
+                                   CLUSTER, each with random NC and SH, one
+                                   chain across all seven
+full_latency_window   full         the circulant code of full_latency_large as
+                                   a window bank (NC = N, SH = M/2): a START
+                                   and two windows decoding a syndrome whose
+                                   sweep completes, with the cutoff one cycle
+                                   after the last merge, on it, and at
+                                   D = 9,216
+rate_window           full         the same code (SH = M/4), 6 windows at one
+                                   per 10,240 cycles with D = 9,216 and the
+                                   code written into bank 0 throughout, each
+                                   decoding a syndrome on which BP fails
+===================== ============ ==============================================
+
+The window-bank RTL is not in this tree yet, so the window runs of
+dv/tests/tests.txt fail here and are listed in dv/tests/known_failures.txt.
+We ran the window tests of dv/tests/tests.txt with tools/run_tests.sh (seed
+1), with RTL_DIR pointing at a scratch tree that merges this one with the
+window-bank RTL:
+
+* full_latency_window and rate_window pass on the full build, job checker
+  included.
+* On the small and layout builds every test prints PASS from the scoreboard
+  but window_chain_break, whose model keeps the chain after the voided check
+  of a START job where the specification and the RTL break it (see Known
+  issues). The job checker fails every test in which a window job waits for
+  the check of the window before it, because it does not model that wait.
+  Run without the job checker, window_stream, window_pred_cutoff,
+  window_large_delay, window_switch and window_features passed on the small
+  build, and window_pred_cutoff and window_switch on the layout build.
+
+=================== ======= ==================================================
+test                build   result
+=================== ======= ==================================================
+full_latency_window full    K = 260 on the syndrome found, last merge at
+                            T_L + 8,911, and T_L + 8,942 with K = N_OSD.
+                            Complete with the cutoff one cycle after the last
+                            merge, partial on it, complete at D = 9,216,
+                            release error 0, three syndromes against raw xor K
+rate_window         full    6 windows at one per 10,240 cycles with D = 9,216
+                            and table writes into the other bank: no
+                            rejection, six complete sweeps, release error 0,
+                            six syndromes against raw xor K, 111 s build
+                            included
+window_large_delay  small   P = 524 and D = 1,112: two busy rejections and
+                            four of reason 14, then 8 windows at P = 571 with
+                            no rejection, 12 syndromes checked
+window_large_delay  layout  P = 748 and D = 1,560, the same counts
+=================== ======= ==================================================
+
 Mixed disturbances
 ------------------
 
@@ -1389,6 +1559,8 @@ plusarg               default event
 ``+MIX_INJECT``       50      MEM_INJECT armed for a random RAM, chunk and one
                               or two bits, aimed at a write that a job reads
                               (see Error injection)
+``+MIX_WINDOW``       70      PARAM3 loads without SOFT that also set WINDOW,
+                              per 100 (not an event kind)
 ===================== ======= =================================================
 
 The defaults give each kind 4 events in a run of 40 frames, TREADY 6 and
@@ -1443,13 +1615,50 @@ also prints ``layered_loads``, ``cluster_loads`` and ``param_refusals``, and
 each event also lands on a job of a layered bank and of a cluster bank
 (``c_KIND_on_layered``, ``c_KIND_on_cluster``).
 
+Bank 0 also gets WINDOW at the bring-up in seven runs in ten of those
+without SOFT, after a PARAM5 with NC from 1 to N_MAX and SH from 0 to M_MAX,
+so that NC is often above N. The background PARAM3 passes set WINDOW at the
+same rate, after such a PARAM5, and a pass that sets it is followed by a
+switch to that bank half of the time. A refused word is now and then PARAM3
+with SOFT and WINDOW, or PARAM5 with NC = 0 or SH = M_MAX + 1. A frame for a
+window bank carries START three times in four while the model's chain is
+broken and one time in ten while it holds, and one frame in 60 for a plain
+bank carries START, which is a framing error. Flushes, steps, resets and
+rejections then break chains at random, and the windows after them are
+refused with reason 14 until a START. The REJECT bit of IRQ_STATUS counts
+reason 14 too. The test prints ``window_loads``, ``start_frames``,
+``start_on_plain``, ``window_packets``, ``carry_checks`` and
+``reason14_since_reset``.
+
+The cover module also counts these chain events, from the scoreboard's
+tallies, as ``c_chain_EVENT`` in lbo_tb_cover_mixed.sv and
+``landed_chain_EVENT`` in the test's output (``chain_bins_hit`` of 7):
+
+============ ==================================================================
+event        when
+============ ==================================================================
+start        a START job admitted
+mend         a START job admitted after a reason-14 rejection since the last
+             START
+reject14     a window frame refused with reason 14
+reject       a window frame rejected with reason 1 to 7, which breaks the
+             chain
+behind       a window job admitted while another window job holds a slot or
+             is on the port
+void         a window packet whose check the model voids
+cut_waiting  a window job released with status 4 and 0 iterations, cut off
+             before its BP
+============ ==================================================================
+
 Each event also lands on the kinds of the jobs in flight: a job of an ERASE
 bank, of an ASCHED bank, of a SOFT bank and of an OSD_E bank, including a
 packet on the port. These are the cover points ``c_KIND_on_erase``,
 ``c_KIND_on_asched``, ``c_KIND_on_soft`` and ``c_KIND_on_osde`` of
 lbo_tb_cover_mixed.sv, seven kinds by four, printed as
 ``landed_KIND_on_erase``, ``_on_asched``, ``_on_soft`` and ``_on_osde`` with
-``job_kind_bins_hit`` of 28. A reset, a step or a flush lands on the kinds
+``job_kind_bins_hit`` of 28. Jobs of window banks add ``c_KIND_on_window``,
+and with layered, cluster and large banks the test now reports 56 job-kind
+bins. A reset, a step or a flush lands on the kinds
 of the cycle before it, because the jobs it removes are gone when the cover
 module samples. On the 1.2 RTL, before soft and OSD_E banks were added, the
 11 CI seeds hit 0 to 10 of the 14 bins each, and small seeds 8 to 60 hit every
@@ -1721,6 +1930,12 @@ U5     full_latency_layered, make lfr           none
 U6     param4_errors, layered_empty             c_param4_slverr,
                                                 c_layered_empty_pass
 U7     cluster_label_ue, cluster_ue             c_cluster_label_ue
+V1     window_flush_survivor,                   c_flush_on_window
+       window_flush_admit
+V2     window_large_delay                       c_chain_reject, c_chain_mend
+V3     make pnr, every layout row of make test  none
+V4     window_check_ue                          c_chain_void
+V5     window_param5_reset                      none
 ====== ======================================== ================================
 
 Cover points
