@@ -143,11 +143,43 @@ Open items
        24. No unbounded proof was run.
    * - Window tests fail on the stub window ports
      - The window tests (window_stream and the other window_ runs of
-       dv/tests/tests.txt) are written from the specification and run the
-       model's carry, chain and reason 14. The RTL of window banks is not
-       merged yet, so its window ports are stubs: a START frame is refused as
-       framing, PARAM5 gets SLVERR, and no job takes the carry. Every window
-       run is listed in dv/tests/known_failures.txt until that RTL lands.
+       dv/tests/tests.txt, full_latency_window and rate_window among them)
+       are written from the specification and run the model's carry, chain
+       and reason 14. The RTL of window banks is not merged yet, so its
+       window ports are stubs: a START frame is refused as framing, PARAM5
+       gets SLVERR, and no job takes the carry. Every window run is listed
+       in dv/tests/known_failures.txt until that RTL lands. The mixed test
+       now loads window banks too (+MIX_WINDOW), so its CI seeds also meet
+       the stubs and are listed. On the window-bank RTL, small seeds 2, 6,
+       7 and 15 of them pass, and the others fail on the three issues
+       below.
+   * - The job checker does not model the carry wait of window jobs
+     - Run against the window-bank RTL, every test in which a window job
+       waits for the check of the window before it fails on the job
+       checker's assertions (BP grant out of admission order, BP engine
+       busy, slot busy, slot record changed without an accepted write, H.e
+       check act outside its check), while the scoreboard passes. The
+       checker's BP start and check start lack T_K + 1 and the load of the
+       record at T_K, which the specification gives for a window job. Among
+       the new runs this holds for window_pred_cutoff, window_large_delay,
+       window_switch and window_features on the small and layout builds, and
+       mixed runs with such a wait. The runs are listed until the checker
+       learns the rule.
+   * - The model keeps the chain after the voided check of a START job
+     - The specification breaks the chain at the check end E of a window job
+       whose check a UE voids, unless a START job was admitted after it. The
+       model does not break it when that job is itself the last START job,
+       so it admits the next window without START, which the window-bank RTL
+       refuses with reason 14. window_chain_break fails on this from its
+       voided START case on (small and layout), and it is listed.
+   * - A slot-record assertion of the window-bank RTL fires across a
+       one-cycle reset
+     - a_taken_kept in lbo_slot_rec fails in the mixed test right after
+       i_rst_n is low for one cycle (small seed 3 at simulation time 25,889,
+       with no other error, and small seeds 4 and 8 and layout seeds 2 and
+       3), the case that other RTL assertions already handle by repeating
+       the reset in their antecedent. It is an assertion of the window-bank
+       RTL, which is not in this tree.
 
 Limitations
 -----------

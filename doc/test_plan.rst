@@ -1871,6 +1871,23 @@ Runs with error injection found six more, all fixed before the run above:
 * The test compared the memory registers while a burst was under way, before
   the model knew of its stored units.
 
+With window banks added, small seeds 1 to 20 ran with tools/run_tests.sh
+(two parallel runs, as ``make test-mixed SEEDS=20 MIXED_JOBS=2`` runs them)
+against a scratch tree that merges this one with the window-bank RTL. Seven
+passed (2, 6, 7, 9, 11, 12 and 15). The scoreboard passed on 19 of them, and
+the others failed on the job checker's missing carry wait (seeds 4, 5, 13,
+14, 18, 19 and 20), on a_taken_kept after a one-cycle reset (3, 4, 8, 10, 14,
+16, 17 and 18) and, on seed 1, on the model's chain after a voided START
+check (see Known issues). The 20 seeds hit 171 of the 175 event and phase
+bins, every window and chain bin among them, and missed only large_flush_check
+and large_inject_sweep, _packet and _release. They loaded WINDOW 51 times,
+sent 40 START frames and 8 START frames to plain banks, and checked 24 window
+syndromes against raw xor K, with 12 reason-14 rejections, 17 other
+rejections of window frames and 4 voided window checks. Layout seeds 1 to 3
+failed there: seed 1 on a window that the RTL refuses with reason 14 and the
+model admits (not traced), seeds 2 and 3 on a_taken_kept and seed 3 also on
+the job checker.
+
 The layout build ran seeds 1 to 3 with the final testbench, all passing, and
 was not run on 200 seeds. Every small test of dv/tests/tests.txt, the eight
 mixed seeds among them, also passes in the Verilator build of make coverage
