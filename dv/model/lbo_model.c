@@ -1087,7 +1087,8 @@ typedef struct {
   int coll_pb;
   long long serial_next;
   int chain;                           /* chain valid */
-  long long start_mark;                /* serial of the last START job plus one, 0 for none */
+  long long start_mark;                /* serial of the last START job plus one, 0 for none; a job
+                                          with serial + 1 >= start_mark has no START after it */
   uint64_t carry[LBO_MW];              /* K that the next window job takes */
 } timing_t;
 
@@ -1171,7 +1172,7 @@ static void compact(void)
       job_t *j = &g.jobs[x];
       if (j->window && !j->flushed) {
         memcpy(g.carry_base, j->carry_out, sizeof(g.carry_base));
-        if (j->adj_ue.valid && j->serial >= g.tm.start_mark) g.tm.chain = 0;
+        if (j->adj_ue.valid && j->serial + 1 >= g.tm.start_mark) g.tm.chain = 0;
       }
       if (archive_count + j->report_count > archive_size) {
         archive_size = 2 * (archive_size + j->report_count);
@@ -1850,7 +1851,7 @@ static int chain_broken(u64 admit)
   for (int x = 0; x < g.tm.job_count; x++) {
     const job_t *j = &g.jobs[x];
     if (j->window && !j->flushed && j->released && j->adj_ue.valid &&
-        j->serial >= g.tm.start_mark && j->check_end < admit)
+        j->serial + 1 >= g.tm.start_mark && j->check_end < admit)
       return 1;
   }
   return 0;
