@@ -503,6 +503,10 @@ label                           against vectors of a set-based reading of the
 ecc       small                 the testbench's own encoder and decoder of the
                                 specification's code, and a model of the
                                 stored codewords for the RAM wrapper
+carry     small, layout, full   the carry rule of Window banks written row by
+                                row (u[i + SH'] for i + SH' < M), over random
+                                M and SH of both banks, with voids, clears and
+                                resets between 20,000 operations
 ========= ===================== ===============================================
 
 The ecc test covers the chunk widths 64, 60 (adjacency), 32 (dense image of

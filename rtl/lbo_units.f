@@ -6,6 +6,7 @@ lbo_ram_ecc.sv
 lbo_time_ref.sv
 lbo_ingress.sv
 lbo_slot_rec.sv
+lbo_carry.sv
 lbo_job_seq.sv
 lbo_benes.sv
 lbo_cnp.sv

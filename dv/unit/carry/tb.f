@@ -1,0 +1,1 @@
+tb_lbo_carry.sv
