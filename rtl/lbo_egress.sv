@@ -2,41 +2,45 @@
 module lbo_egress
   import lbo_pkg::*;
 (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_port_rst_n,
-    input  logic        [    TIME_W-1:0]                  i_time_base,
-    input  logic                                          i_step_now,
-    input  logic                                          i_cut_valid,
-    input  logic        [SLOT_IDX_W-1:0]                  i_cut_slot,
-    input  slot_rec_t   [     SLOTS-1:0]                  i_rec,
-    input  pivot_col_t  [     SLOTS-1:0][      M_MAX-1:0] i_rec_pivots,
-    input  bank_param_t [           1:0]                  i_bank_param,
-    input  bank_param5_t[           1:0]                  i_bank_param5,
-    input  logic                                          i_flush,
-    output logic                                          o_released_valid,
-    output logic        [SLOT_IDX_W-1:0]                  o_released_slot,
-    output logic                                          o_free_valid,
-    output logic        [SLOT_IDX_W-1:0]                  o_free_slot,
-    output logic                                          o_adj_rd_en,
-    output logic                                          o_adj_rd_bank,
-    output logic        [     COL_W-4:0]                  o_adj_rd_addr,
-    output logic        [           7:0]                  o_adj_rd_use,
-    input  logic        [           7:0][ADJ_ENTRY_W-1:0] i_adj_rd_data,
-    input  mem_flag_t                                     i_adj_rd_flag,
-    output logic                                          o_cor_tvalid,
-    input  logic                                          i_cor_tready,
-    output logic        [    AXIS_W-1:0]                  o_cor_tdata,
-    output logic        [BEAT_IDX_W-1:0]                  o_cor_tuser,
-    output logic                                          o_cor_tlast,
-    output logic                                          o_ev_released,
-    output status_e                                       o_ev_status,
-    output logic                                          o_ev_overflow,
-    output logic                                          o_ev_he_error,
-    output logic                                          o_ev_he_fallback,
-    output logic                                          o_mem_ev,
-    output logic        [SLOT_IDX_W-1:0]                  o_mem_slot,
-    output mem_flag_t                                     o_mem_flag
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_port_rst_n,
+    input  logic         [    TIME_W-1:0]                  i_time_base,
+    input  logic                                           i_step_now,
+    input  logic                                           i_cut_valid,
+    input  logic         [SLOT_IDX_W-1:0]                  i_cut_slot,
+    input  slot_rec_t    [     SLOTS-1:0]                  i_rec,
+    input  pivot_col_t   [     SLOTS-1:0][      M_MAX-1:0] i_rec_pivots,
+    input  bank_param_t  [           1:0]                  i_bank_param,
+    input  bank_param5_t [           1:0]                  i_bank_param5,
+    input  logic                                           i_flush,
+    output logic                                           o_released_valid,
+    output logic         [SLOT_IDX_W-1:0]                  o_released_slot,
+    output logic                                           o_free_valid,
+    output logic         [SLOT_IDX_W-1:0]                  o_free_slot,
+    output logic                                           o_adj_rd_en,
+    output logic                                           o_adj_rd_bank,
+    output logic         [     COL_W-4:0]                  o_adj_rd_addr,
+    output logic         [           7:0]                  o_adj_rd_use,
+    input  logic         [           7:0][ADJ_ENTRY_W-1:0] i_adj_rd_data,
+    input  mem_flag_t                                      i_adj_rd_flag,
+    output logic                                           o_cor_tvalid,
+    input  logic                                           i_cor_tready,
+    output logic         [    AXIS_W-1:0]                  o_cor_tdata,
+    output logic         [BEAT_IDX_W-1:0]                  o_cor_tuser,
+    output logic                                           o_cor_tlast,
+    output logic                                           o_ev_released,
+    output status_e                                        o_ev_status,
+    output logic                                           o_ev_overflow,
+    output logic                                           o_ev_he_error,
+    output logic                                           o_ev_he_fallback,
+    output logic                                           o_mem_ev,
+    output logic         [SLOT_IDX_W-1:0]                  o_mem_slot,
+    output mem_flag_t                                      o_mem_flag,
+    output logic                                           o_carry_valid,
+    output logic                                           o_carry_void,
+    output logic         [SLOT_IDX_W-1:0]                  o_carry_slot,
+    output logic         [     M_MAX-1:0]                  o_carry_he
 );
 
   // LOCAL SIZES
@@ -50,25 +54,6 @@ module lbo_egress
   localparam int BUF_WORDS = SLOTS * BUF_BEATS;
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int HALF_W = TIME_W / 2;
-  localparam int CHECK_COLS = 8;  // columns per ADJ read
-  localparam int CHECK_SHIFT = $clog2(CHECK_COLS);
-  localparam int CHECK_WORD_W = COL_W - CHECK_SHIFT;
-  localparam int CHECK_WORDS_MAX = N_MAX / CHECK_COLS;
-  localparam int CHECK_CNT_W = $clog2(CHECK_WORDS_MAX + HE_FILL + 1);
-  localparam int ADJ_ROW_W = ADJ_FIELD_W - 1;
-  localparam int DIFF_GROUP_W = 16;
-  localparam int DIFF_GROUPS = M_MAX / DIFF_GROUP_W;
-
-  // Check pipeline, counted from the cycle after Q: RAM decode, read data,
-  // row decode, accumulate, group compare, final compare, end.
-  localparam int CHECK_TAIL_CMP = 4;
-  localparam int CHECK_TAIL_OR = 5;
-  localparam int CHECK_TAIL_END = HE_FILL - 1;
-
-  typedef struct packed {
-    logic                 valid;
-    logic [ADJ_ROW_W-1:0] row;
-  } adj_field_t;
 
   function automatic logic [BEAT_CNT_W-1:0] beat_count(input logic [NCNT_W-1:0] n);
     logic [NCNT_W:0] padded;
@@ -80,12 +65,6 @@ module lbo_egress
     logic [MCNT_W:0] padded;
     padded = {1'b0, m} + (MCNT_W + 1)'(AXIS_W - 1);
     return PACKET_CNT_W'(padded >> BEAT_SHIFT);
-  endfunction
-
-  function automatic logic [CHECK_WORD_W:0] word_count(input logic [NCNT_W-1:0] n);
-    logic [NCNT_W:0] padded;
-    padded = {1'b0, n} + (NCNT_W + 1)'(CHECK_COLS - 1);
-    return (CHECK_WORD_W + 1)'(padded >> CHECK_SHIFT);
   endfunction
 
   function automatic logic is_osd_status(input status_e status);
@@ -104,8 +83,12 @@ module lbo_egress
   slot_rec_t                     gather_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [       NCNT_W-1:0] cut_n;
+  logic      [       NCNT_W-1:0] cut_nc;
+  logic      [       NCNT_W-1:0] cut_cols;
   logic      [       NCNT_W-1:0] gather_n_r;
-  logic      [   BEAT_CNT_W-1:0] gather_nb_r;
+  logic      [   BEAT_CNT_W-1:0] gather_words_r;  // gathered beats, ceil(N/64)
+  logic      [   BEAT_CNT_W-1:0] gather_nb_r;  // data beats of the packet
+  logic      [   BEAT_SHIFT-1:0] gather_tail_r;  // columns sent in the last data beat, 0 for all
   logic                          gather_last;
   logic      [       AXIS_W-1:0] sample_pivot;
   logic      [       AXIS_W-1:0] sample_sol;  // solution bit of a pivot column
@@ -118,7 +101,7 @@ module lbo_egress
 
   always_comb begin
     gather_rec  = i_rec[gather_slot_r];
-    gather_last = (BEAT_CNT_W'(gather_beat_r) == gather_nb_r - 1'b1);
+    gather_last = (BEAT_CNT_W'(gather_beat_r) == gather_words_r - 1'b1);
 
     for (int i = 0; i < AXIS_W; i++) begin
       logic [COL_W-1:0] col;
@@ -130,12 +113,18 @@ module lbo_egress
 
   // N and NB are taken at the cutoff, because the slot select of the gather
   // fans out to the whole record. The bank stays locked while its job is held.
+  // A window job sends only its NC' commit columns, but its whole correction
+  // is gathered, because the H.e check reads every column from the buffer.
   assign cut_n = i_bank_param[i_rec[i_cut_slot].bank].n;
+  assign cut_nc = i_bank_param5[i_rec[i_cut_slot].bank].nc;
+  assign cut_cols = (i_rec[i_cut_slot].window && (cut_nc < cut_n)) ? cut_nc : cut_n;
 
   always_ff @(posedge i_clk) begin
     if (i_cut_valid) begin
-      gather_n_r  <= cut_n;
-      gather_nb_r <= beat_count(cut_n);
+      gather_n_r     <= cut_n;
+      gather_words_r <= beat_count(cut_n);
+      gather_nb_r    <= beat_count(cut_cols);
+      gather_tail_r  <= cut_cols[BEAT_SHIFT-1:0];
     end
   end
 
@@ -277,6 +266,9 @@ module lbo_egress
   logic [       SLOTS-1:0][      TIME_W-1:0] decide_time_r;
   logic [       SLOTS-1:0][  BEAT_CNT_W-1:0] data_beats_r;
   logic [       SLOTS-1:0][PACKET_CNT_W-1:0] beats_r;  // PB, data and flip beats
+  logic [       SLOTS-1:0][      AXIS_W-1:0] tail_mask_r;  // columns sent in the last data beat
+  logic [      AXIS_W-1:0]                   tail_mask;
+  logic [       SLOTS-1:0][      AXIS_W-1:0] header_live;
   logic [PACKET_CNT_W-1:0]                   gather_fb;
   logic                                      header_load;
   logic [      AXIS_W-1:0]                   header_word;
@@ -302,12 +294,19 @@ module lbo_egress
 
   assign gather_fb = gather_rec.soft_syn ? flip_count(i_bank_param[gather_rec.bank].m) : '0;
 
+  always_comb begin
+    for (int i = 0; i < AXIS_W; i++) begin
+      tail_mask[i] = (gather_tail_r == '0) || (BEAT_SHIFT'(i) < gather_tail_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (header_load) begin
       header_r[gather_slot_r]       <= header_word;
       release_time_r[gather_slot_r] <= gather_rec.release_time;
       data_beats_r[gather_slot_r]   <= gather_nb_r;
       beats_r[gather_slot_r]        <= PACKET_CNT_W'(gather_nb_r) + gather_fb;
+      tail_mask_r[gather_slot_r]    <= tail_mask;
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (prep_valid_r && (prep_slot_r == SLOT_IDX_W'(s))) begin
@@ -461,9 +460,21 @@ module lbo_egress
 
   assign send_flips = FLIP_BITS'(i_rec[send_slot_r].flips);
 
+  // The memory flag of the record is ORed in at the commit, because a window
+  // job that takes a voided carry sets it after its header was gathered. No
+  // other write of the flag comes after the cutoff. The last data beat drops
+  // the columns at or above NC' of a window job, which stay in the buffer for
+  // the check. The columns at or above N are already 0.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      header_live[s] = header_r[s];
+      header_live[s][HDR_MEM_LSB] = header_r[s][HDR_MEM_LSB] || i_rec[s].mem_error;
+    end
+  end
+
   always_comb begin
     if (commit) begin
-      cor_data_nxt = header_r[commit_slot];
+      cor_data_nxt = header_live[commit_slot];
     end else if (send_flip_r) begin
       cor_data_nxt = send_flips[send_flip_word_r*AXIS_W+:AXIS_W];
     end else begin
@@ -471,6 +482,7 @@ module lbo_egress
       for (int k = 0; k < BUF_WORDS; k++) begin
         cor_data_nxt = cor_data_nxt | (buffer_words[k] & {AXIS_W{send_pick_r[k]}});
       end
+      if (send_last_r) cor_data_nxt = cor_data_nxt & tail_mask_r[send_slot_r];
     end
   end
 
@@ -525,231 +537,43 @@ module lbo_egress
 
   assign o_ev_overflow = overflow_r;
 
-  // CHECK QUEUE
-  // One release at most waits while a check runs: a third job needs a free
-  // slot, and a slot frees only when its check ends. The queue keeps the
-  // job's bank and N, so the first read's use mask needs no record select.
-  logic                  queue_valid_r;
-  logic                  queue_valid_nxt;
-  logic [SLOT_IDX_W-1:0] queue_slot_r;
-  logic [SLOT_IDX_W-1:0] queue_slot_nxt;
-  logic                  queue_bank_r;
-  logic [    NCNT_W-1:0] queue_n_r;
-  logic                  check_start;
-  logic                  send_done;
+  // H.E CHECK AND CARRY
+  logic                        send_done;
+  logic [SLOTS-1:0][N_MAX-1:0] check_buffer;
 
   assign send_done = cor_valid_r && cor_last_r;
 
   always_comb begin
-    queue_valid_nxt = queue_valid_r && !check_start;
-    queue_slot_nxt  = queue_slot_r;
-    if (send_done) begin
-      queue_valid_nxt = 1'b1;
-      queue_slot_nxt  = cor_slot_r;
-    end
+    for (int s = 0; s < SLOTS; s++) check_buffer[s] = buffer_r[s][N_MAX-1:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_valid_r <= '0;
-      queue_slot_r  <= '0;
-    end else begin
-      queue_valid_r <= queue_valid_nxt;
-      queue_slot_r  <= queue_slot_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (send_done) begin
-      queue_bank_r <= i_rec[cor_slot_r].bank;
-      queue_n_r    <= i_bank_param[i_rec[cor_slot_r].bank].n;
-    end
-  end
-
-  // CHECK SEQUENCE
-  logic                         check_active_r;
-  logic                         check_active_nxt;
-  logic      [  SLOT_IDX_W-1:0] check_slot_r;
-  logic      [  SLOT_IDX_W-1:0] check_slot;
-  logic                         check_bank_r;
-  logic                         check_bank;
-  logic      [      NCNT_W-1:0] check_n_r;
-  logic      [ CHECK_CNT_W-1:0] check_cnt_r;
-  logic      [ CHECK_CNT_W-1:0] check_cnt_nxt;
-  logic      [ CHECK_CNT_W-1:0] check_words_r;
-  logic      [ CHECK_CNT_W-1:0] check_words;
-  logic      [       M_MAX-1:0] check_rows_r;
-  logic      [       M_MAX-1:0] check_rows;
-  logic      [      NCNT_W-1:0] check_n;
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_rec_t                    check_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         check_issue;
-  logic      [CHECK_WORD_W-1:0] check_word;
-  logic                         check_cmp;
-  logic                         check_or;
-  logic                         check_end;
-
-  assign check_start = !check_active_r && queue_valid_r;
-  assign check_slot  = check_start ? queue_slot_r : check_slot_r;
-  assign check_rec   = i_rec[check_slot];
-  assign check_bank  = check_start ? queue_bank_r : check_bank_r;
-  assign check_n     = check_start ? queue_n_r : check_n_r;
-
-  always_comb begin
-    logic [MCNT_W-1:0] m;
-    check_words = CHECK_CNT_W'(word_count(check_n));
-    m           = i_bank_param[check_bank].m;
-    for (int r = 0; r < M_MAX; r++) check_rows[r] = (MCNT_W'(r) < m);
-  end
-
-  always_comb begin
-    check_issue = check_start || (check_active_r && (check_cnt_r < check_words_r));
-    check_word = check_start ? '0 : CHECK_WORD_W'(check_cnt_r);
-    check_cmp = check_active_r && (check_cnt_r == check_words_r + CHECK_CNT_W'(CHECK_TAIL_CMP));
-    check_or = check_active_r && (check_cnt_r == check_words_r + CHECK_CNT_W'(CHECK_TAIL_OR));
-    check_end = check_active_r && (check_cnt_r == check_words_r + CHECK_CNT_W'(CHECK_TAIL_END));
-
-    check_active_nxt = check_active_r;
-    check_cnt_nxt = check_cnt_r + 1'b1;
-    if (check_start) begin
-      check_active_nxt = 1'b1;
-      check_cnt_nxt    = CHECK_CNT_W'(1);
-    end else if (check_end) begin
-      check_active_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_active_r <= 1'b0;
-      check_slot_r   <= '0;
-      check_cnt_r    <= '0;
-      check_words_r  <= '0;
-    end else begin
-      check_active_r <= check_active_nxt;
-      check_cnt_r    <= check_cnt_nxt;
-      if (check_start) begin
-        check_slot_r  <= queue_slot_r;
-        check_words_r <= check_words;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (check_start) begin
-      check_rows_r <= check_rows;
-      check_bank_r <= queue_bank_r;
-      check_n_r    <= queue_n_r;
-    end
-  end
-
-  assign o_adj_rd_en   = check_issue;
-  assign o_adj_rd_bank = check_bank;
-  assign o_adj_rd_addr = check_word;
-
-  always_comb begin
-    for (int k = 0; k < CHECK_COLS; k++) begin
-      o_adj_rd_use[k] = check_issue && ({1'b0, check_word, CHECK_SHIFT'(k)} < check_n);
-    end
-  end
-
-  // CHECK DATAPATH
-  // The RAM decodes its read in the cycle after the issue, so read data and
-  // flags arrive two cycles after it.
-  logic                                    fetch_valid_r;
-  logic [ CHECK_COLS-1:0]                  fetch_bits_r;
-  logic                                    read_valid_r;
-  logic [ CHECK_COLS-1:0]                  read_bits_r;
-  logic                                    decode_valid_r;
-  logic [ CHECK_COLS-1:0]                  decode_bits_r;
-  logic [ CHECK_COLS-1:0][ADJ_ENTRY_W-1:0] decode_adj_r;
-  logic                                    accum_valid_r;
-  logic [      M_MAX-1:0]                  accum_rows_r;
-  logic [      M_MAX-1:0]                  decode_rows;
-  logic [      M_MAX-1:0]                  partial_rows_r;
-  logic [      M_MAX-1:0]                  syndrome_r;
-  logic [      M_MAX-1:0]                  difference;
-  logic [DIFF_GROUPS-1:0]                  diff_group_r;
-  logic                                    mismatch_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_valid_r  <= 1'b0;
-      read_valid_r   <= 1'b0;
-      decode_valid_r <= 1'b0;
-      accum_valid_r  <= 1'b0;
-    end else begin
-      fetch_valid_r  <= check_issue;
-      read_valid_r   <= fetch_valid_r;
-      decode_valid_r <= read_valid_r;
-      accum_valid_r  <= decode_valid_r;
-    end
-  end
-
-  always_comb begin
-    decode_rows = '0;
-    for (int j = 0; j < CHECK_COLS; j++) begin
-      for (int f = 0; f < COL_WEIGHT_MAX; f++) begin
-        adj_field_t field;
-        field = decode_adj_r[j][f*ADJ_FIELD_W+:ADJ_FIELD_W];
-        for (int r = 0; r < M_MAX; r++) begin
-          if (decode_bits_r[j] && field.valid && (field.row == ADJ_ROW_W'(r))) begin
-            decode_rows[r] = !decode_rows[r];
-          end
-        end
-      end
-    end
-  end
-
-  assign difference = (accum_rows_r ^ syndrome_r) & check_rows_r;
-
-  always_ff @(posedge i_clk) begin
-    if (check_issue) fetch_bits_r <= buffer_r[check_slot][check_word*CHECK_COLS+:CHECK_COLS];
-    if (fetch_valid_r) read_bits_r <= fetch_bits_r;
-    if (read_valid_r) begin
-      decode_bits_r <= read_bits_r;
-      decode_adj_r  <= i_adj_rd_data;
-    end
-    if (decode_valid_r) partial_rows_r <= decode_rows;
-    if (check_start) begin
-      accum_rows_r <= '0;
-      syndrome_r   <= check_rec.syndrome ^ check_rec.flips;
-    end else if (accum_valid_r) begin
-      accum_rows_r <= accum_rows_r ^ partial_rows_r;
-    end
-    if (check_cmp) begin
-      for (int g = 0; g < DIFF_GROUPS; g++) begin
-        diff_group_r[g] <= |difference[g*DIFF_GROUP_W+:DIFF_GROUP_W];
-      end
-    end
-    if (check_or) mismatch_r <= |diff_group_r;
-  end
-
-  // CHECK MEMORY FLAGS
-  // The first CE and the first UE of the check are kept in read order.
-  mem_flag_t check_flag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || check_start) begin
-      check_flag_r <= '0;
-    end else if (read_valid_r) begin
-      if (!check_flag_r.ce.valid) check_flag_r.ce <= i_adj_rd_flag.ce;
-      if (!check_flag_r.ue.valid) check_flag_r.ue <= i_adj_rd_flag.ue;
-    end
-  end
-
-  // CHECK RESULT
-  // A UE voids the check, so it counts no mismatch.
-  assign o_free_valid = check_end;
-  assign o_free_slot = check_slot_r;
-  assign o_ev_he_error    = check_end && mismatch_r && !check_flag_r.ue.valid
-      && (check_rec.status < ST_BP_HD);
-  assign o_ev_he_fallback = check_end && mismatch_r && !check_flag_r.ue.valid
-      && (check_rec.status >= ST_BP_HD);
-  assign o_mem_ev = check_end && (check_flag_r.ce.valid || check_flag_r.ue.valid);
-  assign o_mem_slot = check_slot_r;
-  assign o_mem_flag = check_flag_r;
+  lbo_he_check u_he_check (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_send_done     (send_done),
+      .i_send_slot     (cor_slot_r),
+      .i_rec           (i_rec),
+      .i_bank_param    (i_bank_param),
+      .i_bank_param5   (i_bank_param5),
+      .i_buffer        (check_buffer),
+      .o_adj_rd_en     (o_adj_rd_en),
+      .o_adj_rd_bank   (o_adj_rd_bank),
+      .o_adj_rd_addr   (o_adj_rd_addr),
+      .o_adj_rd_use    (o_adj_rd_use),
+      .i_adj_rd_data   (i_adj_rd_data),
+      .i_adj_rd_flag   (i_adj_rd_flag),
+      .o_free_valid    (o_free_valid),
+      .o_free_slot     (o_free_slot),
+      .o_ev_he_error   (o_ev_he_error),
+      .o_ev_he_fallback(o_ev_he_fallback),
+      .o_mem_ev        (o_mem_ev),
+      .o_mem_slot      (o_mem_slot),
+      .o_mem_flag      (o_mem_flag),
+      .o_carry_valid   (o_carry_valid),
+      .o_carry_void    (o_carry_void),
+      .o_carry_slot    (o_carry_slot),
+      .o_carry_he      (o_carry_he)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -772,39 +596,23 @@ module lbo_egress
   a_one_release_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_hit))
   else $error("two slots release in one cycle");
-  a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    send_done |-> !queue_valid_r || check_start)
-  else $error("check queue overflow");
-  a_free_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |=> !o_free_valid)
-  else $error("free longer than one cycle");
   a_beats_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_cor_tvalid, o_cor_tlast, o_cor_tuser, o_released_valid, o_free_valid}
   ))
   else $error("egress control output unknown");
-  a_flag_in_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_adj_rd_flag.ce.valid || i_adj_rd_flag.ue.valid) |-> read_valid_r)
-  else $error("adjacency flag outside the read data cycle");
-  a_mem_ev_at_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_ev |-> o_free_valid)
-  else $error("H.e check act outside the end of a check");
-  a_void_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_ev && o_mem_flag.ue.valid) |-> !(o_ev_he_error || o_ev_he_fallback))
-  else $error("mismatch counted for a check with a UE");
-  a_use_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_adj_rd_use) |-> o_adj_rd_en)
-  else $error("adjacency use mask without a read");
   // PB from the record and the bank, apart from the stored count
   int expect_pb;
 
   always_comb begin
     logic bank;
+    int   commit_cols;
     bank = i_rec[cor_slot_r].bank;
-    expect_pb = (int'(i_bank_param[bank].n) + AXIS_W - 1) / AXIS_W;
+    commit_cols = int'(i_bank_param[bank].n);
+    if (i_rec[cor_slot_r].window && (int'(i_bank_param5[bank].nc) < commit_cols)) begin
+      commit_cols = int'(i_bank_param5[bank].nc);
+    end
+    expect_pb = (commit_cols + AXIS_W - 1) / AXIS_W;
     if (i_rec[cor_slot_r].soft_syn) expect_pb += (int'(i_bank_param[bank].m) + AXIS_W - 1) / AXIS_W;
   end
 

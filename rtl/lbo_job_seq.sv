@@ -75,6 +75,10 @@ module lbo_job_seq
     input  logic                                                     i_egr_mem_ev,
     input  logic         [   SLOT_IDX_W-1:0]                         i_egr_mem_slot,
     input  mem_flag_t                                                i_egr_mem_flag,
+    input  logic                                                     i_carry_valid,
+    input  logic         [        M_MAX-1:0]                         i_carry_he,
+    input  logic         [   SLOT_IDX_W-1:0]                         i_carry_slot,
+    input  logic                                                     i_carry_void,
     output logic                                                     o_cut_valid,
     output logic         [   SLOT_IDX_W-1:0]                         o_cut_slot,
     output slot_rec_t    [        SLOTS-1:0]                         o_rec,
@@ -93,9 +97,6 @@ module lbo_job_seq
     PH_OSD,
     PH_DONE
   } phase_e;
-
-  // WINDOW JOBS, NOT BUILT YET
-  assign o_chain_break = 1'b0;
 
   // COLUMN MASK
   localparam int MASK_COLS = (N_MAX < AXIS_W) ? N_MAX : AXIS_W;
@@ -130,6 +131,19 @@ module lbo_job_seq
   logic        [SLOTS-1:0][  N_MAX-1:0]           slot_erase;
   logic        [SLOTS-1:0][  M_MAX-1:0][MU_W-1:0] slot_mu;
   logic        [SLOTS-1:0][  M_MAX-1:0]           slot_osd_syndrome;
+  logic                                           older_r;  // slot admitted first
+
+  // WINDOW JOBS
+  logic                                           adm_other;
+  logic                                           adm_wait;
+  logic        [SLOTS-1:0]                        slot_wait;
+  logic        [SLOTS-1:0]                        take;
+  logic        [SLOTS-1:0]                        take_start;
+  logic        [SLOTS-1:0]                        take_void;
+  logic        [SLOTS-1:0][  M_MAX-1:0]           take_carry;
+  logic                                           carry_clear;
+  logic                                           carry_void;
+  logic        [      1:0][  M_MAX-1:0]           bank_carry;
 
   // ADMISSION
   logic                                           adm_slot;
@@ -161,6 +175,7 @@ module lbo_job_seq
   logic        [SLOTS-1:0]                        osd_queued;
   logic        [SLOTS-1:0]                        bp_waiting;
   logic        [SLOTS-1:0]                        osd_waiting;
+  logic                                           bp_both_queued;
   logic                                           bp_grant_slot;
   logic                                           osd_grant_slot;
   logic                                           bp_sel;
@@ -271,17 +286,62 @@ module lbo_job_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adm_count_r <= '0;
+      older_r <= 1'b0;
     end else if (i_adm_valid) begin
       adm_count_r <= adm_count_r + 1'b1;
+      older_r <= adm_other;
     end
   end
 
+  // CARRY TAKE
+  // The predecessor of a window job is pending only when it holds the other
+  // slot, so a job waits when the other slot holds a window job that is not
+  // flushed now, and takes K in the cycle after that slot is freed. A START
+  // job takes in the same cycle, loading its raw syndrome and clearing K.
+  assign adm_other = !adm_slot;
+  assign adm_wait = i_adm_window && busy[adm_other] && rec[adm_other].window
+      && !flush_slot[adm_other];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic bank;
+      bank = admit[s] ? i_adm_bank : rec[s].bank;
+      take_start[s] = admit[s] ? i_adm_start : rec[s].start;
+      take[s] = (admit[s] && i_adm_window && !adm_wait)
+          || (slot_wait[s] && !busy[SLOTS-1-s] && !flush_slot[s]);
+      take_void[s] = take[s] && !take_start[s] && carry_void;
+      take_carry[s] = take_start[s] ? '0 : bank_carry[bank];
+    end
+  end
+
+  assign carry_clear = |(take & take_start);
+
+  lbo_carry u_carry (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bank_param (i_bank_param),
+      .i_bank_param5(i_bank_param5),
+      .i_update     (i_carry_valid),
+      .i_update_bank(rec[i_carry_slot].bank),
+      .i_he         (i_carry_he),
+      .i_void       (i_carry_void),
+      .i_clear      (carry_clear),
+      .o_carry      (bank_carry),
+      .o_void       (carry_void)
+  );
+
+  // A voided check breaks the chain unless a START job already stands behind
+  // it, which can only be in the other slot.
+  assign o_chain_break = i_carry_void && !(busy[!i_carry_slot] && rec[!i_carry_slot].start);
+
   // BP GRANT AND OSD HANDOVER
-  // At most one job waits for each engine, because an engine busy with a job
-  // holds that job's slot, so admission order needs no tracking. The granted
-  // slot is the waiting one whether or not it stops in this cycle, which keeps
-  // the cutoff and the flush off the engine's tag, bank and syndrome. A job
-  // that stops is not started.
+  // At most one job waits for the OSD engine, because the BP engine holds the
+  // slot that hands over. Two jobs wait for the BP engine only behind a window
+  // job, which is granted when it has taken K, and the older job goes first.
+  // The granted slot is the waiting one whether or not it stops in this
+  // cycle, which keeps the flush off the engine's tag, bank and syndrome. A
+  // job that stops is not started, and an older job at its cutoff lets the
+  // younger one through.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       bp_queued[s]   = busy[s] && (phase_r[s] == PH_WAIT_BP);
@@ -291,9 +351,10 @@ module lbo_job_seq
     end
   end
 
-  assign bp_grant_slot = bp_queued[1];
+  assign bp_both_queued = &bp_queued;
+  assign bp_grant_slot = bp_both_queued ? (older_r ^ cut_hit[older_r]) : bp_queued[1];
   assign osd_grant_slot = osd_queued[1];
-  assign o_bp_start = !bp_busy_r && (|bp_waiting);
+  assign o_bp_start = !bp_busy_r && bp_waiting[bp_grant_slot] && rec[bp_grant_slot].taken;
   assign o_osd_start = !osd_busy_r && (|osd_waiting);
   assign o_bp_release = o_osd_start;
 
@@ -486,8 +547,14 @@ module lbo_job_seq
         .i_adm_erase        (i_adm_erase),
         .i_adm_mu           (i_adm_mu),
         .i_adm_soft         (i_adm_soft),
+        .i_adm_window       (i_adm_window),
+        .i_adm_start        (i_adm_start),
+        .i_adm_wait         (adm_wait),
         .i_adm_hd           (prior_hd),
         .i_adm_tag          (adm_count_r),
+        .i_take             (take[s]),
+        .i_take_carry       (take_carry[s]),
+        .i_take_void        (take_void[s]),
         .i_hd_wr            (i_bp_hd_wr && bp_here),
         .i_hd               (bp_hd_masked),
         .i_flips            (i_bp_flips),
@@ -518,6 +585,7 @@ module lbo_job_seq
         .o_mu               (slot_mu[s]),
         .o_osd_syndrome     (slot_osd_syndrome[s]),
         .o_tag              (slot_tag[s]),
+        .o_wait             (slot_wait[s]),
         .o_mark_ce          (mark_ce[s]),
         .o_mark_ue          (mark_ue[s]),
         .o_cut_done         (cut_done[s]),
@@ -636,8 +704,48 @@ module lbo_job_seq
   else $error("flips from BP on a check at or above M");
 
   a_one_bp_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bp_queued))
-  else $error("two jobs wait for the BP engine");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bp_both_queued |-> (rec[0].window || rec[1].window))
+  else $error("two jobs wait for the BP engine with no window job");
+
+  a_bp_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_start |-> rec[bp_grant_slot].taken)
+  else $error("BP start of a window job before its carry take");
+
+  a_bp_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_bp_start && bp_both_queued) |-> ((bp_grant_slot == older_r) || cut_hit[older_r]))
+  else $error("BP granted to the younger of two waiting jobs");
+
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take))
+  else $error("both slots take the carry in one cycle");
+
+  a_carry_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_carry_valid, i_carry_void, carry_clear}
+  ))
+  else $error("two writes of the carry in one cycle");
+
+  a_carry_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_carry_valid || i_carry_void) |-> (busy[i_carry_slot] && rec[i_carry_slot].window
+        && i_free_valid && (i_free_slot == i_carry_slot)))
+  else $error("carry update outside the check end of a window job");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_window_checks
+    a_wait_other_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_wait[s] |-> (busy[SLOTS-1-s] ? rec[SLOTS-1-s].window : $past(
+        free[SLOTS-1-s]
+    )))
+    else $error("slot %0d waits without a window job in the other slot", s);
+
+    a_take_after_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_wait[s] && !busy[SLOTS-1-s] && !flush_slot[s]) |-> take[s])
+    else $error("slot %0d missed its carry take", s);
+  end
 
   a_bp_ue_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -335,6 +335,9 @@ package lbo_pkg;
     logic [JOB_ID_W-1:0]   job_id;
     logic                  bank;
     logic                  soft_syn;      // bound bank had SOFT set at admission
+    logic                  window;        // bound bank had WINDOW set at admission
+    logic                  start;         // first window of a chain
+    logic                  taken;         // syndrome has taken the carry
     logic [TIME_W-1:0]     release_time;
     logic [TIME_W-1:0]     capture_time;
     status_e               status;

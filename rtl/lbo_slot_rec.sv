@@ -14,9 +14,15 @@ module lbo_slot_rec
     input  logic       [        M_MAX-1:0]            i_adm_syndrome,
     input  logic       [        M_MAX-1:0][ MU_W-1:0] i_adm_mu,
     input  logic                                      i_adm_soft,
+    input  logic                                      i_adm_window,
+    input  logic                                      i_adm_start,
+    input  logic                                      i_adm_wait,
     input  logic       [        N_MAX-1:0]            i_adm_erase,
     input  logic       [        N_MAX-1:0]            i_adm_hd,
     input  logic       [        TAG_W-1:0]            i_adm_tag,
+    input  logic                                      i_take,
+    input  logic       [        M_MAX-1:0]            i_take_carry,
+    input  logic                                      i_take_void,
     input  logic                                      i_hd_wr,
     input  logic       [        N_MAX-1:0]            i_hd,
     input  logic       [        M_MAX-1:0]            i_flips,
@@ -47,6 +53,7 @@ module lbo_slot_rec
     output logic       [        M_MAX-1:0][ MU_W-1:0] o_mu,
     output logic       [        M_MAX-1:0]            o_osd_syndrome,
     output logic       [        TAG_W-1:0]            o_tag,
+    output logic                                      o_wait,
     output logic       [         RAMS-1:0]            o_mark_ce,
     output logic       [         RAMS-1:0]            o_mark_ue,
     output logic                                      o_cut_done,
@@ -66,6 +73,12 @@ module lbo_slot_rec
   logic                                      arm_pending_r;
   logic                                      armed_r;
   logic                                      cut_hit_r;
+  logic                                      window_r;
+  logic                                      start_r;
+  logic                                      wait_r;
+  logic                                      wait_nxt;
+  logic                                      taken_r;
+  logic                                      taken_nxt;
 
   // RECORD FIELDS
   // The hard decision and the erasure map stay in flops. BP writes the whole
@@ -107,13 +120,22 @@ module lbo_slot_rec
     busy_nxt = busy_r;
     released_nxt = released_r;
     cut_nxt = cut_r;
+    wait_nxt = wait_r;
+    taken_nxt = taken_r;
     if (i_admit) begin
       busy_nxt = 1'b1;
       released_nxt = 1'b0;
       cut_nxt = 1'b0;
+      wait_nxt = i_adm_wait;
+      taken_nxt = !i_adm_wait;
     end else if (i_free) begin
       busy_nxt = 1'b0;
+      wait_nxt = 1'b0;
     end else begin
+      if (i_take) begin
+        wait_nxt  = 1'b0;
+        taken_nxt = 1'b1;
+      end
       if (i_cut) begin
         cut_nxt = 1'b1;
       end
@@ -130,10 +152,20 @@ module lbo_slot_rec
       cut_r <= 1'b0;
       arm_pending_r <= 1'b0;
       armed_r <= 1'b0;
+      window_r <= 1'b0;
+      start_r <= 1'b0;
+      wait_r <= 1'b0;
+      taken_r <= 1'b0;
     end else begin
       busy_r <= busy_nxt;
       released_r <= released_nxt;
       cut_r <= cut_nxt;
+      wait_r <= wait_nxt;
+      taken_r <= taken_nxt;
+      if (i_admit) begin
+        window_r <= i_adm_window;
+        start_r  <= i_adm_start;
+      end
       arm_pending_r <= i_admit;
       armed_r <= (armed_r && !i_admit) || arm_pending_r;
     end
@@ -174,13 +206,17 @@ module lbo_slot_rec
       bank_r <= i_adm_bank;
       release_r <= i_adm_release;
       capture_r <= i_adm_capture;
-      syndrome_r <= i_adm_syndrome;
       soft_r <= i_adm_soft;
       mu_r <= i_adm_mu;
       erase_r <= i_adm_erase;
       tag_r <= i_adm_tag;
     end
   end
+
+  // CARRY TAKE
+  logic [M_MAX-1:0] take_carry;
+
+  assign take_carry = i_take ? i_take_carry : '0;
 
   // BP RESULTS
   always_ff @(posedge i_clk) begin
@@ -194,10 +230,21 @@ module lbo_slot_rec
   // The OSD engine takes s xor f from its own register, so the handover path
   // from the slot select has no XOR in it. A convergence keeps the flips of
   // the hard decision it converged on, and OSD keeps those of the handover.
+  // The carry is taken before BP starts, while the flips are still 0.
+  always_ff @(posedge i_clk) begin
+    if (i_admit) begin
+      syndrome_r <= i_adm_syndrome ^ take_carry;
+    end else if (i_take) begin
+      syndrome_r <= syndrome_r ^ take_carry;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_admit) begin
       flips_r <= '0;
-      osd_syndrome_r <= i_adm_syndrome;
+      osd_syndrome_r <= i_adm_syndrome ^ take_carry;
+    end else if (i_take) begin
+      osd_syndrome_r <= syndrome_r ^ take_carry;
     end else if (i_hd_wr) begin
       flips_r <= i_flips;
       osd_syndrome_r <= syndrome_r ^ i_flips;
@@ -249,11 +296,11 @@ module lbo_slot_rec
       mark_ce_r   <= '0;
       mark_ue_r   <= '0;
     end else if (i_admit) begin
-      mem_error_r <= 1'b0;
+      mem_error_r <= i_take_void;
       mark_ce_r   <= '0;
       mark_ue_r   <= '0;
     end else begin
-      mem_error_r <= mem_error_r || i_mem_error;
+      mem_error_r <= mem_error_r || i_mem_error || i_take_void;
       mark_ce_r   <= mark_ce_r | i_mark_ce;
       mark_ue_r   <= mark_ue_r | i_mark_ue;
     end
@@ -297,6 +344,9 @@ module lbo_slot_rec
     o_rec.flip_col = flip_col_r;
     o_rec.syndrome = syndrome_r;
     o_rec.soft_syn = soft_r;
+    o_rec.window = window_r;
+    o_rec.start = start_r;
+    o_rec.taken = taken_r;
     o_rec.flips = flips_r;
     o_rec.mem_error = mem_error_r;
   end
@@ -306,6 +356,7 @@ module lbo_slot_rec
   assign o_mu = mu_r;
   assign o_osd_syndrome = osd_syndrome_r;
   assign o_tag = tag_r;
+  assign o_wait = wait_r;
   assign o_mark_ce = mark_ce_r;
   assign o_mark_ue = mark_ue_r;
 
@@ -377,6 +428,35 @@ module lbo_slot_rec
       soft_r
   ))))
   else $error("mu or soft bit changed outside admission");
+
+  a_take_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take |-> (i_admit ? (i_adm_window && !i_adm_wait) : (busy_r && window_r && wait_r)))
+  else $error("carry taken by a job that is not a waiting window job");
+
+  a_take_before_bp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take |-> !(i_hd_wr || i_conv || i_map_wr || i_osd0_wr || i_best_wr))
+  else $error("engine write in the cycle of the carry take");
+
+  a_engine_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_hd_wr || i_conv || i_map_wr || i_osd0_wr || i_best_wr) |-> taken_r)
+  else $error("engine write before the carry take");
+
+  a_wait_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r |-> (busy_r && window_r && !taken_r))
+  else $error("slot waits for the carry outside a window job");
+
+  a_take_void_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_void |-> (i_take && !(i_admit ? i_adm_start : start_r)))
+  else $error("memory flag of a void carry outside a take");
+
+  a_taken_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (busy_r && taken_r && !i_admit) |=> taken_r)
+  else $error("taken bit cleared while the job holds the slot");
 
   a_hit_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_hit |-> (busy_r && !cut_r))

@@ -110,6 +110,10 @@ module lbo_top
   logic        [     SLOTS-1:0]                               slot_bank;
   logic                                                       flush;
   logic                                                       chain_break;
+  logic                                                       carry_valid;
+  logic                                                       carry_void;
+  logic        [SLOT_IDX_W-1:0]                               carry_slot;
+  logic        [     M_MAX-1:0]                               carry_he;
   logic                                                       time_step;
   logic        [     SLOTS-1:0]                               slot_err_valid;
   err_rec_t    [     SLOTS-1:0]                               slot_err_rec;
@@ -359,6 +363,10 @@ module lbo_top
       .i_egr_mem_ev       (egr_mem_ev),
       .i_egr_mem_slot     (egr_mem_slot),
       .i_egr_mem_flag     (egr_mem_flag),
+      .i_carry_valid      (carry_valid),
+      .i_carry_he         (carry_he),
+      .i_carry_slot       (carry_slot),
+      .i_carry_void       (carry_void),
       .o_cut_valid        (cut_valid),
       .o_cut_slot         (cut_slot),
       .o_rec              (rec),
@@ -482,7 +490,11 @@ module lbo_top
       .o_ev_he_fallback(ev_he_fallback),
       .o_mem_ev        (egr_mem_ev),
       .o_mem_slot      (egr_mem_slot),
-      .o_mem_flag      (egr_mem_flag)
+      .o_mem_flag      (egr_mem_flag),
+      .o_carry_valid   (carry_valid),
+      .o_carry_void    (carry_void),
+      .o_carry_slot    (carry_slot),
+      .o_carry_he      (carry_he)
   );
 
   // CODE STORE

@@ -23,6 +23,7 @@ lbo_gf2_elim.sv
 lbo_cluster_label.sv
 lbo_osd0.sv
 lbo_osd_engine.sv
+lbo_he_check.sv
 lbo_egress.sv
 lbo_tbl_axi.sv
 lbo_bank_switch.sv

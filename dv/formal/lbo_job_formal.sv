@@ -84,6 +84,7 @@ module lbo_job_formal
   logic        [TIME_W-1:0] time_prev_r;
   bank_param_t [       1:0] bank_param;
   bank_param_t [       1:0] bank_param_prev_r;
+  bank_param5_t [      1:0] bank_param5;
   bank_param2_t [      1:0] bank_param2_prev_r;
   bank_param3_t [      1:0] bank_param3_prev_r;
   bank_param4_t [      1:0] bank_param4_prev_r;
@@ -96,6 +97,13 @@ module lbo_job_formal
   logic                     quiet;  // engines send nothing
 
   assign bank_param = i_bank_param;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_param5[b].nc = NCNT_W'(N_MAX);
+      bank_param5[b].sh = '0;
+    end
+  end
   assign deep = REUSE || ((SPLIT != 0) && i_deep);
   assign quiet = QUIET && deep;
 
@@ -196,6 +204,8 @@ module lbo_job_formal
       assume (bank_param[b].lambda <= LAMBDA_MAX);
       assume (i_bank_param3[b].order <= ORDER_W'(ORDER_MAX));
       assume (!(i_bank_param3[b].cluster && i_bank_param3[b].osd_e));
+      // Window jobs are not in these proofs, and PARAM5 keeps its reset value.
+      assume (!i_bank_param3[b].window);
       for (int g = 1; g < LAYER_BOUNDS; g++) assume (i_bank_param4[b][g] >= i_bank_param4[b][g-1]);
     end
   end
@@ -210,6 +220,13 @@ module lbo_job_formal
   logic       [   M_MAX-1:0][MU_W-1:0] adm_mu;
   logic       [   N_MAX-1:0]   adm_erase;
   logic                        adm_soft;
+  logic                        adm_window;
+  logic                        adm_start;
+  logic                        chain_break;
+  logic                        carry_valid;
+  logic                        carry_void;
+  logic       [SLOT_IDX_W-1:0] carry_slot;
+  logic       [   M_MAX-1:0]   carry_he;
   logic                        rej_valid;
   err_rec_t                    rej_rec;
   logic       [   SLOTS-1:0]   slot_busy;
@@ -426,6 +443,7 @@ module lbo_job_formal
       .i_bank_param    (bank_param),
       .i_bank_param2   (i_bank_param2),
       .i_bank_param3   (i_bank_param3),
+      .i_bank_param5   (bank_param5),
       .i_bind_split    (i_bind_split),
       .i_bind_old      (i_bind_old),
       .i_bind_new      (i_bind_new),
@@ -435,6 +453,7 @@ module lbo_job_formal
       .i_slot_busy     (slot_busy),
       .i_flush         (flush),
       .i_time_step     (time_step),
+      .i_chain_break   (chain_break),
       .o_adm_valid     (adm_valid),
       .o_adm_job_id    (adm_job_id),
       .o_adm_bank      (adm_bank),
@@ -444,6 +463,8 @@ module lbo_job_formal
       .o_adm_mu        (adm_mu),
       .o_adm_soft      (adm_soft),
       .o_adm_erase     (adm_erase),
+      .o_adm_window    (adm_window),
+      .o_adm_start     (adm_start),
       .o_rej_valid     (rej_valid),
       .o_rej_rec       (rej_rec)
   );
@@ -464,13 +485,17 @@ module lbo_job_formal
       .i_adm_erase        (adm_erase),
       .i_adm_mu           (adm_mu),
       .i_adm_soft         (adm_soft),
+      .i_adm_window       (adm_window),
+      .i_adm_start        (adm_start),
       .i_bank_param       (bank_param),
       .i_bank_prior       (i_bank_prior),
       .i_bank_param2      (i_bank_param2),
+      .i_bank_param5      (bank_param5),
       .i_sw_flush         (i_sw_flush),
       .o_slot_busy        (slot_busy),
       .o_slot_bank        (slot_bank),
       .o_flush            (flush),
+      .o_chain_break      (chain_break),
       .o_err_valid        (flush_valid),
       .o_err_rec          (flush_rec),
       .o_mem_report       (mem_report),
@@ -518,6 +543,10 @@ module lbo_job_formal
       .i_egr_mem_ev       (egr_mem_ev),
       .i_egr_mem_slot     (egr_mem_slot),
       .i_egr_mem_flag     (egr_mem_flag),
+      .i_carry_valid      (carry_valid),
+      .i_carry_he         (carry_he),
+      .i_carry_slot       (carry_slot),
+      .i_carry_void       (carry_void),
       .o_cut_valid        (cut_valid),
       .o_cut_slot         (cut_slot),
       .o_rec              (rec),
@@ -539,6 +568,7 @@ module lbo_job_formal
       .i_rec           (rec),
       .i_rec_pivots    (rec_pivots),
       .i_bank_param    (bank_param),
+      .i_bank_param5   (bank_param5),
       .i_flush         (flush),
       .o_released_valid(released_valid),
       .o_released_slot (released_slot),
@@ -562,7 +592,11 @@ module lbo_job_formal
       .o_ev_he_fallback(ev_he_fallback),
       .o_mem_ev        (egr_mem_ev),
       .o_mem_slot      (egr_mem_slot),
-      .o_mem_flag      (egr_mem_flag)
+      .o_mem_flag      (egr_mem_flag),
+      .o_carry_valid   (carry_valid),
+      .o_carry_void    (carry_void),
+      .o_carry_slot    (carry_slot),
+      .o_carry_he      (carry_he)
   );
 
   // CHECKER
