@@ -1,15 +1,15 @@
 # The check queue's slot field is observed only through the queue valid bit,
 # so those two flops stay sequential and every other flop is cut.
 [gold]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_egress.sv --top lbo_egress
-prep -top lbo_egress
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_he_check.sv --top lbo_he_check
+prep -top lbo_he_check
 dffunmap
 expose -evert-dff t:$dff w:queue_valid_r w:queue_slot_r %u %ci1:+[Q] %d
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv mutant/rtl/lbo_egress.sv --top lbo_egress
-prep -top lbo_egress
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv mutant/rtl/lbo_he_check.sv --top lbo_he_check
+prep -top lbo_he_check
 dffunmap
 expose -evert-dff t:$dff w:queue_valid_r w:queue_slot_r %u %ci1:+[Q] %d
 setundef -zero -init
@@ -26,7 +26,7 @@ gold-match *.d
 gold-match *.c
 
 [collect *]
-group o_cor_tvalid *
+group o_free_valid *
 
 [strategy pdr]
 use sby

@@ -4,7 +4,7 @@
 # or through the port slot, so the flops of both and their valid bits stay
 # sequential and every other flop is cut.
 [gold]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_egress.sv dv/mutants/eqy/M72/lbo_egress_release.sv --top lbo_egress_release
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_he_check.sv rtl/lbo_egress.sv dv/mutants/eqy/M72/lbo_egress_release.sv --top lbo_egress_release
 hierarchy -top lbo_egress_release
 flatten
 prep -top lbo_egress_release
@@ -13,7 +13,7 @@ expose -evert-dff t:$dff w:u_egress.send_active_r w:u_egress.send_slot_r w:u_egr
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv mutant/rtl/lbo_egress.sv dv/mutants/eqy/M72/lbo_egress_release.sv --top lbo_egress_release
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_he_check.sv mutant/rtl/lbo_egress.sv dv/mutants/eqy/M72/lbo_egress_release.sv --top lbo_egress_release
 hierarchy -top lbo_egress_release
 flatten
 prep -top lbo_egress_release

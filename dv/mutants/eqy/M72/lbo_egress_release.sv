@@ -12,6 +12,7 @@ module lbo_egress_release
     input  slot_rec_t   [     SLOTS-1:0]                  i_rec,
     input  pivot_col_t  [     SLOTS-1:0][      M_MAX-1:0] i_rec_pivots,
     input  bank_param_t [           1:0]                  i_bank_param,
+    input  bank_param5_t[           1:0]                  i_bank_param5,
     input  logic                                          i_flush,
     output logic                                          o_released_valid,
     output logic        [SLOT_IDX_W-1:0]                  o_released_slot,
@@ -35,7 +36,11 @@ module lbo_egress_release
     output logic                                          o_ev_he_fallback,
     output logic                                          o_mem_ev,
     output logic        [SLOT_IDX_W-1:0]                  o_mem_slot,
-    output mem_flag_t                                     o_mem_flag
+    output mem_flag_t                                     o_mem_flag,
+    output logic                                          o_carry_valid,
+    output logic                                          o_carry_void,
+    output logic        [SLOT_IDX_W-1:0]                  o_carry_slot,
+    output logic        [     M_MAX-1:0]                  o_carry_he
 );
 
   logic [SLOT_IDX_W-1:0] released_slot;

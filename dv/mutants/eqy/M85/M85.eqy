@@ -2,7 +2,7 @@
 # sets the busy flag loads the owner, so those two flops stay sequential and
 # every other flop is cut.
 [gold]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_slot_rec.sv rtl/lbo_job_seq.sv --top lbo_job_seq
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_slot_rec.sv rtl/lbo_carry.sv rtl/lbo_job_seq.sv --top lbo_job_seq
 hierarchy -top lbo_job_seq
 flatten
 prep -top lbo_job_seq
@@ -13,7 +13,7 @@ expose -evert-dff t:$dff w:osd_busy_r w:osd_owner_r %u %ci1:+[Q] %d
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_slot_rec.sv mutant/rtl/lbo_job_seq.sv --top lbo_job_seq
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_slot_rec.sv rtl/lbo_carry.sv mutant/rtl/lbo_job_seq.sv --top lbo_job_seq
 hierarchy -top lbo_job_seq
 flatten
 prep -top lbo_job_seq
