@@ -15,7 +15,8 @@ unit              job
 ================= ==========================================================
 lbo_ingress       stream framing, bank binding, admission checks, R
 lbo_job_seq       two slots and their records (lbo_slot_rec: record, pivot
-                  map and cutoff time), engine grants, cutoff, flush
+                  map and cutoff time), engine grants, cutoff, flush, the
+                  carry of window jobs (lbo_carry)
 lbo_bp_engine     BP engine top: lbo_bp_router, lbo_benes (two), M_MAX
                   lbo_cnp lanes, M_MAX lbo_vnp banks of N_MAX / M_MAX
                   columns
@@ -24,7 +25,8 @@ lbo_osd_engine    OSD engine top: lbo_sorter, loader, lbo_gf2_elim,
                   lbo_cs_lookup, eight lbo_cs_eval and lbo_cluster_best)
 lbo_cs_lookup     candidate lookup of the sweep: lbo_cs_gen, the pair table,
                   and per lane the flipped positions, limits and cluster
-lbo_egress        gather, timed release, overflow, H.e check
+lbo_egress        gather, timed release, overflow, and the H.e check in
+                  lbo_he_check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
 lbo_time_ref      registered time base, discontinuity detection
@@ -1024,3 +1026,36 @@ carries the bit when the egress commits the header after that cycle, because
 the egress ORs the live mem_error of the record into header bit 20 at the
 commit. No other write of mem_error comes after the cutoff, so the OR changes
 no other header.
+
+The RTL follows this contract as below.
+
+* Each slot record keeps window, start, wait and taken bits. A job that does
+  not wait, and every job on a plain bank, is taken at admission, so the
+  grant and the check wait for the taken bit with no case for plain jobs.
+  The take XORs K, masked to the rows below M of the job's bank, into s and
+  s xor f, or XORs 0 for a START job. BP has not started at T_K, so the
+  flips are still 0.
+* Two jobs can now wait for the BP engine together, a taken window job and a
+  job admitted after it. The sequencer keeps the slot admitted first
+  (older_r) and grants it first. An older job at its cutoff, which it cannot
+  be granted in, lets the younger through in the same cycle.
+* lbo_carry keeps the rows below M and SH of each bank in flops a cycle
+  behind the code store, as for N in the admission masks. The update is
+  ``((K xor carry_he) & rows(M)) >> SH``, which is the rule of the
+  specification because the mask comes first, so a shift by SH at or above M
+  gives 0 as SH' would. The path from the K and carry_he flops through the
+  256-bit shifter (nine stages at full size) into K is the deepest new path.
+  It runs from flop to flop, because carry_he is the H e_C accumulator
+  register and the shift and mask are kept per bank.
+* lbo_he_check holds the check queue, the check sequence and its datapath,
+  split out of lbo_egress to keep both under 600 lines. The queue also keeps
+  NC' of the job's bank. Each read decodes the rows of its eight columns once,
+  and two XOR trees sum them, one over the corrected columns for H e and one
+  over those below NC' for H e_C. The check start waits for the taken bit of
+  the queued slot, and carry_valid or carry_void pulses at E for a window
+  job, with carry_he the H e_C accumulator masked to the rows below M.
+* The gather of a window job still fills the buffer with all ceil(N/64)
+  words, because the check reads every column from it. NB and the columns
+  of the last data beat are taken at the cutoff from NC', and the last data
+  beat of a packet is ANDed with the kept column mask, which changes nothing
+  for a plain job, whose columns at or above N are already 0.
