@@ -4,14 +4,14 @@ module lbo_carry
 (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
-    input  bank_param_t  [     1:0]             i_bank_param,
-    input  bank_param5_t [     1:0]             i_bank_param5,
+    input  bank_param_t  [      1:0]            i_bank_param,
+    input  bank_param5_t [      1:0]            i_bank_param5,
     input  logic                                i_update,
     input  logic                                i_update_bank,
     input  logic         [M_MAX-1:0]            i_he,
     input  logic                                i_void,
     input  logic                                i_clear,
-    output logic         [     1:0][M_MAX-1:0]  o_carry,
+    output logic         [      1:0][M_MAX-1:0] o_carry,
     output logic                                o_void
 );
 
@@ -19,7 +19,7 @@ module lbo_carry
   // Both follow the parameters a cycle late, which keeps the parameter ports
   // off the shifter. A bank is locked while a job is bound to it, so the
   // values are settled wherever a job of the bank reads or updates K.
-  logic [1:0][M_MAX-1:0]  bank_rows_r;
+  logic [1:0][ M_MAX-1:0] bank_rows_r;
   logic [1:0][MCNT_W-1:0] bank_shift_r;
 
   always_ff @(posedge i_clk) begin
@@ -35,17 +35,17 @@ module lbo_carry
   // Masking to the rows below M before the shift clears every row from
   // M - SH' up, so no second mask follows the shifter, and a shift by SH
   // gives the same K as one by SH' = min(SH, M).
-  logic [M_MAX-1:0] carry_r;
-  logic [M_MAX-1:0] carry_nxt;
-  logic [M_MAX-1:0] update_rows;
-  logic [M_MAX-1:0] update_mask;
+  logic [ M_MAX-1:0] carry_r;
+  logic [ M_MAX-1:0] carry_nxt;
+  logic [ M_MAX-1:0] update_rows;
+  logic [ M_MAX-1:0] update_mask;
   logic [MCNT_W-1:0] update_shift;
-  logic             void_r;
-  logic             void_nxt;
+  logic              void_r;
+  logic              void_nxt;
 
-  assign update_mask = bank_rows_r[i_update_bank];
+  assign update_mask  = bank_rows_r[i_update_bank];
   assign update_shift = bank_shift_r[i_update_bank];
-  assign update_rows = (carry_r ^ i_he) & update_mask;
+  assign update_rows  = (carry_r ^ i_he) & update_mask;
 
   always_comb begin
     carry_nxt = carry_r;
@@ -92,8 +92,11 @@ module lbo_carry
   else $error("carry or void bit unknown");
 
   a_update_in_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_update |=> ((carry_r & ~($past(update_mask) >> $past(update_shift))) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |=> ((carry_r & ~($past(
+      update_mask
+  ) >> $past(
+      update_shift
+  ))) == '0))
   else $error("carry row at or above M - SH' set by an update");
 `endif
 
