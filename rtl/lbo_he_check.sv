@@ -56,6 +56,11 @@ module lbo_he_check
     return (CHECK_WORD_W + 1)'(padded >> CHECK_SHIFT);
   endfunction
 
+  function automatic logic [NCNT_W-1:0] commit_cols(input logic [NCNT_W-1:0] nc,
+                                                    input logic [NCNT_W-1:0] n);
+    return (nc < n) ? nc : n;
+  endfunction
+
   // CHECK QUEUE
   // One release at most waits while a check runs: a third job needs a free
   // slot, and a slot frees only when its check ends. The queue keeps the
@@ -68,8 +73,6 @@ module lbo_he_check
   logic                  queue_bank_r;
   logic [    NCNT_W-1:0] queue_n_r;
   logic [    NCNT_W-1:0] queue_nc_r;
-  logic [    NCNT_W-1:0] send_n;
-  logic [    NCNT_W-1:0] send_nc;
   logic                  check_start;
 
   always_comb begin
@@ -91,14 +94,13 @@ module lbo_he_check
     end
   end
 
-  assign send_n  = i_bank_param[i_rec[i_send_slot].bank].n;
-  assign send_nc = i_bank_param5[i_rec[i_send_slot].bank].nc;
-
   always_ff @(posedge i_clk) begin
     if (i_send_done) begin
       queue_bank_r <= i_rec[i_send_slot].bank;
-      queue_n_r    <= send_n;
-      queue_nc_r   <= (send_nc < send_n) ? send_nc : send_n;
+      queue_n_r <= i_bank_param[i_rec[i_send_slot].bank].n;
+      queue_nc_r <= commit_cols(
+          i_bank_param5[i_rec[i_send_slot].bank].nc, i_bank_param[i_rec[i_send_slot].bank].n
+      );
     end
   end
 
