@@ -6,6 +6,7 @@ lbo_ram_ecc.sv
 lbo_time_ref.sv
 lbo_ingress.sv
 lbo_slot_rec.sv
+lbo_carry.sv
 lbo_job_seq.sv
 lbo_benes.sv
 lbo_cnp.sv
@@ -23,6 +24,7 @@ lbo_gf2_elim.sv
 lbo_cluster_label.sv
 lbo_osd0.sv
 lbo_osd_engine.sv
+lbo_he_check.sv
 lbo_egress.sv
 lbo_tbl_axi.sv
 lbo_bank_switch.sv
