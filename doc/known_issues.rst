@@ -150,21 +150,10 @@ Open items
        gets SLVERR, and no job takes the carry. Every window run is listed
        in dv/tests/known_failures.txt until that RTL lands. The mixed test
        now loads window banks too (+MIX_WINDOW), so its CI seeds also meet
-       the stubs and are listed. On the window-bank RTL, small seeds 2, 6,
-       7 and 15 of them pass, and the others fail on the three issues
-       below.
-   * - The job checker does not model the carry wait of window jobs
-     - Run against the window-bank RTL, every test in which a window job
-       waits for the check of the window before it fails on the job
-       checker's assertions (BP grant out of admission order, BP engine
-       busy, slot busy, slot record changed without an accepted write, H.e
-       check act outside its check), while the scoreboard passes. The
-       checker's BP start and check start lack T_K + 1 and the load of the
-       record at T_K, which the specification gives for a window job. Among
-       the new runs this holds for window_pred_cutoff, window_large_delay,
-       window_switch and window_features on the small and layout builds, and
-       mixed runs with such a wait. The runs are listed until the checker
-       learns the rule.
+       the stubs and are listed. On the window-bank RTL, with the job
+       checker's carry wait, small seeds 1, 2 and 5 to 7 pass, and seeds 3
+       and 4 fail on the slot-record assertion below. The other seeds were
+       not run on it.
    * - The model keeps the chain after the voided check of a START job
      - The specification breaks the chain at the check end E of a window job
        whose check a UE voids, unless a START job was admitted after it. The

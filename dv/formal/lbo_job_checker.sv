@@ -8,12 +8,15 @@ module lbo_job_checker
     input logic                                     i_sw_flush,
     input logic        [   DELAY_W-1:0]             i_delay,
     input bank_param_t [           1:0]             i_bank_param,
+    input bank_param5_t [          1:0]             i_bank_param5,
     input logic                                     i_adm_valid,
     input logic        [  JOB_ID_W-1:0]             i_adm_job_id,
     input logic                                     i_adm_bank,
     input logic        [    TIME_W-1:0]             i_adm_capture,
     input logic        [    TIME_W-1:0]             i_adm_release,
     input logic                                     i_adm_soft,
+    input logic                                     i_adm_window,
+    input logic                                     i_adm_start,
     input logic                                     i_bp_busy,
     input logic                                     i_bp_start,
     input job_tag_t                                 i_bp_start_tag,
@@ -42,7 +45,8 @@ module lbo_job_checker
     input logic        [    AXIS_W-1:0]             i_cor_tdata,
     input logic        [BEAT_IDX_W-1:0]             i_cor_tuser,
     input logic                                     i_egr_mem_ev,
-    input logic        [SLOT_IDX_W-1:0]             i_egr_mem_slot
+    input logic        [SLOT_IDX_W-1:0]             i_egr_mem_slot,
+    input logic                                     i_egr_mem_ue
 );
 
   localparam int COUNT_W = 10;  // cycles to the end of a check
@@ -111,6 +115,8 @@ module lbo_job_checker
   logic      [  SLOTS-1:0][JOB_ID_W-1:0] job_id_r;
   logic      [  SLOTS-1:0]              bank_r;
   logic      [  SLOTS-1:0]              soft_r;  // packet carries flip beats
+  logic      [  SLOTS-1:0]              window_r;
+  logic      [  SLOTS-1:0]              start_r;
   logic      [  SLOTS-1:0][  TIME_W-1:0] release_r;
   logic      [  SLOTS-1:0][  TIME_W-1:0] cutoff_r;
   logic      [  SLOTS-1:0][        15:0] capture_r;
@@ -130,6 +136,18 @@ module lbo_job_checker
   logic      [  SLOTS-1:0][  ITER_W-1:0] iters_r;
   logic      [  SLOTS-1:0][  MCNT_W-1:0] rank_r;
   logic      [  SLOTS-1:0][SCORED_W-1:0] scored_r;
+
+  // CARRY
+  // A window job whose predecessor holds the other slot in A waits to its
+  // check end E_P, takes K in T_K = E_P + 1 and may start BP from T_K + 1.
+  logic      [  SLOTS-1:0]              carry_wait_r;  // from A + 1 to E_P
+  logic      [  SLOTS-1:0]              carry_take_r;  // in T_K after a wait
+  logic      [  SLOTS-1:0]              carry_ready_r;  // after T_K
+  logic      [  SLOTS-1:0]              carry_take_void_r;  // the check before was voided
+  logic      [  SLOTS-1:0]              carry_void_r;  // memory flag from T_K + 1
+  logic      [  SLOTS-1:0]              carry_void_seen_r;  // from T_K + 2
+  logic      [  SLOTS-1:0]              void_end;  // a UE voids the check ending here
+  logic                                 pred_pending;
 
   // ENGINE QUEUES AND HOLDERS
   logic      [  SLOTS-1:0]              bp_wait_r;
@@ -160,6 +178,7 @@ module lbo_job_checker
   logic                                 bp_grant;
   logic                                 osd_grant;
   logic                                 bp_start_due;
+  logic                                 bp_ready_wait;
   logic                                 osd_start_due;
   logic                                 bp_take;
   logic                                 osd_take;
@@ -172,6 +191,7 @@ module lbo_job_checker
   logic      [  COUNT_W-1:0]            end_offset;
   logic      [NCNT_W-1:0]               header_n;
   logic      [MCNT_W-1:0]               header_m;
+  logic                                 header_mem;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -195,6 +215,9 @@ module lbo_job_checker
   assign header_due = |due;
   assign header_slot = due[1];
 
+  // The flag of a voided check reaches a header committed after T_K.
+  assign header_mem = mem_r[header_slot] || carry_void_seen_r[header_slot];
+
   always_comb begin
     header_word = '0;
     header_word[HDR_JOB_LSB+:JOB_ID_W] = job_id_r[header_slot];
@@ -206,23 +229,30 @@ module lbo_job_checker
         complete_r[header_slot]
     );
     header_word[HDR_BANK_LSB] = bank_r[header_slot];
-    header_word[HDR_MEM_LSB] = mem_r[header_slot];
+    header_word[HDR_MEM_LSB] = header_mem;
     header_word[HDR_ITER_LSB+:ITER_W] = iters_r[header_slot];
     header_word[HDR_RANK_LSB+:HDR_RANK_W] = HDR_RANK_W'(rank_r[header_slot]);
     header_word[HDR_SCORED_LSB+:SCORED_W] = scored_r[header_slot];
     header_word[HDR_CAPTURE_LSB+:16] = capture_r[header_slot];
   end
 
-  // END OF THE H.E CHECK, Q = max(R + PB + 1, E_prev + 1), E = Q + ceil(N/8) + 6
+  // END OF THE H.E CHECK, Q = max(R + PB + 1, E_prev + 1, T_K + 1), E = Q + ceil(N/8) + 6
   always_comb begin
     logic [COUNT_W-1:0] beats;
+    logic [NCNT_W-1:0]  commit_n;
     header_n = i_bank_param[bank_r[header_slot]].n;
     header_m = i_bank_param[bank_r[header_slot]].m;
-    beats = COUNT_W'((32'(header_n) + AXIS_W - 1) / AXIS_W);
+    commit_n = i_bank_param5[bank_r[header_slot]].nc;
+    if (commit_n > header_n) commit_n = header_n;
+    beats = COUNT_W'((32'(window_r[header_slot] ? commit_n : header_n) + AXIS_W - 1) / AXIS_W);
     if (soft_r[header_slot]) beats = beats + COUNT_W'((32'(header_m) + AXIS_W - 1) / AXIS_W);
     queue_offset = beats + 1'b1;
     if (check_valid_r && (check_left_r + 1'b1 > queue_offset)) begin
       queue_offset = check_left_r + 1'b1;
+    end
+    // The predecessor's header went first, so its end counter runs.
+    if (carry_wait_r[header_slot] && (end_left_r[!header_slot] + 2'd2 > queue_offset)) begin
+      queue_offset = end_left_r[!header_slot] + 2'd2;
     end
     end_offset = queue_offset + COUNT_W'((32'(header_n) + 7) / 8) + COUNT_W'(6);
   end
@@ -232,7 +262,9 @@ module lbo_job_checker
   assign osd_wait_now = osd_wait_r & ~stop;
   assign bp_grant = bp_wait_now[older_r] ? older_r : !older_r;
   assign osd_grant = osd_wait_now[older_r] ? older_r : !older_r;
-  assign bp_start_due = !bp_held_r && (|bp_wait_now);
+  // A window job that has not taken K holds back every job behind it.
+  assign bp_ready_wait = bp_wait_now[bp_grant] && carry_ready_r[bp_grant];
+  assign bp_start_due = !bp_held_r && bp_ready_wait;
   assign osd_start_due = !osd_held_r && (|osd_wait_now);
 
   // ACCEPTED ENGINE EVENTS
@@ -249,8 +281,15 @@ module lbo_job_checker
           || (bp_take_slot[s] && (i_bp_hd_wr || i_bp_conv || i_bp_mem_ue))
           || (osd_take_slot[s] && (i_osd_map_wr || i_osd0_wr || i_best_wr || i_osd_mem_ue));
       map_touched[s] = (i_adm_valid && (int'(adm_slot) == s)) || (osd_take_slot[s] && i_osd_map_wr);
+      // T_K loads s and s xor f, and the memory flag after a voided check.
+      if (carry_take_r[s]) touched[s] = 1'b1;
+      void_end[s] = i_egr_mem_ev && i_egr_mem_ue && (int'(i_egr_mem_slot) == s) && window_r[s];
     end
   end
+
+  // PREDECESSOR
+  // It is the window job in the other slot unless a flush in A removes it.
+  assign pred_pending = held_r[!adm_slot] && window_r[!adm_slot] && !flush_slot[!adm_slot];
 
   // MODEL STATE
   always_ff @(posedge i_clk) begin
@@ -269,6 +308,9 @@ module lbo_job_checker
       osd_holder_r <= 1'b0;
       check_valid_r <= 1'b0;
       check_left_r <= '0;
+      carry_wait_r <= '0;
+      carry_take_r <= '0;
+      carry_ready_r <= '0;
     end else begin
       // check schedule
       if (check_valid_r) begin
@@ -323,6 +365,21 @@ module lbo_job_checker
         end
         if (free_now[s]) held_r[s] <= 1'b0;
 
+        // carry
+        carry_take_r[s] <= 1'b0;
+        if (carry_take_r[s]) carry_ready_r[s] <= 1'b1;
+        if (carry_wait_r[s] && free_now[!s]) begin
+          carry_wait_r[s] <= 1'b0;
+          carry_take_r[s] <= !flush_slot[s];
+          carry_take_void_r[s] <= void_end[!s] && !start_r[s];
+        end
+        if (carry_take_r[s] && carry_take_void_r[s]) carry_void_r[s] <= 1'b1;
+        carry_void_seen_r[s] <= carry_void_r[s];
+        if (flush_slot[s]) begin
+          carry_wait_r[s] <= 1'b0;
+          carry_take_r[s] <= 1'b0;
+        end
+
         // accepted events
         if (bp_take_slot[s] && i_bp_hd_wr) iters_r[s] <= i_bp_iters;
         if (bp_take_slot[s] && i_bp_conv) begin
@@ -354,6 +411,14 @@ module lbo_job_checker
         job_id_r[adm_slot] <= i_adm_job_id;
         bank_r[adm_slot] <= i_adm_bank;
         soft_r[adm_slot] <= i_adm_soft;
+        window_r[adm_slot] <= i_adm_window;
+        start_r[adm_slot] <= i_adm_start;
+        carry_wait_r[adm_slot] <= i_adm_window && pred_pending && !free_now[!adm_slot];
+        carry_take_r[adm_slot] <= i_adm_window && pred_pending && free_now[!adm_slot];
+        carry_ready_r[adm_slot] <= !(i_adm_window && pred_pending);
+        carry_take_void_r[adm_slot] <= void_end[!adm_slot] && !i_adm_start;
+        carry_void_r[adm_slot] <= 1'b0;
+        carry_void_seen_r[adm_slot] <= 1'b0;
         release_r[adm_slot] <= i_adm_release;
         cutoff_r[adm_slot] <= i_adm_release - TIME_W'(CUTOFF_LEAD);
         capture_r[adm_slot] <= i_adm_capture[15:0];
@@ -434,6 +499,7 @@ module lbo_job_checker
   logic p_mem_osd_free;
   logic p_mem_header;
   logic p_mem_egress_end;
+  logic p_carry_bp;
   logic bp_ue_take_r;
   logic osd_ue_take_r;
   logic [SLOTS-1:0] bp_ue_kept;
@@ -484,12 +550,15 @@ module lbo_job_checker
   assign p_mem_bp_held = &bp_ue_kept;
   assign p_mem_bp_status = !(header_beat && header_due && bp_ue_r[header_slot])
       || (i_cor_tdata[HDR_STATUS_LSB+:HDR_STATUS_W] == ST_BP_HD);
-  assign p_mem_bp_free = !bp_ue_take_r || (!i_bp_busy && (i_bp_start == (|bp_wait_now)));
+  assign p_mem_bp_free = !bp_ue_take_r || (!i_bp_busy && (i_bp_start == bp_ready_wait));
   assign p_mem_osd_free = !osd_ue_take_r || (!i_osd_busy && (i_osd_start == (|osd_wait_now)));
-  assign p_mem_header = !(header_beat && header_due)
-      || (i_cor_tdata[HDR_MEM_LSB] == mem_r[header_slot]);
+  assign p_mem_header = !(header_beat && header_due) || (i_cor_tdata[HDR_MEM_LSB] == header_mem);
   assign p_mem_egress_end = !i_egr_mem_ev || (held_r[i_egr_mem_slot] && sent_r[i_egr_mem_slot]
       && (end_left_r[i_egr_mem_slot] == '0));
+
+  // 6. carry order
+  assign p_carry_bp = !i_bp_start
+      || !(carry_wait_r[i_bp_start_tag.slot] || carry_take_r[i_bp_start_tag.slot]);
 
 `ifdef FORMAL
   a_release_at_r : assert property (@(posedge i_clk) !live || p_release_at_r);
@@ -515,6 +584,7 @@ module lbo_job_checker
   a_mem_osd_free : assert property (@(posedge i_clk) !live || p_mem_osd_free);
   a_mem_header : assert property (@(posedge i_clk) !live || p_mem_header);
   a_mem_egress_end : assert property (@(posedge i_clk) !live || p_mem_egress_end);
+  a_carry_bp : assert property (@(posedge i_clk) !live || p_carry_bp);
 `else
   // A simulator takes disable iff at its current value, which turns live on in the same tick
   // whose sampled values come from the last reset cycle. After a one-cycle reset the slots
@@ -615,7 +685,7 @@ module lbo_job_checker
 
   a_mem_bp_free :
   assert property (@(posedge i_clk) disable iff (!checked)
-    (bp_take && i_bp_mem_ue) |=> (!i_bp_busy && (i_bp_start == (|bp_wait_now))))
+    (bp_take && i_bp_mem_ue) |=> (!i_bp_busy && (i_bp_start == bp_ready_wait)))
   else $error("BP engine not free in the cycle after a UE act");
 
   a_mem_osd_free :
@@ -625,13 +695,13 @@ module lbo_job_checker
 
   a_mem_header :
   assert property (@(posedge i_clk) disable iff (!checked)
-    (header_beat && header_due) |-> (i_cor_tdata[HDR_MEM_LSB] == mem_r[header_slot]))
+    (header_beat && header_due) |-> (i_cor_tdata[HDR_MEM_LSB] == header_mem))
   else
     $error(
         "header of job %0h has memory flag %b, expected %b",
         $sampled(job_id_r[header_slot]),
         $sampled(i_cor_tdata[HDR_MEM_LSB]),
-        $sampled(mem_r[header_slot])
+        $sampled(header_mem)
     );
 
   a_mem_egress_end :
@@ -639,6 +709,12 @@ module lbo_job_checker
     i_egr_mem_ev |-> (held_r[i_egr_mem_slot] && sent_r[i_egr_mem_slot]
                       && (end_left_r[i_egr_mem_slot] == '0)))
   else $error("H.e check act for slot %0d outside the end of its check", $sampled(i_egr_mem_slot));
+
+  a_carry_bp :
+  assert property (@(posedge i_clk) disable iff (!checked)
+    i_bp_start |-> !(carry_wait_r[i_bp_start_tag.slot] || carry_take_r[i_bp_start_tag.slot]))
+  else $error("BP of window job %0h started before it took the carry",
+              $sampled(job_id_r[i_bp_start_tag.slot]));
 `endif
 
 endmodule

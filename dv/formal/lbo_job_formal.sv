@@ -607,12 +607,15 @@ module lbo_job_formal
       .i_sw_flush         (i_sw_flush),
       .i_delay            (i_delay),
       .i_bank_param       (bank_param),
+      .i_bank_param5      (bank_param5),
       .i_adm_valid        (adm_valid),
       .i_adm_job_id       (adm_job_id),
       .i_adm_bank         (adm_bank),
       .i_adm_capture      (adm_capture),
       .i_adm_release      (adm_release),
       .i_adm_soft         (adm_soft),
+      .i_adm_window       (adm_window),
+      .i_adm_start        (adm_start),
       .i_bp_busy          (bp_busy_r),
       .i_bp_start         (bp_start),
       .i_bp_start_tag     (bp_tag_in),
@@ -641,7 +644,8 @@ module lbo_job_formal
       .i_cor_tdata        (cor_tdata),
       .i_cor_tuser        (cor_tuser),
       .i_egr_mem_ev       (egr_mem_ev),
-      .i_egr_mem_slot     (egr_mem_slot)
+      .i_egr_mem_slot     (egr_mem_slot),
+      .i_egr_mem_ue       (egr_mem_flag.ue.valid)
   );
 
   // REACHABILITY
