@@ -6,6 +6,7 @@ fallback bmc fixed
 record bmc steady
 memory bmc split_mem
 reach cover split_reach
+carry bmc split_carry
 
 [options]
 bmc: mode bmc
@@ -15,6 +16,7 @@ release_step: depth 22
 fallback: depth 22
 record: depth 20
 memory: depth 47
+carry: depth 47
 cover: mode cover
 cover: depth 47
 multiclock off
@@ -26,6 +28,7 @@ step: smtbmc yices
 fixed: smtbmc yices
 steady: smtbmc yices
 split_mem: smtbmc yices
+split_carry: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -35,16 +38,18 @@ fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.
 steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_own: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_mem: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+split_carry: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 -G DEEP_FLUSH=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_reach: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 -G QUIET=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 prep -top lbo_job_formal
 flatten
-release: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
-ownership: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_mem_*
-release_step: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
-fallback: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_no_handover c:*a_mem_bp_held c:*a_mem_*_free c:*a_mem_egress_end
-record: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
-memory: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_*
+release: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_* c:*a_carry_bp
+ownership: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_mem_* c:*a_carry_bp
+release_step: chformal -remove c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_* c:*a_carry_bp
+fallback: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_no_handover c:*a_mem_bp_held c:*a_mem_*_free c:*a_mem_egress_end c:*a_carry_bp
+record: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_* c:*a_carry_bp
+memory: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_carry_bp
 reach: chformal -assert -remove
+carry: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
 
 [files]
 ../../rtl/cfg/small/lbo_cfg_pkg.sv

@@ -8,7 +8,8 @@ module lbo_job_formal
     parameter bit DATA_FIXED  = 0,   // tie correction data to zero
     parameter bit REUSE       = 0,   // deep restrictions in every run
     parameter int SPLIT       = 0,   // if nonzero, full runs end at this step
-    parameter bit QUIET       = 0    // engines send nothing in deep runs
+    parameter bit QUIET       = 0,   // engines send nothing in deep runs
+    parameter bit DEEP_FLUSH  = 0    // software flushes also in deep runs
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,6 +28,7 @@ module lbo_job_formal
     input bank_param2_t [          1:0]             i_bank_param2,
     input bank_param3_t [          1:0]             i_bank_param3,
     input bank_param4_t [          1:0]             i_bank_param4,  // read by no unit of the harness
+    input bank_param5_t [          1:0]             i_bank_param5,
     input logic                                     i_enable,
     input logic [   DELAY_W-1:0]                    i_delay,
     input logic                                     i_sw_flush,
@@ -85,6 +87,7 @@ module lbo_job_formal
   bank_param_t [       1:0] bank_param;
   bank_param_t [       1:0] bank_param_prev_r;
   bank_param5_t [      1:0] bank_param5;
+  bank_param5_t [      1:0] bank_param5_prev_r;
   bank_param2_t [      1:0] bank_param2_prev_r;
   bank_param3_t [      1:0] bank_param3_prev_r;
   bank_param4_t [      1:0] bank_param4_prev_r;
@@ -97,13 +100,7 @@ module lbo_job_formal
   logic                     quiet;  // engines send nothing
 
   assign bank_param = i_bank_param;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      bank_param5[b].nc = NCNT_W'(N_MAX);
-      bank_param5[b].sh = '0;
-    end
-  end
+  assign bank_param5 = i_bank_param5;
   assign deep = REUSE || ((SPLIT != 0) && i_deep);
   assign quiet = QUIET && deep;
 
@@ -122,6 +119,7 @@ module lbo_job_formal
     bank_param2_prev_r <= i_bank_param2;
     bank_param3_prev_r <= i_bank_param3;
     bank_param4_prev_r <= i_bank_param4;
+    bank_param5_prev_r <= i_bank_param5;
     delay_prev_r <= i_delay;
     deep_r <= i_deep;
     if (!started_r) begin
@@ -152,6 +150,7 @@ module lbo_job_formal
       assume (i_bank_param2 == bank_param2_prev_r);
       assume (i_bank_param3 == bank_param3_prev_r);
       assume (i_bank_param4 == bank_param4_prev_r);
+      assume (i_bank_param5 == bank_param5_prev_r);
     end
     // Header checks do not read correction bits, so a task may fix them.
     if (DATA_FIXED || deep) begin
@@ -170,7 +169,8 @@ module lbo_job_formal
     if (deep) begin
       if (started_r && (step_r != '0)) assume (i_rst_n);
       assume (i_enable && (i_bank_valid == 2'b11) && !i_bind_split && !i_floor_valid);
-      assume (!i_sw_flush && !i_bp_stray && !i_osd_stray);
+      assume (!i_bp_stray && !i_osd_stray);
+      if (!DEEP_FLUSH) assume (!i_sw_flush);
       for (int b = 0; b < 2; b++) assume (bank_param[b].n <= NCNT_W'(8));
       if (started_r) assume (i_delay == delay_prev_r);
       assume (i_syn_tlast == body_beat_r);
@@ -204,8 +204,10 @@ module lbo_job_formal
       assume (bank_param[b].lambda <= LAMBDA_MAX);
       assume (i_bank_param3[b].order <= ORDER_W'(ORDER_MAX));
       assume (!(i_bank_param3[b].cluster && i_bank_param3[b].osd_e));
-      // Window jobs are not in these proofs, and PARAM5 keeps its reset value.
-      assume (!i_bank_param3[b].window);
+      // software never sets WINDOW with SOFT
+      if (i_bank_param3[b].window) assume (!i_bank_param3[b].soft_syn);
+      assume ((i_bank_param5[b].nc >= 1) && (i_bank_param5[b].nc <= N_MAX));
+      assume (i_bank_param5[b].sh <= M_MAX);
       for (int g = 1; g < LAYER_BOUNDS; g++) assume (i_bank_param4[b][g] >= i_bank_param4[b][g-1]);
     end
   end
@@ -661,6 +663,7 @@ module lbo_job_formal
   logic       bp_ue_r;  // UE act of the running BP job in the cycle before
   logic       label_ue_r;  // UE act of the labelling that kept the job on OSD
   logic [HDR_STATUS_W-1:0] header_status;
+  logic [SLOTS-1:0] carry_waited_r;  // admitted behind a window job in the other slot
 
   assign live = i_rst_n && rst_n_r;
 
@@ -679,6 +682,10 @@ module lbo_job_formal
       if (flush) flushed_r <= 1'b1;
     end
     bp_ue_r <= live && bp_ue;
+    if (adm_valid) begin
+      carry_waited_r[slot_busy[0]] <= adm_window && rec[!slot_busy[0]].busy
+          && rec[!slot_busy[0]].window;
+    end
     if (!live || osd_start) begin
       label_ue_r <= 1'b0;
     end else if (i_osd_mem_ev && i_osd_mem_flag.ue.valid && i_osd0_wr && !i_osd0_inconsistent
@@ -720,6 +727,11 @@ module lbo_job_formal
   c_mem_label_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
       && cor_tdata[HDR_MEM_LSB] && (header_status == ST_SWEEP_COMPLETE));
   c_mem_egress_ue : cover property (@(posedge i_clk) live && egr_mem_ev && egr_mem_flag.ue.valid);
+  // window jobs
+  c_window_header : cover property (@(posedge i_clk) live && released_valid
+      && rec[released_slot].window);
+  c_window_wait_bp : cover property (@(posedge i_clk) live && bp_start
+      && carry_waited_r[bp_tag_in.slot]);
 `endif
 
 endmodule
