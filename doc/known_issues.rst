@@ -154,6 +154,13 @@ Open items
        checker's carry wait, small seeds 1, 2 and 5 to 7 pass, and seeds 3
        and 4 fail on the slot-record assertion below. The other seeds were
        not run on it.
+   * - Job-path proofs not yet run to a result with window jobs free
+     - The job-path harness now leaves WINDOW, START and PARAM5 free and has
+       a new task, carry. Started on the window-bank RTL, release was still
+       in its last step (46) after 25 minutes and carry in step 38 of 47 at
+       about four minutes a step. Ownership, memory, reach, release_step,
+       fallback and record had not started. None of them has a result on
+       this harness yet, and a task that ends at FORMAL_TIMEOUT fails.
    * - The model keeps the chain after the voided check of a START job
      - The specification breaks the chain at the check end E of a window job
        whose check a UE voids, unless a START job was admitted after it. The
