@@ -39,7 +39,9 @@ test: $(OUT)/lbo_model_test
 # Runs go LFR_JOBS at a time, and the full build's folders sort first, so the longest runs
 # start first. Every run ends before the verdict, and a folder that does not load fails. A
 # run listed as "lfr BUILD NAME" in KNOWN is a known failure: it is reported as XFAIL and
-# does not fail the target, and a listed run that passes is reported as XPASS.
+# does not fail the target, and a listed run that passes is reported as XPASS. A folder
+# without params.txt, such as the cluster/ and large/ folders of the top-level tests, is
+# passed over.
 KNOWN ?= ../tests/known_failures.txt
 LFR_MODES = flat map withheld schedule cluster
 LFR_SOFT_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
@@ -70,6 +72,7 @@ lfr-large:
 lfr: $(OUT)/lbo_lfr $(SOFT)/done
 	@rm -rf $(LFR_DIR) && mkdir -p $(LFR_DIR)
 	@{ for dir in $(CASES)/*/*/; do \
+	    [ -f $${dir}params.txt ] || continue; \
 	    large=; \
 	    for entry in $(LFR_LARGE); do \
 	      [ "$$dir" = "$(CASES)/$${entry%:*}/" ] && large=$${entry#*:}; \
