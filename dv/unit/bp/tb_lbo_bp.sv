@@ -567,11 +567,31 @@ module tb_lbo_bp;
     lbo_model_set_soft(SOFT_BITS'(soft_value));
   endfunction
 
+  // Job inputs from the bench's copies
+  function automatic void present_inputs();
+    mu_in = mu;
+    param3_in = param3;
+    prior_in = prior;
+    param2_in = param2;
+    erase_in = erase;
+    param4_in = param4;
+  endfunction
+
+  function automatic void show_case();
+    $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
+             case_alpha, case_iters);
+  endfunction
+
+  // Up to count distinct bits below limit
+  function automatic logic [N_MAX-1:0] random_set(input int count, input int limit);
+    logic [N_MAX-1:0] set;
+    set = '0;
+    for (int k = 0; k < count; k++) set[$urandom_range(0, limit-1)] = 1'b1;
+    return set;
+  endfunction
+
   function automatic logic [N_MAX-1:0] random_map(input int weight);
-    logic [N_MAX-1:0] map;
-    map = '0;
-    for (int w = 0; w < weight; w++) map[$urandom_range(0, case_n-1)] = 1'b1;
-    return map;
+    return random_set(weight, case_n);
   endfunction
 
   task automatic drive_idle();
@@ -749,12 +769,7 @@ module tb_lbo_bp;
       if (busy !== 1'b0) fail("engine busy in the start cycle");
       start = 1'b1;
       tag = job_tag;
-      mu_in = mu;
-      param3_in = param3;
-      prior_in = prior;
-      param2_in = param2;
-      erase_in = erase;
-      param4_in = param4;
+      present_inputs();
       syndrome = s;
       param.n = NCNT_W'(case_n);
       param.m = MCNT_W'(case_m);
@@ -1182,10 +1197,7 @@ module tb_lbo_bp;
     endfunction
 
     static function logic [M_MAX-1:0] random_checks(input int count);
-      logic [M_MAX-1:0] set;
-      set = '0;
-      for (int c = 0; c < count; c++) set[$urandom_range(0, case_m-1)] = 1'b1;
-      return set;
+      return M_MAX'(random_set(count, case_m));
     endfunction
 
     // Flips of the model at iteration k, with the inputs as they stand.
@@ -1198,40 +1210,53 @@ module tb_lbo_bp;
       return f[M_MAX-1:0];
     endfunction
 
-    // The case with one more check that has no edge. The schedule stays as it
-    // is, since it routes nothing to the lane of the new check, and the model
-    // takes the case from a copy with an empty row in a scratch folder.
-    static function string empty_row_case();
+    // SCRATCH CASES FOR THE MODEL
+    static function string scratch_dir(string label);
       string dir;
-      int fd;
       dir = "";
       for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
-        dir = $sformatf("/tmp/lbo_bp_empty_row_%0d_%0d", $urandom, $urandom);
+        dir = $sformatf("/tmp/lbo_bp_%s_%0d_%0d", label, $urandom, $urandom);
         if ($system({"mkdir ", dir}) != 0) dir = "";
       end
-      if (dir.len() == 0) begin
-        fail("no scratch folder for the empty-row case");
-        return "";
-      end
+      if (dir.len() == 0) fail({"no scratch folder for the ", label, " case"});
+      return dir;
+    endfunction
+
+    static function void write_case(string dir, int n, int m, int len, int alpha, int iters,
+                                    int lambda, int priors[N_MAX], logic [N_MAX-1:0] rows[M_MAX]);
+      int fd;
       fd = $fopen({dir, "/params.txt"}, "w");
-      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", case_n, case_m + 1, case_len, case_alpha, case_iters,
-                case_lambda);
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", n, m, len, alpha, iters, lambda);
       $fclose(fd);
       fd = $fopen({dir, "/priors.txt"}, "w");
+      for (int j = 0; j < n; j++) $fdisplay(fd, "%0d", priors[j]);
+      $fclose(fd);
+      fd = $fopen({dir, "/h.txt"}, "w");
+      for (int i = 0; i < m; i++) begin
+        for (int j = 0; j < n; j++) $fwrite(fd, "%0d", rows[i][j]);
+        $fwrite(fd, "\n");
+      end
+      $fclose(fd);
+    endfunction
+
+    // The case with one more check that has no edge. The schedule stays as it
+    // is, since it routes nothing to the lane of the new check, and the model
+    // takes the case from a copy with an empty row in a scratch folder. Rows
+    // from case_m up are zero.
+    static function string empty_row_case();
+      string dir;
+      int    priors[N_MAX];
+      dir = scratch_dir("empty_row");
+      if (dir.len() == 0) return "";
       // The prior goes through a byte variable, because Verilator printed 32 bits
       // of the packed array for the indexed select.
       for (int j = 0; j < case_n; j++) begin
         logic signed [PRIOR_W-1:0] value;
         value = prior[j];
-        $fdisplay(fd, "%0d", value);
+        priors[j] = value;
       end
-      $fclose(fd);
-      fd = $fopen({dir, "/h.txt"}, "w");
-      for (int i = 0; i <= case_m; i++) begin
-        for (int j = 0; j < case_n; j++) $fwrite(fd, "%0d", (i < case_m) ? h_rows[i][j] : 1'b0);
-        $fwrite(fd, "\n");
-      end
-      $fclose(fd);
+      write_case(dir, case_n, case_m + 1, case_len, case_alpha, case_iters, case_lambda, priors,
+                 h_rows);
       return dir;
     endfunction
 
@@ -1543,19 +1568,12 @@ module tb_lbo_bp;
     // M_MAX, so each check meets each index of every copy once.
     static function string regular_case();
       string dir;
-      int fd;
       int offset[COL_WEIGHT_MAX];
+      int priors[N_MAX];
       logic [N_MAX-1:0] rows[M_MAX];
       bit taken;
-      dir = "";
-      for (int tries = 0; tries < 8 && dir.len() == 0; tries++) begin
-        dir = $sformatf("/tmp/lbo_bp_regular_%0d_%0d", $urandom, $urandom);
-        if ($system({"mkdir ", dir}) != 0) dir = "";
-      end
-      if (dir.len() == 0) begin
-        fail("no scratch folder for the regular case");
-        return "";
-      end
+      dir = scratch_dir("regular");
+      if (dir.len() == 0) return "";
       for (int i = 0; i < M_MAX; i++) rows[i] = '0;
       for (int index = 0; index < BANK_COLS; index++) begin
         for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
@@ -1571,18 +1589,8 @@ module tb_lbo_bp;
           end
         end
       end
-      fd = $fopen({dir, "/params.txt"}, "w");
-      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", N_MAX, M_MAX, SCHED_SLOTS, 12, 3, 8);
-      $fclose(fd);
-      fd = $fopen({dir, "/priors.txt"}, "w");
-      for (int j = 0; j < N_MAX; j++) $fdisplay(fd, "%0d", $urandom_range(6, 40));
-      $fclose(fd);
-      fd = $fopen({dir, "/h.txt"}, "w");
-      for (int i = 0; i < M_MAX; i++) begin
-        for (int j = 0; j < N_MAX; j++) $fwrite(fd, "%0d", rows[i][j]);
-        $fwrite(fd, "\n");
-      end
-      $fclose(fd);
+      for (int j = 0; j < N_MAX; j++) priors[j] = $urandom_range(6, 40);
+      write_case(dir, N_MAX, M_MAX, SCHED_SLOTS, 12, 3, 8, priors, rows);
       return dir;
     endfunction
 
@@ -1770,12 +1778,7 @@ module tb_lbo_bp;
     scramble_inputs();
     param.lambda = '0;
     test_tasks::plain_decode();
-    mu_in = mu;
-    param3_in = param3;
-    prior_in = prior;
-    param2_in = param2;
-    erase_in = erase;
-    param4_in = param4;
+    present_inputs();
     lbo_model_init(N_MAX, M_MAX);
     if (!$value$plusargs("CASES=%s", cases_dir)) begin
       fail("no +CASES folder given");
@@ -1788,8 +1791,7 @@ module tb_lbo_bp;
       case_name = names[c];
       case_dir = dir;
       if (cases_dir.len() == 0 || !load_case(dir)) continue;
-      $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
-               case_alpha, case_iters);
+      show_case();
       test_tasks::run_case();
       cases_run++;
     end
@@ -1797,8 +1799,7 @@ module tb_lbo_bp;
     dir = test_tasks::regular_case();
     case_name = "regular";
     if (dir.len() != 0 && load_case(dir)) begin
-      $display("case %s: N %0d M %0d L %0d alpha %0d I %0d", case_name, case_n, case_m, case_len,
-               case_alpha, case_iters);
+      show_case();
       test_tasks::run_regular_case();
       cases_run++;
     end else begin
