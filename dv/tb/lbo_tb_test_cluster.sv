@@ -36,9 +36,8 @@
   endtask
 
   // HAND-BUILT CASES
-  // dv/gen/lbo_cluster_cases.py writes the cases of the build into a scratch folder, each
-  // with its syndromes and the outcome that its own reference decode gives after every merge.
-  string       hand_dir;
+  // Folders in cluster/ of the build's case folder, each with its syndromes and the outcome
+  // that the generator's own reference decode gives after every merge.
   int          hand_bank = -1;  // bank that holds the last hand case, active
   bit  [255:0] hand_s;
   bit  [4095:0] hand_map;
@@ -54,6 +53,8 @@
   int          hand_cost[$];
   int          hand_scored[$];
   bit  [4095:0] hand_e[$];
+  lbo_tb_case  hand_code;
+  string       hand_name;
 
   function string build_name();
     case (lbo_pkg::N_OSD)
@@ -63,19 +64,24 @@
     endcase
   endfunction
 
-  task hand_cases();
-    string root;
-    if (hand_dir != "") return;
-    if (!$value$plusargs("ROOT=%s", root)) root = ".";
-    hand_dir = $sformatf("cluster_cases_%s_%0d", name, $urandom_range(999999));
-    if ($system({"python3 ", root, "/dv/gen/lbo_cluster_cases.py --out ", hand_dir, " --build ",
-                 build_name(), " > ", hand_dir, ".log 2>&1"}) != 0) begin
-      sb.fail({"the cluster case generator failed, see ", hand_dir, ".log"});
-      aborted = 1;
-    end
-    scratch_dirs.push_back(hand_dir);
-    scratch_dirs.push_back({hand_dir, ".log"});
-  endtask
+  // MODEL PROBE OF A CLUSTER BANK
+  typedef struct {
+    int kstar;
+    int kstar_np;
+    int clusters;
+    int improved;
+    int combined;
+    int comb_weight;
+    int delta_cs;
+    int delta_comb;
+    int situations;
+  } cluster_probe_t;
+
+  function int probe_cluster(int bank, bit [255:0] s, output cluster_probe_t p);
+    return lbo_model_probe_cluster(bank, s, p.kstar, p.kstar_np, p.clusters, p.improved,
+                                   p.combined, p.comb_weight, p.delta_cs, p.delta_comb,
+                                   p.situations);
+  endfunction
 
   // Reads one syndrome of a case and its outcome merge by merge
   task hand_read(string case_name, string syn_name);
@@ -85,7 +91,7 @@
     int    fields[9];
     int    erase_llr;
     bit    found;
-    fd = $fopen({hand_dir, "/", case_name, "/syndromes.txt"}, "r");
+    fd = $fopen({cases_dir, "/cluster/", case_name, "/syndromes.txt"}, "r");
     if (fd == 0) begin
       sb.fail({"cannot read the syndromes of ", case_name});
       aborted = 1;
@@ -137,68 +143,73 @@
     end
   endtask
 
+  // PARAM3, or PARAM3 and PARAM4 with the checks in even layers
+  task cluster_modes(int bank, lbo_tb_case c, bit cluster, int layer_count, bit with_soft);
+    if (layer_count > 1)
+      write_layers(bank, layer_count, c.even_bounds(layer_count), with_soft, cluster);
+    else write_params3_fields(bank, with_soft, 0, 0, cluster, 1);
+  endtask
+
+  // Frame beats past the hard syndrome on a bank with these modes
+  function int extra_beats(lbo_tb_case c, bit with_soft, bit erase);
+    return (with_soft ? c.soft_beats() - c.syndrome_beats() : 0) +
+        (erase ? c.correction_beats() : 0);
+  endfunction
+
   // Loads a hand case into the inactive bank with CLUSTER set, or clear, and makes it active
   task hand_use(string case_name, output lbo_tb_case c, input bit cluster = 1,
                 input int layer_count = 1, input bit with_soft = 0, input bit erase = 0,
                 input int erase_llr = 0);
-    int extra;
-    string saved;
-    int    bank;
-    hand_cases();
-    if (aborted) return;
-    bank  = (hand_bank == 1) ? 0 : 1;
-    saved = cases_dir;
-    cases_dir = hand_dir;
-    load_case(bank, case_name, c);
-    cases_dir = saved;
+    int bank;
+    bank = (hand_bank == 1) ? 0 : 1;
+    load_case(bank, {"cluster/", case_name}, c);
     if (aborted) return;
     write_params2(bank, erase, erase_llr, 0);
-    if (layer_count > 1)
-      write_layers(bank, layer_count, c.even_bounds(layer_count), with_soft, cluster);
-    else write_params3_fields(bank, with_soft, 0, 0, cluster, 1);
+    cluster_modes(bank, c, cluster, layer_count, with_soft);
     use_bank(bank);
-    extra = with_soft ? c.soft_beats() - c.syndrome_beats() : 0;
-    if (erase) extra += c.correction_beats();
-    wr(REG_DELAY, delay_full_bank(c, bank) + extra, OKAY);
+    wr(REG_DELAY, delay_full_bank(c, bank) + extra_beats(c, with_soft, erase), OKAY);
     hand_bank = bank;
+    hand_code = c;
+    hand_name = case_name;
+  endtask
+
+  // A hand case on a cluster bank and one complete decode of a syndrome
+  task hand_run(string case_name, string syn_name, int want = 0, int layer_count = 1,
+                bit with_soft = 0, bit erase = 0, int erase_llr = 0);
+    lbo_tb_case c;
+    hand_use(case_name, c, 1, layer_count, with_soft, erase, erase_llr);
+    hand_decode(syn_name, want);
   endtask
 
   // The model's probe against the case file, and the situations it found
   function int hand_probe(int bank, string what, int want = 0);
-    int kstar;
-    int kstar_np;
-    int clusters;
-    int improved;
-    int combined;
-    int comb_weight;
-    int delta_cs;
-    int delta_comb;
-    int situations;
-    int status;
+    cluster_probe_t p;
+    int             status;
     lbo_model_set_erase(hand_map);
-    status = lbo_model_probe_cluster(bank, hand_s, kstar, kstar_np, clusters, improved, combined,
-                                     comb_weight, delta_cs, delta_comb, situations);
+    status = probe_cluster(bank, hand_s, p);
     $display("PROBE %s: status %0d k* %0d K* %0d clusters %0d improved %0d combined %0d weight %0d",
-             what, status, kstar, kstar_np, clusters, improved, combined, comb_weight);
-    $display("PROBE %s: cs delta %0d combination delta %0d situations %h", what, delta_cs,
-             delta_comb, situations);
+             what, status, p.kstar, p.kstar_np, p.clusters, p.improved, p.combined,
+             p.comb_weight);
+    $display("PROBE %s: cs delta %0d combination delta %0d situations %h", what, p.delta_cs,
+             p.delta_comb, p.situations);
     if (!hand_consistent) begin
-      if (status != 5 || kstar != -1)
+      if (status != 5 || p.kstar != -1)
         sb.fail($sformatf("%s: probe status %0d k* %0d, the syndrome is inconsistent", what,
-                          status, kstar));
-      return situations;
+                          status, p.kstar));
+      return p.situations;
     end
-    if (status != 1 || kstar != hand_kstar || kstar_np != hand_kstar_np ||
-        clusters != hand_clusters || combined != int'(hand_comb[hand_groups-1]) ||
-        improved != hand_improved || comb_weight != hand_comb_weight)
+    if (status != 1 || p.kstar != hand_kstar || p.kstar_np != hand_kstar_np ||
+        p.clusters != hand_clusters || p.combined != int'(hand_comb[hand_groups-1]) ||
+        p.improved != hand_improved || p.comb_weight != hand_comb_weight)
       sb.fail({
               $sformatf("%s: probe status %0d k* %0d K* %0d clusters %0d combined %0d", what,
-                        status, kstar, kstar_np, clusters, combined),
+                        status, p.kstar, p.kstar_np, p.clusters, p.combined),
               $sformatf(" improved %0d weight %0d, the case gives 1 %0d %0d %0d %0d %0d %0d",
-                        improved, comb_weight, hand_kstar, hand_kstar_np, hand_clusters,
+                        p.improved, p.comb_weight, hand_kstar, hand_kstar_np, hand_clusters,
                         hand_comb[hand_groups-1], hand_improved, hand_comb_weight)
               });
     for (int x = 0; x < hand_groups; x++) begin
+      int combined;
       int delta;
       int mask;
       combined = lbo_model_probe_merge(x, delta, mask);
@@ -207,9 +218,9 @@
                           what, x, combined, delta, "the case", hand_comb[x],
                           hand_cost[x] - hand_cost0));
     end
-    if ((situations & want) != want)
-      sb.fail($sformatf("%s: situations %h lack %h", what, situations, want));
-    return situations;
+    if ((p.situations & want) != want)
+      sb.fail($sformatf("%s: situations %h lack %h", what, p.situations, want));
+    return p.situations;
   endfunction
 
   // Status, scored and correction of a packet against the case's outcome after a merge, or
@@ -238,16 +249,17 @@
                         correction_sent(f), hand_e[merge]));
   endtask
 
-  // One complete decode of a named syndrome on the active hand bank
-  task hand_decode(lbo_tb_case c, string case_name, string syn_name, int want = 0);
+  // One complete decode of a named syndrome of the hand case on the active hand bank
+  task hand_decode(string syn_name, int want = 0);
     lbo_tb_frame         f;
     bit          [2047:0] values;
-    string       what;
-    what = {case_name, " ", syn_name};
-    hand_read(case_name, syn_name);
+    string               what;
     if (aborted) return;
-    values = soft_values(c, hand_s, '0, 1, 127);
-    f = cluster_frame(hand_bank, c, hand_s, values, hand_map);
+    what = {hand_name, " ", syn_name};
+    hand_read(hand_name, syn_name);
+    if (aborted) return;
+    values = soft_values(hand_code, hand_s, '0, 1, 127);
+    f = cluster_frame(hand_bank, hand_code, hand_s, values, hand_map);
     lbo_model_set_soft(values);
     void'(hand_probe(hand_bank, what, want));
     send(f);
@@ -268,15 +280,7 @@
   function bit find_cluster(int bank, lbo_tb_case c, int want_combined, int want,
                             output bit [255:0] s, output bit [2047:0] values,
                             input bit [4095:0] map = '0, input int tries_max = 600);
-    int kstar;
-    int kstar_np;
-    int clusters;
-    int improved;
-    int combined;
-    int comb_weight;
-    int delta_cs;
-    int delta_comb;
-    int situations;
+    cluster_probe_t p;
     values = '0;
     for (int tries = 0; tries < tries_max; tries++) begin
       s = c.syndrome_of(c.random_error(2 + tries % (c.n / 3 + 1)));
@@ -286,16 +290,14 @@
         lbo_model_set_soft(values);
       end
       lbo_model_set_erase(map);
-      if (lbo_model_probe_cluster(bank, s, kstar, kstar_np, clusters, improved, combined,
-                                  comb_weight, delta_cs, delta_comb, situations) != 1)
-        continue;
-      if ((want_combined >= 0 && combined != want_combined) || (situations & want) != want ||
-          improved == 0)
+      if (probe_cluster(bank, s, p) != 1) continue;
+      if ((want_combined >= 0 && p.combined != want_combined) || (p.situations & want) != want ||
+          p.improved == 0)
         continue;
       $display("FOUND bank %0d: k* %0d K* %0d clusters %0d improved %0d combined %0d",
-               bank, kstar, kstar_np, clusters, improved, combined);
-      $display("FOUND bank %0d: weight %0d deltas %0d %0d situations %h", bank, comb_weight,
-               delta_cs, delta_comb, situations);
+               bank, p.kstar, p.kstar_np, p.clusters, p.improved, p.combined);
+      $display("FOUND bank %0d: weight %0d deltas %0d %0d situations %h", bank, p.comb_weight,
+               p.delta_cs, p.delta_comb, p.situations);
       return 1;
     end
     return 0;
@@ -316,19 +318,10 @@
   // after its first merge. The regions of the build's codes are rarely split, so the
   // combination itself is left to the hand cases.
   task decode_found(int bank, lbo_tb_case c, int frames, string what, bit with_map = 0);
-    int combined_seen;
-    int kstar;
-    int kstar_np;
-    int clusters;
-    int improved;
-    int combined;
-    int comb_weight;
-    int delta_cs;
-    int delta_comb;
-    int situations;
-    int extra;
-    extra = sb.soft_on[bank] ? c.soft_beats() - c.syndrome_beats() : 0;
-    if (sb.erase_on[bank]) extra += c.correction_beats();
+    cluster_probe_t p;
+    int             combined_seen;
+    int             extra;
+    extra = extra_beats(c, sb.soft_on[bank], sb.erase_on[bank]);
     combined_seen = 0;
     for (int k = 0; k < frames; k++) begin
       bit          [255:0] s;
@@ -345,9 +338,7 @@
       end
       lbo_model_set_erase(map);
       if (sb.soft_on[bank]) lbo_model_set_soft(values);
-      combined_seen += (lbo_model_probe_cluster(bank, s, kstar, kstar_np, clusters, improved,
-                                                combined, comb_weight, delta_cs, delta_comb,
-                                                situations) == 1 && combined == 1);
+      combined_seen += (probe_cluster(bank, s, p) == 1 && p.combined == 1);
       wr(REG_DELAY, delay_full_bank(c, bank) + extra, OKAY);
       f = cluster_frame(bank, c, s, values, map);
       send(f);
@@ -367,85 +358,54 @@
 
   // TWO CLUSTERS
   task test_cluster_two();
-    lbo_tb_case c;
-    hand_use("cl_two", c);
-    if (aborted) return;
-    hand_decode(c, "cl_two", "two_chains", CL_MULTI);
-    hand_decode(c, "cl_two", "one_chain");
-    hand_use("cl_two_single", c);
-    if (aborted) return;
-    hand_decode(c, "cl_two_single", "two_triangles", CL_MULTI);
+    hand_run("cl_two", "two_chains", CL_MULTI);
+    hand_decode("one_chain");
+    hand_run("cl_two_single", "two_triangles", CL_MULTI);
     expect_count("packets", sb.packets, 3);
   endtask
 
   // MORE THAN EIGHT COMPONENTS, AND IDS FREED BY MERGES
   task test_cluster_many();
-    lbo_tb_case c;
-    hand_use("cl_many", c);
-    if (aborted) return;
-    hand_decode(c, "cl_many", "eleven_components", CL_SHARED | CL_MULTI);
-    hand_decode(c, "cl_many", "last_three", CL_SHARED);
-    hand_use("cl_reuse", c);
-    if (aborted) return;
-    hand_decode(c, "cl_reuse", "freed_ids", CL_MERGE | CL_MULTI);
-    hand_use("cl_free_next", c);
-    if (aborted) return;
-    hand_decode(c, "cl_free_next", "freed_then_taken", CL_MERGE | CL_SHARED | CL_MULTI);
+    hand_run("cl_many", "eleven_components", CL_SHARED | CL_MULTI);
+    hand_decode("last_three", CL_SHARED);
+    hand_run("cl_reuse", "freed_ids", CL_MERGE | CL_MULTI);
+    hand_run("cl_free_next", "freed_then_taken", CL_MERGE | CL_SHARED | CL_MULTI);
 
     // Eight clusters of two flips each fill the record's 16 columns
-    hand_use("cl_sixteen", c);
+    hand_run("cl_sixteen", "sixteen_flips", CL_SHARED | CL_MULTI);
     if (aborted) return;
-    hand_decode(c, "cl_sixteen", "sixteen_flips", CL_SHARED | CL_MULTI);
     if (hand_comb_weight != lbo_pkg::REC_FLIPS_MAX)
       sb.fail("sixteen_flips: the combination no longer fills the record");
   endtask
 
   // A LATER REGION COLUMN MERGES TWO CLUSTERS
   task test_cluster_merge();
-    lbo_tb_case c;
-    hand_use("cl_merge", c);
-    if (aborted) return;
-    hand_decode(c, "cl_merge", "joined", CL_MERGE | CL_MULTI);
-    hand_decode(c, "cl_merge", "joined_bridge", CL_MERGE | CL_MULTI);
+    hand_run("cl_merge", "joined", CL_MERGE | CL_MULTI);
+    hand_decode("joined_bridge", CL_MERGE | CL_MULTI);
   endtask
 
   // COLUMNS AFTER K* THAT WOULD JOIN TWO CLUSTERS
   task test_cluster_past_kstar();
-    lbo_tb_case c;
-    hand_use("cl_past_kstar", c);
-    if (aborted) return;
-    hand_decode(c, "cl_past_kstar", "six_checks", CL_PAST_JOIN | CL_MULTI);
+    hand_run("cl_past_kstar", "six_checks", CL_PAST_JOIN | CL_MULTI);
   endtask
 
   // WEIGHT-2 PAIRS ACROSS CLUSTERS
   task test_cluster_split_pairs();
-    lbo_tb_case c;
-    hand_use("cl_split", c);
-    if (aborted) return;
-    hand_decode(c, "cl_split", "three_and_copy", CL_CROSS_PAIR | CL_CROSS_BELOW | CL_MULTI);
-    hand_decode(c, "cl_split", "two_and_copy", CL_CROSS_PAIR | CL_CROSS_BELOW);
+    hand_run("cl_split", "three_and_copy", CL_CROSS_PAIR | CL_CROSS_BELOW | CL_MULTI);
+    hand_decode("two_and_copy", CL_CROSS_PAIR | CL_CROSS_BELOW);
   endtask
 
   // A FLIP PAST THE REGION
   task test_cluster_vs_cs();
-    lbo_tb_case c;
-    hand_use("cl_vs_cs", c);
-    if (aborted) return;
-    hand_decode(c, "cl_vs_cs", "past_region", CL_CS_OUTSIDE | CL_CS_KEPT);
+    hand_run("cl_vs_cs", "past_region", CL_CS_OUTSIDE | CL_CS_KEPT);
   endtask
 
   // TIES INSIDE A CLUSTER, AND BETWEEN THE COMBINATION AND THE OSD-CS BEST
   task test_cluster_ties();
-    lbo_tb_case c;
-    hand_use("cl_tie_cluster", c);
+    hand_run("cl_tie_cluster", "tie_in_cluster", CL_TIE | CL_MULTI);
+    hand_run("cl_tie_groups", "tie_across_groups", CL_TIE | CL_MULTI);
+    hand_run("cl_tie_cs", "tie_with_cs", CL_CS_OUTSIDE | CL_CS_KEPT);
     if (aborted) return;
-    hand_decode(c, "cl_tie_cluster", "tie_in_cluster", CL_TIE | CL_MULTI);
-    hand_use("cl_tie_groups", c);
-    if (aborted) return;
-    hand_decode(c, "cl_tie_groups", "tie_across_groups", CL_TIE | CL_MULTI);
-    hand_use("cl_tie_cs", c);
-    if (aborted) return;
-    hand_decode(c, "cl_tie_cs", "tie_with_cs", CL_CS_OUTSIDE | CL_CS_KEPT);
     if (hand_cost[hand_groups-1] - hand_cost0 != -6)
       sb.fail("tie_with_cs: the case no longer ties at a cost change of -6");
   endtask
@@ -585,25 +545,20 @@
 
   // EMPTY REGION, INCONSISTENT SYNDROME, LAMBDA ABOVE K*, CLUSTER WITH OSD_E
   task test_cluster_edges();
-    lbo_tb_case c;
-    int         situations;
-    hand_use("cl_edges", c);
+    lbo_tb_frame f;
+    hand_run("cl_edges", "zero", CL_EMPTY);
     if (aborted) return;
-    hand_decode(c, "cl_edges", "zero", CL_EMPTY);
     if (hand_kstar != 0) sb.fail("zero: the case no longer has an empty region");
-    hand_decode(c, "cl_edges", "one_np");
-    if (c.lambda <= hand_kstar_np) sb.fail("one_np: lambda is not above K*");
-    hand_decode(c, "cl_edges", "inconsistent");
-    hand_decode(c, "cl_edges", "all_region");
+    hand_decode("one_np");
+    if (hand_code.lambda <= hand_kstar_np) sb.fail("one_np: lambda is not above K*");
+    hand_decode("inconsistent");
+    hand_decode("all_region");
 
     // BP converges at check pass 0 on the syndrome of the negative prior, as without CLUSTER
-    begin
-      lbo_tb_frame f;
-      f = make_frame(c, 256'h3);
-      send(f);
-      drain();
-      expect_status(f, 0, "syndrome of the prior's hard decision");
-    end
+    f = make_frame(hand_code, 256'h3);
+    send(f);
+    drain();
+    expect_status(f, 0, "syndrome of the prior's hard decision");
 
     // CLUSTER with OSD_E is refused and the bank keeps its PARAM3
     write_params3_fields(1 - hand_bank, 0, 1, 2, 1, 1, SLVERR);
@@ -614,64 +569,54 @@
     expect_count("PARAM3 refusals", sb.params3_refused, 2);
   endtask
 
+  // The build's code in bank 1 with CLUSTER and the modes given, active and enabled
+  task cluster_bank_up(string case_name, output lbo_tb_case c, input bit with_soft = 0,
+                       input bit erase = 0, input int layer_count = 1);
+    load_case(1, case_name, c);
+    if (aborted) return;
+    if (erase) write_params2(1, 1, 0, 0);
+    cluster_modes(1, c, 1, layer_count, with_soft);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    wr(REG_CTRL, 1, OKAY);
+  endtask
+
+  // Four frames found through the probe on the build's code
+  task found_frames(string what, bit with_soft = 0, bit erase = 0, int layer_count = 1);
+    lbo_tb_case c;
+    cluster_bank_up(default_case(), c, with_soft, erase, layer_count);
+    if (aborted) return;
+    hand_bank = 1;
+    decode_found(1, c, 4, what, erase);
+  endtask
+
   // SOFT FRAMES
   // The build's code with SOFT and CLUSTER set, frames found through the probe, then hand
   // cases. Their messages are zero, so their soft frames take no flips.
   task test_cluster_soft();
-    lbo_tb_case c;
-    lbo_tb_case hand;
-    load_case(1, default_case(), c);
+    found_frames("soft", 1);
     if (aborted) return;
-    write_params3_fields(1, 1, 0, 0, 1, 1);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-    hand_bank = 1;
-    decode_found(1, c, 4, "soft");
-    hand_use("cl_two", hand, 1, 1, 1);
-    if (aborted) return;
-    hand_decode(hand, "cl_two", "two_chains", CL_MULTI);
-    hand_use("cl_many", hand, 1, 1, 1);
-    if (aborted) return;
-    hand_decode(hand, "cl_many", "eleven_components", CL_SHARED | CL_MULTI);
+    hand_run("cl_two", "two_chains", CL_MULTI, 1, 1);
+    hand_run("cl_many", "eleven_components", CL_SHARED | CL_MULTI, 1, 1);
   endtask
 
   // A LAYERED BANK IN CLUSTER MODE
+  // Frames found through the probe, then a hand case on three layers, whose messages are
+  // zero, so it decodes as when flooding.
   task test_cluster_layered();
-    lbo_tb_case c;
-    lbo_tb_case hand;
-    load_case(1, default_case(), c);
+    found_frames("layered", 0, 0, 4);
     if (aborted) return;
-    write_layers(1, 4, c.even_bounds(4), 0, 1);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-    hand_bank = 1;
-    decode_found(1, c, 4, "layered");
-
-    // A hand case on three layers, whose messages are zero, decodes as when flooding
-    hand_use("cl_two", hand, 1, 3);
-    if (aborted) return;
-    hand_decode(hand, "cl_two", "two_chains", CL_MULTI);
+    hand_run("cl_two", "two_chains", CL_MULTI, 3);
   endtask
 
   // ERASURE MAPS
   // Frames found through the probe on the build's code, then a hand case whose map moves a
   // column from the front of the sorted order to its end, and so lengthens the region.
   task test_cluster_erase();
-    lbo_tb_case c;
-    lbo_tb_case hand;
-    load_case(1, default_case(), c);
+    found_frames("erase", 0, 1);
     if (aborted) return;
-    write_params2(1, 1, 0, 0);
-    write_params3_fields(1, 0, 0, 0, 1, 1);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_CTRL, 1, OKAY);
-    hand_bank = 1;
-    decode_found(1, c, 4, "erase", 1);
-    hand_use("cl_erase", hand, 1, 1, 0, 1, 100);
-    if (aborted) return;
-    hand_decode(hand, "cl_erase", "tail_first", CL_CS_KEPT);
-    hand_decode(hand, "cl_erase", "tail_erased", CL_MULTI);
-    hand_decode(hand, "cl_erase", "pivot_erased", CL_CS_KEPT);
+    hand_run("cl_erase", "tail_first", CL_CS_KEPT, 1, 0, 1, 100);
+    hand_decode("tail_erased", CL_MULTI);
+    hand_decode("pivot_erased", CL_CS_KEPT);
   endtask
 
   // UNCORRECTABLE ERRORS IN THE DENSE IMAGE OF A CLUSTER BANK
@@ -786,13 +731,12 @@
   // Both banks hold the same hand case, on which the combination and the OSD-CS best
   // differ, so each packet shows the mode of the bank it was bound to.
   task test_cluster_switch();
-    lbo_tb_case      code[2];
-    lbo_tb_frame     sent[$];
-    int              bound[$];
-    int              full;
-    int              from;
-    longint unsigned b;
-    lbo_tb_case      c;
+    lbo_tb_case  code[2];
+    lbo_tb_frame sent[$];
+    int          bound[$];
+    int          full;
+    int          from;
+    lbo_tb_case  c;
     hand_use("cl_two", c, 0);
     if (aborted) return;
     code[hand_bank] = c;
@@ -802,28 +746,16 @@
     hand_read("cl_two", "two_chains");
     if (aborted) return;
     full = 2 * delay_full_bank(c, hand_bank);
-    wr(REG_DELAY, full, OKAY);
     from = hand_bank;
     for (int round = 0; round < 4; round++) begin
-      lbo_tb_frame f;
-      int          to;
-      to = 1 - from;
-      b  = now() + 300;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
-      wr(REG_SWITCH_ARM, 1, OKAY);
-      wait_until(b - 2);
-      f = switch_frame(code[from], from, hand_s, b - 12);
-      sent.push_back(f);
+      lbo_tb_frame first;
+      lbo_tb_frame second;
+      switch_round(code, from, full, 0, first, second, 1);
+      sent.push_back(first);
       bound.push_back(from);
-      send(f);
-      wait_until(b + 1);
-      f = switch_frame(code[to], to, hand_s, b);
-      sent.push_back(f);
-      bound.push_back(to);
-      send(f);
-      drain();
-      from = to;
+      sent.push_back(second);
+      bound.push_back(1 - from);
+      from = 1 - from;
     end
     foreach (sent[k]) begin
       bit [4095:0] e;
@@ -841,10 +773,11 @@
   endtask
 
   // One switch with boundary b: a frame captured at b - 12 for the active bank, then one
-  // captured at b + tc_offset for the other bank, sent 30 cycles after b. D cannot change
-  // while a switch is pending, so each round writes it before its arm.
+  // captured at b + tc_offset for the other bank, sent send_after cycles after b. D cannot
+  // change while a switch is pending, so each round writes it before its arm.
   task switch_round(lbo_tb_case code[2], int from, int delay, int tc_offset,
-                    output lbo_tb_frame first, output lbo_tb_frame second);
+                    output lbo_tb_frame first, output lbo_tb_frame second,
+                    input int send_after = 30);
     longint unsigned b;
     wr(REG_DELAY, delay, OKAY);
     b = now() + 300;
@@ -854,7 +787,7 @@
     wait_until(b - 2);
     first = switch_frame(code[from], from, hand_s, b - 12);
     send(first);
-    wait_until(b + 30);
+    wait_until(b + longint'(send_after));
     second = switch_frame(code[1-from], 1 - from, hand_s, b + longint'(tc_offset));
     send(second);
     drain();
@@ -908,12 +841,9 @@
   task test_rate_2048_cluster();
     lbo_tb_case c;
     int         jobs;
-    load_case(1, default_case(), c);
+    cluster_bank_up(default_case(), c);
     if (aborted) return;
-    write_params3_fields(1, 0, 0, 0, 1, 1);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
     wr(REG_DELAY, 3072, OKAY);
-    wr(REG_CTRL, 1, OKAY);
     frames_at_rate(c, 0, jobs);
     drain();
     expect_count("complete sweeps", sb.status_seen[1], jobs);
@@ -934,27 +864,16 @@
       aborted = 1;
       return;
     end
-    load_case(1, "qc256", c);
+    cluster_bank_up("qc256", c);
     if (aborted) return;
-    write_params3_fields(1, 0, 0, 0, 1, 1);
-    wr(REG_BANK_CTRL, 32'h32, OKAY);
-    wr(REG_CTRL, 1, OKAY);
     if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
     if (find_cluster(1, c, 1, CL_MULTI, hard, values, '0, 200)) measure("combination_frames", 3);
     else hard = hard_syndrome(1, c);
     last_merge = rel_complete_bank(c, 1);
     if (last_merge != rel_cluster_merge(c, groups(c) - 1))
       sb.fail("the last merge of the helpers and of the specification differ");
-    send_cut(c, hard, last_merge + 1);
-    drain();
-    send_cut(c, hard, last_merge);
-    drain();
-    send_d(c, hard, 3072);
-    drain();
-    expect_count("complete sweeps", sb.status_seen[1], 2);
-    expect_count("partial sweeps", sb.status_seen[2], 1);
+    last_merge_frames(c, hard, last_merge, 3072);
     expect_count("accepted", sb.accepted, 3);
-    expect_count("release error", sb.max_release_error, 0);
     measure("last_beat_to_ready_cycles", last_merge);
     measure("over_osd_cs_cycles", last_merge - rel_complete(c));
     measure("min_r_minus_tl_complete", last_merge + 9);
@@ -963,6 +882,20 @@
                         last_merge - rel_complete(c)));
     if (last_merge + 9 > 3072 - 4 - c.syndrome_beats())
       sb.fail($sformatf("worst-case latency %0d does not fit D = 3072", last_merge + 9));
+  endtask
+
+  // Frames cut off one cycle after the last merge and on it, then one at D: two complete
+  // sweeps and a partial one
+  task last_merge_frames(lbo_tb_case c, bit [255:0] s, int last_merge, int delay);
+    send_cut(c, s, last_merge + 1);
+    drain();
+    send_cut(c, s, last_merge);
+    drain();
+    send_d(c, s, delay);
+    drain();
+    expect_count("complete sweeps", sb.status_seen[1], 2);
+    expect_count("partial sweeps", sb.status_seen[2], 1);
+    expect_count("release error", sb.max_release_error, 0);
   endtask
 
   // A frame with the kind bits of a soft bank with ERASE set and a body of the beats given

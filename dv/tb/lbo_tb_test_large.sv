@@ -48,154 +48,38 @@
     return delay_for_cutoff(c, rel_e0(c) + 15 + lbo_pkg::E_GROUPS_MAX) + 16 + extra_beats;
   endfunction
 
-  function int large_iters();
-    return (lbo_pkg::N_MAX > 512) ? 4 : 8;
-  endfunction
-
-  // CODES BUILT BY THE TEST
-  function void add_edge(lbo_tb_case c, int row, int column);
-    c.h_row[row][column] = 1'b1;
-    c.h_col[column][row] = 1'b1;
-  endfunction
-
-  // Column p of block b is column b M + p, with checks (p + x) mod M for the block's
-  // exponents x. The row weight and every bank degree are blocks x weight. An even weight
-  // gives a rank below M, so a syndrome of odd weight is outside the span of H.
-  function lbo_tb_case circulant_code(int blocks, int weight, int alpha, int iters, int lambda);
-    lbo_tb_case c;
-    c        = new();
-    c.m      = lbo_pkg::M_MAX;
-    c.n      = blocks * c.m;
-    c.alpha  = alpha;
-    c.iters  = iters;
-    c.lambda = lambda;
-    for (int b = 0; b < blocks; b++) begin
-      int exponents[$];
-      while (exponents.size() < weight) begin
-        int x;
-        bit seen;
-        x = $urandom_range(c.m - 1);
-        seen = 0;
-        foreach (exponents[k]) if (exponents[k] == x) seen = 1;
-        if (!seen) exponents.push_back(x);
-      end
-      for (int p = 0; p < c.m; p++)
-      foreach (exponents[k]) add_edge(c, (p + exponents[k]) % c.m, b * c.m + p);
-    end
-    for (int j = 0; j < c.n; j++) c.prior[j] = $urandom_range(9, 18);
-    return c;
-  endfunction
-
-  // Alpha is 0, so the posteriors are the priors and the sorted order follows from them.
-  // Rows below M/2 are inner rows and the others outer rows. The low columns (prior 4) sort
-  // first and cover only inner rows, the first M/2 of them as unit columns. Sixteen tie
-  // columns follow, tie t covering inner row t and outer row M/2 + t, so that no earlier
-  // column covers that outer row. The high columns (prior 100) sort last and cover every
-  // outer row. There are N_OSD - members low columns, so the first members of the sorted
-  // tie columns are OSD columns. With equal tie priors that is the lowest column indices.
-  // Reversed gives tie t the prior 20 + 4 (15 - t), so the highest t sort first instead.
-  function lbo_tb_case boundary_code(int n, int members, bit reversed, output int tie[16]);
-    lbo_tb_case c;
-    int         half;
-    int         low;
-    int         high;
-    int         t;
-    c        = new();
-    c.n      = n;
-    c.m      = lbo_pkg::M_MAX;
-    c.alpha  = 0;
-    c.iters  = 1;
-    c.lambda = 16;
-    half     = c.m / 2;
-    low      = 0;
-    high     = 0;
-    t        = 0;
-    for (int j = 0; j < n; j++) begin
-      if (t < 16 && j == (t + 1) * (n / 16) - 1) begin
-        tie[t] = j;
-        add_edge(c, t, j);
-        add_edge(c, half + t, j);
-        c.prior[j] = reversed ? 20 + 4 * (15 - t) : 20;
-        t++;
-      end else if (low < lbo_pkg::N_OSD - members) begin
-        add_edge(c, low % half, j);
-        if (low >= half) add_edge(c, (low + 1 + low / half) % half, j);
-        c.prior[j] = 4;
-        low++;
-      end else begin
-        add_edge(c, half + high % half, j);
-        add_edge(c, (high + 5) % half, j);
-        c.prior[j] = 100;
-        high++;
-      end
-    end
-    return c;
-  endfunction
-
-  // Writes the code for the model and compiles its tables for the build, then reads the
-  // folder back as the case. L is the larger of the row weight and the largest bank degree.
-  // The folder goes under +WORK, by default the folder the simulator runs in, which is the
-  // test's own, because a seed draws the same names on every build.
-  task built_case(lbo_tb_case draft, string label, output lbo_tb_case c);
-    string folder;
-    string work;
-    string root;
+  // CODES OF THE LARGE-MATRIX TESTS
+  // Read from large/ in the build's case folder. The sizes follow the build: circ_w2 and
+  // circ_w6 have N_MAX / M_MAX circulant blocks of weight 2 and 6, the boundary codes
+  // min(N_MAX, 2 N_OSD) columns, seven fewer for rounded.
+  task large_case(string code_name, output lbo_tb_case c, input int iters = -1);
     string err;
-    int    bank_degree[lbo_pkg::M_MAX];
-    c = null;
-    draft.sched_len = 1;
-    foreach (bank_degree[p]) bank_degree[p] = 0;
-    for (int j = 0; j < draft.n; j++) bank_degree[j%lbo_pkg::M_MAX] += $countones(draft.h_col[j]);
-    for (int i = 0; i < draft.m; i++)
-    if ($countones(draft.h_row[i]) > draft.sched_len) draft.sched_len = $countones(draft.h_row[i]);
-    foreach (bank_degree[p]) if (bank_degree[p] > draft.sched_len) draft.sched_len = bank_degree[p];
-
-    if (!$value$plusargs("WORK=%s", work)) work = ".";
-    if (!$value$plusargs("ROOT=%s", root)) root = ".";
-    folder = $sformatf("%s/large_%s_%s_%s", work, build_name(), name, label);
-    scratch_dirs.push_back(folder);
-    scratch_dirs.push_back({folder, ".log"});
-    if ($system({"mkdir -p ", folder}) != 0) err = {"cannot make ", folder};
-    else err = write_code(draft, folder);
-    if (err == "" && $system({"python3 ", root, "/dv/gen/lbo_tables.py ", folder, " --build ",
-                              build_name(), " > ", folder, ".log 2>&1"}) != 0)
-      err = {"the table compiler failed, see ", folder, ".log"};
-    if (err == "") begin
-      c   = new();
-      err = c.load(folder);
-    end
+    c   = new();
+    err = c.load({cases_dir, "/large/", code_name});
     if (err != "") begin
-      sb.fail({label, ": ", err});
+      sb.fail({"case not readable: ", err});
       aborted = 1;
       return;
     end
-    $display("CASE %s built in %s: N %0d M %0d rank %0d L %0d alpha %0d I %0d lambda %0d", label,
-             folder, c.n, c.m, c.rank, c.sched_len, c.alpha, c.iters, c.lambda);
+    if (iters >= 0) c.set_params(c.alpha, iters, c.lambda);
+    $display("CASE large/%s: N %0d M %0d rank %0d L %0d alpha %0d I %0d lambda %0d", code_name,
+             c.n, c.m, c.rank, c.sched_len, c.alpha, c.iters, c.lambda);
   endtask
 
-  // Each row is written as one binary string, column 0 first, so that a 4,096-column code
-  // takes one call per row.
-  function string write_code(lbo_tb_case c, string folder);
-    int fd;
-    fd = $fopen({folder, "/params.txt"}, "w");
-    if (fd == 0) return {"cannot write ", folder, "/params.txt"};
-    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", c.n, c.m, c.sched_len, c.alpha, c.iters, c.lambda);
-    $fclose(fd);
-    fd = $fopen({folder, "/h.txt"}, "w");
-    if (fd == 0) return {"cannot write ", folder, "/h.txt"};
-    for (int i = 0; i < c.m; i++) begin
-      bit    [4095:0] reversed;
-      string          line;
-      reversed = {<<{c.h_row[i]}};
-      line = $sformatf("%b", reversed);
-      $fdisplay(fd, "%s", line.substr(0, c.n - 1));
+  // A code of the full build, or a failure on a smaller one
+  task full_build_case(string what, string code_name, output lbo_tb_case c);
+    c = null;
+    if (lbo_pkg::N_MAX < 4096) begin
+      sb.fail({what, " needs the full build"});
+      aborted = 1;
+      return;
     end
-    $fclose(fd);
-    fd = $fopen({folder, "/priors.txt"}, "w");
-    if (fd == 0) return {"cannot write ", folder, "/priors.txt"};
-    for (int j = 0; j < c.n; j++) $fdisplay(fd, "%0d", c.prior[j]);
-    $fclose(fd);
-    return "";
+    large_case(code_name, c);
+  endtask
+
+  // Tie t of a boundary code covers inner check t and outer check M/2 + t
+  function void tie_columns(lbo_tb_case c, output int tie[16]);
+    foreach (tie[t]) tie[t] = (t + 1) * (c.n / 16) - 1;
   endfunction
 
   // The code into the bank that is not selected, which then becomes the active bank. Both
@@ -309,8 +193,7 @@
     int          want[$];
     bit  [255:0] s;
     int          k_nonpivot;
-    built_case(circulant_code(lbo_pkg::N_MAX / lbo_pkg::M_MAX, 2, 12, large_iters(), 16),
-               "basic", c);
+    large_case("circ_w2", c);
     if (aborted) return;
     large_use(c);
 
@@ -401,10 +284,6 @@
     end
   endtask
 
-  function int boundary_n();
-    return (lbo_pkg::N_MAX < 2 * lbo_pkg::N_OSD) ? lbo_pkg::N_MAX : 2 * lbo_pkg::N_OSD;
-  endfunction
-
   // EQUAL BINS ACROSS SORTED POSITION N_OSD
   // The tie columns are spread over the column range, so their indices and their banks
   // disagree on the order.
@@ -417,8 +296,9 @@
       int         picks [$];
       int         members;
       members = memberships[r];
-      built_case(boundary_code(boundary_n(), members, 0, tie), $sformatf("ties%0d", members), c);
+      large_case($sformatf("ties%0d", members), c);
       if (aborted) return;
+      tie_columns(c, tie);
       large_use(c);
       foreach (member[t]) member[t] = t < members;
       if (lbo_pkg::N_MAX > 512) picks = '{0, members - 1, members, 15};
@@ -444,8 +324,9 @@
     int          cluster[3] = '{0, 1, 0};
     bit [4095:0] fix    [$];
     int          high;
-    built_case(boundary_code(boundary_n(), 8, 1, tie), "span", c);
+    large_case("span", c);
     if (aborted) return;
+    tie_columns(c, tie);
 
     // The construction's OSD columns, checked against the testbench's own elimination
     for (int j = 0; j < c.n; j++) if (c.prior[j] == 4) members.push_back(j);
@@ -513,7 +394,7 @@
   // L = L_MAX, BP CONVERGING ON PASS I
   task test_large_long_schedule();
     lbo_tb_case c;
-    built_case(circulant_code(lbo_pkg::N_MAX / lbo_pkg::M_MAX, 6, 12, 8, 16), "long", c);
+    large_case("circ_w6", c, 8);
     if (aborted) return;
     measure("schedule_length", c.sched_len);
     if (c.sched_len != lbo_pkg::L_MAX)
@@ -539,8 +420,7 @@
     int         cut[$];
     int         want[$];
     int         tie[16];
-    built_case(circulant_code(lbo_pkg::N_MAX / lbo_pkg::M_MAX, 2, 12, large_iters(), 16),
-               "cutoff", c);
+    large_case("circ_w2", c);
     if (aborted) return;
     large_use(c);
     s    = sweep_syndrome(sb.active_bank, c, k_nonpivot);
@@ -575,8 +455,9 @@
     measure("bp_cycles", h);
 
     // N of 1 to 4 past a multiple of 8, where S / 4 differs from N / 4 rounded either way
-    built_case(boundary_code(boundary_n() - 7, 8, 0, tie), "rounded", c);
+    large_case("rounded", c);
     if (aborted) return;
+    tie_columns(c, tie);
     large_use(c);
     s    = c.syndrome_of(unit_column(tie[0]));
     e0   = rel_e0(c);
@@ -621,70 +502,57 @@
     end
   endtask
 
-  task feature_clear(int bank);
-    write_params2(bank, 0, 0, 0);
-    write_params3_fields(bank, 0, 0, 0, 0, 1);
+  // Selects the bank set aside, decodes three frames on it and, where asked, clears the
+  // features of the bank it took over from
+  task feature_step(lbo_tb_case c, bit with_soft, bit erase, string what, bit clear = 1);
+    use_bank(1 - sb.active_bank);
+    feature_frames(c, with_soft, erase, what);
+    if (!clear) return;
+    write_params2(1 - sb.active_bank, 0, 0, 0);
+    write_params3_fields(1 - sb.active_bank, 0, 0, 0, 0, 1);
   endtask
 
   task test_large_features();
     lbo_tb_case c;
     int         bank;
-    built_case(circulant_code(lbo_pkg::N_MAX / lbo_pkg::M_MAX, 2, 12, large_iters(), 16),
-               "features", c);
+    large_case("circ_w2", c);
     if (aborted) return;
     large_both(c);
     measure("erasure_beats", c.correction_beats());
     measure("soft_beats", c.soft_beats());
 
     // Erasure map of EB = ceil(N/64) beats
-    bank = 1 - sb.active_bank;
-    write_params2(bank, 1, 0, 0);
-    use_bank(bank);
-    feature_frames(c, 0, 1, "erasure map");
+    write_params2(1 - sb.active_bank, 1, 0, 0);
+    feature_step(c, 0, 1, "erasure map", 0);
 
     // Soft frames
-    bank = 1 - sb.active_bank;
-    write_params3_fields(bank, 1, 0, 0, 0, 1);
-    use_bank(bank);
-    feature_frames(c, 1, 0, "soft");
-    feature_clear(1 - sb.active_bank);
+    write_params3_fields(1 - sb.active_bank, 1, 0, 0, 0, 1);
+    feature_step(c, 1, 0, "soft");
 
     // Scaling schedule
     bank = 1 - sb.active_bank;
     write_alpha(bank, alpha_random());
     write_params2(bank, 0, 0, 1);
-    use_bank(bank);
-    feature_frames(c, 0, 0, "ASCHED");
-    feature_clear(1 - sb.active_bank);
+    feature_step(c, 0, 0, "ASCHED");
 
     // Layers
-    bank = 1 - sb.active_bank;
-    write_layers(bank, 4, c.even_bounds(4));
-    use_bank(bank);
-    feature_frames(c, 0, 0, "four layers");
-    feature_clear(1 - sb.active_bank);
+    write_layers(1 - sb.active_bank, 4, c.even_bounds(4));
+    feature_step(c, 0, 0, "four layers");
 
     // Cluster-local OSD
-    bank = 1 - sb.active_bank;
-    write_params3_fields(bank, 0, 0, 0, 1, 1);
-    use_bank(bank);
-    feature_frames(c, 0, 0, "cluster");
-    feature_clear(1 - sb.active_bank);
+    write_params3_fields(1 - sb.active_bank, 0, 0, 0, 1, 1);
+    feature_step(c, 0, 0, "cluster");
 
     // Exhaustive sweep of order 4
-    bank = 1 - sb.active_bank;
-    write_params3_fields(bank, 0, 1, 4, 0, 1);
-    use_bank(bank);
-    feature_frames(c, 0, 0, "order 4");
-    feature_clear(1 - sb.active_bank);
+    write_params3_fields(1 - sb.active_bank, 0, 1, 4, 0, 1);
+    feature_step(c, 0, 0, "order 4");
 
     // Soft frames with a map on a layered cluster bank
     bank = 1 - sb.active_bank;
     write_params2(bank, 1, 0, 0);
     write_params4(bank, c.even_bounds(2));
     write_params3_fields(bank, 1, 0, 0, 1, 2);
-    use_bank(bank);
-    feature_frames(c, 1, 1, "soft, map, layers and cluster");
+    feature_step(c, 1, 1, "soft, map, layers and cluster", 0);
   endtask
 
   // TABLE MAP EDGES
@@ -757,8 +625,7 @@
 
   task test_large_table_map();
     lbo_tb_case c;
-    built_case(circulant_code(lbo_pkg::N_MAX / lbo_pkg::M_MAX, 2, 12, large_iters(), 16),
-               "map", c);
+    large_case("circ_w2", c);
     if (aborted) return;
     large_both(c);
     measure("bank_bit", lbo_pkg::TBL_BANK_BIT);
@@ -827,13 +694,7 @@
   task test_large_packets();
     lbo_tb_case c;
     int         nb;
-    if (lbo_pkg::N_MAX < 4096) begin
-      sb.fail("large_packets needs the full build");
-      aborted = 1;
-      return;
-    end
-    built_case(circulant_code(lbo_pkg::N_MAX / lbo_pkg::M_MAX, 2, 12, large_iters(), 16),
-               "packets", c);
+    full_build_case("large_packets", "circ_w2", c);
     if (aborted) return;
     large_use(c);
     nb = c.correction_beats();
@@ -887,12 +748,7 @@
     int         k_nonpivot;
     int         last_merge;
     int         bound;
-    if (lbo_pkg::N_MAX < 4096) begin
-      sb.fail("full_latency_large needs the full build");
-      aborted = 1;
-      return;
-    end
-    built_case(circulant_code(16, 6, 12, 32, 16), "latency", c);
+    full_build_case("full_latency_large", "circ_w6", c);
     if (aborted) return;
     if (c.n != 4096 || c.m != 256 || c.sched_len != 96)
       sb.fail($sformatf("latency code is %0d x %0d with L = %0d", c.n, c.m, c.sched_len));
@@ -901,15 +757,7 @@
     last_merge = rel_last_merge(c, k_nonpivot);
     bound      = rel_last_merge(c, lbo_pkg::N_OSD);
 
-    send_cut(c, s, last_merge + 1);
-    drain();
-    send_cut(c, s, last_merge);
-    drain();
-    send_d(c, s, 9216);
-    drain();
-    expect_count("complete sweeps", sb.status_seen[1], 2);
-    expect_count("partial sweeps", sb.status_seen[2], 1);
-    expect_count("release error", sb.max_release_error, 0);
+    last_merge_frames(c, s, last_merge, 9216);
     measure("schedule_length", c.sched_len);
     measure("nonpivot_columns", k_nonpivot);
     measure("last_beat_to_ready_cycles", last_merge);
@@ -926,12 +774,7 @@
     lbo_tb_case c;
     bit         tables_done;
     int         jobs;
-    if (lbo_pkg::N_MAX < 4096) begin
-      sb.fail("rate_8192_large needs the full build");
-      aborted = 1;
-      return;
-    end
-    built_case(circulant_code(16, 6, 12, 32, 16), "rate", c);
+    full_build_case("rate_8192_large", "circ_w6", c);
     if (aborted) return;
     load_padded(1, c);
     enable_bank1(9216);

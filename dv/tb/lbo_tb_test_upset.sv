@@ -175,21 +175,13 @@
   // records are checked against the model, then the next job on the bank, which reads the
   // flipped chunk at its load. A write of the unit then clears the chunk.
   task test_cluster_label_ue();
-    lbo_tb_case  c;
-    dense_case_t cases       [$];
-    int          region_column;
-    int          past_column;
-    int          kstar;
-    int          kstar_np;
-    int          clusters;
-    int          improved;
-    int          combined;
-    int          comb_weight;
-    int          delta_cs;
-    int          delta_comb;
-    int          situations;
-    int          ce_total;
-    int          ue_total;
+    lbo_tb_case     c;
+    dense_case_t    cases       [$];
+    cluster_probe_t p;
+    int             region_column;
+    int             past_column;
+    int             ce_total;
+    int             ue_total;
     hand_use("cl_split", c);
     if (aborted) return;
     hand_read("cl_split", "three_and_copy");
@@ -197,18 +189,18 @@
     void'(hand_probe(hand_bank, "three_and_copy"));
 
     // Without an upset the combination is released, and it beats the OSD-CS best
-    void'(lbo_model_probe_cluster(hand_bank, hand_s, kstar, kstar_np, clusters, improved,
-                                  combined, comb_weight, delta_cs, delta_comb, situations));
+    void'(probe_cluster(hand_bank, hand_s, p));
     region_column = 4;
     past_column   = 10;
-    if (combined != 1 || improved < 2 || delta_comb >= delta_cs)
-      sb.fail($sformatf("three_and_copy: combined %0d improved %0d deltas %0d %0d, %s", combined,
-                        improved, delta_cs, delta_comb, "no combination to drop"));
-    if (lbo_model_probe_position(region_column) >= kstar ||
-        lbo_model_probe_position(past_column) < kstar)
+    if (p.combined != 1 || p.improved < 2 || p.delta_comb >= p.delta_cs)
+      sb.fail($sformatf("three_and_copy: combined %0d improved %0d deltas %0d %0d, %s",
+                        p.combined, p.improved, p.delta_cs, p.delta_comb,
+                        "no combination to drop"));
+    if (lbo_model_probe_position(region_column) >= p.kstar ||
+        lbo_model_probe_position(past_column) < p.kstar)
       sb.fail($sformatf("three_and_copy: columns %0d and %0d at %0d and %0d, k* %0d",
                         region_column, past_column, lbo_model_probe_position(region_column),
-                        lbo_model_probe_position(past_column), kstar));
+                        lbo_model_probe_position(past_column), p.kstar));
     if (sb.errors > 0) return;
 
     cases = '{
@@ -263,9 +255,9 @@
         expect_status(f, 1, cases[k].label);
         if (e == hand_e[hand_groups-1])
           sb.fail({cases[k].label, ": the combination was released"});
-        if (lbo_model_cost(hand_bank, e) != hand_cost0 + delta_cs)
+        if (lbo_model_cost(hand_bank, e) != hand_cost0 + p.delta_cs)
           sb.fail($sformatf("%s: cost %0d, the OSD-CS best costs %0d", cases[k].label,
-                            lbo_model_cost(hand_bank, e), hand_cost0 + delta_cs));
+                            lbo_model_cost(hand_bank, e), hand_cost0 + p.delta_cs));
         ue_total++;
       end else begin
         hand_expect(f, hand_groups - 1, cases[k].label);
