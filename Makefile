@@ -43,9 +43,11 @@ $(VENV)/ready:
 	$(PYTHON) -m pip install --quiet --no-cache-dir --disable-pip-version-check $(PYTHON_PACKAGES)
 	touch $@
 
-# Every target that runs Python finds the environment first on its path, the tests
-# included, because the cluster tests run a case generator.
-PYTHON_TARGETS := lfr lfr-large coverage mutants test-top test-mixed
+# The logical-failure runs generate their soft samples, so they find the environment
+# first on their path. The tests, coverage and mutants run only Python of the standard
+# library (the table compiler of the mixed test's grown codes and the report scripts), so
+# they take the system's python3.
+PYTHON_TARGETS := lfr lfr-large
 $(PYTHON_TARGETS): export PATH := $(abspath $(VENV))/bin:$(PATH)
 $(PYTHON_TARGETS): | $(VENV)/ready
 
