@@ -1120,9 +1120,10 @@ Cluster-local OSD
 
 The precise situations of cluster-local OSD depend on the sorted order, which
 BP decides. The tests (dv/tb/lbo_tb_test_cluster.sv) take that lever away with
-hand-built codes of alpha 0, whose posteriors are their priors, written at run
-time by dv/gen/lbo_cluster_cases.py into the test's scratch folder with the
-outcome of the script's own decode after every merge. Each test checks the
+hand-built codes of alpha 0, whose posteriors are their priors. They are
+committed in dv/tests/cases/BUILD/cluster, written by
+dv/gen/lbo_cluster_cases.py with the outcome of the script's own decode after
+every merge. Each test checks the
 scoreboard against the model, the model's cluster probe
 (lbo_model_probe_cluster, lbo_model_probe_merge) against the script (k*, K*,
 the cluster count, the improved clusters, the combination and the result after
@@ -1176,11 +1177,11 @@ Large matrices
 --------------
 
 A bank with N above N_OSD runs OSD on its N' = N_OSD least reliable columns.
-The tests of this part (dv/tb/lbo_tb_test_large.sv) build their codes at run
-time. A test fills a case object, writes params.txt, h.txt and priors.txt into
-its scratch folder, compiles the tables for the build with
-dv/gen/lbo_tables.py and reads the folder back, so the testbench, the model
-and the block all get the same code. We use two families of codes:
+The tests of this part (dv/tb/lbo_tb_test_large.sv) read their codes from
+dv/tests/cases/BUILD/large, where the generator commits them with their tables
+(circ_w2, circ_w6 and five boundary codes, see the generator's notes), so the
+testbench, the model and the block all get the same code. We use two families
+of codes:
 
 * Circulant codes ``H = [C_0 | .. | C_(B-1)]`` with B = N / M blocks, each an
   M x M circulant with w ones per column at random offsets, and priors drawn

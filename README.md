@@ -150,8 +150,9 @@ packages are installed into a virtual environment under the build folder by
 `make python-env`, which `.ci/run` calls and every target that runs Python
 uses, so the system's own Python is never changed. The soft samples of
 `make lfr` are generated into the build folder from the committed generator
-and its fixed seeds. The cluster-local OSD tests write their hand-built codes
-with `dv/gen/lbo_cluster_cases.py` into their scratch folders.
+and its fixed seeds. The hand-built codes of the cluster-local OSD tests and the
+codes of the large-matrix tests are committed in the `cluster/` and `large/`
+folders of each build's case folder.
 
 ## Measured results
 
