@@ -1327,7 +1327,7 @@ The tests that measure a target gave:
 =================== ======= ==================================================
 test                build   result
 =================== ======= ==================================================
-full_latency_large  full    K = 261 on the syndrome found, last merge at
+full_latency_large  full    K = 258 on the syndrome found, last merge at
                             T_L + 8,911. With K = N_OSD the formulas give
                             T_L + 8,942, so a complete job needs
                             R >= T_L + 8,951, within D = 9,216 (lag 4,
