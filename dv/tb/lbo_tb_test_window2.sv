@@ -334,12 +334,7 @@
     int         last_merge;
     int         bound;
     int         delays[3];
-    if (lbo_pkg::N_MAX < 4096) begin
-      sb.fail("full_latency_window needs the full build");
-      aborted = 1;
-      return;
-    end
-    built_case(circulant_code(16, 6, 12, 32, 16), "latency", c);
+    full_build_case("full_latency_window", "circ_w6", c);
     if (aborted) return;
     if (c.n != 4096 || c.m != 256 || c.sched_len != 96)
       sb.fail($sformatf("latency code is %0d x %0d with L = %0d", c.n, c.m, c.sched_len));
@@ -375,12 +370,7 @@
     lbo_tb_case c;
     bit         tables_done;
     int         jobs;
-    if (lbo_pkg::N_MAX < 4096) begin
-      sb.fail("rate_window needs the full build");
-      aborted = 1;
-      return;
-    end
-    built_case(circulant_code(16, 6, 12, 32, 16), "rate", c);
+    full_build_case("rate_window", "circ_w6", c);
     if (aborted) return;
     load_padded(1, c);
     write_window(1, c.n, c.m / 4);
