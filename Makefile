@@ -30,7 +30,7 @@ ci-steps: formal mutants coverage test lint elab
 # PYTHON ENVIRONMENT
 # The generator and the scripts run in a virtual environment of their own, because pip
 # refuses to install into a Python that the distribution manages.
-PYTHON_PACKAGES := numpy galois
+PYTHON_PACKAGES := numpy galois stim==1.16.0
 HOST_PYTHON ?= python3
 VENV := $(OUT)/venv
 PYTHON := $(abspath $(VENV))/bin/python
