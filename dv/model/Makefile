@@ -64,12 +64,33 @@ $(SOFT)/done: ../gen/lbo_codegen.py ../gen/lbo_tables.py
 	cd ../.. && $(PYTHON) dv/gen/lbo_codegen.py --soft-out $(SOFT) > $(SOFT)/generator.log
 	@touch $@
 
+# WINDOW SHOTS
+# A window code has three folders, NAME_first, NAME_steady and NAME_last, each with a
+# window.txt. The first-window folder gets one run (window), which decodes the shots of the
+# code window by window with the carry, and the other two get none. The generator writes the
+# shots from the code's fixed seed. The window runs of the builds in LFR_WINDOW_LARGE take
+# lfr-large, because a full-build run takes 6 to 40 minutes.
+LFR_WINDOW_LARGE ?= full
+WINDOW_SHOTS = $(abspath $(OUT))/window
+WINDOW_CODES := $(patsubst $(CASES)/%_first/window.txt,%,$(wildcard $(CASES)/*/*_first/window.txt))
+WINDOW_LARGE := $(filter $(addsuffix /%,$(LFR_WINDOW_LARGE)),$(WINDOW_CODES))
+WINDOW_SET = $(if $(filter large,$(LFR_SET)),$(WINDOW_LARGE),$(filter-out $(WINDOW_LARGE),$(WINDOW_CODES)))
+
+$(WINDOW_SHOTS)/%/shots.txt: ../gen/lbo_window_cases.py ../gen/lbo_codegen.py ../gen/lbo_tables.py
+	@mkdir -p $(dir $@)
+	cd ../.. && $(PYTHON) dv/gen/lbo_window_cases.py --shots-out $(WINDOW_SHOTS) --window $* \
+	  > $(dir $@)generator.log
+
 lfr-large:
 	$(MAKE) --no-print-directory lfr LFR_SET=large
 
-lfr: $(OUT)/lbo_lfr $(SOFT)/done
+lfr: $(OUT)/lbo_lfr $(SOFT)/done $(foreach code,$(WINDOW_SET),$(WINDOW_SHOTS)/$(code)/shots.txt)
 	@rm -rf $(LFR_DIR) && mkdir -p $(LFR_DIR)
 	@{ for dir in $(CASES)/*/*/; do \
+	    if [ -f $$dir/window.txt ]; then \
+	      for code in $(WINDOW_SET); do [ "$$dir" = "$(CASES)/$${code}_first/" ] && echo "$$dir window"; done; \
+	      continue; \
+	    fi; \
 	    large=; \
 	    for entry in $(LFR_LARGE); do \
 	      [ "$$dir" = "$(CASES)/$${entry%:*}/" ] && large=$${entry#*:}; \
@@ -92,6 +113,7 @@ lfr: $(OUT)/lbo_lfr $(SOFT)/done
 	    cluster) run=$${run}_$$mode; args="cluster $(LFR_P) $(LFR_SAMPLES)";; \
 	    soft) run=$${run}_$$mode; args="soft $(SOFT)/$$build/$$name/soft.txt";; \
 	    order*) run=$${run}_$$mode; args="order $${mode#order} $(LFR_P) $(LFR_SAMPLES)";; \
+	    window) run=$${build}_$${name%_first}; args="window $(WINDOW_SHOTS)/$$build/$${name%_first}/shots.txt";; \
 	    *) run=$${run}_$$mode; args=$$mode;; \
 	  esac; \
 	  log=$(LFR_DIR)/$$run.log; \

@@ -578,6 +578,278 @@ static double elapsed(const struct timespec *start)
   return (double)(now.tv_sec - start->tv_sec) + 1e-9 * (double)(now.tv_nsec - start->tv_nsec);
 }
 
+/* WINDOW RUNS */
+enum { WINDOW_FIRST, WINDOW_STEADY, WINDOW_LAST, WINDOW_KINDS };
+enum { CHAIN_FIXED, CHAIN_DOUBLE, CHAIN_WHOLE, CHAINS };
+
+#define OBSERVABLES_MAX 64
+#define WINDOWS_MAX 64
+
+typedef struct {
+  lbo_code_t code;
+  lbo_code_t whole;                /* the same code with OSD over every column */
+  int rounds, commit, committed, shift;
+  int shot_rounds, shot_windows, checks, observables;
+  double noise;
+  char siblings[WINDOW_KINDS][256];
+  uint64_t flips[LBO_N_LIMIT];     /* observables that column j flips, bit o */
+  double prior[LBO_N_LIMIT];       /* ln((1 - p) / p) of the column's faults */
+} window_t;
+
+static window_t windows[WINDOW_KINDS];
+static const char *const window_kinds[WINDOW_KINDS] = {"first", "steady", "last"};
+
+/* Lines of window.txt: KIND W C NC SH, the three folder names, ROUNDS WINDOWS CHECKS
+   OBSERVABLES P, the observable rows, the column probabilities and "end". A kind below 0
+   takes the kind that the file names. */
+static int load_window(window_t *w, const char *dir, int *kind)
+{
+  static char line[8192];
+  char path[4200], name[32] = "";
+  FILE *f = open_case_file(dir, "window.txt", path, sizeof(path));
+  if (!f) return 1;
+  int stage = 0, row = 0, column = 0, bad = 0;
+  while (!bad && stage < 5 && fgets(line, sizeof(line), f)) {
+    size_t len = strcspn(line, "\r\n");
+    line[len] = 0;
+    if (line[0] == '#' || len == 0) continue;
+    switch (stage) {
+      case 0:
+        bad = sscanf(line, "%31s %d %d %d %d", name, &w->rounds, &w->commit, &w->committed,
+                     &w->shift) != 5;
+        for (int k = 0; k < WINDOW_KINDS && *kind < 0; k++)
+          if (!strcmp(name, window_kinds[k])) *kind = k;
+        bad |= *kind < 0 || strcmp(name, window_kinds[*kind]);
+        stage = 1;
+        break;
+      case 1:
+        bad = sscanf(line, "%255s %255s %255s", w->siblings[0], w->siblings[1],
+                     w->siblings[2]) != 3;
+        stage = 2;
+        break;
+      case 2:
+        bad = sscanf(line, "%d %d %d %d %lf", &w->shot_rounds, &w->shot_windows, &w->checks,
+                     &w->observables, &w->noise) != 5 ||
+              w->observables < 1 || w->observables > OBSERVABLES_MAX;
+        stage = 3;
+        break;
+      case 3:
+        bad = (int)len != w->code.n;
+        for (int j = 0; j < w->code.n && !bad; j++) {
+          bad = line[j] != '0' && line[j] != '1';
+          if (line[j] == '1') w->flips[j] |= (uint64_t)1 << row;
+        }
+        if (++row == w->observables) stage = 4;
+        break;
+      default:
+        if (!strcmp(line, "end")) {
+          stage = 5;
+          break;
+        }
+        for (char *at = line; !bad && *at;) {
+          char *end;
+          double p = strtod(at, &end);
+          if (end == at) break;
+          bad = column >= w->code.n || !(p > 0 && p < 0.5);
+          if (!bad) w->prior[column++] = log((1 - p) / p);
+          at = end;
+        }
+        break;
+    }
+  }
+  fclose(f);
+  if (bad || stage != 5 || column != w->code.n) {
+    fprintf(stderr, "lbo_lfr: %s is bad or short\n", path);
+    return 1;
+  }
+  return 0;
+}
+
+/* The folder given is one of the three, and window.txt names the others beside it. */
+static int load_windows(const char *dir)
+{
+  char parent[4096];
+  snprintf(parent, sizeof(parent), "%s", dir);
+  size_t len = strlen(parent);
+  while (len > 1 && parent[len - 1] == '/') parent[--len] = 0;
+  char *slash = strrchr(parent, '/');
+  if (slash)
+    *slash = 0;
+  else
+    snprintf(parent, sizeof(parent), ".");
+
+  static window_t probe;
+  int kind = -1;
+  if (lbo_load_code(&probe.code, dir) || load_window(&probe, dir, &kind)) return 1;
+
+  for (int k = 0; k < WINDOW_KINDS; k++) {
+    char path[4400];
+    window_t *w = &windows[k];
+    snprintf(path, sizeof(path), "%s/%s", parent, probe.siblings[k]);
+    int want = k;
+    memset(w->flips, 0, sizeof(w->flips));
+    if (lbo_load_code(&w->code, path) || load_window(w, path, &want)) return 1;
+    w->whole = w->code;
+    w->whole.n_osd = LBO_N_LIMIT;
+    const window_t *f = &windows[0];
+    int mismatch = w->code.m != f->code.m || w->rounds != f->rounds ||
+                   w->commit != f->commit || w->shift != f->shift ||
+                   w->observables != f->observables || w->shot_windows != f->shot_windows ||
+                   w->shift != w->commit * w->checks || w->code.m != w->rounds * w->checks ||
+                   w->shift >= w->code.m || w->committed < 1 || w->committed > w->code.n ||
+                   (k == WINDOW_LAST && w->committed != w->code.n);
+    if (mismatch) {
+      fprintf(stderr, "lbo_lfr: window.txt of %s does not match the first window\n", path);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+typedef struct {
+  uint64_t raw[WINDOWS_MAX][LBO_MW];
+  uint64_t flips;
+} shot_t;
+
+/* One shot a line: the raw detectors of each window in hex, digit d holding rows 4d to
+   4d + 3 with row 4d in its least significant bit, then the observable flips. */
+static int parse_shot(char *line, int count, int rows, int observables, shot_t *shot)
+{
+  memset(shot, 0, sizeof(*shot));
+  int digits = (rows + 3) / 4;
+  char *at = line;
+  for (int t = 0; t < count; t++) {
+    for (int d = 0; d < digits; d++) {
+      int value = hex_digit(at[d]);
+      if (value < 0 || (4 * d + 4 > rows && value >> (rows - 4 * d))) return 1;
+      for (int b = 0; b < 4; b++)
+        if (value >> b & 1) shot->raw[t][(4 * d + b) >> 6] |= (uint64_t)1 << ((4 * d + b) & 63);
+    }
+    at += digits;
+    if (*at++ != ' ') return 1;
+  }
+  for (int o = 0; o < observables; o++) {
+    if (at[o] != '0' && at[o] != '1') return 1;
+    if (at[o] == '1') shot->flips |= (uint64_t)1 << o;
+  }
+  return at[observables] != 0;
+}
+
+typedef struct {
+  uint64_t carry[LBO_MW];
+  uint64_t flips;
+} chain_t;
+
+static void chain_commit(chain_t *chain, const window_t *w, const uint64_t *cor, int last)
+{
+  for (int j = 0; j < w->committed; j++)
+    if (cor[j >> 6] >> (j & 63) & 1) chain->flips ^= w->flips[j];
+  if (!last)
+    lbo_model_window_carry(w->code.m, w->shift, w->committed,
+                           (const uint64_t (*)[LBO_MW])w->code.col_bits, cor, chain->carry);
+}
+
+static int run_window(const char *dir, const char *path)
+{
+  static char line[65536];
+  if (load_windows(dir)) return 2;
+  const window_t *steady = &windows[WINDOW_STEADY];
+  int m = steady->code.m, restricted = 0;
+  for (int k = 0; k < WINDOW_KINDS; k++) restricted |= windows[k].code.n > windows[k].code.n_osd;
+
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    fprintf(stderr, "lbo_lfr: cannot open %s\n", path);
+    return 2;
+  }
+  long shots = 0;
+  int count = 0, rows = 0, shift = 0, observables = 0, got = 0;
+  unsigned long long seed = 0;
+  while (!got && fgets(line, sizeof(line), f))
+    if (line[0] != '#' && line[strspn(line, " \t")] != '\n')
+      got = sscanf(line, "%ld %d %d %d %d %llu", &shots, &count, &rows, &shift, &observables,
+                   &seed) == 6;
+  if (!got || shots < 1 || count < 2 || count > WINDOWS_MAX || count != steady->shot_windows ||
+      rows != m || shift != steady->shift || observables != steady->observables) {
+    fprintf(stderr, "lbo_lfr: %s does not match the windows of %s\n", path, dir);
+    fclose(f);
+    return 2;
+  }
+
+  long fail[CHAINS] = {0}, read = 0, events = 0, reused = 0;
+  struct timespec start;
+  clock_gettime(CLOCK_MONOTONIC, &start);
+  static shot_t shot;
+  lbo_result_t fixed, dbl, whole;
+  while (fgets(line, sizeof(line), f)) {
+    size_t len = strcspn(line, "\r\n");
+    if (line[0] == '#') continue;
+    line[len] = 0;
+    if (read >= shots || parse_shot(line, count, rows, observables, &shot)) {
+      fprintf(stderr, "lbo_lfr: %s: shot %ld is bad or more than %ld\n", path, read, shots);
+      fclose(f);
+      return 2;
+    }
+    read++;
+
+    chain_t chain[CHAINS];
+    memset(chain, 0, sizeof(chain));
+    for (int t = 0; t < count; t++) {
+      int kind = t == 0 ? WINDOW_FIRST : t == count - 1 ? WINDOW_LAST : WINDOW_STEADY;
+      const window_t *w = &windows[kind];
+      uint64_t syn[CHAINS][LBO_MW];
+      for (int c = 0; c < CHAINS; c++)
+        for (int x = 0; x < LBO_MW; x++) syn[c][x] = shot.raw[t][x] ^ chain[c].carry[x];
+      for (int x = 0; x < LBO_MW; x++) events += __builtin_popcountll(shot.raw[t][x]);
+
+      lbo_fx_decode(&w->code, w->code.prior, syn[CHAIN_FIXED], &fixed);
+      lbo_dbl_decode(&w->code, w->prior, syn[CHAIN_DOUBLE], &dbl);
+      /* OSD over every column changes nothing on a syndrome that BP solves */
+      if (!memcmp(syn[CHAIN_WHOLE], syn[CHAIN_DOUBLE], sizeof(syn[0])) &&
+          (dbl.status == LBO_ST_BP_CONVERGED || !restricted)) {
+        whole = dbl;
+        reused++;
+      } else {
+        lbo_dbl_decode(&w->whole, w->prior, syn[CHAIN_WHOLE], &whole);
+      }
+      chain_commit(&chain[CHAIN_FIXED], w, fixed.cor, kind == WINDOW_LAST);
+      chain_commit(&chain[CHAIN_DOUBLE], w, dbl.cor, kind == WINDOW_LAST);
+      chain_commit(&chain[CHAIN_WHOLE], w, whole.cor, kind == WINDOW_LAST);
+    }
+    for (int c = 0; c < CHAINS; c++) fail[c] += chain[c].flips != shot.flips;
+  }
+  fclose(f);
+  if (read != shots) {
+    fprintf(stderr, "lbo_lfr: %s holds %ld of %ld shots\n", path, read, shots);
+    return 2;
+  }
+  double seconds = elapsed(&start);
+
+  for (int k = 0; k < WINDOW_KINDS; k++) {
+    const window_t *w = &windows[k];
+    printf("%s window N %d NC %d M %d L %d\n", window_kinds[k], w->code.n, w->committed,
+           w->code.m, w->code.sched_len);
+  }
+  printf("case %s iterations %d alpha %d lambda %d\n", dir, steady->code.iters,
+         steady->code.alpha, steady->code.lambda);
+  printf("windows of W %d rounds, C %d committed, SH %d rows; shot of %d rounds in %d windows, "
+         "%d observables\n",
+         steady->rounds, steady->commit, steady->shift, steady->shot_rounds, count, observables);
+  printf("shots %s\n", path);
+  printf("circuit noise p %g shots %ld seed %llu mean raw detection events %.3f a window\n",
+         steady->noise, shots, seed, (double)events / ((double)shots * count));
+  if (restricted)
+    printf("OSD on the first %d sorted columns; double over all N columns fails %ld\n",
+           steady->code.n_osd, fail[CHAIN_WHOLE]);
+  else
+    printf("OSD over all N columns in both builds; double over all N columns fails %ld\n",
+           fail[CHAIN_WHOLE]);
+  printf("time per shot %.2f ms for the three decodes of %d windows (%ld whole-column decodes "
+         "taken from double)\n",
+         1e3 * seconds / (double)shots, count, reused);
+  return verdict_band(fail[CHAIN_FIXED], fail[CHAIN_DOUBLE]);
+}
+
 static int run(int argc, char **argv)
 {
   static const char *const modes[] = {"map", "withheld", "schedule"};
@@ -587,6 +859,13 @@ static int run(int argc, char **argv)
       if (lbo_load_code(&code, dir) || load_other(dir)) return 2;
       return run_erasure(dir, mode);
     }
+  if (!strcmp(argv[2], "window")) {
+    if (argc <= 3) {
+      fprintf(stderr, "lbo_lfr: the window runs need SHOTS_FILE\n");
+      return 2;
+    }
+    return run_window(argv[1], argv[3]);
+  }
   if (!strcmp(argv[2], "soft")) {
     char path[4200];
     if (argc > 3)
@@ -632,7 +911,8 @@ int main(int argc, char **argv)
                     "       lbo_lfr CASE_DIR order W P [SAMPLES [SEED]]\n"
                     "       lbo_lfr CASE_DIR layered|cluster P [SAMPLES [SEED]]\n"
                     "       lbo_lfr CASE_DIR map|withheld|schedule\n"
-                    "       lbo_lfr CASE_DIR soft [SOFT_FILE]\n");
+                    "       lbo_lfr CASE_DIR soft [SOFT_FILE]\n"
+                    "       lbo_lfr WINDOW_DIR window SHOTS_FILE\n");
     return 2;
   }
   struct timespec start;
