@@ -69,7 +69,7 @@ $(SOFT)/done: ../gen/lbo_codegen.py ../gen/lbo_tables.py
 # window.txt. The first-window folder gets one run (window), which decodes the shots of the
 # code window by window with the carry, and the other two get none. The generator writes the
 # shots from the code's fixed seed. The window runs of the builds in LFR_WINDOW_LARGE take
-# lfr-large, because a full-build run takes 6 to 40 minutes.
+# lfr-large, because a full-build run takes 10 to 34 minutes.
 LFR_WINDOW_LARGE ?= full
 WINDOW_SHOTS = $(abspath $(OUT))/window
 WINDOW_CODES := $(patsubst $(CASES)/%_first/window.txt,%,$(wildcard $(CASES)/*/*_first/window.txt))
