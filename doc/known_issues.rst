@@ -113,6 +113,15 @@ Open items
        fixed-point BP converges less often than double on this code with
        rows of weight 96 (135 against 194 of the first 500 samples). The
        cause is not analysed. The run is listed as a known failure.
+   * - Logical-failure target missed on the qc32 sliding window
+     - make lfr-large gives 871 fixed-point failures against 970 in double
+       precision on full/win_qc32 (ratio 0.898, band 0.9 to 1.1), with
+       20,000 shots of 11 rounds of circuit-level noise at p = 0.007, each
+       decoded in five windows of four rounds with the carry. The double
+       build with OSD over all 1,088 columns fails 926 times. As on the flat
+       qc256 run, the fixed-point build fails less often. The cause is not
+       analysed. The other window runs lie within the band (1.019 to 1.078).
+       The run is listed as a known failure.
    * - lbo_code_store alone misses timing with an ideal clock at full size
      - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
        by the layout estimate and -1,479 ps with an ideal clock, on the path
