@@ -745,8 +745,7 @@ static void chain_commit(chain_t *chain, const window_t *w, const uint64_t *cor,
   for (int j = 0; j < w->committed; j++)
     if (cor[j >> 6] >> (j & 63) & 1) chain->flips ^= w->flips[j];
   if (!last)
-    lbo_model_window_carry(w->code.m, w->shift, w->committed,
-                           (const uint64_t (*)[LBO_MW])w->code.col_bits, cor, chain->carry);
+    lbo_model_carry_update(&w->code, w->committed, w->shift, cor, chain->carry);
 }
 
 static int run_window(const char *dir, const char *path)

@@ -3032,19 +3032,4 @@ int lbo_model_probe_merge(int group, int *cost_delta, int *improved_mask)
   return probe_comb[group];
 }
 
-/* WINDOW CARRY */
-void lbo_model_window_carry(int m, int shift, int committed, const uint64_t (*columns)[LBO_MW],
-                            const uint64_t *correction, uint64_t *carry)
-{
-  uint64_t sum[LBO_MW];
-  memcpy(sum, carry, sizeof(sum));
-  for (int j = 0; j < committed; j++)
-    if (bit_get(correction, j))
-      for (int w = 0; w < LBO_MW; w++) sum[w] ^= columns[j][w];
-
-  memset(carry, 0, sizeof(uint64_t) * LBO_MW);
-  for (int i = 0; i + shift < m; i++)
-    if (bit_get(sum, i + shift)) bit_set(carry, i);
-}
-
 #endif

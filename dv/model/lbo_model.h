@@ -332,13 +332,6 @@ void lbo_dbl_decode_soft(const lbo_code_t *code, const double *prior,
 void lbo_dbl_osd(const lbo_code_t *code, const double *prior, const double *post,
                  const uint64_t *syndrome, lbo_result_t *result);
 
-/* SLIDING WINDOWS
-   Carry of a window job into the next: carry ^= H e_C over the committed columns 0 to
-   committed - 1 of the correction, then row i takes row i + shift and the rows from m - shift
-   up take 0. columns is the col_bits table of the window's code. */
-void lbo_model_window_carry(int m, int shift, int committed, const uint64_t (*columns)[LBO_MW],
-                            const uint64_t *correction, uint64_t *carry);
-
 #ifdef __cplusplus
 }
 #endif
