@@ -105,17 +105,29 @@ For k = 0, 1, ..., I:
    ``f_k``. A hard job has ``f_k = 0`` for every k (see Soft syndromes).
 3. If k = I, BP ends unconverged with posteriors P.
 4. Variable pass k. Every check sends
-   ``m[i][j] = (-1)^(sgn[i] xor (q[i][j] < 0)) x floor(alpha_k x mag / 16)``
+   ``m[i][j] = (-1)^(sgn[i] xor (q[i][j] < 0)) x sc_k(mag)``
    with ``mag = min2`` on edge idx and ``min1`` on the others. Every column
    sums ``P[j] = ep[j] + sum of m[i][j] over C(j)``. The hard decision of the
    new P is the result of iteration k + 1.
 
 The scaling of variable pass k is ``alpha_k``, entry k of the bank's ALPHA
 table when the bank has ASCHED set, and the PARAM field alpha for every k
-otherwise. Check pass k + 1 subtracts exactly the message that variable pass k
-added, so a message rebuilt from the check state of pass k is always scaled by
-alpha_k. The header's iteration count after variable pass k is k + 1, and is
-not the index of the scaling.
+otherwise. The scaled magnitude is
+
+``sc_k(mag) = floor((alpha_k x mag + r) / 16)``
+
+with ``r = 0`` on a bank with N <= N_OSD and ``r = 8`` on a bank with
+N > N_OSD. A bank of N_OSD columns or fewer so takes the floor, as in release
+1.4, and a wider bank rounds to nearest with halves rounded up. Both give 0 to
+63, so the message stays within 7 bits. We round on wide banks because the
+floor, which lowers nearly every message by a fraction of a step, damps BP on
+their long rows and raised the logical failures of the 4,096-column code well
+above those of the double-precision model (make lfr-large).
+
+Check pass k + 1 subtracts exactly the message that variable pass k added, so
+a message rebuilt from the check state of pass k is always scaled by alpha_k
+with the bank's r. The header's iteration count after variable pass k is
+k + 1, and is not the index of the scaling.
 
 A message of magnitude 0 carries no sign. The sign of ``q = 0`` is positive.
 Ties for min1 give min2 = min1, so the choice of idx among tied edges changes no
@@ -141,7 +153,7 @@ check i and with prior ``mu[i]``.
   with ``mu = 0`` sends only zero messages, and one with ``mu = 63`` behaves as
   a hard check.
 * At the end of check pass k the message to the syndrome node is
-  ``m_s[i] = (-1)^sgn[i] x floor(alpha_k x mag / 16)``, with ``mag = min2``
+  ``m_s[i] = (-1)^sgn[i] x sc_k(mag)``, with ``mag = min2``
   when idx is the syndrome node and ``min1`` otherwise, and its posterior is
   ``F[i] = mu[i] + m_s[i]``. The flip of check i for iteration k + 1 is
   ``f_(k+1)[i] = 1`` when ``F[i] < 0``. Iteration 0 has ``f_0 = 0``.

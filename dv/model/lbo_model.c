@@ -91,12 +91,20 @@ static int alpha_of(const lbo_code_t *code, int k)
   return code->asched ? code->alpha_sched[k] : code->alpha;
 }
 
-static llr_t scale_mag(int alpha, llr_t mag)
+/* A bank wider than N_OSD rounds the scaled magnitude to nearest, because the floor damps
+   BP on its long rows. Smaller banks keep the floor. */
+static int rounds_scaling(const lbo_code_t *code)
+{
+  return code->n > (code->n_osd > 0 ? code->n_osd : LBO_OSD_LIMIT);
+}
+
+static llr_t scale_mag(int alpha, llr_t mag, int round)
 {
 #ifdef LBO_MODEL_DOUBLE
+  (void)round;
   return (double)alpha * mag / 16.0;
 #else
-  return (alpha * mag) >> 4;
+  return (alpha * mag + (round ? 8 : 0)) >> 4;
 #endif
 }
 
@@ -127,6 +135,7 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
   int m = code->m;
   int iters = code->iters;
   int layer_count = code->layers + 1;
+  int round = rounds_scaling(code);
 
   for (int j = 0; j < n; j++) dec.post[j] = prior[j];
   for (int i = 0; i < m; i++)
@@ -191,7 +200,7 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
     if (mu)
       for (int i = 0; i < m; i++) {
         if (layer[i] != active) continue;
-        llr_t v = scale_mag(alpha, idx[i] == SYN_NODE ? min2[i] : min1[i]);
+        llr_t v = scale_mag(alpha, idx[i] == SYN_NODE ? min2[i] : min1[i], round);
         if (sgn[i]) v = -v;
         if (mu[i] + v < 0)
           bit_set(dec.flips[k + 1], i);
@@ -204,7 +213,7 @@ static int bp_run(const lbo_code_t *code, const llr_t *prior, const llr_t *mu,
     for (int i = 0; i < m; i++) {
       for (int t = 0; t < code->row_deg[i]; t++) {
         if (layer[i] == active) {
-          llr_t v = scale_mag(alpha, t == idx[i] ? min2[i] : min1[i]);
+          llr_t v = scale_mag(alpha, t == idx[i] ? min2[i] : min1[i], round);
           if (sgn[i] ^ (q[i][t] < 0)) v = -v;
           msg[i][t] = v;
         }

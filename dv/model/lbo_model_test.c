@@ -103,6 +103,16 @@ static void test_bp(void)
   lbo_fx_decode(&code, code.prior, syn, &res);
   CHECK(res.conv == 2 && cor_is(res.cor, "100"), "alpha 8, two iterations: conv %d", res.conv);
 
+  /* Alpha 12 scales min2 = 10 of check 0 to 7.5. A bank of N <= N_OSD takes the floor, so
+     P0 = 7 - 7 = 0 is no error after one iteration. A wider bank rounds to 8, and P0 = -1. */
+  make_code(3, 2, rep, (const int[]){7, 10, 10}, 12, 1, 0);
+  syn[0] = bits_from("10");
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.conv == -1, "alpha 12, N <= N_OSD: conv %d", res.conv);
+  code.n_osd = 2;
+  lbo_fx_decode(&code, code.prior, syn, &res);
+  CHECK(res.conv == 1 && cor_is(res.cor, "100"), "alpha 12, N > N_OSD: conv %d", res.conv);
+
   /* saturation: a prior of 100 enters a check as 63 */
   static const char *const one[] = {"11"};
   make_code(2, 1, one, (const int[]){100, -1}, 16, 1, 0);
@@ -3226,11 +3236,13 @@ static void test_dense_flip(void)
 /* ROWS ABOVE WEIGHT 12 */
 /* Flooding min-sum written from the pass rules for a hard job, one message per edge: check
    pass k takes q = sat(P - m), each edge gets the least |q| of the others (from 63) with the
-   product of their signs and s, scaled by floor(alpha x / 16). Returns the convergence pass
-   or -1, with the posteriors after min(passes, I) passes. */
+   product of their signs and s, scaled by floor((alpha x + r) / 16) with r = 8 on a bank
+   wider than N_OSD and 0 on any other. Returns the convergence pass or -1, with the
+   posteriors after min(passes, I) passes. */
 static int ref_flooding(const lbo_code_t *c, const uint64_t *s, int passes, int *post)
 {
   static int msg[LBO_M_LIMIT][LBO_ROW_WEIGHT], next[LBO_M_LIMIT][LBO_ROW_WEIGHT];
+  int r = c->n > c->n_osd ? 8 : 0;
   for (int i = 0; i < c->m; i++)
     for (int t = 0; t < c->row_deg[i]; t++) msg[i][t] = 0;
   for (int j = 0; j < c->n; j++) post[j] = c->prior[j];
@@ -3256,7 +3268,7 @@ static int ref_flooding(const lbo_code_t *c, const uint64_t *s, int passes, int 
           if ((x < 0 ? -x : x) < mag) mag = x < 0 ? -x : x;
           sign ^= x < 0;
         }
-        int v = c->alpha * mag / 16;
+        int v = (c->alpha * mag + r) / 16;
         next[i][t] = sign ? -v : v;
       }
     for (int j = 0; j < c->n; j++) post[j] = c->prior[j];
