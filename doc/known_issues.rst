@@ -29,8 +29,11 @@ Open items
        fixed-point prior fails 3,929 times (ratio 1.013), and with saturation, the floor, the sort bins and
        the start value of 63 added it matches the fixed model on every sample
        of every code, so the two builds run the same algorithm. The target and
-       the specification's rounding are kept. The other codes lie within the
-       band (make lfr).
+       the floor are kept on banks of N <= N_OSD. Rounding to nearest, which
+       the specification takes on wider banks, gave 5,117 against 4,535 on
+       this code (1.128, above the band) when a trial model rounded on every
+       bank (make lfr), so it was not extended to them. The other codes lie
+       within the band (make lfr).
    * - Logical-failure target missed on qc256 with the exhaustive sweep
      - make lfr gives 4,280 fixed-point failures against 4,848 in double
        precision on qc256 with the exhaustive sweep of order 3 at lambda 16
@@ -105,14 +108,6 @@ Open items
        builds on are. VERSION still reads 1.4 for that reason, although the
        table map, the PARAM fields and the full build's geometry are those of
        release 2.0.
-   * - Logical failures of the 4,096-column code outside the band
-     - make lfr-large gives 8,211 fixed-point failures against 6,978 in
-       double precision on full/hgp4096 at p = 0.001 (ratio 1.177, band 0.9
-       to 1.1), and 6,933 for the double build with OSD over all 4,096
-       columns, so restricting OSD to 512 columns costs little there. The
-       fixed-point BP converges less often than double on this code with
-       rows of weight 96 (135 against 194 of the first 500 samples). The
-       cause is not analysed. The run is listed as a known failure.
    * - lbo_code_store alone misses timing with an ideal clock at full size
      - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
        by the layout estimate and -1,479 ps with an ideal clock, on the path

@@ -169,8 +169,8 @@ not read.
 | worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the test checks; its job (K = 261) completes its sweep at T_L + 8,911, and with D = 9,216 it is released complete | `make test` (full_latency_large) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
 | one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
-| logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
-| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 8,211 fixed against 6,978 double (1.177, outside the band, see known issues), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five runs of small/hgp128 (N 128 with OSD on 64, a bank that rounds the scaling) lie at 1.003 to 1.006 (the withheld-map run compares the map against none, 17,145 against 19,872), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
+| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,763) and of branches (875), with 90 points excluded, and all 241 cover points of the directed and mixed tests hit, the new points of the restricted OSD among them, over 248 small-build runs | `make coverage` |
 | mutants | 30 rows, at most two waived | 186 rows run in make ci: 169 killed by their tests, 15 proved equivalent by eqy, 2 waived (M47, restated for D up to 65,535, and M111). The table moved 116 rows onto the changed RTL, removed 6 whose lines are gone, and drew M155 to M196 for every unit this tree changed | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass on the small build of 128 x 32 with N_OSD 64, at the depths of release 1.4: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the parameter words of both banks, the BP flips and the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task (reach) took 1,123 s inside make ci | `make formal` |
