@@ -174,7 +174,7 @@ not read.
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
 | one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
 | logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
-| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 8,211 fixed against 6,978 double (1.177, outside the band, see known issues), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
+| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
 | logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 388 fixed against 379 double (1.024), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
 | logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 963 against 945 (1.019), full/win_qc64 (p = 0.006) 940 against 872 (1.078), full/win_qc32 (p = 0.007) 871 against 970 (0.898, outside the band, see known issues); the double build with OSD over all N columns fails 929, 693 and 926 times; 30 to 103 ms a shot | `make lfr-large` |
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,763) and of branches (875), with 90 points excluded, and all 241 cover points of the directed and mixed tests hit, the new points of the restricted OSD among them, over 248 small-build runs | `make coverage` |
