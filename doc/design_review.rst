@@ -581,8 +581,7 @@ recomputed the budgets and found them as the plan gives them: OSD-CS at full
 large size completes at T_L + 8,942, so D = 9,216 leaves 265 cycles for the
 frame, a 69-beat erasure frame included, one frame every 8,192 cycles finds a
 free slot, and the table map fits 256 KiB a bank. Three findings are serious.
-V3 concerns the large matrices and is fixed below. V1, V2, V4 and V5 concern
-the window banks and are listed with them.
+V3 concerns the large matrices, and V1, V2, V4 and V5 the window banks.
 
 .. list-table::
    :header-rows: 1
@@ -593,6 +592,50 @@ the window banks and are listed with them.
      - severity
      - fix
      - covered by
+   * - V1
+     - The predecessor was the previously admitted window job, which breaks
+       across a flush. (a) Window t is released and in its check when a
+       flush removes window t + 1. A START admitted next took t + 1 as its
+       predecessor, cleared K and started at once, and t's check then wrote
+       the old chain's K over it, so the next window decoded raw xor a wrong
+       K and its own check compared against the same wrong s. (b) A software
+       flush whose flush cycle admits window t + 2 removes t + 1, and t + 2
+       either waits forever on t + 1's check or takes a K one shift short.
+     - serious
+     - The predecessor is the last window job admitted and not flushed, so a
+       released job in its check stays one. Every flush breaks the chain in
+       its own flush cycle, and a window frame without START admitted in
+       that cycle is rejected with reason 14.
+     - window_flush_survivor (a), window_flush_admit (b), the BP start
+       property of make formal
+   * - V2
+     - The window period was said to cover the compute time whatever D is.
+       With D = 30,000 and P = 10,240 a window job holds its slot to about
+       D + 583 after capture, so window t + 2 finds both slots busy, is
+       rejected and breaks the chain, and every later window gets reason 14
+       until a START.
+     - serious
+     - The specification states both conditions on P, the compute one and
+       ``2 P >= D + PB + ceil(N/8) + 6 - (T_L - T_c)`` for the slots.
+     - window_large_delay
+   * - V4
+     - The memory bit of a successor after a UE in its predecessor's check
+       could not always be set. The collision rule allows
+       R(t + 1) = R(t) + 65, so a successor cut off before its BP has sent
+       its header when the UE acts at about R(t) + 583.
+     - minor
+     - The bit is set at the successor's take in E + 1 and leaves with the
+       header when the header is committed after that cycle. Otherwise the
+       reason-12 record and the broken chain tell software.
+     - window_check_ue, with the successor's header before and after E
+   * - V5
+     - PARAM5 reset to NC = 0, outside its range, so a window bank marked
+       valid without a PARAM5 write sent header-only packets and never moved
+       K.
+     - minor
+     - Reset gives NC = N_MAX and SH = 0, and software writes PARAM5 before
+       it marks a window bank valid.
+     - window_param5_reset
    * - V3
      - The plan grew the layout build to 256 columns, while the requirements
        name a 128-column, 64-check build for the layout.
