@@ -60,18 +60,17 @@ module lbo_regs
   // EVENT REGISTERS
   // Records and events are registered on entry, so that the FIFO placement and
   // the counters start from flops and not from the other units' decisions.
-  logic        [  SLOTS:0] rec_valid_r;
-  err_rec_t    [  SLOTS:0] rec_r;
-  logic                    ev_accepted_r;
-  logic                    ev_released_r;
-  status_e                 ev_status_r;
-  logic                    ev_overflow_r;
-  logic                    ev_he_error_r;
-  logic                    ev_he_fallback_r;
-  logic                    ev_time_step_r;
-  logic                    ev_switch_done_r;
-  logic                    ev_switch_cancel_r;
-  mem_report_t [SLOTS-1:0] mem_report_r;
+  logic     [SLOTS:0] rec_valid_r;
+  err_rec_t [SLOTS:0] rec_r;
+  logic               ev_accepted_r;
+  logic               ev_released_r;
+  status_e            ev_status_r;
+  logic               ev_overflow_r;
+  logic               ev_he_error_r;
+  logic               ev_he_fallback_r;
+  logic               ev_time_step_r;
+  logic               ev_switch_done_r;
+  logic               ev_switch_cancel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,7 +83,6 @@ module lbo_regs
       ev_time_step_r     <= 1'b0;
       ev_switch_done_r   <= 1'b0;
       ev_switch_cancel_r <= 1'b0;
-      mem_report_r       <= '0;
     end else begin
       rec_valid_r        <= i_rec_valid;
       ev_accepted_r      <= i_ev_accepted;
@@ -95,7 +93,6 @@ module lbo_regs
       ev_time_step_r     <= i_ev_time_step;
       ev_switch_done_r   <= i_ev_switch_done;
       ev_switch_cancel_r <= i_ev_switch_cancel;
-      mem_report_r       <= i_mem_report;
     end
   end
 
@@ -178,15 +175,6 @@ module lbo_regs
   localparam int BANK_SELECT_BANK = 5;
   localparam int ERR_CLR_OVERFLOW = 8;
 
-  // MEM_INJECT FIELDS
-  localparam int INJ_ARM = 0;
-  localparam int INJ_RAM_LSB = 2;
-  localparam int INJ_BANK = 4;
-  localparam int INJ_CHUNK_LSB = 5;
-  localparam int INJ_BIT0_LSB = 11;
-  localparam int INJ_BIT1_LSB = 18;
-  localparam int INJ_TWO = 25;
-
   // WRITE CHANNEL
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -237,6 +225,8 @@ module lbo_regs
   logic                wr_mem_ce_info;
   logic                wr_mem_ue_info;
   logic                wr_mem_inject;
+  logic                ce_clear;
+  logic                ue_clear;
   logic                delay_refused;
   logic                select_request;
   logic                select_refused;
@@ -257,6 +247,9 @@ module lbo_regs
     wr_mem_ce_info = wr_exec && (wr_addr_r == REG_MEM_CE_INFO);
     wr_mem_ue_info = wr_exec && (wr_addr_r == REG_MEM_UE_INFO);
     wr_mem_inject = wr_exec && (wr_addr_r == REG_MEM_INJECT);
+
+    ce_clear = wr_mem_ce_info && wr_data_r[0];
+    ue_clear = wr_mem_ue_info && wr_data_r[0];
 
     delay_refused = i_switch_pending;
     select_request = wr_bank_ctrl && wr_data_r[BANK_SELECT];
@@ -397,170 +390,41 @@ module lbo_regs
   // SLOT RECORD KINDS
   // The slot lanes carry flush and memory-error records, told apart by reason.
   logic [SLOTS-1:0] flush_valid;
-  logic [SLOTS-1:0] mem_ce_valid;
-  logic [SLOTS-1:0] mem_ue_valid;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       flush_valid[s] = rec_valid_r[s+1]
           && ((rec_r[s+1].reason == RSN_FLUSH_TIME) || (rec_r[s+1].reason == RSN_FLUSH_SW));
-      mem_ce_valid[s] = mem_report_r[s].ce;
-      mem_ue_valid[s] = mem_report_r[s].ue;
     end
   end
 
-  // MEMORY ERROR CAPTURES
-  // A capture loads while VALID is clear, and also in the cycle software
-  // clears it, so an event that meets the clear is kept. A clear alone
-  // empties the whole capture. Slot 0 goes first.
-  ram_e                       ce_ram;
-  ram_e                       ue_ram;
-  logic                       ce_bank;
-  logic                       ue_bank;
-  mem_err_t                   ce_err;
-  logic                       ue_known;
-  logic     [ MEM_ADDR_W-1:0] ue_addr;
-  logic     [MEM_CHUNK_W-1:0] ue_chunk;
-  logic                       ce_valid_r;
-  logic                       ue_valid_r;
-  ram_e                       ce_ram_r;
-  ram_e                       ue_ram_r;
-  logic                       ce_bank_r;
-  logic                       ue_bank_r;
-  logic     [ MEM_ADDR_W-1:0] ce_addr_r;
-  logic     [ MEM_ADDR_W-1:0] ue_addr_r;
-  logic     [MEM_CHUNK_W-1:0] ce_chunk_r;
-  logic     [MEM_CHUNK_W-1:0] ue_chunk_r;
-  logic     [  ECC_BIT_W-1:0] ce_bit_r;
-  logic                       ce_clear;
-  logic                       ue_clear;
-  logic                       ce_load;
-  logic                       ue_load;
+  // MEMORY ERRORS
+  logic [     SLOTS-1:0] mem_ce_valid;
+  logic [     SLOTS-1:0] mem_ue_valid;
+  logic [CTL_DATA_W-1:0] mem_ce_info;
+  logic [CTL_DATA_W-1:0] mem_ce_addr;
+  logic [CTL_DATA_W-1:0] mem_ue_info;
+  logic [CTL_DATA_W-1:0] mem_ue_addr;
+  logic [CTL_DATA_W-1:0] mem_inject;
 
-  always_comb begin
-    ce_ram   = RAM_SCHED;
-    ue_ram   = RAM_SCHED;
-    ce_bank  = 1'b0;
-    ue_bank  = 1'b0;
-    ce_err   = '0;
-    ue_known = 1'b0;
-    ue_addr  = '0;
-    ue_chunk = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (mem_ce_valid[s]) begin
-        ce_ram  = mem_report_r[s].ram;
-        ce_bank = mem_report_r[s].bank;
-        ce_err  = mem_report_r[s].flag.ce;
-      end
-      if (mem_ue_valid[s]) begin
-        ue_ram   = mem_report_r[s].ram;
-        ue_bank  = mem_report_r[s].bank;
-        ue_known = mem_report_r[s].flag.ue.valid;
-        ue_addr  = mem_report_r[s].flag.ue.addr;
-        ue_chunk = mem_report_r[s].flag.ue.chunk;
-      end
-    end
-    ce_clear = wr_mem_ce_info && wr_data_r[0];
-    ue_clear = wr_mem_ue_info && wr_data_r[0];
-    ce_load  = (|mem_ce_valid) && (!ce_valid_r || ce_clear);
-    ue_load  = (|mem_ue_valid) && (!ue_valid_r || ue_clear);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ce_valid_r <= 1'b0;
-      ue_valid_r <= 1'b0;
-      ce_ram_r   <= RAM_SCHED;
-      ue_ram_r   <= RAM_SCHED;
-      ce_bank_r  <= 1'b0;
-      ue_bank_r  <= 1'b0;
-      ce_addr_r  <= '0;
-      ue_addr_r  <= '0;
-      ce_chunk_r <= '0;
-      ue_chunk_r <= '0;
-      ce_bit_r   <= '0;
-    end else begin
-      if (ce_load) begin
-        ce_valid_r <= 1'b1;
-        ce_ram_r   <= ce_ram;
-        ce_bank_r  <= ce_bank;
-        ce_addr_r  <= ce_err.addr;
-        ce_chunk_r <= ce_err.chunk;
-        ce_bit_r   <= ce_err.bit_pos;
-      end else if (ce_clear) begin
-        ce_valid_r <= 1'b0;
-        ce_ram_r   <= RAM_SCHED;
-        ce_bank_r  <= 1'b0;
-        ce_addr_r  <= '0;
-        ce_chunk_r <= '0;
-        ce_bit_r   <= '0;
-      end
-      if (ue_load) begin
-        ue_valid_r <= 1'b1;
-        ue_ram_r   <= ue_ram;
-        ue_bank_r  <= ue_bank;
-        ue_addr_r  <= ue_addr;
-        ue_chunk_r <= ue_chunk;
-      end else if (ue_clear) begin
-        ue_valid_r <= 1'b0;
-        ue_ram_r   <= RAM_SCHED;
-        ue_bank_r  <= 1'b0;
-        ue_addr_r  <= '0;
-        ue_chunk_r <= '0;
-      end
-    end
-  end
-
-  // ERROR INJECTION
-  // A new arm wins over the disarm of an injection applied in the same cycle.
-  // The armed bit reaches the writers a cycle after the write, so a RAM write
-  // in the cycle the arm takes effect is never injected.
-  // i_inject_used arrives a cycle after the injected write. The armed bit is
-  // masked in that cycle, at the port and in the readback, so the writers and
-  // software see the injection disarmed from the cycle after the write. A
-  // pulse that follows a new arm belongs to the old one and is ignored.
-  mem_inject_t inject_r;
-  mem_inject_t inject_out;
-  logic        inject_done_r;
-  logic        inject_arm;
-  logic        inject_arm_r;
-  logic        inject_spent;
-
-  assign inject_arm   = wr_mem_inject && wr_data_r[INJ_ARM];
-  assign inject_spent = i_inject_used && !inject_arm_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inject_r      <= '0;
-      inject_done_r <= 1'b0;
-      inject_arm_r  <= 1'b0;
-    end else begin
-      inject_arm_r <= inject_arm;
-      if (wr_mem_inject) begin
-        inject_r.armed <= wr_data_r[INJ_ARM];
-        inject_r.ram   <= ram_e'(wr_data_r[INJ_RAM_LSB+:2]);
-        inject_r.bank  <= wr_data_r[INJ_BANK];
-        inject_r.chunk <= wr_data_r[INJ_CHUNK_LSB+:MEM_CHUNK_W];
-        inject_r.bit0  <= wr_data_r[INJ_BIT0_LSB+:ECC_BIT_W];
-        inject_r.bit1  <= wr_data_r[INJ_BIT1_LSB+:ECC_BIT_W];
-        inject_r.two   <= wr_data_r[INJ_TWO];
-      end else if (inject_spent) begin
-        inject_r.armed <= 1'b0;
-      end
-      if (inject_arm) begin
-        inject_done_r <= 1'b0;
-      end else if (inject_spent) begin
-        inject_done_r <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    inject_out       = inject_r;
-    inject_out.armed = inject_r.armed && !inject_spent;
-  end
-
-  assign o_inject = inject_out;
+  lbo_mem_regs u_mem_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mem_report  (i_mem_report),
+      .i_ce_clear    (ce_clear),
+      .i_ue_clear    (ue_clear),
+      .i_inject_wr   (wr_mem_inject),
+      .i_wr_data     (wr_data_r),
+      .i_inject_used (i_inject_used),
+      .o_ce_valid    (mem_ce_valid),
+      .o_ue_valid    (mem_ue_valid),
+      .o_read_ce_info(mem_ce_info),
+      .o_read_ce_addr(mem_ce_addr),
+      .o_read_ue_info(mem_ue_info),
+      .o_read_ue_addr(mem_ue_addr),
+      .o_read_inject (mem_inject),
+      .o_inject      (o_inject)
+  );
 
   // INTERRUPT
   logic [IRQ_BITS-1:0] irq_event;
@@ -679,24 +543,11 @@ module lbo_regs
       REG_ERR_HEAD: read_word = CTL_DATA_W'({err_head.reason, err_head.job_id});
       REG_ERR_TIME_LO: read_word = err_head.time_stamp[31:0];
       REG_ERR_TIME_HI: read_word = err_head.time_stamp[63:32];
-      REG_MEM_CE_INFO: begin
-        read_word = CTL_DATA_W'({ce_bit_r, ce_chunk_r, ce_bank_r, ce_ram_r, ce_valid_r});
-      end
-      REG_MEM_CE_ADDR: read_word = CTL_DATA_W'(ce_addr_r);
-      REG_MEM_UE_INFO: read_word = CTL_DATA_W'({ue_chunk_r, ue_bank_r, ue_ram_r, ue_valid_r});
-      REG_MEM_UE_ADDR: read_word = CTL_DATA_W'(ue_addr_r);
-      REG_MEM_INJECT: begin
-        read_word = CTL_DATA_W'({
-          inject_r.two,
-          inject_r.bit1,
-          inject_r.bit0,
-          inject_r.chunk,
-          inject_r.bank,
-          inject_r.ram,
-          inject_done_r || inject_spent,
-          inject_out.armed
-        });
-      end
+      REG_MEM_CE_INFO: read_word = mem_ce_info;
+      REG_MEM_CE_ADDR: read_word = mem_ce_addr;
+      REG_MEM_UE_INFO: read_word = mem_ue_info;
+      REG_MEM_UE_ADDR: read_word = mem_ue_addr;
+      REG_MEM_INJECT: read_word = mem_inject;
       REG_VERSION: read_word = BLOCK_VERSION;
       default: begin
         if ((read_addr >= REG_COUNTER_BASE) && (cnt_offset < CTL_ADDR_W'(4 * CNT_SLOTS))) begin
@@ -798,13 +649,6 @@ module lbo_regs
   a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_ack |-> wr_state_r == WR_ARM)
   else $error("arm acknowledge without a request");
-  a_inject_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inject_used |-> $past(o_inject.armed))
-  else $error("injection applied while disarmed");
-  a_mem_report_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((mem_ce_valid != '0) |-> ce_err.valid) and ((mem_ue_valid != '0) |-> ue_known))
-  else $error("memory report without its error");
   a_reject_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_valid_r[0] |-> (((rec_r[0].reason >= RSN_DISABLED) && (rec_r[0].reason <= RSN_COLLISION))

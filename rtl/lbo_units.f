@@ -28,5 +28,6 @@ lbo_tbl_axi.sv
 lbo_bank_switch.sv
 lbo_code_store.sv
 lbo_err_fifo.sv
+lbo_mem_regs.sv
 lbo_regs.sv
 lbo_top.sv
