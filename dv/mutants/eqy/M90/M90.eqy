@@ -1,9 +1,10 @@
 # The drawn fault writes the reset value of ce_ram_r as ram_e'(0), and
 # RAM_SCHED is 0, so both designs elaborate to the same logic. Every flop is
-# cut, which leaves one combinational partition.
+# cut, which leaves one combinational partition. The proof reads the capture
+# unit alone, which holds the line.
 [gold]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_err_fifo.sv rtl/lbo_regs.sv --top lbo_regs
-prep -top lbo_regs
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_mem_regs.sv --top lbo_mem_regs
+prep -top lbo_mem_regs
 memory_map
 opt_clean
 dffunmap
@@ -11,8 +12,8 @@ expose -evert-dff t:$dff
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_err_fifo.sv mutant/rtl/lbo_regs.sv --top lbo_regs
-prep -top lbo_regs
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv mutant/rtl/lbo_mem_regs.sv --top lbo_mem_regs
+prep -top lbo_mem_regs
 memory_map
 opt_clean
 dffunmap
@@ -30,7 +31,7 @@ gold-match *.d
 gold-match *.c
 
 [collect *]
-group o_ctl_rvalid *
+group o_inject *
 
 [strategy pdr]
 use sby

@@ -3,7 +3,7 @@
 # The read data and read valid flops stay sequential and every other flop is
 # cut.
 [gold]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_err_fifo.sv rtl/lbo_regs.sv dv/mutants/eqy/M96/lbo_regs_read.sv --top lbo_regs_read
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_err_fifo.sv rtl/lbo_mem_regs.sv rtl/lbo_regs.sv dv/mutants/eqy/M96/lbo_regs_read.sv --top lbo_regs_read
 hierarchy -top lbo_regs_read
 flatten
 prep -top lbo_regs_read
@@ -14,7 +14,7 @@ expose -evert-dff t:$dff w:u_regs.rdata_r w:u_regs.rvalid_r %u %ci1:+[Q] %d
 setundef -zero -init
 
 [gate]
-read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_err_fifo.sv mutant/rtl/lbo_regs.sv dv/mutants/eqy/M96/lbo_regs_read.sv --top lbo_regs_read
+read_slang -D SYNTHESIS rtl/cfg/small/lbo_cfg_pkg.sv rtl/lbo_pkg.sv rtl/lbo_err_fifo.sv mutant/rtl/lbo_mem_regs.sv mutant/rtl/lbo_regs.sv dv/mutants/eqy/M96/lbo_regs_read.sv --top lbo_regs_read
 hierarchy -top lbo_regs_read
 flatten
 prep -top lbo_regs_read
