@@ -29,6 +29,7 @@ lbo_cs_score      candidate scoring of the sweep: lane select, eight
 lbo_egress        gather, timed release, overflow, H.e check
 lbo_code_store    table port, both banks, locks, bank switch
 lbo_regs          AXI4-Lite registers, counters, error-record FIFO, interrupt
+lbo_mem_regs      memory-error captures and injection register of lbo_regs
 lbo_time_ref      registered time base, discontinuity detection
 lbo_ram_1p        one-port RAM wrapper, flops up to 4,096 bits, else ASAP7
                   fakeram macros: fakeram7_256x32 for widths up to 32,
@@ -990,7 +991,39 @@ Acts and reports:
   no handover for a job stopped in BP, and gives lbo_regs one mem_report_t per
   slot a cycle and one record lane per slot (a flush or a memory error).
 * lbo_regs counts MEM_CE and MEM_UE, loads the captures (slot 0 first) and
-  raises MEM_CE and MEM_UE in IRQ_STATUS, all through its input register.
+  raises MEM_CE and MEM_UE in IRQ_STATUS, all through the report register of
+  lbo_mem_regs.
+
+lbo_mem_regs holds the memory-error state of the register block: the report
+register, the CE and UE captures and the injection register. lbo_regs decodes
+the writes into the clear and write strobes below, and its read multiplexer
+takes the five words of the unit as they are. A report of cycle t is counted,
+captured and raised in IRQ_STATUS at the end of t + 1.
+
+================== ============================ ==============================
+port               width                        meaning
+================== ============================ ==============================
+i_mem_report       ``SLOTS`` x ``mem_report_t`` report of each slot
+i_ce_clear         1                            MEM_CE_INFO written with VALID
+                                                set
+i_ue_clear         1                            MEM_UE_INFO written with VALID
+                                                set
+i_inject_wr        1                            MEM_INJECT written
+i_wr_data          ``CTL_DATA_W``               write data of the register
+                                                block
+i_inject_used      1                            injection applied to the
+                                                write in the cycle before
+o_ce_valid         ``SLOTS``                    registered report counts a CE
+o_ue_valid         ``SLOTS``                    registered report counts a UE
+o_read_ce_info     ``CTL_DATA_W``               MEM_CE_INFO read word
+o_read_ce_addr     ``CTL_DATA_W``               MEM_CE_ADDR read word
+o_read_ue_info     ``CTL_DATA_W``               MEM_UE_INFO read word
+o_read_ue_addr     ``CTL_DATA_W``               MEM_UE_ADDR read word
+o_read_inject      ``CTL_DATA_W``               MEM_INJECT read word, ARM
+                                                masked in the cycle of
+                                                i_inject_used
+o_inject           ``mem_inject_t``             injection to the writers
+================== ============================ ==============================
 
 lbo_ram_1p places a word that overhangs its last full macro slice by at most
 32 bits (the check bits, mostly) apart from the slices: in flops when that
