@@ -101,6 +101,20 @@ Open items
        at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
+   * - The RTL does not yet round the scaling on wide banks
+     - The specification rounds the min-sum scaling to nearest on a bank with
+       N > N_OSD, and the model follows it, but the RTL still takes the
+       floor there. Every test that runs BP with alpha above 0 on such a bank
+       therefore disagrees with the model until the RTL changes.
+       large_key_spread fails (tools/run_tests.sh, full build, seed 1, 1,235
+       errors) and is listed as a known failure. Also run and failing, and
+       not listed: large_basic and large_features on the small build (rank
+       and correction), and the small bp unit test in its regular case of
+       N = N_MAX (posteriors). The other tests of wide banks were not run:
+       large_long_schedule, large_cutoff, large_table_map, large_packets,
+       full_latency_large and rate_8192_large, the small mixed seeds that draw
+       a wide bank, and the full bp unit test. Banks of N <= N_OSD and the
+       boundary codes of alpha 0 are not affected.
    * - Sliding-window decoding is not built yet
      - The later work's sliding-window decoding (window banks, the carry of
        committed corrections into the next window's syndrome, the chain and

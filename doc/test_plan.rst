@@ -1244,6 +1244,10 @@ data beat, three times in one packet, and on
 beat 68, the last flip beat of a soft packet
 latency and rate at N = 4,096, M = 256,      full_latency_large,
 L = 96, I = 32 and lambda 16                 rate_8192_large
+posteriors in every bin from 0 to 63, below  large_key_spread
+-128 and above the clamp, OSD columns taken
+from the top bin by index, and the rounded
+scaling of a bank wider than N_OSD
 ============================================ ==================================
 
 =================== =========== ================================================
@@ -1310,10 +1314,34 @@ full_latency_large  full        circulant code of 4,096 x 256 with w = 6
 rate_8192_large     full        the code of full_latency_large, six frames at
                                 one per 8,192 cycles with D = 9,216 and the
                                 code written into the other bank throughout
+large_key_spread    full        the case folder hgp4096 (I = 32), frames of
+                                random errors of weight 2 to 41 that reach OSD,
+                                chosen with the model until their posteriors
+                                fill all 64 bins and include a frame whose OSD
+                                columns reach into the top bin and one with a
+                                posterior below -128. Each packet's rank and
+                                status are checked against the rank and span
+                                of the OSD columns that the testbench takes
+                                from the model's posteriors by the sort rule,
+                                and those columns against the model's sorted
+                                positions
 =================== =========== ================================================
 
 The full build's codes of these tests have N = 4,096, apart from the boundary
 codes, and their tables hold 22,700 to 26,000 words a bank.
+
+large_key_spread runs on the full build only. On the small build's hgp128 the
+posteriors of random errors filled 36 of the 64 bins in 400 model decodes, so
+the test could not show the whole key range there. The rounded scaling of a
+wide bank is still exercised on the small build by the hgp128 frames of
+large_basic, which the scoreboard checks against the model.
+
+large_key_spread was written after the rest of this section and waits for the
+rounded scaling in the RTL (see known issues). On the RTL that takes the floor
+it fails with the current model (tools/run_tests.sh, seed 1, 25 frames and
+1,235 errors, the first on frame 2). Run by hand on the same RTL with the
+release 1.4 model, which takes the floor on every bank, it passes (seed 1, 28
+frames filling all 64 bins).
 
 Every test of this section passed on the shared tree of the large-matrix
 change with the new model, one seed on each build (tools/run_tests.sh), and

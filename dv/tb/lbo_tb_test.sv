@@ -517,6 +517,7 @@ class lbo_tb_test;
         run_layered(test_name, handled);
         if (!handled) run_cluster(test_name, handled);
         if (!handled) run_large(test_name, handled);
+        if (!handled) run_sort_key(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
           aborted = 1;
@@ -543,6 +544,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_layered.sv"
   `include "lbo_tb_test_cluster.sv"
   `include "lbo_tb_test_large.sv"
+  `include "lbo_tb_test_sort_key.sv"
 
   // CASE OF THE BUILD
   function string default_case();
