@@ -288,7 +288,7 @@
       drain();
       expect_count("PARAM5 at reset, commit columns", sb.commit_of(1), c.n);
     end
-    expect_windows(5, "PARAM5 after the last reset");
+    expect_windows(10, "PARAM5 at reset, both rounds");
   endtask
 
   task test_window_limits();
