@@ -30,7 +30,7 @@ ci-steps: formal mutants coverage test lint elab
 # PYTHON ENVIRONMENT
 # The generator and the scripts run in a virtual environment of their own, because pip
 # refuses to install into a Python that the distribution manages.
-PYTHON_PACKAGES := numpy galois
+PYTHON_PACKAGES := numpy galois stim==1.16.0
 HOST_PYTHON ?= python3
 VENV := $(OUT)/venv
 PYTHON := $(abspath $(VENV))/bin/python
@@ -43,9 +43,11 @@ $(VENV)/ready:
 	$(PYTHON) -m pip install --quiet --no-cache-dir --disable-pip-version-check $(PYTHON_PACKAGES)
 	touch $@
 
-# Every target that runs Python finds the environment first on its path, the tests
-# included, because the cluster tests run a case generator.
-PYTHON_TARGETS := lfr lfr-large coverage mutants test-top test-mixed
+# The logical-failure runs generate their soft samples, so they find the environment
+# first on their path. The tests, coverage and mutants run only Python of the standard
+# library (the table compiler of the mixed test's grown codes and the report scripts), so
+# they take the system's python3.
+PYTHON_TARGETS := lfr lfr-large
 $(PYTHON_TARGETS): export PATH := $(abspath $(VENV))/bin:$(PATH)
 $(PYTHON_TARGETS): | $(VENV)/ready
 

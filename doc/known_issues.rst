@@ -29,8 +29,11 @@ Open items
        fixed-point prior fails 3,929 times (ratio 1.013), and with saturation, the floor, the sort bins and
        the start value of 63 added it matches the fixed model on every sample
        of every code, so the two builds run the same algorithm. The target and
-       the specification's rounding are kept. The other codes lie within the
-       band (make lfr).
+       the floor are kept on banks of N <= N_OSD. Rounding to nearest, which
+       the specification takes on wider banks, gave 5,117 against 4,535 on
+       this code (1.128, above the band) when a trial model rounded on every
+       bank (make lfr), so it was not extended to them. The other codes lie
+       within the band (make lfr).
    * - Logical-failure target missed on qc256 with the exhaustive sweep
      - make lfr gives 4,280 fixed-point failures against 4,848 in double
        precision on qc256 with the exhaustive sweep of order 3 at lambda 16
@@ -98,6 +101,20 @@ Open items
        at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
+   * - The RTL does not yet round the scaling on wide banks
+     - The specification rounds the min-sum scaling to nearest on a bank with
+       N > N_OSD, and the model follows it, but the RTL still takes the
+       floor there. Every test that runs BP with alpha above 0 on such a bank
+       therefore disagrees with the model until the RTL changes.
+       large_key_spread fails (tools/run_tests.sh, full build, seed 1, 1,235
+       errors) and is listed as a known failure. Also run and failing, and
+       not listed: large_basic and large_features on the small build (rank
+       and correction), and the small bp unit test in its regular case of
+       N = N_MAX (posteriors). The other tests of wide banks were not run:
+       large_long_schedule, large_cutoff, large_table_map, large_packets,
+       full_latency_large and rate_8192_large, the small mixed seeds that draw
+       a wide bank, and the full bp unit test. Banks of N <= N_OSD and the
+       boundary codes of alpha 0 are not affected.
    * - Sliding-window decoding is not built yet
      - The later work's sliding-window decoding (window banks, the carry of
        committed corrections into the next window's syndrome, the chain and
@@ -105,14 +122,15 @@ Open items
        builds on are. VERSION still reads 1.4 for that reason, although the
        table map, the PARAM fields and the full build's geometry are those of
        release 2.0.
-   * - Logical failures of the 4,096-column code outside the band
-     - make lfr-large gives 8,211 fixed-point failures against 6,978 in
-       double precision on full/hgp4096 at p = 0.001 (ratio 1.177, band 0.9
-       to 1.1), and 6,933 for the double build with OSD over all 4,096
-       columns, so restricting OSD to 512 columns costs little there. The
-       fixed-point BP converges less often than double on this code with
-       rows of weight 96 (135 against 194 of the first 500 samples). The
-       cause is not analysed. The run is listed as a known failure.
+   * - Logical-failure target missed on the qc32 sliding window
+     - make lfr-large gives 871 fixed-point failures against 970 in double
+       precision on full/win_qc32 (ratio 0.898, band 0.9 to 1.1), with
+       20,000 shots of 11 rounds of circuit-level noise at p = 0.007, each
+       decoded in five windows of four rounds with the carry. The double
+       build with OSD over all 1,088 columns fails 926 times. As on the flat
+       qc256 run, the fixed-point build fails less often. The cause is not
+       analysed. The other window runs lie within the band (1.019 to 1.078).
+       The run is listed as a known failure.
    * - lbo_code_store alone misses timing with an ideal clock at full size
      - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
        by the layout estimate and -1,479 ps with an ideal clock, on the path
@@ -252,11 +270,13 @@ Limitations
        and 2t + 1, so the valid slots of a combination are not packed from
        slot 0. No port shows the record, and the egress matches every valid
        slot.
-   * - Two units are past the usual size of a unit
-     - lbo_egress and lbo_regs hold more than the house limit of about 600
-       lines of logic. lbo_osd_cs is back under it (335 lines that are not
-       blank, comments or assertions), because its candidate lookup and its
-       scoring moved to lbo_cs_lookup and lbo_cs_score.
+   * - One unit is past the usual size of a unit
+     - lbo_egress holds more than the house limit of about 600 lines of
+       logic. lbo_osd_cs is back under it (335 lines that are not blank,
+       comments or assertions), because its candidate lookup and its scoring
+       moved to lbo_cs_lookup and lbo_cs_score, and so is lbo_regs (522),
+       because its memory-error captures and injection register moved to
+       lbo_mem_regs (188).
    * - The block does not check a schedule
      - A bank whose schedule does not hold every edge exactly once gives
        undefined BP results, as the interface document states.

@@ -1124,9 +1124,10 @@ Cluster-local OSD
 
 The precise situations of cluster-local OSD depend on the sorted order, which
 BP decides. The tests (dv/tb/lbo_tb_test_cluster.sv) take that lever away with
-hand-built codes of alpha 0, whose posteriors are their priors, written at run
-time by dv/gen/lbo_cluster_cases.py into the test's scratch folder with the
-outcome of the script's own decode after every merge. Each test checks the
+hand-built codes of alpha 0, whose posteriors are their priors. They are
+committed in dv/tests/cases/BUILD/cluster, written by
+dv/gen/lbo_cluster_cases.py with the outcome of the script's own decode after
+every merge. Each test checks the
 scoreboard against the model, the model's cluster probe
 (lbo_model_probe_cluster, lbo_model_probe_merge) against the script (k*, K*,
 the cluster count, the improved clusters, the combination and the result after
@@ -1180,11 +1181,11 @@ Large matrices
 --------------
 
 A bank with N above N_OSD runs OSD on its N' = N_OSD least reliable columns.
-The tests of this part (dv/tb/lbo_tb_test_large.sv) build their codes at run
-time. A test fills a case object, writes params.txt, h.txt and priors.txt into
-its scratch folder, compiles the tables for the build with
-dv/gen/lbo_tables.py and reads the folder back, so the testbench, the model
-and the block all get the same code. We use two families of codes:
+The tests of this part (dv/tb/lbo_tb_test_large.sv) read their codes from
+dv/tests/cases/BUILD/large, where the generator commits them with their tables
+(circ_w2, circ_w6 and five boundary codes, see the generator's notes), so the
+testbench, the model and the block all get the same code. We use two families
+of codes:
 
 * Circulant codes ``H = [C_0 | .. | C_(B-1)]`` with B = N / M blocks, each an
   M x M circulant with w ones per column at random offsets, and priors drawn
@@ -1248,6 +1249,10 @@ data beat, three times in one packet, and on
 beat 68, the last flip beat of a soft packet
 latency and rate at N = 4,096, M = 256,      full_latency_large,
 L = 96, I = 32 and lambda 16                 rate_8192_large
+posteriors in every bin from 0 to 63, below  large_key_spread
+-128 and above the clamp, OSD columns taken
+from the top bin by index, and the rounded
+scaling of a bank wider than N_OSD
 ============================================ ==================================
 
 =================== =========== ================================================
@@ -1314,10 +1319,34 @@ full_latency_large  full        circulant code of 4,096 x 256 with w = 6
 rate_8192_large     full        the code of full_latency_large, six frames at
                                 one per 8,192 cycles with D = 9,216 and the
                                 code written into the other bank throughout
+large_key_spread    full        the case folder hgp4096 (I = 32), frames of
+                                random errors of weight 2 to 41 that reach OSD,
+                                chosen with the model until their posteriors
+                                fill all 64 bins and include a frame whose OSD
+                                columns reach into the top bin and one with a
+                                posterior below -128. Each packet's rank and
+                                status are checked against the rank and span
+                                of the OSD columns that the testbench takes
+                                from the model's posteriors by the sort rule,
+                                and those columns against the model's sorted
+                                positions
 =================== =========== ================================================
 
 The full build's codes of these tests have N = 4,096, apart from the boundary
 codes, and their tables hold 22,700 to 26,000 words a bank.
+
+large_key_spread runs on the full build only. On the small build's hgp128 the
+posteriors of random errors filled 36 of the 64 bins in 400 model decodes, so
+the test could not show the whole key range there. The rounded scaling of a
+wide bank is still exercised on the small build by the hgp128 frames of
+large_basic, which the scoreboard checks against the model.
+
+large_key_spread was written after the rest of this section and waits for the
+rounded scaling in the RTL (see known issues). On the RTL that takes the floor
+it fails with the current model (tools/run_tests.sh, seed 1, 25 frames and
+1,235 errors, the first on frame 2). Run by hand on the same RTL with the
+release 1.4 model, which takes the floor on every bank, it passes (seed 1, 28
+frames filling all 64 bins).
 
 Every test of this section passed on the shared tree of the large-matrix
 change with the new model, one seed on each build (tools/run_tests.sh), and
@@ -1330,7 +1359,7 @@ The tests that measure a target gave:
 =================== ======= ==================================================
 test                build   result
 =================== ======= ==================================================
-full_latency_large  full    K = 261 on the syndrome found, last merge at
+full_latency_large  full    K = 258 on the syndrome found, last merge at
                             T_L + 8,911. With K = N_OSD the formulas give
                             T_L + 8,942, so a complete job needs
                             R >= T_L + 8,951, within D = 9,216 (lag 4,

@@ -521,6 +521,7 @@ class lbo_tb_test;
         if (!handled) run_cluster(test_name, handled);
         if (!handled) run_large(test_name, handled);
         if (!handled) run_window(test_name, handled);
+        if (!handled) run_sort_key(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
           aborted = 1;
@@ -549,6 +550,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_large.sv"
   `include "lbo_tb_test_window.sv"
   `include "lbo_tb_test_window2.sv"
+  `include "lbo_tb_test_sort_key.sv"
 
   // CASE OF THE BUILD
   function string default_case();
