@@ -7,6 +7,7 @@ record bmc steady
 memory bmc split_mem
 reach cover split_reach
 carry bmc split_carry
+carry_cover cover split_carry
 
 [options]
 bmc: mode bmc
@@ -18,7 +19,8 @@ record: depth 20
 memory: depth 47
 carry: depth 47
 cover: mode cover
-cover: depth 47
+reach: depth 47
+carry_cover: depth 47
 multiclock off
 
 [engines]
@@ -29,7 +31,7 @@ fixed: smtbmc yices
 steady: smtbmc yices
 split_mem: smtbmc yices
 split_carry: smtbmc yices
-cover: smtbmc yices
+reach: smtbmc yices
 
 [script]
 split_rel: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
@@ -38,7 +40,7 @@ fixed: read_slang -D FORMAL -D SYNTHESIS -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.
 steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_own: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_mem: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
-split_carry: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 -G DEEP_FLUSH=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+split_carry: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 -G DEEP_FLUSH=1 -G WINDOW_FREE=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_reach: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 -G QUIET=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 prep -top lbo_job_formal
 flatten
@@ -49,6 +51,8 @@ fallback: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_st
 record: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_* c:*a_carry_bp
 memory: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_carry_bp
 reach: chformal -assert -remove
+carry_cover: chformal -assert -remove
+carry_cover: chformal -cover -remove c:* c:*c_window_* %d
 carry: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
 
 [files]

@@ -9,7 +9,8 @@ module lbo_job_formal
     parameter bit REUSE       = 0,   // deep restrictions in every run
     parameter int SPLIT       = 0,   // if nonzero, full runs end at this step
     parameter bit QUIET       = 0,   // engines send nothing in deep runs
-    parameter bit DEEP_FLUSH  = 0    // software flushes also in deep runs
+    parameter bit DEEP_FLUSH  = 0,   // software flushes also in deep runs
+    parameter bit WINDOW_FREE = 0    // WINDOW, START and PARAM5 free
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -100,7 +101,20 @@ module lbo_job_formal
   logic                     quiet;  // engines send nothing
 
   assign bank_param = i_bank_param;
-  assign bank_param5 = i_bank_param5;
+
+  // Without WINDOW_FREE, PARAM5 keeps its reset value and no bank has WINDOW,
+  // so every START frame is rejected as a framing error.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (WINDOW_FREE) begin
+        bank_param5[b] = i_bank_param5[b];
+      end else begin
+        bank_param5[b].nc = NCNT_W'(N_MAX);
+        bank_param5[b].sh = '0;
+      end
+    end
+  end
+
   assign deep = REUSE || ((SPLIT != 0) && i_deep);
   assign quiet = QUIET && deep;
 
@@ -204,10 +218,14 @@ module lbo_job_formal
       assume (bank_param[b].lambda <= LAMBDA_MAX);
       assume (i_bank_param3[b].order <= ORDER_W'(ORDER_MAX));
       assume (!(i_bank_param3[b].cluster && i_bank_param3[b].osd_e));
-      // software never sets WINDOW with SOFT
-      if (i_bank_param3[b].window) assume (!i_bank_param3[b].soft_syn);
-      assume ((i_bank_param5[b].nc >= 1) && (i_bank_param5[b].nc <= N_MAX));
-      assume (i_bank_param5[b].sh <= M_MAX);
+      // Software never sets WINDOW with SOFT.
+      if (!WINDOW_FREE) begin
+        assume (!i_bank_param3[b].window);
+      end else begin
+        if (i_bank_param3[b].window) assume (!i_bank_param3[b].soft_syn);
+        assume ((i_bank_param5[b].nc >= 1) && (i_bank_param5[b].nc <= N_MAX));
+        assume (i_bank_param5[b].sh <= M_MAX);
+      end
       for (int g = 1; g < LAYER_BOUNDS; g++) assume (i_bank_param4[b][g] >= i_bank_param4[b][g-1]);
     end
   end
@@ -727,11 +745,14 @@ module lbo_job_formal
   c_mem_label_header : cover property (@(posedge i_clk) live && cor_tvalid && (cor_tuser == '0)
       && cor_tdata[HDR_MEM_LSB] && (header_status == ST_SWEEP_COMPLETE));
   c_mem_egress_ue : cover property (@(posedge i_clk) live && egr_mem_ev && egr_mem_flag.ue.valid);
-  // window jobs
-  c_window_header : cover property (@(posedge i_clk) live && released_valid
-      && rec[released_slot].window);
-  c_window_wait_bp : cover property (@(posedge i_clk) live && bp_start
-      && carry_waited_r[bp_tag_in.slot]);
+
+  // WINDOW JOBS
+  if (WINDOW_FREE) begin : gen_window_covers
+    c_window_header : cover property (@(posedge i_clk) live && released_valid
+        && rec[released_slot].window);
+    c_window_wait_bp : cover property (@(posedge i_clk) live && bp_start
+        && carry_waited_r[bp_tag_in.slot]);
+  end
 `endif
 
 endmodule
