@@ -72,7 +72,7 @@ elab-%:
 # Bounded proofs; dv/formal/README.rst gives each depth. Tasks named ecc_*
 # are in lbo_ecc.sby, the others in lbo_job.sby. The longest tasks are listed
 # first, because make starts them in this order.
-FORMAL_TASKS := reach memory record carry release_step ownership release fallback ecc_wide ecc_narrow
+FORMAL_TASKS := reach memory record carry carry_cover release_step ownership release fallback ecc_wide ecc_narrow
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_RESULTS := $(addprefix $(OUT)/formal/,$(addsuffix .result,$(FORMAL_TASKS)))
 

@@ -681,7 +681,8 @@ module lbo_job_formal
   logic       bp_ue_r;  // UE act of the running BP job in the cycle before
   logic       label_ue_r;  // UE act of the labelling that kept the job on OSD
   logic [HDR_STATUS_W-1:0] header_status;
-  logic [SLOTS-1:0] carry_waited_r;  // admitted behind a window job in the other slot
+  logic [SLOTS-1:0] carry_wait_r;  // admitted behind a window job in the other slot
+  logic [SLOTS-1:0] carry_taken_r;  // and the check of that job has ended since
 
   assign live = i_rst_n && rst_n_r;
 
@@ -700,9 +701,19 @@ module lbo_job_formal
       if (flush) flushed_r <= 1'b1;
     end
     bp_ue_r <= live && bp_ue;
-    if (adm_valid) begin
-      carry_waited_r[slot_busy[0]] <= adm_window && rec[!slot_busy[0]].busy
-          && rec[!slot_busy[0]].window;
+    // A flush clears both, so that only a carry taken at the end of a check
+    // counts.
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!live || flush) begin
+        carry_wait_r[s]  <= 1'b0;
+        carry_taken_r[s] <= 1'b0;
+      end else if (adm_valid && (int'(slot_busy[0]) == s)) begin
+        carry_wait_r[s]  <= adm_window && rec[1-s].busy && rec[1-s].window;
+        carry_taken_r[s] <= 1'b0;
+      end else if (carry_wait_r[s] && free_valid && (int'(free_slot) == 1 - s)) begin
+        carry_wait_r[s]  <= 1'b0;
+        carry_taken_r[s] <= 1'b1;
+      end
     end
     if (!live || osd_start) begin
       label_ue_r <= 1'b0;
@@ -751,7 +762,7 @@ module lbo_job_formal
     c_window_header : cover property (@(posedge i_clk) live && released_valid
         && rec[released_slot].window);
     c_window_wait_bp : cover property (@(posedge i_clk) live && bp_start
-        && carry_waited_r[bp_tag_in.slot]);
+        && carry_taken_r[bp_tag_in.slot]);
   end
 `endif
 
