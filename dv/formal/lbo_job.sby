@@ -17,10 +17,10 @@ release_step: depth 22
 fallback: depth 22
 record: depth 20
 memory: depth 47
-carry: depth 47
+carry: depth 34
 cover: mode cover
 reach: depth 47
-carry_cover: depth 47
+carry_cover: depth 34
 multiclock off
 
 [engines]

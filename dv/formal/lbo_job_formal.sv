@@ -87,6 +87,7 @@ module lbo_job_formal
   logic        [TIME_W-1:0] time_prev_r;
   bank_param_t [       1:0] bank_param;
   bank_param_t [       1:0] bank_param_prev_r;
+  bank_param3_t [      1:0] bank_param3;
   bank_param5_t [      1:0] bank_param5;
   bank_param5_t [      1:0] bank_param5_prev_r;
   bank_param2_t [      1:0] bank_param2_prev_r;
@@ -102,13 +103,16 @@ module lbo_job_formal
 
   assign bank_param = i_bank_param;
 
-  // Without WINDOW_FREE, PARAM5 keeps its reset value and no bank has WINDOW,
-  // so every START frame is rejected as a framing error.
+  // Without WINDOW_FREE, WINDOW is tied to zero and PARAM5 to its reset value,
+  // so every START frame is rejected as a framing error. They are constants,
+  // not assumptions, so that synthesis removes the carry logic from the model.
   always_comb begin
+    bank_param3 = i_bank_param3;
     for (int b = 0; b < 2; b++) begin
       if (WINDOW_FREE) begin
         bank_param5[b] = i_bank_param5[b];
       end else begin
+        bank_param3[b].window = 1'b0;
         bank_param5[b].nc = NCNT_W'(N_MAX);
         bank_param5[b].sh = '0;
       end
@@ -219,9 +223,7 @@ module lbo_job_formal
       assume (i_bank_param3[b].order <= ORDER_W'(ORDER_MAX));
       assume (!(i_bank_param3[b].cluster && i_bank_param3[b].osd_e));
       // Software never sets WINDOW with SOFT.
-      if (!WINDOW_FREE) begin
-        assume (!i_bank_param3[b].window);
-      end else begin
+      if (WINDOW_FREE) begin
         if (i_bank_param3[b].window) assume (!i_bank_param3[b].soft_syn);
         assume ((i_bank_param5[b].nc >= 1) && (i_bank_param5[b].nc <= N_MAX));
         assume (i_bank_param5[b].sh <= M_MAX);
@@ -462,7 +464,7 @@ module lbo_job_formal
       .i_bank_valid    (i_bank_valid),
       .i_bank_param    (bank_param),
       .i_bank_param2   (i_bank_param2),
-      .i_bank_param3   (i_bank_param3),
+      .i_bank_param3   (bank_param3),
       .i_bank_param5   (bank_param5),
       .i_bind_split    (i_bind_split),
       .i_bind_old      (i_bind_old),
