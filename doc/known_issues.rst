@@ -172,13 +172,18 @@ Open items
        checker's carry wait, small seeds 1, 2 and 5 to 7 pass, and seeds 3
        and 4 fail on the slot-record assertion below. The other seeds were
        not run on it.
-   * - Job-path proofs not yet run to a result with window jobs free
-     - The job-path harness now leaves WINDOW, START and PARAM5 free and has
-       a new task, carry. Started on the window-bank RTL, release was still
-       in its last step (46) after 25 minutes and carry in step 38 of 47 at
-       about four minutes a step. Ownership, memory, reach, release_step,
-       fallback and record had not started. None of them has a result on
-       this harness yet, and a task that ends at FORMAL_TIMEOUT fails.
+   * - Job-path proofs other than carry leave out window jobs
+     - Every job-path property but a_carry_bp is proved with WINDOW tied to
+       zero and PARAM5 at its reset value, so no job is a window job and
+       every START frame is rejected. With WINDOW, START and PARAM5 free,
+       release was still in its last step (46) after 30 minutes, and carry
+       at depth 47 took two to five minutes a step from step 33 on, which
+       does not fit FORMAL_TIMEOUT under the load of make ci. Window jobs
+       are checked by the carry task (a_carry_bp, with WINDOW, START and
+       PARAM5 free and software flushes) to depth 34, which holds one whole
+       check of a predecessor and the BP start of the job that waited for
+       its carry, and by the job checker, with all of its properties, in
+       every top-level simulation.
    * - The model keeps the chain after the voided check of a START job
      - The specification breaks the chain at the check end E of a window job
        whose check a UE voids, unless a START job was admitted after it. The
