@@ -176,9 +176,10 @@ Open items
      - With WINDOW and PARAM5 tied off, ownership was in step 43 of 47 after
        2,290 s and memory in step 43 after 2,948 s, at two to five minutes a
        step, with a load average of 5 to 15 on the 8 cores. Release passed
-       in 1,677 s. On release 1.4 the three took 321 to 718 s. At this rate
-       both ownership and memory reach FORMAL_TIMEOUT (3,000 s) under the
-       load of make ci and fail.
+       in 1,677 s. On release 1.4 the three took 321 to 718 s. Started again
+       at a load average of 1 to 2, both were only about a fifth faster over
+       their first 27 steps. At this rate ownership and memory reach
+       FORMAL_TIMEOUT (3,000 s) under the load of make ci and fail.
    * - Job-path proofs other than carry leave out window jobs
      - Every job-path property but a_carry_bp is proved with WINDOW tied to
        zero and PARAM5 at its reset value, so no job is a window job and
