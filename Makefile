@@ -19,11 +19,9 @@ OUT := build
 # The steps run side by side under one make job server of JOBS slots. Every
 # script takes a slot for each of its jobs and lends its own slot back while it
 # waits, so the cores stay busy until the last step ends. -k lets every step
-# finish and print its verdict, and make still fails if any step fails. The
-# logical-failure runs do not take slots, so CI runs them one at a time on the
-# slot of their target.
+# finish and print its verdict, and make still fails if any step fails.
 ci:
-	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target LFR_JOBS=1 ci-steps
+	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target ci-steps
 
 ci-steps: formal mutants coverage test lint elab
 

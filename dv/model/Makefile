@@ -37,9 +37,11 @@ test: $(OUT)/lbo_model_test
 # against the baseline of one mu for every check, and those of LFR_ORDER_CASES add the flat
 # samples under the exhaustive sweep of order 3 and 4 at lambda 16 (_order3, _order4).
 # Runs go LFR_JOBS at a time, and the full build's folders sort first, so the longest runs
-# start first. Every run ends before the verdict, and a folder that does not load fails. A
-# run listed as "lfr BUILD NAME" in KNOWN is a known failure: it is reported as XFAIL and
-# does not fail the target, and a listed run that passes is reported as XPASS.
+# start first. Under a make job server each run also waits for a slot of its own, and the
+# target lends its own slot back while they go. Every run ends before the verdict, and a
+# folder that does not load fails. A run listed as "lfr BUILD NAME" in KNOWN is a known
+# failure: it is reported as XFAIL and does not fail the target, and a listed run that
+# passes is reported as XPASS.
 KNOWN ?= ../tests/known_failures.txt
 LFR_MODES = flat map withheld schedule cluster
 LFR_SOFT_CASES ?= full/hgp full/qc256 layout/hgp layout/qc64
@@ -69,7 +71,9 @@ lfr-large:
 
 lfr: $(OUT)/lbo_lfr $(SOFT)/done
 	@rm -rf $(LFR_DIR) && mkdir -p $(LFR_DIR)
-	@{ for dir in $(CASES)/*/*/; do \
+	@server=$$(printf '%s\n' $$MAKEFLAGS | sed -n 's/^--jobserver-auth=fifo://p'); \
+	[ -z "$$server" ] || printf + > "$$server"; \
+	{ for dir in $(CASES)/*/*/; do \
 	    large=; \
 	    for entry in $(LFR_LARGE); do \
 	      [ "$$dir" = "$(CASES)/$${entry%:*}/" ] && large=$${entry#*:}; \
@@ -83,7 +87,7 @@ lfr: $(OUT)/lbo_lfr $(SOFT)/done
 	  [ $(LFR_SET) = normal ] || exit 0; \
 	  for case in $(LFR_SOFT_CASES); do echo "$(CASES)/$$case/ soft"; done; \
 	  for case in $(LFR_ORDER_CASES); do echo "$(CASES)/$$case/ order3"; echo "$(CASES)/$$case/ order4"; done; } | \
-	  sort | xargs -P $(LFR_JOBS) -L 1 sh -c 'dir=$$0; mode=$$1; large_p=$$2; \
+	  sort | LFR_SERVER=$$server xargs -P $(LFR_JOBS) -L 1 bash -c 'dir=$$0; mode=$$1; large_p=$$2; \
 	  build=$$(basename $$(dirname $$dir)); name=$$(basename $$dir); run=$${build}_$$name; \
 	  case $$mode in \
 	    flat) args="$(LFR_P) $(LFR_SAMPLES)";; \
@@ -95,7 +99,10 @@ lfr: $(OUT)/lbo_lfr $(SOFT)/done
 	    *) run=$${run}_$$mode; args=$$mode;; \
 	  esac; \
 	  log=$(LFR_DIR)/$$run.log; \
-	  $(OUT)/lbo_lfr $$dir $$args > $$log 2>&1; echo $$? > $$log.rc' || true
+	  [ -z "$$LFR_SERVER" ] || IFS= read -r -n 1 -d "" token < "$$LFR_SERVER"; \
+	  $(OUT)/lbo_lfr $$dir $$args > $$log 2>&1; echo $$? > $$log.rc; \
+	  [ -z "$$LFR_SERVER" ] || printf %s "$$token" > "$$LFR_SERVER"' || true; \
+	[ -z "$$server" ] || dd if="$$server" bs=1 count=1 status=none > /dev/null
 	@cat $(LFR_DIR)/*.log
 	@passed=0; failed=0; known=0; \
 	for rc in $(LFR_DIR)/*.log.rc; do \
