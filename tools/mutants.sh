@@ -184,6 +184,16 @@ export root table out limit proof_limit equivalent server
 mapfile -t rows < <(select_rows "${ids[@]}")
 [ ${#rows[@]} -gt 0 ] || { echo "no rows selected"; exit 2; }
 
+# REFERENCE MODEL
+# Mutants change only the RTL, so every test loads one model library, built here.
+svdpi=$(dirname "$(find "$(verilator --getenv VERILATOR_ROOT)/include" -name svdpi.h | head -n 1)")
+if ! on_slot gcc -O2 -shared -fPIC -I"$root/dv/model" -I"$svdpi" -o "$out/lbo_model.so" \
+    "$root/dv/model/lbo_model.c" -lm >"$out/model.log" 2>&1; then
+  echo "reference model does not build, see $out/model.log"
+  exit 1
+fi
+export MODEL_LIB=$out/lbo_model.so
+
 # BASELINE
 # Every test must pass on the unchanged RTL, or no kill means anything.
 baseline_test() {

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs simulator tests from a list and prints the pass and fail counts.
 # usage: run_tests.sh KIND LIST JOBS, KIND is top or unit, LIST holds "build name seed" lines.
-# RTL_DIR, TEST_OUT and TEST_TIMEOUT override the RTL folder, the log folder and the time limit.
+# RTL_DIR, TEST_OUT and TEST_TIMEOUT override the RTL folder, the log folder and the time limit, and
+# MODEL_LIB names a reference model library (.so) that is already built.
 set -u
 kind=$1
 list=$2
@@ -32,6 +33,22 @@ if [ -n "$server" ]; then
   trap 'IFS= read -r -n 1 -d "" _ <"$server"' EXIT
 fi
 
+# REFERENCE MODEL
+# Poppy compiles a C source on its command line again in every run, so the model
+# is built once here as a library and each run loads it with -sv_lib. The model
+# uses only the svBitVecVal type of svdpi.h, so any copy of the standard header serves.
+model=${MODEL_LIB:-}
+if [ -z "$model" ]; then
+  model=$out/lbo_model_$kind.so
+  svdpi=$(dirname "$(find "$(verilator --getenv VERILATOR_ROOT)/include" -name svdpi.h | head -n 1)")
+  if ! on_slot gcc -O2 -shared -fPIC -I"$root/dv/model" -I"$svdpi" -o "$model.tmp" "$root/dv/model/lbo_model.c" \
+      -lm >"$out/model_$kind.log" 2>&1 || ! mv "$model.tmp" "$model"; then
+    echo "FAIL reference model build, see $out/model_$kind.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+fi
+
 run_one() {
   local build=$1 name=$2 seed=$3
   local log=$out/${kind}_${build}_${name}_${seed}.log
@@ -47,7 +64,7 @@ run_one() {
   local work=$out/work_${kind}_${build}_${name}_${seed}
   rm -rf "$work" && mkdir -p "$work"
   if (cd "$work" && timeout "$limit" poppy sim --threads 1 --build-threads 1 -I "$root/dv/model" \
-      "${args[@]}" "$root/dv/model/lbo_model.c" --seed "$seed" +TEST="$name" \
+      "${args[@]}" -sv_lib "${model%.so}" --seed "$seed" +TEST="$name" \
       +CASES="$root/dv/tests/cases/$build" +ROOT="$root") >"$log" 2>&1 &&
       grep -q "^TEST $name PASS" "$log"; then
     verdict=PASS
@@ -59,7 +76,7 @@ run_one() {
   echo "$verdict $kind $build $name $seed $log"
 }
 export -f run_one on_slot
-export kind rtl out limit root known server
+export kind rtl out limit root known server model
 
 # Larger builds run longer, and full, layout, small happens to be their
 # alphabetical order, so a stable sort starts the longest tests first.
