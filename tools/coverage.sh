@@ -100,8 +100,15 @@ summary=$out/summary.txt
 units=$(tests_of "$root/dv/tests/unit_tests.txt" | awk '{ print $1 }' | sort -u)
 
 # The top-level testbench takes longest to compile, so it starts first, and
-# every testbench builds at the same time.
-on_slot build_one top lbo_tb -F "$root/dv/tb/lbo_tb.f" &
+# every testbench builds at the same time. Its slot is taken before the unit
+# builds start, because waiting builds take free slots in no fixed order.
+IFS= read -r -n 1 -d '' token <"$server"
+{
+  build_one top lbo_tb -F "$root/dv/tb/lbo_tb.f"
+  result=$?
+  printf '%s' "$token" >"$server"
+  exit $result
+} &
 pids=($!)
 for unit in $units; do
   on_slot build_one "$unit" "tb_lbo_$unit" -F "$root/dv/unit/$unit/tb.f" -CFLAGS "-I$root/dv/model" \
@@ -122,7 +129,7 @@ for name in top $units; do
   pids=("${pids[@]:1}")
 done
 
-# The runs of every built testbench go into one queue, in list order, and the
+# The runs of every built testbench go into one list, in list order, and the
 # summary keeps that order. Extra seeds of the mixed test, above the listed
 # ones, follow the lists, because one seed lands on a fraction of the mixed
 # test's bins.
@@ -150,7 +157,11 @@ run_numbered() {
 }
 export -f run_one run_numbered on_slot
 export out limit root build known server
-xargs -P "$jobs" -L 1 bash -c 'on_slot run_numbered "$@"' _ <"$out/runs.txt" |
+# A mixed run takes several times as long as most directed tests, so the mixed
+# runs start first and the queue ends on short runs.
+awk '$3 == "mixed"' "$out/runs.txt" >"$out/queue.txt"
+awk '$3 != "mixed"' "$out/runs.txt" >>"$out/queue.txt"
+xargs -P "$jobs" -L 1 bash -c 'on_slot run_numbered "$@"' _ <"$out/queue.txt" |
   sort -n -k1,1 | cut -d' ' -f2- | tee -a "$summary"
 
 # MERGE
@@ -159,10 +170,21 @@ if [ ! -e "${data[0]}" ]; then
   echo "FAIL no coverage data was written"
   exit 1
 fi
-verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/logs/merge.log" 2>&1 || {
-  echo "FAIL merge, see $out/logs/merge.log"
-  exit 1
+# One merge of every file runs alone at the end of make ci, so groups of files
+# are merged side by side on slots first and their sums merged after.
+merge_group() {
+  verilator_coverage --write "$out/part/$1.dat" "${@:2}" >"$out/logs/merge_$1.log" 2>&1
 }
+export -f merge_group
+rm -rf "$out/part"
+mkdir -p "$out/part"
+printf '%s\n' "${data[@]}" | xargs -L 40 | nl -ba -w1 -s' ' |
+  xargs -P "$jobs" -L 1 bash -c 'on_slot merge_group "$@" || echo "group $1"' _ >"$out/logs/merge.log"
+if [ -s "$out/logs/merge.log" ] ||
+  ! verilator_coverage --write "$out/merged.dat" "$out"/part/*.dat >>"$out/logs/merge.log" 2>&1; then
+  echo "FAIL merge, see $out/logs/merge*.log"
+  exit 1
+fi
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
   >"$out/logs/annotate.log" 2>&1
 
