@@ -121,15 +121,20 @@ and top-level tests), `make elab` (the synthesis read check for latches,
 loops, undriven and multiply driven nets), `make coverage`, `make formal` and
 `make mutants`. The six targets run side by side under one make job server
 with a slot for each core (`JOBS`, which defaults to `nproc`), and every test,
-build, proof and mutant row takes a slot of its own, so a step that is ending
-leaves its cores to the others. The logical-failure runs take no slots and go
-one at a time on the slot of their target. A failing step still fails
-`make ci`, after every other step has finished and printed its verdict. On a
-clean clone of this tree `.ci/run` took 40 minutes 30 seconds on 8 cores with
-an empty HOME and the system PATH, package installs included, and passed
-every step (41 minutes 46 seconds at release 1.4). A full-build test takes
-about 1.7 times its release 1.4 time, because the full build now has 4,096
-columns.
+build, proof, mutant row and logical-failure run takes a slot of its own, so a
+step that is ending leaves its cores to the others. The simulator tests of a
+list load the reference model as one library built before them, instead of
+compiling it in every test. The large-matrix tests lead the test list, so the
+longest tests of each build start first. Coverage builds its top-level
+testbench ahead of the unit testbenches, starts its mixed runs first, because
+they are its longest, and merges its data files in groups side by side. A
+failing step still fails `make ci`, after every other step has finished and
+printed its verdict. On a clean clone of this tree, before these changes to how the
+steps run, `.ci/run` took 40 minutes 30 seconds on 8 cores with an empty HOME
+and the system PATH, package installs included, and passed every step
+(41 minutes 46 seconds at release 1.4). The whole of `make ci` was not run
+again after them. A full-build test takes about 1.7 times its release 1.4
+time, because the full build now has 4,096 columns.
 
 Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
