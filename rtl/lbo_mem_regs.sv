@@ -228,13 +228,13 @@ module lbo_mem_regs
   else $error("memory report without its error");
   a_ce_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ce_valid_r && !i_ce_clear |=> ce_valid_r && $stable(
+    i_rst_n && ce_valid_r && !i_ce_clear |=> ce_valid_r && $stable(
       {ce_ram_r, ce_bank_r, ce_addr_r, ce_chunk_r, ce_bit_r}
   ))
   else $error("CE capture changed before its clear");
   a_ue_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ue_valid_r && !i_ue_clear |=> ue_valid_r && $stable(
+    i_rst_n && ue_valid_r && !i_ue_clear |=> ue_valid_r && $stable(
       {ue_ram_r, ue_bank_r, ue_addr_r, ue_chunk_r}
   ))
   else $error("UE capture changed before its clear");

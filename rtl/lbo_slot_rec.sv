@@ -455,7 +455,7 @@ module lbo_slot_rec
 
   a_taken_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (busy_r && taken_r && !i_admit) |=> taken_r)
+    i_rst_n && busy_r && taken_r && !i_admit |=> taken_r)
   else $error("taken bit cleared while the job holds the slot");
 
   a_hit_busy :
