@@ -56,6 +56,7 @@ module lbo_bp_engine
   logic flip_load;
   logic load;
   logic [ALPHA_W-1:0] alpha;
+  logic round;
   logic [LAYER_BOUND_W-1:0] check_lo;
   logic [LAYER_BOUND_W:0] check_hi;
   logic [NCNT_W-1:0] n;
@@ -101,6 +102,7 @@ module lbo_bp_engine
       .o_flip_load    (flip_load),
       .o_load         (load),
       .o_alpha        (alpha),
+      .o_round        (round),
       .o_check_lo     (check_lo),
       .o_check_hi     (check_hi),
       .o_n            (n),
@@ -190,6 +192,7 @@ module lbo_bp_engine
         .i_update_slot(update_slot),
         .i_finish     (finish),
         .i_alpha      (alpha),
+        .i_round      (round),
         .i_msg_slot   (msg_slot),
         .i_flip_load  (flip_load),
         .o_msg        (lane_msg[l]),

@@ -35,6 +35,7 @@ module lbo_bp_router
     output logic                             o_flip_load,
     output logic                             o_load,
     output logic         [      ALPHA_W-1:0] o_alpha,
+    output logic                             o_round,
     output logic         [LAYER_BOUND_W-1:0] o_check_lo,
     output logic         [      CHECK_W-1:0] o_check_hi,
     output logic         [       NCNT_W-1:0] o_n,
@@ -88,6 +89,7 @@ module lbo_bp_router
   logic [ALPHA_W-1:0] alpha_r;
   logic asched_r;
   logic [NCNT_W-1:0] n_r;
+  logic round_r;  // bank wider than N_OSD, scaling rounds to nearest
   job_tag_t tag_r;
   logic [DEPTH:1] issue_r;
   logic [DEPTH:1] issue_direct_r;
@@ -237,12 +239,14 @@ module lbo_bp_router
       iters_r <= '0;
       asched_r <= 1'b0;
       n_r <= '0;
+      round_r <= 1'b0;
       tag_r <= '0;
     end else if (i_start) begin
       len_r <= param.sched_len;
       iters_r <= param.iters;
       asched_r <= i_asched;
       n_r <= param.n;
+      round_r <= (param.n > NCNT_W'(N_OSD));
       tag_r <= i_tag;
     end
   end
@@ -388,6 +392,7 @@ module lbo_bp_router
   assign o_flip_load = (phase_r == PH_CHECK) && (cyc_r == cp_last);
   assign o_load = i_start || ((phase_r == PH_VAR) && (cyc_r == '0));
   assign o_alpha = alpha_r;
+  assign o_round = round_r;
   assign o_check_lo = check_lo_r;
   assign o_check_hi = check_hi_r;
   assign o_n = n_r;
@@ -483,6 +488,10 @@ module lbo_bp_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_finish && asched_r && (iter_r < iters_r) |-> (alpha_r == i_alpha_sched[iter_r[ITER_W-2:0]]))
   else $error("check pass k does not scale with alpha_k");
+  a_round_of_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy |-> (round_r == (n_r > NCNT_W'(N_OSD))))
+  else $error("scaling rounds on a bank of N <= N_OSD, or floors on a wider one");
   a_layer_of_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_begin |-> (int'(layer_r) == int'(iter_r) % (int'(layers_r) + 1)))

@@ -22,6 +22,7 @@ module lbo_cnp
     input  logic [       SLOT_W-1:0] i_update_slot,
     input  logic                     i_finish,
     input  logic [      ALPHA_W-1:0] i_alpha,
+    input  logic                     i_round,        // round the scaling to nearest
     input  logic [       SLOT_W-1:0] i_msg_slot,     // a cycle ahead of o_msg
     input  logic                     i_flip_load,
     output logic [        MSG_W-1:0] o_msg,
@@ -31,6 +32,7 @@ module lbo_cnp
 
   localparam int DIFF_W = POST_W + 1;
   localparam int PROD_W = ALPHA_W + MAG_W;
+  localparam int SCALE_SHIFT = 4;  // alpha in sixteenths
   // The syndrome node holds a slot index that no schedule slot uses, so that
   // every data edge takes min1 while it holds min1.
   localparam logic [SLOT_W-1:0] SYN_SLOT = SLOT_W'((1 << SLOT_W) - 1);
@@ -51,9 +53,18 @@ module lbo_cnp
     return negative ? -mag : mag;
   endfunction
 
+  // The half is added below the shift, so a rounded magnitude is the floor or
+  // one more, and never exceeds 63 while alpha is at most 16.
+  function automatic logic [PROD_W-1:0] scale_wide(
+      input logic [MAG_W-1:0] mag, input logic [ALPHA_W-1:0] alpha, input logic round);
+    logic [PROD_W-1:0] half;
+    half = round ? PROD_W'(1 << (SCALE_SHIFT - 1)) : '0;
+    return (PROD_W'(alpha) * PROD_W'(mag) + half) >> SCALE_SHIFT;
+  endfunction
+
   function automatic logic [MAG_W-1:0] scale(input logic [MAG_W-1:0] mag,
-                                             input logic [ALPHA_W-1:0] alpha);
-    return MAG_W'((PROD_W'(alpha) * PROD_W'(mag)) >> 4);
+                                             input logic [ALPHA_W-1:0] alpha, input logic round);
+    return MAG_W'(scale_wide(mag, alpha, round));
   endfunction
 
   // CURRENT PASS STATE
@@ -200,8 +211,8 @@ module lbo_cnp
         end
       end
     end else if (i_finish && active) begin
-      min1_nxt = scale(min1_r, i_alpha);
-      min2_nxt = scale(min2_r, i_alpha);
+      min1_nxt = scale(min1_r, i_alpha, i_round);
+      min2_nxt = scale(min2_r, i_alpha, i_round);
       sgn_nxt  = sgn_r ^ syn_r;
     end
   end
@@ -317,6 +328,38 @@ module lbo_cnp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && (i_begin && i_first && !active) |=> (min1_r == '0) && (min2_r == '0))
   else $error("lane outside the first layer does not start with zero messages");
+
+  // Scaled magnitudes at full width, and their floors. The alpha loaded for
+  // check pass I scales nothing that is sent and may be unknown.
+  logic [PROD_W-1:0] min1_wide;
+  logic [PROD_W-1:0] min2_wide;
+  logic [MAG_W-1:0] min1_floor;
+  logic [MAG_W-1:0] min2_floor;
+  logic scaled;
+
+  assign min1_wide  = scale_wide(min1_r, i_alpha, i_round);
+  assign min2_wide  = scale_wide(min2_r, i_alpha, i_round);
+  assign min1_floor = MAG_W'((PROD_W'(i_alpha) * PROD_W'(min1_r)) >> SCALE_SHIFT);
+  assign min2_floor = MAG_W'((PROD_W'(i_alpha) * PROD_W'(min2_r)) >> SCALE_SHIFT);
+  assign scaled     = i_finish && active && !$isunknown(i_alpha);
+
+  a_scale_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scaled && (i_alpha <= ALPHA_W'(ALPHA_MAX)) |->
+        (min1_wide <= PROD_W'(MSG_MAX)) && (min2_wide <= PROD_W'(MSG_MAX)))
+  else $error("scaled magnitude above 63");
+  a_scale_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scaled && !i_round |-> (min1_nxt == min1_floor) && (min2_nxt == min2_floor))
+  else $error("scaling without rounding differs from the floor");
+  a_scale_round_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scaled && i_round |-> (min1_nxt - min1_floor <= MAG_W'(1)) &&
+        (min2_nxt - min2_floor <= MAG_W'(1)))
+  else $error("rounded scaling is neither the floor nor one above it");
+  a_round_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_finish |-> !$isunknown(i_round))
+  else $error("lane scaling with an unknown rounding bit");
   a_syn_slot_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_update || i_finish) && (idx_r == SYN_SLOT) |-> i_soft)
