@@ -621,6 +621,11 @@ map bit and its bank's ERASE and ERASE_LLR through them.
   the other parameters and reads the ALPHA table live, because the job's bank
   is locked until it is released. alpha_k is loaded when iteration k begins,
   a whole check pass before the lanes scale with it.
+* The router also registers at i_start whether the bound bank has N > N_OSD
+  and drives it on o_round for the whole job. The lanes add 8 to
+  alpha_k x mag before the shift when it is set, so a wide bank rounds to
+  nearest in the same finish cycle, and a bank of N_OSD columns or fewer keeps
+  the floor.
 * lbo_osd_engine takes i_param2 and i_erase of its job. The retire lookup
   registers ``eff_prior`` of the prior and map bit of the retiring column,
   after the two-step read, so every soft weight downstream is the effective
