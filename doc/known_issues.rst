@@ -179,14 +179,6 @@ Open items
        so it admits the next window without START, which the window-bank RTL
        refuses with reason 14. window_chain_break fails on this from its
        voided START case on (small and layout), and it is listed.
-   * - A slot-record assertion of the window-bank RTL fires across a
-       one-cycle reset
-     - a_taken_kept in lbo_slot_rec fails in the mixed test right after
-       i_rst_n is low for one cycle (small seed 3 at simulation time 25,889,
-       with no other error, and small seeds 4 and 8 and layout seeds 2 and
-       3), the case that other RTL assertions already handle by repeating
-       the reset in their antecedent. It is an assertion of the window-bank
-       RTL, which is not in this tree.
 
 Limitations
 -----------
