@@ -101,27 +101,6 @@ Open items
        at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
-   * - The RTL does not yet round the scaling on wide banks
-     - The specification rounds the min-sum scaling to nearest on a bank with
-       N > N_OSD, and the model follows it, but the RTL still takes the
-       floor there. Every test that runs BP with alpha above 0 on such a bank
-       therefore disagrees with the model until the RTL changes.
-       large_key_spread fails (tools/run_tests.sh, full build, seed 1, 1,235
-       errors) and is listed as a known failure. Also run and failing, and
-       not listed: large_basic and large_features on the small build (rank
-       and correction), and the small bp unit test in its regular case of
-       N = N_MAX (posteriors). The other tests of wide banks were not run:
-       large_long_schedule, large_cutoff, large_table_map, large_packets,
-       full_latency_large and rate_8192_large, the small mixed seeds that draw
-       a wide bank, and the full bp unit test. Banks of N <= N_OSD and the
-       boundary codes of alpha 0 are not affected.
-   * - Sliding-window decoding is not built yet
-     - The later work's sliding-window decoding (window banks, the carry of
-       committed corrections into the next window's syndrome, the chain and
-       its rejection reason) is not in this tree. The large matrices that it
-       builds on are. VERSION still reads 1.4 for that reason, although the
-       table map, the PARAM fields and the full build's geometry are those of
-       release 2.0.
    * - Logical-failure target missed on the qc32 sliding window
      - make lfr-large gives 871 fixed-point failures against 970 in double
        precision on full/win_qc32 (ratio 0.898, band 0.9 to 1.1), with
@@ -159,34 +138,6 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
-   * - Window tests fail on the stub window ports
-     - The window tests (window_stream and the other window_ runs of
-       dv/tests/tests.txt, full_latency_window and rate_window among them)
-       are written from the specification and run the model's carry, chain
-       and reason 14. The RTL of window banks is not merged yet, so its
-       window ports are stubs: a START frame is refused as framing, PARAM5
-       gets SLVERR, and no job takes the carry. Every window run is listed
-       in dv/tests/known_failures.txt until that RTL lands. The mixed test
-       now loads window banks too (+MIX_WINDOW), so its CI seeds also meet
-       the stubs and are listed. On the window-bank RTL, with the job
-       checker's carry wait, small seeds 1, 2 and 5 to 7 pass, and seeds 3
-       and 4 fail on the slot-record assertion below. The other seeds were
-       not run on it.
-   * - The model keeps the chain after the voided check of a START job
-     - The specification breaks the chain at the check end E of a window job
-       whose check a UE voids, unless a START job was admitted after it. The
-       model does not break it when that job is itself the last START job,
-       so it admits the next window without START, which the window-bank RTL
-       refuses with reason 14. window_chain_break fails on this from its
-       voided START case on (small and layout), and it is listed.
-
-Limitations
------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - issue
      - reason and status
    * - A header can leave on a stepped time base
