@@ -32,6 +32,7 @@ UNIT_TESTS = {
     "lbo_cs_score": "unit small osd_cs 1",
     "lbo_cluster_best": "unit small osd_cs 1",
     "lbo_cluster_label": "unit small cluster_label 1",
+    "lbo_carry": "unit small carry 1",
     "lbo_ecc_enc": "unit small ecc 1",
     "lbo_ecc_dec": "unit small ecc 1",
     "lbo_ram_ecc": "unit small ecc 1",
@@ -572,13 +573,35 @@ def unit_files(file_list):
     return files
 
 
-def pool(files, order):
+def changed_lines(path, since):
+    """Line numbers whose last change, followed across moves and copies, is not in since."""
+    older = subprocess.run(
+        ["git", "-C", ROOT, "rev-list", since], capture_output=True, text=True, check=True
+    ).stdout.split()
+    blame = subprocess.run(
+        ["git", "-C", ROOT, "blame", "-C", "-C", "-M", "--line-porcelain", "--", path],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    older = set(older)
+    found = set()
+    for match in re.finditer(r"^([0-9a-f]{40}) \d+ (\d+)", blame, re.M):
+        if match.group(1) not in older:
+            found.add(int(match.group(2)))
+    return found
+
+
+def pool(files, order, since=None):
     rows = []
     for path in files:
+        fresh = changed_lines(path, since) if since else None
         unit = os.path.splitext(os.path.basename(path))[0]
         CURRENT_FILE[0] = os.path.basename(path)
         entries = []
         for number, text in eligible_lines(os.path.join(ROOT, path)):
+            if fresh is not None and number not in fresh:
+                continue
             if "\t" in text:
                 sys.exit(f"{path}:{number}: tab in line")
             entries.append([unit, path, number, line_class(text), text, candidates(text, order)])
@@ -653,6 +676,9 @@ def main():
     parser.add_argument(
         "--units", nargs="+", metavar="UNIT", help="draw only from these units, for example new ones"
     )
+    parser.add_argument(
+        "--since", metavar="COMMIT", help="draw only from lines changed after COMMIT, moves not counted"
+    )
     args = parser.parse_args()
 
     order = read_operators()
@@ -669,7 +695,7 @@ def main():
         if unknown:
             sys.exit(f"not in {args.files}: {' '.join(unknown)}")
         files = [path for path in files if os.path.splitext(os.path.basename(path))[0] in args.units]
-    rows = pool(files, order)
+    rows = pool(files, order, args.since)
     if args.list:
         for unit, path, number, kind, text, found in rows:
             print(f"{kind}\t{path}:{number}\t{len(found)}\t{text.strip()}")
