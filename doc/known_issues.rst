@@ -187,6 +187,15 @@ Open items
        3), the case that other RTL assertions already handle by repeating
        the reset in their antecedent. It is an assertion of the window-bank
        RTL, which is not in this tree.
+   * - The egress gather of a window job outlasts its packet when N is
+       above 64
+     - A window job sends ceil(NC'/64) data beats, so the collision rule
+       admits a frame released PB + 1 cycles after it, but the egress still
+       gathers ceil(N/64) beats for the H.e check. window_collision fails on
+       the layout build (N = 128) because a_cut_while_gathering in lbo_egress
+       fires once for each NC of 64 or less, when the next job's cutoff comes
+       during that gather. The scoreboard reports no error there, and the
+       small build (N = 64) passes. The full build was not run.
 
 Limitations
 -----------

@@ -1384,10 +1384,10 @@ takes the update of the committed columns (through the model's carry rule,
 ``lbo_model_carry``), or 0 when the model voids the check. Every window
 header is then checked twice: the model's s against raw xor K, and the data
 beats against the model's correction on the NC' commit columns, with NB =
-ceil(NC'/64). The tests are in dv/tb/lbo_tb_test_window.sv and
-dv/tb/lbo_tb_test_window2.sv. Where a test needs a window to decode a chosen
-syndrome, it sends raw = s xor K with K from the scoreboard, after the window
-before it has left.
+ceil(NC'/64). The tests are in dv/tb/lbo_tb_test_window.sv,
+dv/tb/lbo_tb_test_window2.sv and dv/tb/lbo_tb_test_window_edges.sv. Where a
+test needs a window to decode a chosen syndrome, it sends raw = s xor K with K
+from the scoreboard, after the window before it has left.
 
 ============================================ ==================================
 item                                         tests
@@ -1433,6 +1433,13 @@ erasure maps, ASCHED, layers, cluster and    window_features
 the exhaustive sweep on window banks
 latency and rate at N = 4,096, M = 256,      full_latency_window, rate_window
 L = 96, I = 32 and lambda 16
+a successor's header around E + 3 of a       window_void_header
+voided START check
+a window frame between the check ends of a   window_void_behind
+voided START and its successor, with and
+without a START between them
+a frame released PB and PB + 1 cycles after  window_collision
+a window packet, NC from 1 to N_MAX
 window banks among random disturbances       mixed
 ============================================ ==================================
 
@@ -1496,6 +1503,21 @@ window_features       small,       the build's case in both banks, 4 windows
                                    with ASCHED, and a map with two layers and
                                    CLUSTER, each with random NC and SH, one
                                    chain across all seven
+window_void_header    small,       an adjacency UE in bank 1, 8 rounds of a START
+                      layout       and a successor whose header falls at E + 1 to
+                                   E + 8 of the START's voided check, so that 6
+                                   headers carry the memory flag
+window_void_behind    small,       an adjacency UE in bank 1, twice: a START, a
+                      layout       window 4 cycles behind it and a window frame
+                                   admitted 8 cycles after the START's check end
+                                   (reason 14), then a START, a window behind it,
+                                   a START 8 cycles after the first check end and
+                                   a window frame 8 cycles after the second
+                                   (admitted)
+window_collision      small,       the build's case with NC of 1, 63, 64, 65,
+                      layout       N/2, N and N_MAX: a START, then a START
+                                   released PB cycles after it (reason 7) and one
+                                   released PB + 1 cycles after it (admitted)
 full_latency_window   full         the circulant code of full_latency_large as
                                    a window bank (NC = N, SH = M/2): a START
                                    and two windows decoding a syndrome whose

@@ -521,6 +521,7 @@ class lbo_tb_test;
         if (!handled) run_cluster(test_name, handled);
         if (!handled) run_large(test_name, handled);
         if (!handled) run_window(test_name, handled);
+        if (!handled) run_window_edges(test_name, handled);
         if (!handled) run_sort_key(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
@@ -550,6 +551,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_large.sv"
   `include "lbo_tb_test_window.sv"
   `include "lbo_tb_test_window2.sv"
+  `include "lbo_tb_test_window_edges.sv"
   `include "lbo_tb_test_sort_key.sv"
 
   // CASE OF THE BUILD

@@ -1,0 +1,150 @@
+  // WINDOW EDGES: VOIDED CHECKS AND THE COLLISION RULE
+  // Included in the test class after the other window tests, whose helpers it uses.
+
+  task run_window_edges(string test_name, output bit handled);
+    handled = 1;
+    case (test_name)
+      "window_void_header": test_window_void_header();
+      "window_void_behind": test_window_void_behind();
+      "window_collision":   test_window_collision();
+      default:              handled = 0;
+    endcase
+  endtask
+
+  // Check end of a job with header h behind a check that ends in prev_end, which is also
+  // the end its K is taken after
+  function longint unsigned window_check_end(lbo_tb_mem_setup m, longint unsigned h, int pb,
+                                             longint unsigned prev_end = 0);
+    longint unsigned start;
+    start = h + longint'(pb) + 1;
+    if (prev_end + 2 > start) start = prev_end + 2;
+    return start + longint'(m.check_len);
+  endfunction
+
+  // A window frame admitted in the cycle after_end + 8, which must lie before before_end
+  task send_between(lbo_tb_case c, bit start, longint unsigned after_end,
+                    longint unsigned before_end, string what);
+    lbo_tb_frame     f;
+    longint unsigned admit;
+    f = window_frame(c, start);
+    wait_until(after_end + 8 - longint'(f.beats) - 3);
+    send(f);
+    admit = f.t_last + 2;
+    if (admit <= after_end || admit > before_end)
+      sb.fail($sformatf("%s: admitted at %0d, outside %0d to %0d", what, admit, after_end + 1,
+                        before_end));
+  endtask
+
+  // Bank 1 as a window bank with NC = N/2 and a UE in its column adjacency, which voids every
+  // check of the bank
+  task bring_up_void(output lbo_tb_mem_setup m, output int pb);
+    int nc;
+    mem_setup(m);
+    if (aborted) return;
+    nc = commit_for(m.c, 50);
+    pb = (nc + 63) / 64;
+    write_window(1, nc, shift_for(m.c, 25));
+    inject_aside(m.c, RAM_ADJ, m.column / 8, m.column % 8, 11, 12);
+  endtask
+
+  // TESTS
+  // The successor of a START whose check is void takes K in E + 1. Its header is placed from
+  // E + 1 to E + 8, and carries the memory flag from E + 3 on.
+  task test_window_void_header();
+    lbo_tb_mem_setup m;
+    lbo_tb_frame     f;
+    int              pb;
+    longint unsigned start_end;
+    bring_up_void(m, pb);
+    if (aborted) return;
+    for (int j = -2; j <= 5; j++) begin
+      send_window(m.c, 1);
+      expect_reason(0, "START");
+      start_end = window_check_end(m, sb.last_job.release_time, pb);
+
+      f = window_frame(m.c, 0);
+      f.capture_fixed = 1;
+      f.capture = start_end + 3 + longint'(j) - longint'(sb.delay);
+      wait_until(f.capture);
+      send(f);
+      expect_reason(0, $sformatf("successor with its header at E + %0d", 3 + j));
+      if (f.t_last + 2 > start_end)
+        sb.fail($sformatf("successor admitted at %0d, after the check end %0d", f.t_last + 2,
+                          start_end));
+      drain();
+      check_records();
+    end
+    expect_count("voided window checks", sb.carry_voids, 16);
+    expect_count("window headers with the memory flag", sb.window_mem_flags, 6);
+  endtask
+
+  // A voided check breaks the chain unless a START was admitted after its job. A window frame
+  // admitted between two check ends sees the chain as the first one left it.
+  task test_window_void_behind();
+    lbo_tb_mem_setup m;
+    int              pb;
+    longint unsigned first_end;
+    longint unsigned second_end;
+    longint unsigned third_end;
+    bring_up_void(m, pb);
+    if (aborted) return;
+    for (int k = 0; k < 2; k++) begin
+      // START, a window behind it, and a window frame after the START's voided check
+      send_window(m.c, 1);
+      expect_reason(0, "START");
+      first_end = window_check_end(m, sb.last_job.release_time, pb);
+      send_window(m.c, 0, now() + 4);
+      expect_reason(0, "window behind the START");
+      second_end = window_check_end(m, sb.last_job.release_time, pb, first_end);
+      send_between(m.c, 0, first_end, second_end, "window after the voided START check");
+      expect_reason(14, "window after the voided check of a START with a window behind it");
+      drain();
+      check_records();
+
+      // START, a window behind it, a START after the first voided check and a window frame
+      // after the second, which the START behind it keeps from breaking the chain
+      send_window(m.c, 1);
+      expect_reason(0, "START");
+      first_end = window_check_end(m, sb.last_job.release_time, pb);
+      send_window(m.c, 0, now() + 4);
+      expect_reason(0, "window behind the START");
+      second_end = window_check_end(m, sb.last_job.release_time, pb, first_end);
+      send_between(m.c, 1, first_end, second_end, "START after the voided START check");
+      expect_reason(0, "START after the voided check of the first START");
+      third_end = window_check_end(m, sb.last_job.release_time, pb, second_end);
+      send_between(m.c, 0, second_end, third_end, "window after the second voided check");
+      expect_reason(0, "window after a voided check with a START behind it");
+      drain();
+      check_records();
+    end
+    measure("reason14", sb.rejected[14]);
+  endtask
+
+  // A frame whose release R falls PB cycles after the previous window job's collides, and one
+  // at PB + 1 is admitted, with PB = ceil(NC'/64) data beats of that job.
+  task test_window_collision();
+    lbo_tb_case  c;
+    lbo_tb_frame f;
+    int          commit [$];
+    int          pb;
+    bring_up_window(default_case(), c, 100, 25);
+    if (aborted) return;
+    commit = '{1, 63, 64, 65, c.n / 2, c.n, lbo_pkg::N_MAX};
+    foreach (commit[k]) begin
+      repark_window(commit[k], shift_for(c, 25));
+      pb = (((commit[k] < c.n) ? commit[k] : c.n) + 63) / 64;
+      for (int gap = pb; gap <= pb + 1; gap++) begin
+        send_window(c, 1);
+        expect_reason(0, "START");
+        f = window_frame(c, 1);
+        f.capture_fixed = 1;
+        f.capture = sb.last_job.capture + longint'(gap);
+        send(f);
+        expect_reason((gap == pb) ? 7 : 0, $sformatf("NC %0d, release %0d after the START's",
+                                                      commit[k], gap));
+        drain();
+      end
+      check_records();
+    end
+    measure("reason7", sb.rejected[7]);
+  endtask
