@@ -138,6 +138,14 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
+
+Limitations
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - issue
      - reason and status
    * - A header can leave on a stepped time base
