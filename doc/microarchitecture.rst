@@ -110,8 +110,9 @@ the decision beat, so the stage that sees the time base only compares.
 
 The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT, ERASE and
 WINDOW bits are flops that follow the bank parameters a cycle behind, so no
-length is computed on the beat path. PB of a window bank is
-``ceil(min(NC, N)/64)``. The kind bits and START are taken at the header beat
+length is computed on the beat path. The collision length of a window bank
+counts ceil(N/64) data beats, the words that the egress gathers, rather than
+the NC' columns its packet sends. The kind bits and START are taken at the header beat
 and compared with the bound bank's SOFT, ERASE and WINDOW in the decision
 beat. A mismatch
 is held in stage one and gives reason 3 after the disabled and bank-invalid
@@ -1076,8 +1077,8 @@ unit              change
 lbo_tbl_axi       PARAM word 4 (PARAM5) range-checked, PARAM3 refused with
                   SOFT and WINDOW both set
 lbo_code_store    o_bank_param5 per bank, NC = N_MAX and SH = 0 after reset
-lbo_ingress       START at the header beat, the START kind check, the packet
-                  length of a window bank, the chain flag and reason 14
+lbo_ingress       START at the header beat, the START kind check, the chain
+                  flag and reason 14
 lbo_job_seq,      window, START, wait and taken bits per slot, K in lbo_carry,
 lbo_slot_rec,     the take, the BP grant held until the take, the chain
 lbo_carry         break of a voided check

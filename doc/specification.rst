@@ -512,7 +512,8 @@ code reason        fails when
                    discontinuity
 7    collision     R < R_prev + 1 + PB_prev, where R_prev and PB_prev, the
                    data and flip beats of its packet, belong to the previous
-                   admitted job
+                   admitted job, and PB_prev counts ceil(N/64) data beats
+                   for a window job (see Window banks)
 14   chain         the bound bank has WINDOW set, START is clear, and the
                    chain is broken in the admission cycle (see Window banks)
 ==== ============= ===========================================================
@@ -827,9 +828,12 @@ Packet
 The packet of a window job carries ``NB = ceil(NC'/64)`` data beats, columns
 0 to NC' - 1, and bits at or above NC' in its last beat are 0. The other
 columns are decided again by the next window and are not sent. A window job
-has no flip beats (FB = 0), so ``PB = NB``, and PB enters the collision rule
-and the check start as for any job. The H.e check still covers all N columns,
-and its result counts as for any job.
+has no flip beats (FB = 0), so ``PB = NB``, and PB enters the check start as
+for any job. The H.e check still covers all N columns, and its result counts
+as for any job. The egress gathers all ceil(N/64) words of the correction for
+that check in the cycles after the cutoff, as for any job, and one gather runs
+at a time, so the collision rule counts ceil(N/64) data beats for a window job
+and not the NB that it sends.
 
 Window period
 ~~~~~~~~~~~~~

@@ -17,7 +17,6 @@ module lbo_ingress
     input  bank_param_t  [           1:0]           i_bank_param,
     input  bank_param2_t [           1:0]           i_bank_param2,
     input  bank_param3_t [           1:0]           i_bank_param3,
-    input  bank_param5_t [           1:0]           i_bank_param5,
     input  logic                                    i_bind_split,
     input  logic                                    i_bind_old,
     input  logic                                    i_bind_new,
@@ -229,8 +228,6 @@ module lbo_ingress
       logic [BEAT_CNT_W-1:0] map_beats;
       logic [PKT_W-1:0] data_beats;
       logic [PKT_W-1:0] flip_beats;
-      logic [NCNT_W-1:0] commit_cols;
-      logic [PKT_W-1:0] commit_beats;
       hard_beats = BEAT_CNT_W'((32'(i_bank_param[b].m) + BEAT_ROUND) >> BEAT_SHIFT);
       syn_beats = i_bank_param3[b].soft_syn
           ? BEAT_CNT_W'((32'(i_bank_param[b].m) + SOFT_ROUND) >> SOFT_SHIFT) : hard_beats;
@@ -238,13 +235,10 @@ module lbo_ingress
           ? BEAT_CNT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT) : '0;
       data_beats = PKT_W'((32'(i_bank_param[b].n) + BEAT_ROUND) >> BEAT_SHIFT);
       flip_beats = i_bank_param3[b].soft_syn ? PKT_W'(hard_beats) : '0;
-      commit_cols = (i_bank_param5[b].nc < i_bank_param[b].n) ? i_bank_param5[b].nc
-          : i_bank_param[b].n;
-      commit_beats = PKT_W'((32'(commit_cols) + BEAT_ROUND) >> BEAT_SHIFT);
       bank_syn_beats_r[b] <= syn_beats;
       bank_map_beats_r[b] <= map_beats;
       bank_beats_r[b] <= syn_beats + map_beats;
-      bank_packet_r[b] <= (i_bank_param3[b].window ? commit_beats : data_beats + flip_beats) + 1'b1;
+      bank_packet_r[b] <= data_beats + flip_beats + 1'b1;
       bank_soft_r[b] <= i_bank_param3[b].soft_syn;
       bank_map_r[b] <= i_bank_param2[b].erase;
       bank_window_r[b] <= i_bank_param3[b].window;

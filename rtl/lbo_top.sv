@@ -262,7 +262,6 @@ module lbo_top
       .i_bank_param    (bank_param),
       .i_bank_param2   (bank_param2),
       .i_bank_param3   (bank_param3),
-      .i_bank_param5   (bank_param5),
       .i_bind_split    (bind_split),
       .i_bind_old      (bind_old),
       .i_bind_new      (bind_new),

@@ -443,7 +443,6 @@ module lbo_job_formal
       .i_bank_param    (bank_param),
       .i_bank_param2   (i_bank_param2),
       .i_bank_param3   (i_bank_param3),
-      .i_bank_param5   (bank_param5),
       .i_bind_split    (i_bind_split),
       .i_bind_old      (i_bind_old),
       .i_bind_new      (i_bind_new),

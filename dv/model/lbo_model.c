@@ -1989,7 +1989,7 @@ static int decide(const frame_t *f)
   g.tm.slot_job[slot] = g.tm.job_count - 1;
   g.tm.coll_valid = 1;
   g.tm.coll_release = release;
-  g.tm.coll_pb = j->pb;
+  g.tm.coll_pb = j->window ? (j->n + 63) / 64 : j->pb;  /* a window job gathers all N */
   g.tm.serial_next++;
   return 0;
 }

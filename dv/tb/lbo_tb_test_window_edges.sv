@@ -132,7 +132,7 @@
     commit = '{1, 63, 64, 65, c.n / 2, c.n, lbo_pkg::N_MAX};
     foreach (commit[k]) begin
       repark_window(commit[k], shift_for(c, 25));
-      pb = (((commit[k] < c.n) ? commit[k] : c.n) + 63) / 64;
+      pb = (c.n + 63) / 64;  // the collision counts the gathered words, not NC'
       for (int gap = pb; gap <= pb + 1; gap++) begin
         send_window(c, 1);
         expect_reason(0, "START");
