@@ -456,9 +456,20 @@ module lbo_egress
   logic [BEAT_IDX_W-1:0] cor_user_r;
   logic                  cor_last_r;
   logic [    AXIS_W-1:0] cor_data_nxt;
+  logic [    AXIS_W-1:0] send_keep;  // columns of the beat that are sent
+  logic [BUF_WORDS-1:0][AXIS_W-1:0] send_word_mask;
   logic [ FLIP_BITS-1:0] send_flips;
 
   assign send_flips = FLIP_BITS'(i_rec[send_slot_r].flips);
+
+  // The tail mask enters each word's select from registers, so the commit
+  // select that follows the time-base compare stays one level deep.
+  always_comb begin
+    send_keep = send_last_r ? tail_mask_r[send_slot_r] : '1;
+    for (int k = 0; k < BUF_WORDS; k++) begin
+      send_word_mask[k] = send_keep & {AXIS_W{send_pick_r[k]}};
+    end
+  end
 
   // The memory flag of the record is ORed in at the commit, because a window
   // job that takes a voided carry sets it after its header was gathered. No
@@ -480,9 +491,8 @@ module lbo_egress
     end else begin
       cor_data_nxt = '0;
       for (int k = 0; k < BUF_WORDS; k++) begin
-        cor_data_nxt = cor_data_nxt | (buffer_words[k] & {AXIS_W{send_pick_r[k]}});
+        cor_data_nxt = cor_data_nxt | (buffer_words[k] & send_word_mask[k]);
       end
-      if (send_last_r) cor_data_nxt = cor_data_nxt & tail_mask_r[send_slot_r];
     end
   end
 
