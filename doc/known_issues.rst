@@ -101,15 +101,6 @@ Open items
        at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
-   * - Logical-failure target missed on the qc32 sliding window
-     - make lfr-large gives 871 fixed-point failures against 970 in double
-       precision on full/win_qc32 (ratio 0.898, band 0.9 to 1.1), with
-       20,000 shots of 11 rounds of circuit-level noise at p = 0.007, each
-       decoded in five windows of four rounds with the carry. The double
-       build with OSD over all 1,088 columns fails 926 times. As on the flat
-       qc256 run, the fixed-point build fails less often. The cause is not
-       analysed. The other window runs lie within the band (1.019 to 1.078).
-       The run is listed as a known failure.
    * - lbo_code_store alone misses timing with an ideal clock at full size
      - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
        by the layout estimate and -1,479 ps with an ideal clock, on the path

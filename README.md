@@ -1,7 +1,8 @@
 # Lempa-BPOSD
 
-Release 1.4 with the large matrices of release 2.0. The VERSION register reads
-1.4, because the sliding-window banks that complete 2.0 are not built yet.
+Release 2.0: matrices up to 4,096 columns and sliding-window banks. The
+VERSION register reads 2.0. The release closure of 2.0 is not complete: the
+known issues list the runs that are still open.
 
 Lempa-BPOSD is a real-time syndrome decoder for one CSS sector of a quantum
 LDPC code, in SystemVerilog. It runs normalized min-sum belief propagation,
@@ -12,13 +13,15 @@ syndromes, one readout byte per check, and then decodes measurement errors
 jointly with data errors. A bank can run BP layer by layer instead of
 flooding, and can keep a best candidate for each independent cluster of the
 problem and release their combination. A bank can hold up to 4,096 columns,
-and OSD then runs on its 512 least reliable.
+and OSD then runs on its 512 least reliable. A window bank decodes a
+circuit-level problem window by window and corrects each window's syndrome by
+what the windows before it committed.
 Every correction leaves in the exact cycle in which the time base equals the
 syndrome's capture time plus a programmed latency D.
 
 ```
- syndrome AXIS --> lbo_ingress --> lbo_job_seq (2 slots) ------------------> lbo_egress --> correction AXIS
-                                     |        ^                                ^   (timed release, H.e check)
+ syndrome AXIS --> lbo_ingress --> lbo_job_seq (2 slots, lbo_carry) ------> lbo_egress --> correction AXIS
+                   (chain flag)      |        ^   ^ carry, H e_C              ^   (timed release, lbo_he_check)
                                      v        |                                |
                   lbo_bp_engine: lbo_bp_router, Benes networks, lbo_cnp lanes, lbo_vnp banks
                                      | posteriors                              |
@@ -99,6 +102,18 @@ syndrome's capture time plus a programmed latency D.
   flipped columns, when it costs strictly less. Merges come two cycles later
   than in OSD-CS. With LAYERS and CLUSTER clear a bank decodes as in release
   1.3.
+- Sliding windows: on a bank with WINDOW set, each frame is one window of a
+  circuit-level detector error model whose first NC columns are committed and
+  whose first SH rows leave with the commit. The block keeps a carry K, and a
+  window job decodes its raw syndrome XOR K. At the end of its H.e check K
+  takes the syndrome of the committed columns and is shifted down by SH rows
+  for the next window. A window waits for its predecessor's check before its
+  BP starts, so its syndrome always holds the committed correction. A frame
+  with START begins a chain, and a rejected window frame, a flush or a voided
+  check breaks it, after which a window frame without START is rejected with
+  reason 14. Packets carry only the commit columns. Banks wider than 512
+  columns round the min-sum scaling to nearest, and every other bank decodes
+  as in release 1.4.
 
 The specification is in `doc/specification.rst`, the ports, registers and
 table formats in `doc/interface.rst`, the unit contracts in
@@ -179,9 +194,9 @@ not read.
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
 | one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
 | logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
-| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
+| logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014) with the rounded scaling of banks wider than N_OSD (8,211, 1.177, with the floor of release 1.4), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
 | logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 388 fixed against 379 double (1.024), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
-| logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 963 against 945 (1.019), full/win_qc64 (p = 0.006) 940 against 872 (1.078), full/win_qc32 (p = 0.007) 871 against 970 (0.898, outside the band, see known issues); the double build with OSD over all N columns fails 929, 693 and 926 times; 30 to 103 ms a shot | `make lfr-large` |
+| logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 970 fixed against 945 double (1.026), full/win_qc32 (p = 0.007) 916 against 970 (0.944), full/win_qc64 (p = 0.006) 886 against 872 (1.016), with the scaling of these banks of more than 512 columns rounded; the double build with OSD over all N columns fails 929, 926 and 693 times; 37 to 144 ms a shot | `make lfr-large` |
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,763) and of branches (875), with 90 points excluded, and all 241 cover points of the directed and mixed tests hit, the new points of the restricted OSD among them, over 248 small-build runs | `make coverage` |
 | mutants | 30 rows, at most two waived | 186 rows run in make ci: 169 killed by their tests, 15 proved equivalent by eqy, 2 waived (M47, restated for D up to 65,535, and M111). The table moved 116 rows onto the changed RTL, removed 6 whose lines are gone, and drew M155 to M196 for every unit this tree changed | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass on the small build of 128 x 32 with N_OSD 64, at the depths of release 1.4: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the parameter words of both banks, the BP flips and the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task (reach) took 1,123 s inside make ci | `make formal` |
