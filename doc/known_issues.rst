@@ -102,14 +102,16 @@ Open items
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
    * - lbo_code_store alone misses timing with an ideal clock at full size
-     - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
-       by the layout estimate and -1,479 ps with an ideal clock, on the path
+     - make synth-unit UNIT=lbo_code_store on the full build gives +22.9 ps
+       by the layout estimate and -748 ps with an ideal clock (+34.6 and
+       -1,479 before the window fields), on the path
        from the i_dense_rd_bank input, which the unit-alone constraints start
        at 40 % of the period, to the address pins of the 32 dense macros of
        a bank, a fan-out that synthesis leaves unbuffered. In the block the
-       input comes from a flop of the OSD engine, and make synth meets on the
-       full build (+8.6 ps by the layout estimate, +66 ps with an ideal
-       clock).
+       input comes from a flop of the OSD engine. make synth met on the
+       large-matrix tree (+8.6 ps by the layout estimate, +66 ps with an
+       ideal clock), and on this tree the whole block misses on the same
+       fan-out (see Full-build timing missed with an ideal clock).
    * - lbo_osd0 alone misses timing with an ideal clock
      - These figures are from release 1.4 and were not measured again on
        the large-matrix RTL, which changed the unit's abort gating.
@@ -129,6 +131,43 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
+   * - Release closure of 2.0 not complete
+     - The window banks and the rounded scaling of wide banks are built and
+       pass make ci, but the closure runs of the release are not all done on
+       the final RTL. make pnr ran on an earlier commit of this tree, before
+       two later RTL changes (the collision length of window banks in
+       lbo_ingress and the select of the last data beat in lbo_egress), and
+       passed (see the README). make pnr-unit, make gates and make test-mixed
+       SEEDS=200 were not run on this tree. The full-build timing is missed
+       with an ideal clock (next entry).
+   * - Full-build timing missed with an ideal clock
+     - make synth on the final RTL (2,398,043 cells) gives +24.6 ps by the
+       layout estimate and -421 ps with an ideal clock, on the dense-image
+       read address of bank 1: from the busy flop of slot 1 in lbo_job_seq
+       through the OSD engine's bank select to the address pins of the 32
+       dense macros of a bank, a net of fan-out 64 that synthesis leaves
+       with a slew of 1.5 ns. A run on the earlier commit gave +0.85 ps and
+       -128 ps, on the time-base input (40 % budget) through the header
+       commit into the correction port flops, which the last egress change
+       shortened by one level. Both paths are to be fixed in the RTL, by
+       registering the dense bank select and the commit select. Units alone
+       (make synth-unit, 40 % port budgets) also miss with an ideal clock on
+       input paths that come from flops inside the block: lbo_job_seq -94 ps
+       (i_carry_slot to the carry shift) and lbo_egress -146 ps (i_cut_slot
+       to the beat counts of the gather), and lbo_code_store -748 ps (entry
+       above).
+   * - Job-path proofs other than carry leave out window jobs
+     - Every job-path property but a_carry_bp is proved with WINDOW tied to
+       zero and PARAM5 at its reset value, so no job is a window job and
+       every START frame is rejected. With WINDOW, START and PARAM5 free,
+       release was still in its last step (46) after 30 minutes, and carry
+       at depth 47 took two to five minutes a step from step 33 on, which
+       does not fit FORMAL_TIMEOUT under the load of make ci. Window jobs
+       are checked by the carry task (a_carry_bp, with WINDOW, START and
+       PARAM5 free and software flushes) to depth 34, which holds one whole
+       check of a predecessor and the BP start of the job that waited for
+       its carry, and by the job checker, with all of its properties, in
+       every top-level simulation.
 
 Limitations
 -----------
