@@ -84,9 +84,10 @@ formal:
 	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# Every task shares the cores with the rest of make ci, where the deepest ran
-# past 20 minutes, so a task is stopped, and fails, only after 50.
-FORMAL_TIMEOUT ?= 3000
+# Every task shares the cores with the rest of make ci. With the window-bank
+# sequencer in the cone, memory and reach ran past 37 minutes on a machine
+# that also ran other work, so a task is stopped, and fails, only after 90.
+FORMAL_TIMEOUT ?= 5400
 
 $(OUT)/formal/%.result:
 	@case $* in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \
