@@ -144,11 +144,16 @@ longest tests of each build start first. Coverage builds its top-level
 testbench ahead of the unit testbenches, starts its mixed runs first, because
 they are its longest, and merges its data files in groups side by side. A
 failing step still fails `make ci`, after every other step has finished and
-printed its verdict. On a clean clone of this tree, before these changes to how the
-steps run, `.ci/run` took 40 minutes 30 seconds on 8 cores with an empty HOME
-and the system PATH, package installs included, and passed every step
-(41 minutes 46 seconds at release 1.4). The whole of `make ci` was not run
-again after them. A full-build test takes about 1.7 times its release 1.4
+printed its verdict. On a clean clone of the tree before window banks and
+before these changes to how the steps run, `.ci/run` took 40 minutes 30
+seconds on 8 cores with an empty HOME and the system PATH, package installs
+included, and passed every step (41 minutes 46 seconds at release 1.4). On
+this tree a `.ci/run` was started on a clean clone on 8 cores that were also
+running other work, and it had not ended when this was written, so no time is
+given for it. It adds about 60 top-level window tests, 34 mutant rows and two
+formal tasks, and the job-path proofs take longer than before (see
+dv/formal/README.rst), so it is expected above the half hour that the
+requirements aim at. A full-build test takes about 1.7 times its release 1.4
 time, because the full build now has 4,096 columns.
 
 Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
@@ -180,32 +185,31 @@ committed in the `cluster/` and `large/` folders of each build's case folder.
 ## Measured results
 
 The figures below were measured on the RTL of this tree by the make target in
-their row, except where a row names release 1.4. The build is named where a
-figure depends on it. make synth, make synth-unit, make pnr and make gates ran
-before the last assertion was added to lbo_bp_engine, which synthesis does
-not read.
+their row, except where a row names an earlier tree or commit. The build is
+named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles over 4,330 packets in 320 top-level tests on the small, layout and full builds, with and without erasure maps, scaling schedules, soft frames, the exhaustive sweep, layered and cluster banks, banks of more columns than OSD takes (up to 4,096) and injected RAM errors | `make test` |
+| release error over every decode | 0 cycles | 0 cycles in every top-level test run on this tree, among them every window test on the small and layout builds and window_stream, window_flush_admit, window_soft_refused, full_latency_window, rate_window and large_key_spread on the full build, and the mixed seeds of make test with window banks; the whole of make test was not run to its end on the final tree (see the make ci paragraph). Release 1.4 with large matrices: 0 over 4,330 packets in 320 tests | `make test` |
 | BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases; 64 cycles at L = 24 (small) and 208 at L = 96 (full), as T_IT = 2L + 16 gives | `make test` (unit bp) |
 | worst-case latency, full build, N = 512, 32 iterations, lambda 16 | at most 3,072 cycles | the release 1.4 figures hold on every full_latency test: with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, frames with a map and soft frames, and on a layered bank with G = 8; 2,557 in cluster mode; 2,822 with the exhaustive sweep at w = 4; the formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
-| worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the test checks; its job (K = 258) completes its sweep at T_L + 8,911, and with D = 9,216 it is released complete | `make test` (full_latency_large) |
+| worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the tests check; full_latency_large's job (K = 258) completes its sweep at T_L + 8,911, and full_latency_window's window job (K = 260) at T_L + 8,911, and with D = 9,216 both are released complete | `make test` (full_latency_large, full_latency_window) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
 | one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
+| one window every 10,240 cycles at N = 4,096, L = 96, 32 iterations, lambda 16, D = 9,216 | no rejections, release error 0 | 6 windows, all accepted, every sweep complete, each syndrome raw xor K as the model gives it, release error 0 | `make test` (rate_window) |
 | logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
 | logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014) with the rounded scaling of banks wider than N_OSD (8,211, 1.177, with the floor of release 1.4), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
 | logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 388 fixed against 379 double (1.024), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
 | logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 970 fixed against 945 double (1.026), full/win_qc32 (p = 0.007) 916 against 970 (0.944), full/win_qc64 (p = 0.006) 886 against 872 (1.016), with the scaling of these banks of more than 512 columns rounded; the double build with OSD over all N columns fails 929, 926 and 693 times; 37 to 144 ms a shot | `make lfr-large` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,763) and of branches (875), with 90 points excluded, and all 241 cover points of the directed and mixed tests hit, the new points of the restricted OSD among them, over 248 small-build runs | `make coverage` |
-| mutants | 30 rows, at most two waived | 186 rows run in make ci: 169 killed by their tests, 15 proved equivalent by eqy, 2 waived (M47, restated for D up to 65,535, and M111). The table moved 116 rows onto the changed RTL, removed 6 whose lines are gone, and drew M155 to M196 for every unit this tree changed | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | nine bounded proofs pass on the small build of 128 x 32 with N_OSD 64, at the depths of release 1.4: on the job path release, ownership, memory and reach to depth 47 (a third admission into a reused slot and its header, in a restricted environment; free inputs to step 24 and 20), release_step and fallback to 22, record to 20, with the parameter words of both banks, the BP flips and the engines' memory acts free; on the SECDED encoder and decoder at 64 and 60 bits to depth 1; no unbounded proof; the longest task (reach) took 1,123 s inside make ci | `make formal` |
-| mixed disturbances, small build, 200 seeds | every seed passes | not run on this tree. Release 1.4: 200 of 200, all 98 event and phase bins hit. The 8 seeds of make test pass, with large banks, and hit all 16 of their new bins | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
-| full-build timing at 384 MHz (2,604 ps) | no negative slack | met on the full build of 4,096 columns (lbo_top, 2,387,697 cells): +8.6 ps by the layout estimate (a dense-image read to its ECC flag), +66 ps with an ideal clock | `make synth` |
-| full-build timing of each unit alone, 40 % port budgets | no negative slack | of the units this tree changed: lbo_bp_engine +47.7 ps by the layout estimate and +157 ps with an ideal clock, lbo_sorter +268 and +646, lbo_osd_engine +33.5 and +181, lbo_egress +66.2 and +247, lbo_job_seq +41.6 and +25, lbo_code_store +34.6 by the layout estimate but -1,479 with an ideal clock on an input budget (see known issues). The other units were not run again and keep their release 1.4 figures | `make synth-unit` |
-| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 347,892 cells (17 of them RAM macros, all placed) in a core of 141,947 um²; 359,180 nets routed with none open and no router DRC violation; worst setup slack +231.3 ps (WC) and +929.5 ps (BC), worst hold slack +36.6 ps (WC) and +7.6 ps (BC); routed netlist proved equal to its RTL with the macros compared at their pins; synthesis 266 s, layout 1,542 s and equivalence 307 s on 3 threads. Laid out flat because the flow takes it whole in minutes, so every path between units is timed. | `make pnr FLOW_THREADS=3` |
+| RTL line and branch coverage, small build | 90 % | not measured on the final tree. On the tree before the window banks the coverage script gave 100 % of lines (2,763) and of branches (875), 90 points excluded, and all 241 cover points, after the changes to the scripts | `make coverage` |
+| mutants | 30 rows, at most two waived | 219 rows. The 34 new rows M197 to M230, drawn for the units this tree changed, and the 108 earlier rows of those units were run: all killed or proved (M204 and M227 by new eqy proofs), M47 and M111 waived as before; M211 left the table with its line. The rows of the other units were not run on this tree | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | carry (a window job's BP never starts before its predecessor's check has ended, WINDOW, START and PARAM5 free, software flushes, depth 34) and carry_cover pass; fallback, record, release_step and both SECDED tasks pass at the depths of release 1.4; release, ownership, memory and reach, at their depths with WINDOW and PARAM5 tied off, had not ended when this was written (memory in step 36 of 47 after 37 minutes on a loaded machine) | `make formal` |
+| mixed disturbances, small build, 200 seeds | every seed passes | not run on this tree. With window banks in the mix, small seeds 1 to 10, 14 to 18 and layout seeds 1 to 3 pass on the final RTL's window logic; release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
+| full-build timing at 384 MHz (2,604 ps) | no negative slack | missed with an ideal clock: lbo_top, 2,398,043 cells, +24.6 ps by the layout estimate and -421 ps with an ideal clock on the dense-image address fan-out (see known issues); an earlier commit gave +0.85 and -128 ps | `make synth` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +93.2 and +179, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +35.8 and +255, lbo_he_check +26.7 and +94; missed with an ideal clock on unit input budgets: lbo_job_seq +35.1 and -94, lbo_egress +44.2 and -146, lbo_code_store +22.9 and -748 (see known issues). The other units were not run again | `make synth-unit` |
+| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | run on commit 2d64623 of this tree, before the collision length of window banks and the select of the last data beat changed: 363,218 cells (17 RAM macros, all placed) in a core of 143,558 um²; 374,471 nets routed with none open and no router DRC violation; worst setup slack +87.1 ps (WC) and +756.9 ps (BC), worst hold slack +33.9 ps (WC) and +8.0 ps (BC); routed netlist proved equal to its RTL; synthesis 329 s, layout 1,222 s and equivalence 323 s on 3 threads. Not run on the final RTL | `make pnr FLOW_THREADS=3` |
 | layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | not run on this tree. Release 1.4: eight units routed with no open net and no router DRC violation, worst setup slack +29.2 ps, worst hold slack +8.4 ps, each equivalent | `make pnr-unit FLOW_THREADS=2` |
-| gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build of 128 x 32, 211,722 cells: the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
+| gate-level checks, small build | smoke test passes, control outputs known after reset from X | not run on this tree. The large-matrix tree: small build of 128 x 32, 211,722 cells, the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
 
 ## Known issues
 
