@@ -150,7 +150,7 @@ seconds on 8 cores with an empty HOME and the system PATH, package installs
 included, and passed every step (41 minutes 46 seconds at release 1.4). On
 this tree a `.ci/run` was started on a clean clone on 8 cores that were also
 running other work, and it had not ended when this was written, so no time is
-given for it. It adds about 60 top-level window tests, 34 mutant rows and two
+given for it. It adds 43 top-level runs (window tests and the sort-key test), 34 mutant rows and two
 formal tasks, and the job-path proofs take longer than before (see
 dv/formal/README.rst), so it is expected above the half hour that the
 requirements aim at. A full-build test takes about 1.7 times its release 1.4
