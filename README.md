@@ -199,7 +199,7 @@ named where a figure depends on it.
 | one window every 10,240 cycles at N = 4,096, L = 96, 32 iterations, lambda 16, D = 9,216 | no rejections, release error 0 | 6 windows, all accepted, every sweep complete, each syndrome raw xor K as the model gives it, release error 0 | `make test` (rate_window) |
 | logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
 | logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014) with the rounded scaling of banks wider than N_OSD (8,211, 1.177, with the floor of release 1.4), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
-| logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 388 fixed against 379 double (1.024), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
+| logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 384 fixed against 379 double (1.013, its banks are wider than the small build's N_OSD of 64, so the scaling rounds), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
 | logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 970 fixed against 945 double (1.026), full/win_qc32 (p = 0.007) 916 against 970 (0.944), full/win_qc64 (p = 0.006) 886 against 872 (1.016), with the scaling of these banks of more than 512 columns rounded; the double build with OSD over all N columns fails 929, 926 and 693 times; 37 to 144 ms a shot | `make lfr-large` |
 | RTL line and branch coverage, small build | 90 % | not measured on the final tree. On the tree before the window banks the coverage script gave 100 % of lines (2,763) and of branches (875), 90 points excluded, and all 241 cover points, after the changes to the scripts | `make coverage` |
 | mutants | 30 rows, at most two waived | 219 rows. The 34 new rows M197 to M230, drawn for the units this tree changed, and the 108 earlier rows of those units were run: all killed or proved (M204 and M227 by new eqy proofs), M47 and M111 waived as before; M211 left the table with its line. The rows of the other units were not run on this tree | `make mutants` |
