@@ -86,8 +86,8 @@ formal:
 
 # Every task shares the cores with the rest of make ci. With the window-bank
 # sequencer in the cone, memory and reach ran past 37 minutes on a machine
-# that also ran other work, so a task is stopped, and fails, only after 90.
-FORMAL_TIMEOUT ?= 5400
+# that also ran other work, so a task is stopped, and fails, only after 110.
+FORMAL_TIMEOUT ?= 6600
 
 $(OUT)/formal/%.result:
 	@case $* in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \

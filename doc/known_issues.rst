@@ -167,7 +167,13 @@ Open items
        PARAM5 free and software flushes) to depth 34, which holds one whole
        check of a predecessor and the BP start of the job that waited for
        its carry, and by the job checker, with all of its properties, in
-       every top-level simulation.
+       every top-level simulation. Even with the window fields tied off the
+       tasks run longer than before, because the sequencer of window jobs is
+       in their cone: in a .ci/run on a machine that also ran other work,
+       memory and reach reached the 3,000 s limit of that run in steps 38
+       and 46 of 47 and failed, and release and ownership were in steps 45
+       and 40 after 45 minutes. FORMAL_TIMEOUT is now 6,600 s. Whether these
+       four tasks pass within it under make ci alone was not measured.
 
 Limitations
 -----------
