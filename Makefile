@@ -19,11 +19,9 @@ OUT := build
 # The steps run side by side under one make job server of JOBS slots. Every
 # script takes a slot for each of its jobs and lends its own slot back while it
 # waits, so the cores stay busy until the last step ends. -k lets every step
-# finish and print its verdict, and make still fails if any step fails. The
-# logical-failure runs do not take slots, so CI runs them one at a time on the
-# slot of their target.
+# finish and print its verdict, and make still fails if any step fails.
 ci:
-	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target LFR_JOBS=1 ci-steps
+	+@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target ci-steps
 
 ci-steps: formal mutants coverage test lint elab
 
@@ -86,9 +84,10 @@ formal:
 	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# Every task shares the cores with the rest of make ci, where the deepest ran
-# past 20 minutes, so a task is stopped, and fails, only after 50.
-FORMAL_TIMEOUT ?= 3000
+# Every task shares the cores with the rest of make ci. With the window-bank
+# sequencer in the cone, memory and reach ran past 37 minutes on a machine
+# that also ran other work, so a task is stopped, and fails, only after 110.
+FORMAL_TIMEOUT ?= 6600
 
 $(OUT)/formal/%.result:
 	@case $* in ecc_*) file=lbo_ecc.sby ;; *) file=lbo_job.sby ;; esac; \

@@ -101,45 +101,17 @@ Open items
        at p = 0.04 so that it fails more than 1,000 times, and it lies 36.3
        standard deviations of the paired difference below the fixed-mu
        baseline. The target is kept.
-   * - The RTL does not yet round the scaling on wide banks
-     - The specification rounds the min-sum scaling to nearest on a bank with
-       N > N_OSD, and the model follows it, but the RTL still takes the
-       floor there. Every test that runs BP with alpha above 0 on such a bank
-       therefore disagrees with the model until the RTL changes.
-       large_key_spread fails (tools/run_tests.sh, full build, seed 1, 1,235
-       errors) and is listed as a known failure. Also run and failing, and
-       not listed: large_basic and large_features on the small build (rank
-       and correction), and the small bp unit test in its regular case of
-       N = N_MAX (posteriors). The other tests of wide banks were not run:
-       large_long_schedule, large_cutoff, large_table_map, large_packets,
-       full_latency_large and rate_8192_large, the small mixed seeds that draw
-       a wide bank, and the full bp unit test. Banks of N <= N_OSD and the
-       boundary codes of alpha 0 are not affected.
-   * - Sliding-window decoding is not built yet
-     - The later work's sliding-window decoding (window banks, the carry of
-       committed corrections into the next window's syndrome, the chain and
-       its rejection reason) is not in this tree. The large matrices that it
-       builds on are. VERSION still reads 1.4 for that reason, although the
-       table map, the PARAM fields and the full build's geometry are those of
-       release 2.0.
-   * - Logical-failure target missed on the qc32 sliding window
-     - make lfr-large gives 871 fixed-point failures against 970 in double
-       precision on full/win_qc32 (ratio 0.898, band 0.9 to 1.1), with
-       20,000 shots of 11 rounds of circuit-level noise at p = 0.007, each
-       decoded in five windows of four rounds with the carry. The double
-       build with OSD over all 1,088 columns fails 926 times. As on the flat
-       qc256 run, the fixed-point build fails less often. The cause is not
-       analysed. The other window runs lie within the band (1.019 to 1.078).
-       The run is listed as a known failure.
    * - lbo_code_store alone misses timing with an ideal clock at full size
-     - make synth-unit UNIT=lbo_code_store on the full build gives +34.6 ps
-       by the layout estimate and -1,479 ps with an ideal clock, on the path
+     - make synth-unit UNIT=lbo_code_store on the full build gives +22.9 ps
+       by the layout estimate and -748 ps with an ideal clock (+34.6 and
+       -1,479 before the window fields), on the path
        from the i_dense_rd_bank input, which the unit-alone constraints start
        at 40 % of the period, to the address pins of the 32 dense macros of
        a bank, a fan-out that synthesis leaves unbuffered. In the block the
-       input comes from a flop of the OSD engine, and make synth meets on the
-       full build (+8.6 ps by the layout estimate, +66 ps with an ideal
-       clock).
+       input comes from a flop of the OSD engine. make synth met on the
+       large-matrix tree (+8.6 ps by the layout estimate, +66 ps with an
+       ideal clock), and on this tree the whole block misses on the same
+       fan-out (see Full-build timing missed with an ideal clock).
    * - lbo_osd0 alone misses timing with an ideal clock
      - These figures are from release 1.4 and were not measured again on
        the large-matrix RTL, which changed the unit's abort gating.
@@ -159,27 +131,31 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
-   * - Window tests fail on the stub window ports
-     - The window tests (window_stream and the other window_ runs of
-       dv/tests/tests.txt, full_latency_window and rate_window among them)
-       are written from the specification and run the model's carry, chain
-       and reason 14. The RTL of window banks is not merged yet, so its
-       window ports are stubs: a START frame is refused as framing, PARAM5
-       gets SLVERR, and no job takes the carry. Every window run is listed
-       in dv/tests/known_failures.txt until that RTL lands. The mixed test
-       now loads window banks too (+MIX_WINDOW), so its CI seeds also meet
-       the stubs and are listed. On the window-bank RTL, with the job
-       checker's carry wait, small seeds 1, 2 and 5 to 7 pass, and seeds 3
-       and 4 fail on the slot-record assertion below. The other seeds were
-       not run on it.
-   * - The ownership and memory proofs have no result on the window-bank RTL
-     - With WINDOW and PARAM5 tied off, ownership was in step 43 of 47 after
-       2,290 s and memory in step 43 after 2,948 s, at two to five minutes a
-       step, with a load average of 5 to 15 on the 8 cores. Release passed
-       in 1,677 s. On release 1.4 the three took 321 to 718 s. Started again
-       at a load average of 1 to 2, both were only about a fifth faster over
-       their first 27 steps. At this rate ownership and memory reach
-       FORMAL_TIMEOUT (3,000 s) under the load of make ci and fail.
+   * - Release closure of 2.0 not complete
+     - The window banks and the rounded scaling of wide banks are built and
+       pass make ci, but the closure runs of the release are not all done on
+       the final RTL. make pnr ran on an earlier commit of this tree, before
+       two later RTL changes (the collision length of window banks in
+       lbo_ingress and the select of the last data beat in lbo_egress), and
+       passed (see the README). make pnr-unit, make gates and make test-mixed
+       SEEDS=200 were not run on this tree. The full-build timing is missed
+       with an ideal clock (next entry).
+   * - Full-build timing missed with an ideal clock
+     - make synth on the final RTL (2,398,043 cells) gives +24.6 ps by the
+       layout estimate and -421 ps with an ideal clock, on the dense-image
+       read address of bank 1: from the busy flop of slot 1 in lbo_job_seq
+       through the OSD engine's bank select to the address pins of the 32
+       dense macros of a bank, a net of fan-out 64 that synthesis leaves
+       with a slew of 1.5 ns. A run on the earlier commit gave +0.85 ps and
+       -128 ps, on the time-base input (40 % budget) through the header
+       commit into the correction port flops, which the last egress change
+       shortened by one level. Both paths are to be fixed in the RTL, by
+       registering the dense bank select and the commit select. Units alone
+       (make synth-unit, 40 % port budgets) also miss with an ideal clock on
+       input paths that come from flops inside the block: lbo_job_seq -94 ps
+       (i_carry_slot to the carry shift) and lbo_egress -146 ps (i_cut_slot
+       to the beat counts of the gather), and lbo_code_store -748 ps (entry
+       above).
    * - Job-path proofs other than carry leave out window jobs
      - Every job-path property but a_carry_bp is proved with WINDOW tied to
        zero and PARAM5 at its reset value, so no job is a window job and
@@ -191,22 +167,20 @@ Open items
        PARAM5 free and software flushes) to depth 34, which holds one whole
        check of a predecessor and the BP start of the job that waited for
        its carry, and by the job checker, with all of its properties, in
-       every top-level simulation.
-   * - The model keeps the chain after the voided check of a START job
-     - The specification breaks the chain at the check end E of a window job
-       whose check a UE voids, unless a START job was admitted after it. The
-       model does not break it when that job is itself the last START job,
-       so it admits the next window without START, which the window-bank RTL
-       refuses with reason 14. window_chain_break fails on this from its
-       voided START case on (small and layout), and it is listed.
-   * - A slot-record assertion of the window-bank RTL fires across a
-       one-cycle reset
-     - a_taken_kept in lbo_slot_rec fails in the mixed test right after
-       i_rst_n is low for one cycle (small seed 3 at simulation time 25,889,
-       with no other error, and small seeds 4 and 8 and layout seeds 2 and
-       3), the case that other RTL assertions already handle by repeating
-       the reset in their antecedent. It is an assertion of the window-bank
-       RTL, which is not in this tree.
+       every top-level simulation. Even with the window fields tied off the
+       tasks run longer than before, because the window logic of the
+       sequencer and the egress stays in their cone. Run through make with
+       a limit of 3,000 s, two or three at a time at a load average of 5 to
+       15 on the 8 cores, release passed in 1,677 s and reach in 1,664 s
+       (release 1.4: 321 s and 705 s), and ownership and memory were in step
+       43 of 47 after 2,290 s and 2,948 s, at two to five minutes a step,
+       with no result. Started again at a load average of 1 to 2, they were
+       only about a fifth faster over their first 27 steps. In a .ci/run on
+       a machine that also ran other work, memory and reach reached the
+       3,000 s limit of that run in steps 38 and 46 of 47 and failed, and
+       release and ownership were in steps 45 and 40 after 45 minutes.
+       FORMAL_TIMEOUT is now 6,600 s. Whether ownership and memory pass
+       within it under make ci was not measured.
 
 Limitations
 -----------

@@ -110,8 +110,9 @@ the decision beat, so the stage that sees the time base only compares.
 
 The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT, ERASE and
 WINDOW bits are flops that follow the bank parameters a cycle behind, so no
-length is computed on the beat path. PB of a window bank is
-``ceil(min(NC, N)/64)``. The kind bits and START are taken at the header beat
+length is computed on the beat path. The collision length of a window bank
+counts ceil(N/64) data beats, the words that the egress gathers, rather than
+the NC' columns its packet sends. The kind bits and START are taken at the header beat
 and compared with the bound bank's SOFT, ERASE and WINDOW in the decision
 beat. A mismatch
 is held in stage one and gives reason 3 after the disabled and bank-invalid
@@ -622,6 +623,11 @@ map bit and its bank's ERASE and ERASE_LLR through them.
   the other parameters and reads the ALPHA table live, because the job's bank
   is locked until it is released. alpha_k is loaded when iteration k begins,
   a whole check pass before the lanes scale with it.
+* The router also registers at i_start whether the bound bank has N > N_OSD
+  and drives it on o_round for the whole job. The lanes add 8 to
+  alpha_k x mag before the shift when it is set, so a wide bank rounds to
+  nearest in the same finish cycle, and a bank of N_OSD columns or fewer keeps
+  the floor.
 * lbo_osd_engine takes i_param2 and i_erase of its job. The retire lookup
   registers ``eff_prior`` of the prior and map bit of the retiring column,
   after the two-step read, so every soft weight downstream is the effective
@@ -1071,8 +1077,8 @@ unit              change
 lbo_tbl_axi       PARAM word 4 (PARAM5) range-checked, PARAM3 refused with
                   SOFT and WINDOW both set
 lbo_code_store    o_bank_param5 per bank, NC = N_MAX and SH = 0 after reset
-lbo_ingress       START at the header beat, the START kind check, the packet
-                  length of a window bank, the chain flag and reason 14
+lbo_ingress       START at the header beat, the START kind check, the chain
+                  flag and reason 14
 lbo_job_seq,      window, START, wait and taken bits per slot, K in lbo_carry,
 lbo_slot_rec,     the take, the BP grant held until the take, the chain
 lbo_carry         break of a voided check
