@@ -206,9 +206,10 @@ Limitations
      - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 8.4 ps (lbo_osd_engine) to 24.0 ps
-       (lbo_time_ref) unit by unit (make pnr-unit) and 6.6 ps on the whole
-       block (make pnr, 5.5 ps at release 1.3). These values must be agreed
+       margins after layout are 8.0 ps (lbo_osd_engine) to 24.0 ps
+       (lbo_time_ref) unit by unit (make pnr-unit on six units, without
+       lbo_job_seq and lbo_egress, 8.4 ps at release 1.4) and 6.6 ps on the
+       whole block (make pnr, 5.5 ps at release 1.3). These values must be agreed
        with the integrator of the decoder chip.
    * - Setup margins at full size
      - The full build meets 384 MHz by +58.2 ps by the layout estimate and
