@@ -137,9 +137,10 @@ Open items
        the final RTL. make pnr ran on an earlier commit of this tree, before
        two later RTL changes (the collision length of window banks in
        lbo_ingress and the select of the last data beat in lbo_egress), and
-       passed (see the README). make pnr-unit, make gates and make test-mixed
-       SEEDS=200 were not run on this tree. The full-build timing is missed
-       with an ideal clock (next entry).
+       passed (see the README). make gates and make pnr-unit passed on
+       commit 599abde, make pnr-unit without lbo_job_seq and lbo_egress.
+       make test-mixed SEEDS=200 was not run on this tree. The full-build
+       timing is missed with an ideal clock (next entry).
    * - Full-build timing missed with an ideal clock
      - make synth on the final RTL (2,398,043 cells) gives +24.6 ps by the
        layout estimate and -421 ps with an ideal clock, on the dense-image
