@@ -204,7 +204,7 @@ named where a figure depends on it.
 | RTL line and branch coverage, small build | 90 % | not measured on the final tree. On the tree before the window banks the coverage script gave 100 % of lines (2,763) and of branches (875), 90 points excluded, and all 241 cover points, after the changes to the scripts | `make coverage` |
 | mutants | 30 rows, at most two waived | 219 rows. The 34 new rows M197 to M230, drawn for the units this tree changed, and the 108 earlier rows of those units were run: all killed or proved (M204 and M227 by new eqy proofs), M47 and M111 waived as before; M211 left the table with its line. The rows of the other units were not run on this tree | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | carry (a window job's BP never starts before its predecessor's check has ended, WINDOW, START and PARAM5 free, software flushes, depth 34) and carry_cover pass; fallback, record, release_step and both SECDED tasks pass at the depths of release 1.4; release, ownership, memory and reach, at their depths with WINDOW and PARAM5 tied off, were not seen to pass: in a .ci/run on a loaded machine memory (step 38 of 47) and reach (step 46 of 47) reached the 3,000 s limit of that run and failed, and release and ownership had not ended; the limit is now 6,600 s (see known issues) | `make formal` |
-| mixed disturbances, small build, 200 seeds | every seed passes | not run on this tree. With window banks in the mix, small seeds 1 to 10, 14 to 18 and layout seeds 1 to 3 pass on the final RTL's window logic; release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
+| mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass, 175 of 175 event, phase and job-kind bins hit, release error 0 over 4,280 packets (430 of them of window jobs), 2,061 s with 2 jobs on a loaded machine. On the layout build 40 of 40 seeds pass (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`, 535 s) with release error 0 over 812 packets, and 112 of the 175 bins are hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=2` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | missed with an ideal clock: lbo_top, 2,398,043 cells, +24.6 ps by the layout estimate and -421 ps with an ideal clock on the dense-image address fan-out (see known issues); an earlier commit gave +0.85 and -128 ps | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +93.2 and +179, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +35.8 and +255, lbo_he_check +26.7 and +94; missed with an ideal clock on unit input budgets: lbo_job_seq +35.1 and -94, lbo_egress +44.2 and -146, lbo_code_store +22.9 and -748 (see known issues). The other units were not run again | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | run on commit 2d64623 of this tree, before the collision length of window banks and the select of the last data beat changed: 363,218 cells (17 RAM macros, all placed) in a core of 143,558 um²; 374,471 nets routed with none open and no router DRC violation; worst setup slack +87.1 ps (WC) and +756.9 ps (BC), worst hold slack +33.9 ps (WC) and +8.0 ps (BC); routed netlist proved equal to its RTL; synthesis 329 s, layout 1,222 s and equivalence 323 s on 3 threads. Not run on the final RTL | `make pnr FLOW_THREADS=3` |
