@@ -303,6 +303,7 @@
       at = now() + 10;
       for (int k = 0; k < 4; k++) begin
         lbo_tb_frame f;
+        string       what;
         wait_until(at);
         f = window_frame(c, feature == 0 && k == 0);
         if (erase) begin
@@ -310,7 +311,11 @@
           f.map_beats = c.correction_beats();
         end
         send(f);
-        expect_reason(0, names[feature]);
+
+        // An array element passed straight into a timed task became a conditional
+        // temporary in the compiled coroutine, which the C++ compiler freed twice.
+        what = names[feature];
+        expect_reason(0, what);
         at += (k == 2) ? sb.delay + (nc + 63) / 64 + (c.n + 7) / 8 + 24 : feature_period(c, nc);
       end
       drain();
