@@ -36,26 +36,32 @@ module lbo_carry
   // M - SH' up, so no second mask follows the shifter, and a shift by SH
   // gives the same K as one by SH' = min(SH, M).
   logic [ M_MAX-1:0] carry_r;
+  logic [ M_MAX-1:0] carry_held;
   logic [ M_MAX-1:0] carry_nxt;
   logic [ M_MAX-1:0] update_rows;
   logic [ M_MAX-1:0] update_mask;
   logic [MCNT_W-1:0] update_shift;
   logic              void_r;
+  logic              void_held;
   logic              void_nxt;
+  logic              clear_r;
+
+  // The clear comes late in the cycle, behind the flush, so it is kept in a
+  // flop and zeroes K and the void bit at the flop outputs one cycle on. K
+  // seen at the outputs and by an update is the same as with a direct clear.
+  assign carry_held   = clear_r ? '0 : carry_r;
+  assign void_held    = void_r && !clear_r;
 
   assign update_mask  = bank_rows_r[i_update_bank];
   assign update_shift = bank_shift_r[i_update_bank];
-  assign update_rows  = (carry_r ^ i_he) & update_mask;
+  assign update_rows  = (carry_held ^ i_he) & update_mask;
 
   always_comb begin
-    carry_nxt = carry_r;
-    void_nxt  = void_r;
+    carry_nxt = carry_held;
+    void_nxt  = void_held;
     if (i_void) begin
       carry_nxt = '0;
       void_nxt  = 1'b1;
-    end else if (i_clear) begin
-      carry_nxt = '0;
-      void_nxt  = 1'b0;
     end else if (i_update) begin
       carry_nxt = update_rows >> update_shift;
       void_nxt  = 1'b0;
@@ -66,20 +72,22 @@ module lbo_carry
     if (!i_rst_n) begin
       carry_r <= '0;
       void_r  <= 1'b0;
+      clear_r <= 1'b0;
     end else begin
       carry_r <= carry_nxt;
       void_r  <= void_nxt;
+      clear_r <= i_clear;
     end
   end
 
   // CARRY OUT, MASKED TO EACH BANK
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      o_carry[b] = carry_r & bank_rows_r[b];
+      o_carry[b] = carry_held & bank_rows_r[b];
     end
   end
 
-  assign o_void = void_r;
+  assign o_void = void_held;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

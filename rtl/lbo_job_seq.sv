@@ -51,6 +51,7 @@ module lbo_job_seq
     output logic                                                     o_osd_start,
     output job_tag_t                                                 o_osd_tag,
     output logic                                                     o_osd_bank,
+    output logic                                                     o_osd_held_bank,
     output logic         [        M_MAX-1:0]                         o_osd_syndrome,
     output logic         [        N_MAX-1:0]                         o_osd_erase,
     output logic                                                     o_osd_abort,
@@ -144,6 +145,7 @@ module lbo_job_seq
   logic                                           carry_clear;
   logic                                           carry_void;
   logic        [      1:0][  M_MAX-1:0]           bank_carry;
+  logic                                           carry_bank_r;
 
   // ADMISSION
   logic                                           adm_slot;
@@ -171,6 +173,8 @@ module lbo_job_seq
   logic                                           osd_busy_nxt;
   logic                                           osd_owner_r;
   logic                                           osd_owner_nxt;
+  logic                                           osd_bank_r;  // bank of the OSD engine's job
+  logic                                           osd_bank_nxt;
   logic        [SLOTS-1:0]                        bp_queued;
   logic        [SLOTS-1:0]                        osd_queued;
   logic        [SLOTS-1:0]                        bp_waiting;
@@ -316,13 +320,20 @@ module lbo_job_seq
 
   assign carry_clear = |(take & take_start);
 
+  // The update takes its bank from a flop to keep the slot input off the
+  // carry shifter. The H.e check loads its slot at least two cycles before it
+  // ends, so the bank taken a cycle early is the one of the updating slot.
+  always_ff @(posedge i_clk) begin
+    carry_bank_r <= rec[i_carry_slot].bank;
+  end
+
   lbo_carry u_carry (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_bank_param (i_bank_param),
       .i_bank_param5(i_bank_param5),
       .i_update     (i_carry_valid),
-      .i_update_bank(rec[i_carry_slot].bank),
+      .i_update_bank(carry_bank_r),
       .i_he         (i_carry_he),
       .i_void       (i_carry_void),
       .i_clear      (carry_clear),
@@ -371,6 +382,7 @@ module lbo_job_seq
   assign o_osd_tag.slot = osd_sel;
   assign o_osd_tag.tag = slot_tag[osd_sel];
   assign o_osd_bank = rec[osd_sel].bank;
+  assign o_osd_held_bank = osd_bank_r;
   assign o_osd_syndrome = slot_osd_syndrome[osd_sel];
   assign o_osd_erase = slot_erase[osd_sel];
 
@@ -469,9 +481,11 @@ module lbo_job_seq
 
     osd_busy_nxt  = osd_busy_r;
     osd_owner_nxt = osd_owner_r;
+    osd_bank_nxt  = osd_bank_r;
     if (o_osd_start) begin
       osd_busy_nxt  = 1'b1;
       osd_owner_nxt = osd_grant_slot;
+      osd_bank_nxt  = rec[osd_grant_slot].bank;
     end else if (o_osd_abort || osd_done_take) begin
       osd_busy_nxt = 1'b0;
     end
@@ -483,11 +497,13 @@ module lbo_job_seq
       bp_owner_r  <= 1'b0;
       osd_busy_r  <= 1'b0;
       osd_owner_r <= 1'b0;
+      osd_bank_r  <= 1'b0;
     end else begin
       bp_busy_r   <= bp_busy_nxt;
       bp_owner_r  <= bp_owner_nxt;
       osd_busy_r  <= osd_busy_nxt;
       osd_owner_r <= osd_owner_nxt;
+      osd_bank_r  <= osd_bank_nxt;
     end
   end
 
@@ -662,6 +678,16 @@ module lbo_job_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     osd_busy_r |-> (phase_r[osd_owner_r] == PH_OSD))
   else $error("OSD engine held by a slot outside OSD");
+
+  a_osd_held_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    osd_busy_r |-> (osd_bank_r == o_osd_bank))
+  else $error("held OSD bank differs from the bank of the engine's job");
+
+  a_carry_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_carry_valid |-> (carry_bank_r == rec[i_carry_slot].bank))
+  else $error("carry update bank differs from the bank of its slot");
 
   a_abort_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_abort |=> !bp_busy_r)

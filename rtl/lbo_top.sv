@@ -155,6 +155,7 @@ module lbo_top
   logic                                                       osd_start;
   job_tag_t                                                   osd_tag_in;
   logic                                                       osd_bank;
+  logic                                                       osd_held_bank;
   logic        [     M_MAX-1:0]                               osd_syndrome;
   logic        [     N_MAX-1:0]                               osd_erase;
   logic                                                       osd_abort;
@@ -338,6 +339,7 @@ module lbo_top
       .o_osd_start        (osd_start),
       .o_osd_tag          (osd_tag_in),
       .o_osd_bank         (osd_bank),
+      .o_osd_held_bank    (osd_held_bank),
       .o_osd_syndrome     (osd_syndrome),
       .o_osd_erase        (osd_erase),
       .o_osd_abort        (osd_abort),
@@ -412,6 +414,9 @@ module lbo_top
   );
 
   // OSD ENGINE
+  // Priors, PARAM2 and the dense reads are used only after the start cycle,
+  // so they take the bank from the sequencer's flop. PARAM and PARAM3 are
+  // also read in the start cycle and keep the engine select.
   lbo_osd_engine u_osd_engine (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n_r),
@@ -421,8 +426,8 @@ module lbo_top
       .i_post           (bp_post),
       .i_abort          (osd_abort),
       .i_param          (bank_param[osd_bank]),
-      .i_prior          (bank_prior[osd_bank]),
-      .i_param2         (bank_param2[osd_bank]),
+      .i_prior          (bank_prior[osd_held_bank]),
+      .i_param2         (bank_param2[osd_held_bank]),
       .i_erase          (osd_erase),
       .i_param3         (bank_param3[osd_bank]),
       .o_dense_rd_en    (dense_rd_en),
@@ -558,7 +563,7 @@ module lbo_top
       .o_sched_rd_data   (sched_rd_data),
       .o_sched_rd_flag   (sched_rd_flag),
       .i_dense_rd_en     (dense_rd_en),
-      .i_dense_rd_bank   (osd_bank),
+      .i_dense_rd_bank   (osd_held_bank),
       .i_dense_rd_addr   (dense_rd_addr),
       .i_dense_rd_use    (dense_rd_use),
       .o_dense_rd_data   (dense_rd_data),
@@ -638,6 +643,14 @@ module lbo_top
   a_osd_start_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) !(osd_start && osd_busy))
   else $error("OSD engine started while busy");
+  a_dense_rd_bank :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+    dense_rd_en |-> (osd_held_bank == osd_bank))
+  else $error("dense read bank differs from the bank of the OSD job");
+  a_osd_busy_bank :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+    (osd_busy && !osd_start) |-> (osd_held_bank == osd_bank))
+  else $error("OSD engine busy with a bank other than its job's");
   a_one_inject_use :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) !(store_inject_used && osd_inject_used))
   else $error("one injection applied by two writers");

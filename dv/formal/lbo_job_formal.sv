@@ -269,6 +269,7 @@ module lbo_job_formal
   logic                        osd_start;
   job_tag_t                    osd_tag_in;
   logic                        osd_bank;
+  logic                        osd_held_bank;
   logic       [   M_MAX-1:0]   osd_syndrome;
   logic                        osd_abort;
   logic                        cut_valid;
@@ -540,6 +541,7 @@ module lbo_job_formal
       .o_osd_start        (osd_start),
       .o_osd_tag          (osd_tag_in),
       .o_osd_bank         (osd_bank),
+      .o_osd_held_bank    (osd_held_bank),
       .o_osd_syndrome     (osd_syndrome),
       .o_osd_erase        (),
       .o_osd_abort        (osd_abort),
