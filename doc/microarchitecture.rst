@@ -610,7 +610,9 @@ map bit and its bank's ERASE and ERASE_LLR through them.
   the sign of ``eff_priors`` of the bound bank, masked to columns below N.
 * o_bp_erase is the map of the slot that holds the BP engine, and o_osd_erase
   that of the slot that holds the OSD engine. Each is stable from the engine's
-  i_start until the engine is free, like o_bp_bank and o_osd_bank.
+  i_start until the engine is free, like o_bp_bank and o_osd_bank. The OSD
+  engine's priors, PARAM2 and dense read bank come from o_osd_held_bank, a
+  flop loaded at the OSD grant, because none of them is used in the start cycle.
 * lbo_bp_engine takes i_param2, i_alpha_sched and i_erase of its job, like
   i_prior, for the whole job. The variable-node banks load
   ``eff_priors`` of i_prior, i_erase and i_param2 at BP start and at every
@@ -1154,7 +1156,11 @@ The RTL follows this contract as below.
   gives 0 as SH' would. The path from the K and carry_he flops through the
   256-bit shifter (nine stages at full size) into K is the deepest new path.
   It runs from flop to flop, because carry_he is the H e_C accumulator
-  register and the shift and mask are kept per bank.
+  register and the shift and mask are kept per bank. The update's bank is a
+  flop that follows the bank of carry_slot a cycle behind (the check holds
+  its slot for at least seven cycles before carry_valid). A START take's
+  clear is held in a flop that masks K and the void bit to zero from the next
+  cycle, as a direct clear would, which keeps the flush off the K register.
 * lbo_he_check holds the check queue, the check sequence and its datapath,
   split out of lbo_egress to keep both under 600 lines. The queue also keeps
   NC' of the job's bank. Each read decodes the rows of its eight columns once,
