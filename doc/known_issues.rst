@@ -348,12 +348,26 @@ Verification gaps
        outside it (make test-mixed), but it aims each event at a job phase,
        not at the exact cycles that the directed tests place.
    * - Phase bins of the mixed test need many seeds
-     - One seed hits a part of the 91 event, phase and job-kind bins, and the
+     - One seed hits a part of the 175 event, phase, job-kind and chain bins, and the
        rarest landed in about one seed in 20 of a 100-seed run. make coverage
        therefore runs the mixed test on 80 seeds beyond the listed ones and
        counts its bins with the other cover points. A change that makes a
        rare bin rarer can leave it unhit on these seeds, and make test-mixed
        reports the union over more.
+   * - Window cases that the mixed test does not reach
+     - An instrumented copy of the model on mixed seeds 1 to 80 of the small
+       build showed that the mixed test never reaches these window cases:
+       a START admitted with or behind a UE that voids its predecessor's
+       check, a window frame admitted in the flush cycle of a software
+       flush, a collision that only the ceil(N/64) gather length of a window
+       job causes, and a window job behind a voided check whose header left
+       before E + 3. Reason 14 met a broken chain together with only the
+       framing and late reasons. The test also writes PARAM5 before it sets
+       WINDOW and sends no periodic window stream. The directed window tests
+       cover the reset value of PARAM5, the flush cycle (window_flush_admit),
+       the UE (window_check_ue), the collision (window_collision) and the
+       window period (rate_window, window_large_delay), each on its own, not
+       mixed with the other disturbances.
    * - Memory reports across a time-base step
      - The reference model moves the adjacency act of a released job onto the
        new time base with its check, and its past reports, records,
