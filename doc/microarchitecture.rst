@@ -332,8 +332,11 @@ Egress:
 * o_cut_valid with o_cut_slot at the cutoff c. The record is frozen from c + 1.
 * The egress samples the frozen record for the NB beats in c + 1 to c + NB
   into a per-slot buffer. N and NB of the slot's bank are registered at c,
-  because the gather's slot select already fans out to the whole record, and
-  the bank stays locked while its job is held. It stores the header word and
+  because the gather's slot select already fans out to the whole record. The
+  egress keeps N, ceil(N/64), ceil(NC'/64) and the last-beat columns of each
+  bank in flops loaded every cycle, so the cutoff only selects them by the
+  slot's bank and WINDOW. The bank stays locked while its job is held, so
+  the flops hold the values of cycle c. It stores the header word and
   R in c + 1, forms R - 1 in c + 2 (low half) and c + 3 (high half), and arms
   the slot from c + 4.
 * Flip beats need no gather. They are selected from the record's flips, 64
@@ -341,11 +344,13 @@ Egress:
   stays frozen until the slot is freed at E, after its packet.
 * In R - 1 an armed slot whose R - 1 equals the time base, with no
   discontinuity (i_step_now) and no flush in that cycle, commits its header:
-  the header word is selected into the port flops. Data beat b is loaded in
-  R + b - 1 and is on the port in R + b. The buffer word of the next data
-  beat is picked by a one-hot select that shifts by one word a beat, so the
-  port flops see an AND-OR of the buffer words of both slots (128 at full
-  size) rather than a multiplexer on slot and word count.
+  the header word is selected into the port flops. No commit falls inside a
+  packet, so the port data picks the header whenever no packet is being sent,
+  and the time-base compare reaches only the load enable of the port data.
+  Data beat b is loaded in R + b - 1 and is on the port in R + b. The buffer
+  word of the next data beat is picked by a one-hot select that shifts by one
+  word a beat, so the port flops see an AND-OR of the buffer words of both
+  slots (128 at full size) rather than a multiplexer on slot and word count.
 * o_released_valid is high in R, from the flop that marks the header on the
   port. The H.e check starts at Q and o_free_valid pulses at E. The sequencer
   frees the slot at the end of E.

@@ -82,9 +82,8 @@ module lbo_egress
   /* verilator lint_off UNUSEDSIGNAL */
   slot_rec_t                     gather_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [       NCNT_W-1:0] cut_n;
-  logic      [       NCNT_W-1:0] cut_nc;
-  logic      [       NCNT_W-1:0] cut_cols;
+  logic                          cut_bank;
+  logic                          cut_window;
   logic      [       NCNT_W-1:0] gather_n_r;
   logic      [   BEAT_CNT_W-1:0] gather_words_r;  // gathered beats, ceil(N/64)
   logic      [   BEAT_CNT_W-1:0] gather_nb_r;  // data beats of the packet
@@ -111,20 +110,46 @@ module lbo_egress
     end
   end
 
+  // PACKET SIZES OF EACH BANK
+  // The beat counts of each bank are registered a cycle ahead, so the cutoff
+  // only selects them by the slot's bank and WINDOW. This is exact because a
+  // bank is locked against table writes while a job is bound to it.
+  logic [1:0][    NCNT_W-1:0] bank_n_r;
+  logic [1:0][BEAT_CNT_W-1:0] bank_words_r;  // ceil(N/64)
+  logic [1:0][BEAT_CNT_W-1:0] bank_window_nb_r;  // ceil(NC'/64)
+  logic [1:0][BEAT_SHIFT-1:0] bank_window_tail_r;
+  logic [1:0][    NCNT_W-1:0] bank_commit_cols;  // NC' of a window job
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_commit_cols[b] = (i_bank_param5[b].nc < i_bank_param[b].n) ? i_bank_param5[b].nc
+          : i_bank_param[b].n;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      bank_n_r[b]           <= i_bank_param[b].n;
+      bank_words_r[b]       <= beat_count(i_bank_param[b].n);
+      bank_window_nb_r[b]   <= beat_count(bank_commit_cols[b]);
+      bank_window_tail_r[b] <= bank_commit_cols[b][BEAT_SHIFT-1:0];
+    end
+  end
+
   // N and NB are taken at the cutoff, because the slot select of the gather
-  // fans out to the whole record. The bank stays locked while its job is held.
-  // A window job sends only its NC' commit columns, but its whole correction
-  // is gathered, because the H.e check reads every column from the buffer.
-  assign cut_n = i_bank_param[i_rec[i_cut_slot].bank].n;
-  assign cut_nc = i_bank_param5[i_rec[i_cut_slot].bank].nc;
-  assign cut_cols = (i_rec[i_cut_slot].window && (cut_nc < cut_n)) ? cut_nc : cut_n;
+  // fans out to the whole record. A window job sends only its NC' commit
+  // columns, but its whole correction is gathered, because the H.e check
+  // reads every column from the buffer.
+  assign cut_bank   = i_rec[i_cut_slot].bank;
+  assign cut_window = i_rec[i_cut_slot].window;
 
   always_ff @(posedge i_clk) begin
     if (i_cut_valid) begin
-      gather_n_r     <= cut_n;
-      gather_words_r <= beat_count(cut_n);
-      gather_nb_r    <= beat_count(cut_cols);
-      gather_tail_r  <= cut_cols[BEAT_SHIFT-1:0];
+      gather_n_r     <= bank_n_r[cut_bank];
+      gather_words_r <= bank_words_r[cut_bank];
+      gather_nb_r    <= cut_window ? bank_window_nb_r[cut_bank] : bank_words_r[cut_bank];
+      gather_tail_r  <= cut_window ? bank_window_tail_r[cut_bank]
+          : bank_n_r[cut_bank][BEAT_SHIFT-1:0];
     end
   end
 
@@ -483,8 +508,11 @@ module lbo_egress
     end
   end
 
+  // The port flops load only in a commit or a packet, and a commit never
+  // falls inside a packet, so the header is picked by the send state rather
+  // than by the time-base compare, which then reaches only the load enable.
   always_comb begin
-    if (commit) begin
+    if (!send_active_r) begin
       cor_data_nxt = header_live[commit_slot];
     end else if (send_flip_r) begin
       cor_data_nxt = send_flips[send_flip_word_r*AXIS_W+:AXIS_W];
@@ -641,6 +669,13 @@ module lbo_egress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (send_active_r && send_flip_r) |-> i_rec[send_slot_r].soft_syn)
   else $error("flip beat in the packet of a hard job");
+  a_cut_sizes_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cut_valid |-> (bank_n_r[cut_bank] == i_bank_param[cut_bank].n)
+        && (bank_words_r[cut_bank] == beat_count(i_bank_param[cut_bank].n))
+        && (bank_window_nb_r[cut_bank] == beat_count(bank_commit_cols[cut_bank]))
+        && (bank_window_tail_r[cut_bank] == bank_commit_cols[cut_bank][BEAT_SHIFT-1:0]))
+  else $error("bank table of a bound job changed in the cycle before its cutoff");
   a_tvalid_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_cor_tvalid)
   else $error("correction beat after the first cycle of reset");
