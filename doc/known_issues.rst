@@ -135,8 +135,9 @@ Open items
      - The window banks and the rounded scaling of wide banks are built and
        pass make ci, but the closure runs of the release are not all done on
        the final RTL. make pnr ran on an earlier commit of this tree, before
-       two later RTL changes (the collision length of window banks in
-       lbo_ingress and the select of the last data beat in lbo_egress), and
+       later RTL changes (the collision length of window banks in lbo_ingress,
+       and the select of the last data beat, the registered beat counts and
+       the header select in lbo_egress), and
        passed (see the README). make pnr-unit, make gates and make test-mixed
        SEEDS=200 were not run on this tree. The full-build timing is missed
        with an ideal clock (next entry).
@@ -148,14 +149,14 @@ Open items
        dense macros of a bank, a net of fan-out 64 that synthesis leaves
        with a slew of 1.5 ns. A run on the earlier commit gave +0.85 ps and
        -128 ps, on the time-base input (40 % budget) through the header
-       commit into the correction port flops, which the last egress change
-       shortened by one level. Both paths are to be fixed in the RTL, by
-       registering the dense bank select and the commit select. Units alone
-       (make synth-unit, 40 % port budgets) also miss with an ideal clock on
-       input paths that come from flops inside the block: lbo_job_seq -94 ps
-       (i_carry_slot to the carry shift) and lbo_egress -146 ps (i_cut_slot
-       to the beat counts of the gather), and lbo_code_store -748 ps (entry
-       above).
+       commit into the correction port flops, which the final RTL shortened
+       by one level. A later egress change picks the header with the send
+       state, so the commit reaches only the load enable, and make synth was
+       not run after it. The dense bank select is still to be registered in
+       the RTL. Units alone (make synth-unit, 40 % port budgets) also miss
+       with an ideal clock on input paths that come from flops inside the
+       block: lbo_job_seq -94 ps (i_carry_slot to the carry shift) and
+       lbo_code_store -748 ps (entry above).
    * - Job-path proofs other than carry leave out window jobs
      - Every job-path property but a_carry_bp is proved with WINDOW tied to
        zero and PARAM5 at its reset value, so no job is a window job and

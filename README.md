@@ -206,7 +206,7 @@ named where a figure depends on it.
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | carry (a window job's BP never starts before its predecessor's check has ended, WINDOW, START and PARAM5 free, software flushes, depth 34) and carry_cover pass; fallback, record, release_step and both SECDED tasks pass at the depths of release 1.4; release, ownership, memory and reach, at their depths with WINDOW and PARAM5 tied off, were not seen to pass: in a .ci/run on a loaded machine memory (step 38 of 47) and reach (step 46 of 47) reached the 3,000 s limit of that run and failed, and release and ownership had not ended; the limit is now 6,600 s (see known issues) | `make formal` |
 | mixed disturbances, small build, 200 seeds | every seed passes | not run on this tree. With window banks in the mix, small seeds 1 to 10, 14 to 18 and layout seeds 1 to 3 pass on the final RTL's window logic; release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | missed with an ideal clock: lbo_top, 2,398,043 cells, +24.6 ps by the layout estimate and -421 ps with an ideal clock on the dense-image address fan-out (see known issues); an earlier commit gave +0.85 and -128 ps | `make synth` |
-| full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +93.2 and +179, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +35.8 and +255, lbo_he_check +26.7 and +94; missed with an ideal clock on unit input budgets: lbo_job_seq +35.1 and -94, lbo_egress +44.2 and -146, lbo_code_store +22.9 and -748 (see known issues). The other units were not run again | `make synth-unit` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +93.2 and +179, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +35.8 and +255, lbo_he_check +26.7 and +94, lbo_egress +23.2 and +27; missed with an ideal clock on unit input budgets: lbo_job_seq +35.1 and -94, lbo_code_store +22.9 and -748 (see known issues). The other units were not run again | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | run on commit 2d64623 of this tree, before the collision length of window banks and the select of the last data beat changed: 363,218 cells (17 RAM macros, all placed) in a core of 143,558 um²; 374,471 nets routed with none open and no router DRC violation; worst setup slack +87.1 ps (WC) and +756.9 ps (BC), worst hold slack +33.9 ps (WC) and +8.0 ps (BC); routed netlist proved equal to its RTL; synthesis 329 s, layout 1,222 s and equivalence 323 s on 3 threads. Not run on the final RTL | `make pnr FLOW_THREADS=3` |
 | layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | not run on this tree. Release 1.4: eight units routed with no open net and no router DRC violation, worst setup slack +29.2 ps, worst hold slack +8.4 ps, each equivalent | `make pnr-unit FLOW_THREADS=2` |
 | gate-level checks, small build | smoke test passes, control outputs known after reset from X | not run on this tree. The large-matrix tree: small build of 128 x 32, 211,722 cells, the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles | `make gates` |
