@@ -1750,6 +1750,66 @@ static int plain_bin(int p)
   return (q < -32 ? -32 : (q > 31 ? 31 : q)) + 32;
 }
 
+/* Columns in ascending bin order, ties by index */
+static void plain_sort(int n, const int *post, int *perm)
+{
+  int sorted = 0;
+  for (int bin = 0; bin < 64; bin++)
+    for (int j = 0; j < n; j++)
+      if (plain_bin(post[j]) == bin) perm[sorted++] = j;
+}
+
+/* Reduces v by the rows so far and returns the pivot combination it took */
+static uint64_t plain_reduce(uint64_t *v, const uint64_t *basis, const uint64_t *lead,
+                             const uint64_t *comb, int rank)
+{
+  uint64_t mix = 0;
+  for (int r = 0; r < rank; r++)
+    if (*v & lead[r]) {
+      *v ^= basis[r];
+      mix ^= comb[r];
+    }
+  return mix;
+}
+
+/* Pair t of the weight-2 flips in lexicographic order */
+static void plain_pair(int t, int *set)
+{
+  int a = 0, rest = t;
+  while (rest >= 15 - a) {
+    rest -= 15 - a;
+    a++;
+  }
+  set[0] = a;
+  set[1] = a + 1 + rest;
+}
+
+/* Error vector of the w flips in set and the pivots that solve the rest. What the pivots
+   leave of the syndrome goes to left, nonzero when it is outside the column space. */
+static uint64_t plain_vector(const lbo_code_t *c, uint64_t s, const int *u, const int *set, int w,
+                             const uint64_t *basis, const uint64_t *lead, const uint64_t *comb,
+                             const int *pivots, int rank, uint64_t *left)
+{
+  uint64_t target = s, e = 0, mix;
+  for (int f = 0; f < w; f++) {
+    target ^= c->col_bits[u[set[f]]][0];
+    e |= (uint64_t)1 << u[set[f]];
+  }
+  mix = plain_reduce(&target, basis, lead, comb, rank);
+  for (int r = 0; r < rank; r++)
+    if (mix >> r & 1) e |= (uint64_t)1 << pivots[r];
+  *left = target;
+  return e;
+}
+
+static int plain_cost(const lbo_code_t *c, uint64_t e)
+{
+  int cost = 0;
+  for (int j = 0; j < c->n; j++)
+    if (e >> j & 1) cost += c->prior[j];
+  return cost;
+}
+
 static int plain_osd(const lbo_code_t *c, const int *post, uint64_t s, int osd_e, int order,
                      plain_t *out)
 {
@@ -1757,19 +1817,12 @@ static int plain_osd(const lbo_code_t *c, const int *post, uint64_t s, int osd_e
   uint64_t basis[64], comb[64], lead[64];
   int rank = 0, k_count = 0, n = c->n;
 
-  int sorted = 0;
-  for (int bin = 0; bin < 64; bin++)
-    for (int j = 0; j < n; j++)
-      if (plain_bin(post[j]) == bin) perm[sorted++] = j;
+  plain_sort(n, post, perm);
 
   for (int p = 0; p < n; p++) {
     int col = perm[p];
-    uint64_t v = c->col_bits[col][0], mix = 0;
-    for (int r = 0; r < rank; r++)
-      if (v & lead[r]) {
-        v ^= basis[r];
-        mix ^= comb[r];
-      }
+    uint64_t v = c->col_bits[col][0];
+    uint64_t mix = plain_reduce(&v, basis, lead, comb, rank);
     if (!v) {
       u[k_count++] = col;
       continue;
@@ -1793,35 +1846,16 @@ static int plain_osd(const lbo_code_t *c, const int *post, uint64_t s, int osd_e
       if (w == 1 && !osd_e) {
         set[0] = t;
       } else if (w == 2 && !osd_e) {
-        /* OSD-CS pairs in lexicographic order */
-        int a = 0, rest = t;
-        while (rest >= 15 - a) {
-          rest -= 15 - a;
-          a++;
-        }
-        set[0] = a;
-        set[1] = a + 1 + rest;
+        plain_pair(t, set);
         if (set[1] >= lam) continue;
       } else if (w > 0) {
         memcpy(set, ref_sets[w][t], sizeof(set));
         if (set[w - 1] >= lam) continue;
       }
-      uint64_t target = s, e = 0, mix = 0;
-      for (int f = 0; f < w; f++) {
-        target ^= c->col_bits[u[set[f]]][0];
-        e |= (uint64_t)1 << u[set[f]];
-      }
-      for (int r = 0; r < rank; r++)
-        if (target & lead[r]) {
-          target ^= basis[r];
-          mix ^= comb[r];
-        }
+      uint64_t target;
+      uint64_t e = plain_vector(c, s, u, set, w, basis, lead, comb, pivots, rank, &target);
       if (target) return -1;
-      for (int r = 0; r < rank; r++)
-        if (mix >> r & 1) e |= (uint64_t)1 << pivots[r];
-      int cost = 0;
-      for (int j = 0; j < n; j++)
-        if (e >> j & 1) cost += c->prior[j];
+      int cost = plain_cost(c, e);
       if (!have || cost < best) {
         best = cost;
         out->cor = e;
@@ -2701,19 +2735,12 @@ static int plain_cluster(const lbo_code_t *c, const int *post, uint64_t s, int *
   uint64_t basis[64], mix_of[64], lead[64];
   int rank = 0, k_count = 0, n = c->n;
 
-  int sorted = 0;
-  for (int bin = 0; bin < 64; bin++)
-    for (int j = 0; j < n; j++)
-      if (plain_bin(post[j]) == bin) perm[sorted++] = j;
+  plain_sort(n, post, perm);
 
   *region = s ? -1 : 0;
   for (int p = 0; p < n; p++) {
-    uint64_t v = c->col_bits[perm[p]][0], mix = 0;
-    for (int r = 0; r < rank; r++)
-      if (v & lead[r]) {
-        v ^= basis[r];
-        mix ^= mix_of[r];
-      }
+    uint64_t v = c->col_bits[perm[p]][0];
+    uint64_t mix = plain_reduce(&v, basis, lead, mix_of, rank);
     if (v) {
       basis[rank] = v;
       lead[rank] = v & -v;
@@ -2763,30 +2790,12 @@ static int plain_cluster(const lbo_code_t *c, const int *post, uint64_t s, int *
     for (int t = 0; t < count; t++) {
       int set[2] = {t, 0};
       if (w == 2) {
-        int a = 0, rest = t;
-        while (rest >= 15 - a) {
-          rest -= 15 - a;
-          a++;
-        }
-        set[0] = a;
-        set[1] = a + 1 + rest;
+        plain_pair(t, set);
         if (set[1] >= lam) continue;
       }
-      uint64_t target = s, e = 0, mix = 0;
-      for (int f = 0; f < w; f++) {
-        target ^= c->col_bits[u[set[f]]][0];
-        e |= (uint64_t)1 << u[set[f]];
-      }
-      for (int r = 0; r < rank; r++)
-        if (target & lead[r]) {
-          target ^= basis[r];
-          mix ^= mix_of[r];
-        }
-      for (int r = 0; r < rank; r++)
-        if (mix >> r & 1) e |= (uint64_t)1 << pivots[r];
-      int value = 0;
-      for (int j = 0; j < n; j++)
-        if (e >> j & 1) value += c->prior[j];
+      uint64_t target;
+      uint64_t e = plain_vector(c, s, u, set, w, basis, lead, mix_of, pivots, rank, &target);
+      int value = plain_cost(c, e);
       if (w == 0) {
         cost0 = cs = value;
         e0 = cs_vector = e;
