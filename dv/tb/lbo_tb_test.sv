@@ -54,6 +54,8 @@ class lbo_tb_test;
   lbo_tb_frame          last_frame;  // the frame make_frame gave last
   bit                   aborted;
   bit                   background_stop;
+  bit                   tables_done;  // set when tables_start's writes have stopped
+  int                   switch_unlike;  // layered switch jobs that decode unlike flooding
   logic          [83:0] records[$];  // records read back, {reason, job ID, time}
   string                scratch_dirs[$];  // folders the test wrote for the model
 
@@ -555,6 +557,14 @@ class lbo_tb_test;
   `include "lbo_tb_test_sort_key.sv"
 
   // CASE OF THE BUILD
+  // Fails a test that needs the full build on any other
+  function bit not_full_build(string test_name);
+    if (lbo_pkg::N_OSD == 512) return 0;
+    sb.fail({test_name, " needs the full build"});
+    aborted = 1;
+    return 1;
+  endfunction
+
   function string default_case();
     string name_arg;
     if ($value$plusargs("CASE=%s", name_arg)) return name_arg;
@@ -584,6 +594,13 @@ class lbo_tb_test;
     full = delay_full(c1);
     if (delay_full(c0) > full) full = delay_full(c0);
     wr(REG_DELAY, full, OKAY);
+    wr(REG_BANK_CTRL, 32'h1, OKAY);
+  endtask
+
+  // Bank 0 loaded with the build's second code and valid
+  task load_bank0(output lbo_tb_case c0);
+    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
+    if (aborted) return;
     wr(REG_BANK_CTRL, 32'h1, OKAY);
   endtask
 
@@ -670,16 +687,104 @@ class lbo_tb_test;
     if (seen != expected) sb.fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
   endtask
 
-  task step_time(longint unsigned after, longint unsigned to);
+  // Rejections for reasons 1 to 7
+  function int frame_rejections();
+    int count;
+    count = 0;
+    for (int r = 1; r <= 7; r++) count += sb.rejected[r];
+    return count;
+  endfunction
+
+  task expect_time(string what, longint unsigned seen, longint unsigned aimed);
+    if (seen != aimed) sb.fail($sformatf("%s at %0d, aimed at %0d", what, seen, aimed));
+  endtask
+
+  // Step to the time base to, taken in the cycle after the one with time base after
+  task arm_step(longint unsigned after, longint unsigned to);
     sys.step_after = after;
     sys.step_to    = to;
     sys.step_armed = 1'b1;
+  endtask
+
+  task step_time(longint unsigned after, longint unsigned to);
+    arm_step(after, to);
     while (sys.step_armed && !sb.watchdog_fired) cycles(1);
     cycles(1);
   endtask
 
   task wait_until(longint unsigned t);
     while (now() < t && !sb.watchdog_fired) cycles(1);
+  endtask
+
+  // BANK SWITCHES
+  task write_switch_time(longint unsigned b);
+    wr(REG_SWITCH_LO, b[31:0], OKAY);
+    wr(REG_SWITCH_HI, b[63:32], OKAY);
+  endtask
+
+  // Sends a frame and notes the bank it must be bound to
+  task send_bound(lbo_tb_frame f, int bank, ref lbo_tb_frame sent[$], ref int bound[$]);
+    sent.push_back(f);
+    bound.push_back(bank);
+    send(f);
+  endtask
+
+  // Rounds that arm a switch, send a frame captured before B and one at B, both in flight
+  // together, then one more on the new bank once the old bank's job has left. The kind picks
+  // the frames (erase, soft, layered, or hard on any other).
+  task switch_rounds(string kind, lbo_tb_case code[2], int rounds, int full,
+                     ref lbo_tb_frame sent[$], ref int bound[$]);
+    int from;
+    int lead;
+    int capture_lead;
+    lead          = (kind == "soft") ? 400 : 300;
+    capture_lead  = (kind == "soft") ? 20 : 12;
+    switch_unlike = 0;
+    from          = 1;
+    for (int round = 0; round < rounds; round++) begin
+      int              to;
+      longint unsigned b;
+      to = 1 - from;
+      b  = now() + lead;
+      arm_switch(b);
+      if (kind == "soft") wait_until(b - 2 - frame_beats(code[from], sb.soft_on[from], 0));
+      else wait_until(b - 2);
+      send_bound(round_frame(kind, code[from], from, 0, b - capture_lead), from, sent, bound);
+      wait_until(b + 1);
+      send_bound(round_frame(kind, code[to], to, 1, b), to, sent, bound);
+      wait_until(b - capture_lead + full + 80);
+      send_bound(round_frame(kind, code[to], to, 2, 0), to, sent, bound);
+      if (kind == "erase" || kind == "soft") begin
+        wait_until(b + full + 4);
+        expect_reg(REG_BANK_STATUS, 32'(to) | 32'h40, 32'h49);
+      end
+      drain();
+      from = to;
+    end
+  endtask
+
+  // Frame k of a round: 0 before B, 1 at B, 2 after the old bank's job has left
+  function lbo_tb_frame round_frame(string kind, lbo_tb_case c, int bank, int k,
+                                    longint unsigned capture);
+    case (kind)
+      "erase":
+      return switch_frame(c, bank, (k == 1) ? c.syndrome_of(c.random_error(3)) :
+                          hard_syndrome_map(bank, c, '0), capture);
+      "soft": return soft_switch_frame(c, bank, k != 1, capture);
+      "layered": return switch_frame(c, bank, layered_pick(bank, c, switch_unlike), capture);
+      default: return switch_frame(c, bank, hard_syndrome(bank, c), capture);
+    endcase
+  endfunction
+
+  // Every frame sent leaves once with the bank it was bound to, and none is rejected
+  task check_bound(lbo_tb_frame sent[$], int bound[$]);
+    foreach (sent[k]) begin
+      expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
+      if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != bound[k])
+        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
+                          sb.bank_of[sent[k].job_id], bound[k]));
+    end
+    expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
   endtask
 
   // Background table writes into a bank until stopped.
@@ -693,6 +798,19 @@ class lbo_tb_test;
                 ));
     end
     done = 1;
+  endtask
+
+  task tables_start(lbo_tb_case c, int bank);
+    background_stop = 0;
+    tables_done     = 0;
+    fork
+      background_tables(c, bank, tables_done);
+    join_none
+  endtask
+
+  task tables_stop();
+    background_stop = 1;
+    wait (tables_done);
   endtask
 
   // Background register reads with backpressure until stopped.
@@ -1227,16 +1345,13 @@ class lbo_tb_test;
 
     // Arm refused with the boundary not later than now
     b = now();
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    write_switch_time(b);
     wr(REG_SWITCH_ARM, 1, SLVERR);
 
     // Arm with a job in flight on bank 1
     send(make_frame(c1, hard_syndrome(1, c1)));
     b = now() + full + 200;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    wr(REG_SWITCH_ARM, 1, OKAY);
+    arm_switch(b);
     wr(REG_SWITCH_ARM, 1, SLVERR);
     wr(REG_DELAY, full, SLVERR);
     expect_reg(REG_BANK_STATUS, 32'h8, 32'h8);
@@ -1276,8 +1391,7 @@ class lbo_tb_test;
     // Arm refused with the inactive bank not valid
     wr(REG_BANK_CTRL, 32'h8, OKAY);
     b = now() + 1000;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    write_switch_time(b);
     wr(REG_SWITCH_ARM, 1, SLVERR);
     send(make_frame(c0, hard_syndrome(0, c0)));
     drain();
@@ -1298,9 +1412,7 @@ class lbo_tb_test;
     // Step before B with a job in flight cancels the switch
     send(make_frame(c1, hard_syndrome(1, c1)));
     b = now() + 5000;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    wr(REG_SWITCH_ARM, 1, OKAY);
+    arm_switch(b);
     cycles(40);
     t = now();
     step_time(t + 3, t + 200_000);
@@ -1314,9 +1426,7 @@ class lbo_tb_test;
 
     // Step after B, before the retire time, completes it
     b = now() + 300;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    wr(REG_SWITCH_ARM, 1, OKAY);
+    arm_switch(b);
     wait_until(b + 20);
     expect_reg(REG_BANK_STATUS, 32'h8, 32'h9);
     t = now();
@@ -1678,9 +1788,7 @@ class lbo_tb_test;
     for (int offset = -2; offset <= 0; offset++) begin
       f = make_frame(c, hard_syndrome(1, c));
       decision = now() + 40;
-      sys.step_after = decision - 1 - longint'(offset);
-      sys.step_to    = decision + 100 - longint'(offset);
-      sys.step_armed = 1'b1;
+      arm_step(decision - 1 - longint'(offset), decision + 100 - longint'(offset));
       send_decided_at(f, decision, lead);
       if (f.t_last != ((offset == 0) ? sys.step_to : decision))
         sb.fail($sformatf("decision beat at %0d, aimed at %0d", f.t_last, decision));
@@ -1712,9 +1820,7 @@ class lbo_tb_test;
       // The write is offered in the cycle before the flush cycle and taken at once
       wait_until(r + longint'(d) - 2);
       ctl.write(REG_CTRL, 32'h3, resp, 1);
-      if (sb.last_flush_cycle_time != r + longint'(d))
-        sb.fail($sformatf("flush cycle at %0d, aimed at %0d", sb.last_flush_cycle_time,
-                          r + longint'(d)));
+      expect_time("flush cycle", sb.last_flush_cycle_time, r + longint'(d));
       drain();
       if (d < 0) begin
         expect_records('{record_of(9, a, r - 2), record_of(9, b, r - 2)}, "flush before R");
@@ -1750,14 +1856,11 @@ class lbo_tb_test;
     for (int k = 0; k < 2; k++) begin
       offer = now() + 60;
       b = offer + longint'(lag + k);
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
+      write_switch_time(b);
       wait_until(offer - 1);
       ctl.write(REG_SWITCH_ARM, 1, resp, 1);
       cycles(1);
-      if (sb.last_write_time != offer + longint'(lag))
-        sb.fail($sformatf("arm applied at %0d, aimed at %0d", sb.last_write_time,
-                          offer + longint'(lag)));
+      expect_time("arm applied", sb.last_write_time, offer + longint'(lag));
       expect_count($sformatf("BRESP of an arm with B %0d after the expected time", k), resp,
                    (k == 0) ? SLVERR : OKAY);
     end
@@ -1767,12 +1870,9 @@ class lbo_tb_test;
     // Arms applied in a step cycle and in the flush cycle after it
     for (int k = 0; k < 2; k++) begin
       b = now() + 5000;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
+      write_switch_time(b);
       offer = now() + 60;
-      sys.step_after = offer + longint'(lag) - 2 + longint'(k);
-      sys.step_to    = offer + longint'(lag) + 1000;
-      sys.step_armed = 1'b1;
+      arm_step(offer + longint'(lag) - 2 + longint'(k), offer + longint'(lag) + 1000);
       wait_until(offer - 1);
       ctl.write(REG_SWITCH_ARM, 1, resp, 1);
       expect_count((k == 0) ? "BRESP of an arm in the flush cycle of a step" :
@@ -1945,26 +2045,14 @@ class lbo_tb_test;
     lbo_tb_case         c;
     bit         [255:0] hard;
     int                 last_merge;
-    if (lbo_pkg::N_OSD != 512) begin
-      sb.fail("full_latency needs the full build");
-      aborted = 1;
-      return;
-    end
+    if (not_full_build("full_latency")) return;
     bring_up("qc256", c, 3072);
     if (aborted) return;
     if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
     hard = hard_syndrome(1, c);
     last_merge = rel_complete(c);
 
-    // Complete with the cutoff one cycle after the last merge, partial on it
-    send_cut(c, hard, last_merge + 1);
-    drain();
-    send_cut(c, hard, last_merge);
-    drain();
-    send_d(c, hard, 3072);
-    drain();
-    expect_count("complete sweeps", sb.status_seen[1], 2);
-    expect_count("partial sweeps", sb.status_seen[2], 1);
+    last_merge_frames(c, hard, last_merge, 3072);
     measure("schedule_length", c.sched_len);
     measure("nonpivot_columns", c.n - c.rank);
     measure("last_beat_to_ready_cycles", last_merge);
@@ -1976,14 +2064,9 @@ class lbo_tb_test;
   // One frame every 2,048 cycles on bank 1, with table writes into bank 0 throughout, and
   // no rejection. With with_map set each frame carries a random erasure map.
   task frames_at_rate(lbo_tb_case c, bit with_map, output int jobs, input bit with_soft = 0);
-    bit tables_done;
-    int rejections;
-    background_stop  = 0;
     tbl.delay_max    = 2;
     tbl.beat_gap_max = 1;
-    fork
-      background_tables(c, 0, tables_done);
-    join_none
+    tables_start(c, 0);
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 6;
     for (int k = 0; k < jobs; k++) begin
       lbo_tb_frame             f;
@@ -1993,10 +2076,7 @@ class lbo_tb_test;
       if (with_soft) begin
         map = with_map ? c.random_error($urandom_range(1, c.n / 4)) : '0;
         f   = soft_frame(c, hard_soft(1, c, map));
-        if (with_map) begin
-          f.erase_map = map;
-          f.map_beats = c.correction_beats();
-        end
+        if (with_map) f = add_map(f, c, map);
       end else if (with_map) begin
         map = c.random_error($urandom_range(1, c.n / 4));
         f   = map_frame(c, hard_syndrome_map(1, c, map), map);
@@ -2006,13 +2086,9 @@ class lbo_tb_test;
       send(f);
       wait_until(start + 2048);
     end
-    background_stop = 1;
-    wait (tables_done);
-
-    rejections = 0;
-    for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
+    tables_stop();
     expect_count(with_map ? "rejections at one map frame per 2,048 cycles" :
-                 "rejections at one frame per 2,048 cycles", rejections, 0);
+                 "rejections at one frame per 2,048 cycles", frame_rejections(), 0);
     measure("interval_cycles", 2048);
   endtask
 
@@ -2271,9 +2347,7 @@ class lbo_tb_test;
       label = $sformatf("flush accepted at R - %0d", ahead[k]);
       wait_until(at - 1);
       ctl.write(REG_CTRL, 32'h3, resp, 1);
-      if (sb.last_flush_cycle_time != at + 1)
-        sb.fail($sformatf("%s: flush cycle at %0d, aimed at %0d", label, sb.last_flush_cycle_time,
-                          at + 1));
+      expect_time({label, ": flush cycle"}, sb.last_flush_cycle_time, at + 1);
       drain();
       expect_records('{record_of(9, a, at), record_of(9, b, at)}, label);
       expect_headers(a, 0, label);
@@ -2335,9 +2409,7 @@ class lbo_tb_test;
     cycles(1);
 
     // Bits as read
-    if (sb.last_read_time != event_time + longint'(offset))
-      sb.fail($sformatf("%s: IRQ_STATUS read at %0d, aimed at %0d", label, sb.last_read_time,
-                        event_time + longint'(offset)));
+    expect_time({label, ": IRQ_STATUS read"}, sb.last_read_time, event_time + longint'(offset));
     expected = (offset >= 2) ? bits : 32'h0;
     if ((status & bits) != expected)
       sb.fail($sformatf("%s: IRQ_STATUS read at %0d for an event at %0d gives %h, expected %h",
@@ -2345,9 +2417,7 @@ class lbo_tb_test;
 
     // Clear in the entering cycle
     if (offset == 1) begin
-      if (sb.last_write_time != event_time + 1)
-        sb.fail($sformatf("%s: clear took effect at %0d, aimed at %0d", label, sb.last_write_time,
-                          event_time + 1));
+      expect_time({label, ": clear took effect"}, sb.last_write_time, event_time + 1);
       expect_reg(REG_IRQ_STATUS, bits, bits);
     end
 
@@ -2366,15 +2436,11 @@ class lbo_tb_test;
     longint unsigned to;
     string           label;
     b = now() + 300;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    wr(REG_SWITCH_ARM, 1, OKAY);
+    arm_switch(b);
     wait_until(b + 20);
     expect_reg(REG_BANK_STATUS, 32'h8 | 32'(target), 32'h49);
     to             = b + longint'(full) - 2;
-    sys.step_after = now() + 20;
-    sys.step_to    = to;
-    sys.step_armed = 1'b1;
+    arm_step(now() + 20, to);
     if (irq_read > 0) begin
       label = $sformatf("switch completed in f, read in f + %0d", irq_read);
       irq_at(to + 1, irq_read, 32'h28, label);
@@ -2408,9 +2474,7 @@ class lbo_tb_test;
 
     // Cancelled, no active-bank change in f + 1 or at B + D
     b = now() + 3000;
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
-    wr(REG_SWITCH_ARM, 1, OKAY);
+    arm_switch(b);
     step_time(now() + 20, b - 2);
     cycles(4);
     expect_reg(REG_BANK_STATUS, 32'h1, 32'h49);
@@ -2476,8 +2540,7 @@ class lbo_tb_test;
     if (irq_read > 0) label = {label, $sformatf(", IRQ_STATUS at B + D + %0d", irq_read)};
     retire = b + longint'(delay);
     wr(REG_DELAY, delay, OKAY);
-    wr(REG_SWITCH_LO, b[31:0], OKAY);
-    wr(REG_SWITCH_HI, b[63:32], OKAY);
+    write_switch_time(b);
     wr(REG_IRQ_STATUS, 32'hff, OKAY);
     offer = b - longint'(lag) - 1;
     if (now() + 2 > offer) begin
@@ -2509,8 +2572,7 @@ class lbo_tb_test;
     join
     cycles(1);
     expect_count({label, ": BRESP"}, resp, OKAY);
-    if (sb.last_write_time != b - 1)
-      sb.fail($sformatf("%s: applied at %0d, aimed at %0d", label, sb.last_write_time, b - 1));
+    expect_time({label, ": applied"}, sb.last_write_time, b - 1);
     if (read_time != b + longint'(sample))
       sb.note($sformatf("%s: BANK_STATUS sampled at %0d", label, read_time));
 
@@ -2525,9 +2587,8 @@ class lbo_tb_test;
 
     // SW_DONE readable from B + D + 2, interrupt from B + D + 3
     if (irq_read >= 0) begin
-      if (irq_read > 0 && irq_time != retire + longint'(irq_read))
-        sb.fail($sformatf("%s: IRQ_STATUS read at %0d, aimed at %0d", label, irq_time,
-                          retire + longint'(irq_read)));
+      if (irq_read > 0)
+        expect_time({label, ": IRQ_STATUS read"}, irq_time, retire + longint'(irq_read));
       if (irq_status[5] != (irq_time >= retire + 2))
         sb.fail($sformatf("%s: IRQ_STATUS sampled at %0d reads %h, SW_DONE expected from %0d",
                           label, irq_time, irq_status, retire + 2));
@@ -2632,9 +2693,7 @@ class lbo_tb_test;
     for (int offset = 1; offset <= 2; offset++) begin
       irq_prepare(32'h08);
       to             = now() + 1000;
-      sys.step_after = now() + 20;
-      sys.step_to    = to;
-      sys.step_armed = 1'b1;
+      arm_step(now() + 20, to);
       irq_at(to + 1, offset, 32'h08, $sformatf("step, TIME_STEP read in f + %0d", offset));
     end
 
@@ -2692,9 +2751,7 @@ class lbo_tb_test;
 
         // Arm, and for the completed case wait past B
         b = now() + (completes ? 200 : 3000);
-        wr(REG_SWITCH_LO, b[31:0], OKAY);
-        wr(REG_SWITCH_HI, b[63:32], OKAY);
-        wr(REG_SWITCH_ARM, 1, OKAY);
+        arm_switch(b);
         if (completes) wait_until(b + 10);
 
         // Capture before B binds to the old bank, at or after B to the new one
@@ -2705,9 +2762,7 @@ class lbo_tb_test;
         f          = make_frame(c, hard_syndrome(bound, c));
         f.capture_fixed = 1;
         f.capture  = to - 5;
-        sys.step_after = step_after;
-        sys.step_to    = to;
-        sys.step_armed = 1'b1;
+        arm_step(step_after, to);
         fork
           begin
             wait_until(step_after + 1 - longint'(lead));
@@ -2722,12 +2777,9 @@ class lbo_tb_test;
           end
         join
         cycles(1);
-        if (f.t_header != to + longint'(header_in_flush))
-          sb.fail($sformatf("%s: header at %0d, aimed at %0d", label, f.t_header,
-                            to + longint'(header_in_flush)));
-        if (sb.last_write_time != to + longint'(!header_in_flush))
-          sb.fail($sformatf("%s: DELAY write took effect at %0d, aimed at %0d", label,
-                            sb.last_write_time, to + longint'(!header_in_flush)));
+        expect_time({label, ": header"}, f.t_header, to + longint'(header_in_flush));
+        expect_time({label, ": DELAY write took effect"}, sb.last_write_time,
+                    to + longint'(!header_in_flush));
         drain();
         expect_headers(f, 1, label);
         if (sb.bank_of.exists(f.job_id) && sb.bank_of[f.job_id] != bound)

@@ -12,17 +12,7 @@
   endfunction
 
   task write_params2(int bank, bit erase, int erase_llr, bit asched, int expect_resp = OKAY);
-    bit   [63:0] words[$];
-    logic [ 1:0] resp;
-    words = '{params2_word(erase, erase_llr, asched)};
-    tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h8), words, resp);
-
-    // The scoreboard takes the response at the same clock edge, so the model has the new
-    // word only from the next cycle
-    cycles(1);
-    if (resp != 2'(expect_resp))
-      sb.fail($sformatf("PARAM2 write to bank %0d: BRESP %0d, expected %0d", bank, resp,
-                        expect_resp));
+    write_param_word(bank, 'h8, params2_word(erase, erase_llr, asched), expect_resp, "PARAM2");
   endtask
 
   task write_alpha(int bank, bit [255:0] alphas, int expect_resp = OKAY, int first = 0,
@@ -74,8 +64,10 @@
 
   // FRAMES WITH A MAP
   function lbo_tb_frame map_frame(lbo_tb_case c, bit [255:0] syndrome, bit [4095:0] map);
-    lbo_tb_frame f;
-    f = make_frame(c, syndrome);
+    return add_map(make_frame(c, syndrome), c, map);
+  endfunction
+
+  function lbo_tb_frame add_map(lbo_tb_frame f, lbo_tb_case c, bit [4095:0] map);
     f.erase_map = map;
     f.map_beats = c.correction_beats();
     return f;
@@ -421,9 +413,8 @@
     int                  reasons_before;
     bring_up_params2(default_case(), c, 1, 0, 0);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
+    load_bank0(c0);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h1, OKAY);
     full = delay_full_map(c);
     if (delay_full_map(c0) > full) full = delay_full_map(c0);
     wr(REG_DELAY, full, OKAY);
@@ -494,17 +485,13 @@
     lbo_tb_case             c1;
     lbo_tb_case             c0;
     lbo_tb_case             code [2];
-    lbo_tb_frame            f;
     lbo_tb_frame            sent [$];
-    bit              [ 1:0] bound[$];
+    int                     bound[$];
     int                     full;
-    longint unsigned        b;
-    int                     from;
     bring_up_params2(default_case(), c1, 1, 0, 0);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
+    load_bank0(c0);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h1, OKAY);
     code = '{c0, c1};
     full = delay_full_map(c1);
     if (delay_full_map(c0) > full) full = delay_full_map(c0);
@@ -512,43 +499,8 @@
 
     // ERASE bank to plain bank, then back. The capture times before and at B are further
     // apart than the collision rule's packet length.
-    from = 1;
-    for (int round = 0; round < 2; round++) begin
-      int to;
-      to = 1 - from;
-      b  = now() + 300;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
-      wr(REG_SWITCH_ARM, 1, OKAY);
-      wait_until(b - 2);
-      f = switch_frame(code[from], from, hard_syndrome_map(from, code[from], '0), b - 12);
-      sent.push_back(f);
-      bound.push_back(2'(from));
-      send(f);
-      wait_until(b + 1);
-      f = switch_frame(code[to], to, code[to].syndrome_of(code[to].random_error(3)), b);
-      sent.push_back(f);
-      bound.push_back(2'(to));
-      send(f);
-
-      // A second job of the new bank once the old one has left
-      wait_until(b - 12 + full + 80);
-      f = switch_frame(code[to], to, hard_syndrome_map(to, code[to], '0), 0);
-      sent.push_back(f);
-      bound.push_back(2'(to));
-      send(f);
-      wait_until(b + full + 4);
-      expect_reg(REG_BANK_STATUS, 32'(to) | 32'h40, 32'h49);
-      drain();
-      from = to;
-    end
-    foreach (sent[k]) begin
-      expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
-      if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != int'(bound[k]))
-        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
-                          sb.bank_of[sent[k].job_id], bound[k]));
-    end
-    expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
+    switch_rounds("erase", code, 2, full, sent, bound);
+    check_bound(sent, bound);
   endtask
 
   // A frame for a bank, with a map when the bank has ERASE set, captured at the time given
@@ -621,11 +573,7 @@
     bit          [4095:0] map;
     int                  last_merge;
     int                  budget;
-    if (lbo_pkg::N_OSD != 512) begin
-      sb.fail("full_latency_erase needs the full build");
-      aborted = 1;
-      return;
-    end
+    if (not_full_build("full_latency_erase")) return;
     bring_up_params2("qc256", c, 1, 0, 0);
     if (aborted) return;
     if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");

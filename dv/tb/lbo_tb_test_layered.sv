@@ -520,14 +520,10 @@
     lbo_tb_case      c;
     lbo_tb_case      c0;
     lbo_tb_case      code[2];
-    lbo_tb_frame     f;
     lbo_tb_frame     sent[$];
     int              bound[$];
     int              full;
-    int              from;
     int              layer_count;
-    int              differs;
-    longint unsigned b;
     bring_up_full(c, full);
     if (aborted) return;
     load_case(0, default_case(), c0);
@@ -540,42 +536,10 @@
     full = 2 * full;
     wr(REG_DELAY, full, OKAY);
 
-    differs = 0;
-    from = 1;
-    for (int round = 0; round < 4; round++) begin
-      int to;
-      to = 1 - from;
-      b  = now() + 300;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
-      wr(REG_SWITCH_ARM, 1, OKAY);
-      wait_until(b - 2);
-      f = switch_frame(code[from], from, layered_pick(from, code[from], differs), b - 12);
-      sent.push_back(f);
-      bound.push_back(from);
-      send(f);
-      wait_until(b + 1);
-      f = switch_frame(code[to], to, layered_pick(to, code[to], differs), b);
-      sent.push_back(f);
-      bound.push_back(to);
-      send(f);
-      wait_until(b - 12 + full + 80);
-      f = switch_frame(code[to], to, layered_pick(to, code[to], differs), 0);
-      sent.push_back(f);
-      bound.push_back(to);
-      send(f);
-      drain();
-      from = to;
-    end
-    foreach (sent[k]) begin
-      expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
-      if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != bound[k])
-        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
-                          sb.bank_of[sent[k].job_id], bound[k]));
-    end
-    expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
-    measure("layered_jobs_unlike_flooding", differs);
-    if (differs == 0) sb.fail("no switched job of the layered bank decodes unlike flooding");
+    switch_rounds("layered", code, 4, full, sent, bound);
+    check_bound(sent, bound);
+    measure("layered_jobs_unlike_flooding", switch_unlike);
+    if (switch_unlike == 0) sb.fail("no switched job of the layered bank decodes unlike flooding");
   endtask
 
   // A hard syndrome for the bank, on the layered bank one that decodes unlike flooding when
@@ -740,25 +704,14 @@
     lbo_tb_case         c;
     bit         [255:0] hard;
     int                 last_merge;
-    if (lbo_pkg::N_OSD != 512) begin
-      sb.fail("full_latency_layered needs the full build");
-      aborted = 1;
-      return;
-    end
+    if (not_full_build("full_latency_layered")) return;
     bring_up_layered("qc256", c, lbo_pkg::LAYERS_MAX);
     if (aborted) return;
     if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
     hard = hard_syndrome(1, c);
     last_merge = rel_complete(c);
 
-    send_cut(c, hard, last_merge + 1);
-    drain();
-    send_cut(c, hard, last_merge);
-    drain();
-    send_d(c, hard, 3072);
-    drain();
-    expect_count("complete sweeps", sb.status_seen[1], 2);
-    expect_count("partial sweeps", sb.status_seen[2], 1);
+    last_merge_frames(c, hard, last_merge, 3072);
     measure("layers", sb.layers[1]);
     measure("last_beat_to_ready_cycles", last_merge);
     measure("max_release_error", sb.max_release_error);

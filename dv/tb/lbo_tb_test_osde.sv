@@ -721,12 +721,9 @@
     lbo_tb_case      c;
     lbo_tb_case      c0;
     lbo_tb_case      code[2];
-    lbo_tb_frame     f;
     lbo_tb_frame     sent[$];
     int              bound[$];
     int              full;
-    int              from;
-    longint unsigned b;
     bring_up_sweep(default_case(), c, lbo_pkg::ORDER_MAX);
     if (aborted) return;
     second_sweep_bank(default_case(), c0, 0, 0);
@@ -737,41 +734,11 @@
     full = 2 * full;
     wr(REG_DELAY, full, OKAY);
 
-    from = 1;
-    for (int round = 0; round < 4; round++) begin
-      int to;
-      to = 1 - from;
-      b  = now() + 300;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
-      wr(REG_SWITCH_ARM, 1, OKAY);
-      wait_until(b - 2);
-      f = switch_frame(code[from], from, hard_syndrome(from, code[from]), b - 12);
-      sent.push_back(f);
-      bound.push_back(from);
-      send(f);
-      wait_until(b + 1);
-      f = switch_frame(code[to], to, hard_syndrome(to, code[to]), b);
-      sent.push_back(f);
-      bound.push_back(to);
-      send(f);
-      wait_until(b - 12 + full + 80);
-      f = switch_frame(code[to], to, hard_syndrome(to, code[to]), 0);
-      sent.push_back(f);
-      bound.push_back(to);
-      send(f);
-      drain();
-      from = to;
-    end
-    foreach (sent[k]) begin
-      expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
-      if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != bound[k])
-        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
-                          sb.bank_of[sent[k].job_id], bound[k]));
+    switch_rounds("hard", code, 4, full, sent, bound);
+    check_bound(sent, bound);
+    foreach (sent[k])
       expect_sweep(sent[k], 1, (bound[k] == 1) ? sweep_candidates(c, lbo_pkg::ORDER_MAX) :
                    cs_candidates(c0), $sformatf("switch frame %0d on bank %0d", k, bound[k]));
-    end
-    expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
   endtask
 
   // WORST CASE AT FULL SIZE
@@ -836,11 +803,7 @@
     lbo_tb_case          c0;
     bit          [255:0] s;
     bit          [2047:0] values;
-    if (lbo_pkg::N_OSD != 512) begin
-      sb.fail("full_latency_osde needs the full build");
-      aborted = 1;
-      return;
-    end
+    if (not_full_build("full_latency_osde")) return;
     bring_up_sweep("qc256", c, lbo_pkg::ORDER_MAX);
     if (aborted) return;
     if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
@@ -870,8 +833,6 @@
     lbo_tb_case c;
     lbo_tb_case c0;
     int         jobs;
-    int         rejections;
-    bit         tables_done;
     bring_up_sweep(default_case(), c, lbo_pkg::ORDER_MAX);
     if (aborted) return;
     wr(REG_DELAY, 3072, OKAY);
@@ -883,10 +844,7 @@
     if (aborted) return;
     write_params3(0, 1, 1, lbo_pkg::ORDER_MAX);
     use_bank(0);
-    background_stop  = 0;
-    fork
-      background_tables(c, 1, tables_done);
-    join_none
+    tables_start(c, 1);
     for (int k = 0; k < jobs; k++) begin
       lbo_tb_frame         f;
       longint unsigned     start;
@@ -898,10 +856,7 @@
       send(f);
       wait_until(start + 2048);
     end
-    background_stop = 1;
-    wait (tables_done);
-    rejections = 0;
-    for (int r = 1; r <= 7; r++) rejections += sb.rejected[r];
-    expect_count("rejections at one frame per 2,048 cycles, hard then soft", rejections, 0);
+    tables_stop();
+    expect_count("rejections at one frame per 2,048 cycles, hard then soft", frame_rejections(), 0);
     measure("soft_jobs", jobs);
   endtask

@@ -13,14 +13,7 @@
 
   task write_params3(int bank, bit with_soft, bit osd_e = 0, int order = 0,
                      int expect_resp = OKAY);
-    bit   [63:0] words[$];
-    logic [ 1:0] resp;
-    words = '{params3_word(with_soft, osd_e, order)};
-    tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
-    cycles(1);
-    if (resp != 2'(expect_resp))
-      sb.fail($sformatf("PARAM3 write to bank %0d: BRESP %0d, expected %0d", bank, resp,
-                        expect_resp));
+    write_param_word(bank, 'h10, params3_word(with_soft, osd_e, order), expect_resp, "PARAM3");
   endtask
 
   // PARAM2, PARAM3 and ALPHA of a bank that is not active and has no job
@@ -117,11 +110,7 @@
   endfunction
 
   function lbo_tb_frame soft_map_frame(lbo_tb_case c, bit [2047:0] values, bit [4095:0] map);
-    lbo_tb_frame f;
-    f = soft_frame(c, values);
-    f.erase_map = map;
-    f.map_beats = c.correction_beats();
-    return f;
+    return add_map(soft_frame(c, values), c, map);
   endfunction
 
   task send_soft(lbo_tb_case c, bit [2047:0] values, int delay, output lbo_tb_frame f,
@@ -569,10 +558,7 @@
     erased = c.random_error($urandom_range(1, 3));
     if (with_soft) f = soft_frame(c, soft_values(c, s, random_checks(c, 1), 10, 100, 1, 10));
     else f = make_frame(c, s);
-    if (map) begin
-      f.erase_map = erased;
-      f.map_beats = c.correction_beats();
-    end
+    if (map) f = add_map(f, c, erased);
     return f;
   endfunction
 
@@ -618,57 +604,20 @@
     lbo_tb_case             c1;
     lbo_tb_case             c0;
     lbo_tb_case             code [2];
-    lbo_tb_frame            f;
     lbo_tb_frame            sent [$];
-    bit              [ 1:0] bound[$];
+    int                     bound[$];
     int                     full;
-    longint unsigned        b;
-    int                     from;
     bring_up_soft(default_case(), c1);
     if (aborted) return;
-    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
+    load_bank0(c0);
     if (aborted) return;
-    wr(REG_BANK_CTRL, 32'h1, OKAY);
     code = '{c0, c1};
     full = delay_full_soft(c1);
     if (delay_full(c0) > full) full = delay_full(c0);
     wr(REG_DELAY, full, OKAY);
 
-    from = 1;
-    for (int round = 0; round < 2; round++) begin
-      int to;
-      to = 1 - from;
-      b  = now() + 400;
-      wr(REG_SWITCH_LO, b[31:0], OKAY);
-      wr(REG_SWITCH_HI, b[63:32], OKAY);
-      wr(REG_SWITCH_ARM, 1, OKAY);
-      wait_until(b - 2 - frame_beats(code[from], sb.soft_on[from], 0));
-      f = soft_switch_frame(code[from], from, 1, b - 20);
-      sent.push_back(f);
-      bound.push_back(2'(from));
-      send(f);
-      wait_until(b + 1);
-      f = soft_switch_frame(code[to], to, 0, b);
-      sent.push_back(f);
-      bound.push_back(2'(to));
-      send(f);
-      wait_until(b - 20 + full + 80);
-      f = soft_switch_frame(code[to], to, 1, 0);
-      sent.push_back(f);
-      bound.push_back(2'(to));
-      send(f);
-      wait_until(b + full + 4);
-      expect_reg(REG_BANK_STATUS, 32'(to) | 32'h40, 32'h49);
-      drain();
-      from = to;
-    end
-    foreach (sent[k]) begin
-      expect_headers(sent[k], 1, $sformatf("switch frame %0d", k));
-      if (sb.bank_of.exists(sent[k].job_id) && sb.bank_of[sent[k].job_id] != int'(bound[k]))
-        sb.fail($sformatf("job %0d left with bank %0d, bound to %0d", sent[k].job_id,
-                          sb.bank_of[sent[k].job_id], bound[k]));
-    end
-    expect_count("rejections", sb.rejected[3] + sb.rejected[5] + sb.rejected[6], 0);
+    switch_rounds("soft", code, 2, full, sent, bound);
+    check_bound(sent, bound);
     measure("flip_beats_seen", sb.flip_beats_seen);
   endtask
 
@@ -708,11 +657,7 @@
     bit          [ 255:0] alphas;
     int                   last_merge;
     int                   budget;
-    if (lbo_pkg::N_OSD != 512) begin
-      sb.fail("full_latency_soft needs the full build");
-      aborted = 1;
-      return;
-    end
+    if (not_full_build("full_latency_soft")) return;
     bring_up_soft("qc256", c);
     if (aborted) return;
     if (c.iters != 32 || c.lambda != 16) sb.fail("qc256 is not set to 32 iterations and lambda 16");
