@@ -77,6 +77,24 @@
     large_case(code_name, c);
   endtask
 
+  // Code of the worst case, on the full build only
+  task latency_code(string what, output lbo_tb_case c);
+    full_build_case(what, "circ_w6", c);
+    if (aborted) return;
+    if (c.n != 4096 || c.m != 256 || c.sched_len != 96)
+      sb.fail($sformatf("latency code is %0d x %0d with L = %0d", c.n, c.m, c.sched_len));
+  endtask
+
+  // The bound takes K = N_OSD and must fit D = 9,216
+  task latency_figures(lbo_tb_case c, int k_nonpivot, int last_merge, int bound);
+    measure("nonpivot_columns", k_nonpivot);
+    measure("last_beat_to_ready_cycles", last_merge);
+    measure("bound_last_beat_to_ready_cycles", bound);
+    expect_count("cycles from the last beat to a complete sweep at K = N_OSD", bound, 8942);
+    if (bound + 9 > 9216 - 4 - c.syndrome_beats())
+      sb.fail($sformatf("worst-case latency %0d does not fit D = 9216", bound + 9));
+  endtask
+
   // Tie t of a boundary code covers inner check t and outer check M/2 + t
   function void tie_columns(lbo_tb_case c, output int tie[16]);
     foreach (tie[t]) tie[t] = (t + 1) * (c.n / 16) - 1;
@@ -487,10 +505,7 @@
       map = erase ? c.random_error($urandom_range(1, c.n / 8)) : '0;
       if (with_soft) begin
         f = soft_frame(c, hard_soft(sb.active_bank, c, map));
-        if (erase) begin
-          f.erase_map = map;
-          f.map_beats = c.correction_beats();
-        end
+        if (erase) f = add_map(f, c, map);
       end else if (erase) begin
         f = map_frame(c, hard_syndrome_map(sb.active_bank, c, map), map);
       end else begin
@@ -748,10 +763,8 @@
     int         k_nonpivot;
     int         last_merge;
     int         bound;
-    full_build_case("full_latency_large", "circ_w6", c);
+    latency_code("full_latency_large", c);
     if (aborted) return;
-    if (c.n != 4096 || c.m != 256 || c.sched_len != 96)
-      sb.fail($sformatf("latency code is %0d x %0d with L = %0d", c.n, c.m, c.sched_len));
     large_use(c);
     s          = sweep_syndrome(sb.active_bank, c, k_nonpivot);
     last_merge = rel_last_merge(c, k_nonpivot);
@@ -759,38 +772,28 @@
 
     last_merge_frames(c, s, last_merge, 9216);
     measure("schedule_length", c.sched_len);
-    measure("nonpivot_columns", k_nonpivot);
-    measure("last_beat_to_ready_cycles", last_merge);
-    measure("bound_last_beat_to_ready_cycles", bound);
+    latency_figures(c, k_nonpivot, last_merge, bound);
     measure("min_r_minus_tl_complete", bound + 9);
-    expect_count("cycles from the last beat to a complete sweep at K = N_OSD", bound, 8942);
-    if (bound + 9 > 9216 - 4 - c.syndrome_beats())
-      sb.fail($sformatf("worst-case latency %0d does not fit D = 9216", bound + 9));
   endtask
 
   // ONE FRAME PER 8,192 CYCLES AT N = 4,096
   // D = 9,216 on bank 1, with the code written again and again into bank 0.
   task test_rate_8192_large();
     lbo_tb_case c;
-    bit         tables_done;
     int         jobs;
     full_build_case("rate_8192_large", "circ_w6", c);
     if (aborted) return;
     load_padded(1, c);
     enable_bank1(9216);
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 6;
-    background_stop = 0;
-    fork
-      background_tables(c, 0, tables_done);
-    join_none
+    tables_start(c, 0);
     for (int k = 0; k < jobs; k++) begin
       longint unsigned start;
       start = now();
       send(make_frame(c, hard_syndrome(1, c)));
       wait_until(start + 8192);
     end
-    background_stop = 1;
-    wait (tables_done);
+    tables_stop();
     drain();
     expect_count("frames accepted at one per 8,192 cycles", sb.accepted, jobs);
     expect_count("jobs cut off", sb.status_seen[2] + sb.status_seen[3] + sb.status_seen[4], 0);

@@ -45,10 +45,7 @@
   endfunction
 
   function int rejections();
-    int count;
-    count = sb.rejected[14];
-    for (int r = 1; r <= 7; r++) count += sb.rejected[r];
-    return count;
+    return sb.rejected[14] + frame_rejections();
   endfunction
 
   task wait_unlocked(int bank);
@@ -305,10 +302,7 @@
         lbo_tb_frame f;
         wait_until(at);
         f = window_frame(c, feature == 0 && k == 0);
-        if (erase) begin
-          f.erase_map = c.random_error($urandom_range(1, c.n / 4));
-          f.map_beats = c.correction_beats();
-        end
+        if (erase) f = add_map(f, c, c.random_error($urandom_range(1, c.n / 4)));
         send(f);
         expect_reason(0, names[feature]);
         at += (k == 2) ? sb.delay + (nc + 63) / 64 + (c.n + 7) / 8 + 24 : feature_period(c, nc);
@@ -334,10 +328,8 @@
     int         last_merge;
     int         bound;
     int         delays[3];
-    full_build_case("full_latency_window", "circ_w6", c);
+    latency_code("full_latency_window", c);
     if (aborted) return;
-    if (c.n != 4096 || c.m != 256 || c.sched_len != 96)
-      sb.fail($sformatf("latency code is %0d x %0d with L = %0d", c.n, c.m, c.sched_len));
     bank = 1 - sb.active_bank;
     load_padded(bank, c);
     write_window(bank, c.n, c.m / 2);
@@ -355,12 +347,7 @@
     expect_count("partial sweeps", sb.status_seen[2], 1);
     expect_count("release error", sb.max_release_error, 0);
     expect_windows(3, "latency");
-    measure("nonpivot_columns", k_nonpivot);
-    measure("last_beat_to_ready_cycles", last_merge);
-    measure("bound_last_beat_to_ready_cycles", bound);
-    expect_count("cycles from the last beat to a complete sweep at K = N_OSD", bound, 8942);
-    if (bound + 9 > 9216 - 4 - c.syndrome_beats())
-      sb.fail($sformatf("worst-case latency %0d does not fit D = 9216", bound + 9));
+    latency_figures(c, k_nonpivot, last_merge, bound);
   endtask
 
   // ONE WINDOW PER 10,240 CYCLES AT N = 4,096
@@ -368,7 +355,6 @@
   // is made to decode a syndrome on which BP fails. +JOBS sets the number of windows.
   task test_rate_window();
     lbo_tb_case c;
-    bit         tables_done;
     int         jobs;
     full_build_case("rate_window", "circ_w6", c);
     if (aborted) return;
@@ -376,10 +362,7 @@
     write_window(1, c.n, c.m / 4);
     enable_bank1(9216);
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 6;
-    background_stop = 0;
-    fork
-      background_tables(c, 0, tables_done);
-    join_none
+    tables_start(c, 0);
     for (int k = 0; k < jobs; k++) begin
       longint unsigned start;
       bit [255:0]      s;
@@ -388,8 +371,7 @@
       send(window_raw_frame(c, (k == 0) ? s : raw_for(c, s), k == 0));
       wait_until(start + 10240);
     end
-    background_stop = 1;
-    wait (tables_done);
+    tables_stop();
     drain();
     expect_count("windows accepted at one per 10,240 cycles", sb.accepted, jobs);
     expect_count("rejections", rejections(), 0);
