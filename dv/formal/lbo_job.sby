@@ -1,13 +1,13 @@
 [tasks]
-release bmc split_rel
-ownership bmc split_own
-release_step bmc step
-fallback bmc fixed
-record bmc steady
-memory bmc split_mem
-reach cover split_reach
-carry bmc split_carry
-carry_cover cover split_carry
+release bmc split_rel aig
+ownership bmc split_own aig
+release_step bmc step aig
+fallback bmc fixed aig
+record bmc steady smt
+memory bmc split_mem aig
+reach cover split_reach smt
+carry bmc split_carry aig
+carry_cover cover split_carry smt
 
 [options]
 bmc: mode bmc
@@ -24,14 +24,8 @@ carry_cover: depth 34
 multiclock off
 
 [engines]
-split_rel: smtbmc yices
-split_own: smtbmc yices
-step: smtbmc yices
-fixed: smtbmc yices
-steady: smtbmc yices
-split_mem: smtbmc yices
-split_carry: smtbmc yices
-reach: smtbmc yices
+aig: abc bmc3
+smt: smtbmc yices
 
 [script]
 split_rel: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
@@ -54,6 +48,13 @@ reach: chformal -assert -remove
 carry_cover: chformal -assert -remove
 carry_cover: chformal -cover -remove c:* c:*c_window_* %d
 carry: chformal -remove c:*a_release_* c:*a_in_order c:*a_no_overfill c:*a_header_fields c:*a_stale_write c:*a_slot_* c:*a_bp_* c:*a_osd_* c:*a_mem_*
+# The AIGER writer takes no undefined bits, so those that the mapping leaves
+# become free inputs, which covers every value they could take.
+aig: opt -full
+aig: techmap
+aig: opt -fast
+aig: setundef -anyseq
+aig: opt_clean
 
 [files]
 ../../rtl/cfg/small/lbo_cfg_pkg.sv
