@@ -84,9 +84,9 @@ formal:
 	  fail=$$(( $(words $(FORMAL_TASKS)) - pass )); \
 	  echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# Every task shares the cores with the rest of make ci. With the window-bank
-# sequencer in the cone, memory and reach ran past 37 minutes on a machine
-# that also ran other work, so a task is stopped, and fails, only after 110.
+# Every task shares the cores with the rest of make ci. Reach, which keeps
+# smtbmc because it proves covers, ran 47 minutes on a machine that also ran
+# other work, so a task is stopped, and fails, only after 110.
 FORMAL_TIMEOUT ?= 6600
 
 $(OUT)/formal/%.result:

@@ -13,8 +13,9 @@ out=$base/mutants
 jobs=${JOBS:-2}
 limit=${MUTANT_TIMEOUT:-600}
 # An eqy proof shares the cores with the rest of make ci, where M30 ran past
-# ten minutes, so proofs get a limit of their own.
-proof_limit=${MUTANT_PROOF_TIMEOUT:-2400}
+# ten minutes and M33 past forty at a load average of 25, so proofs get a
+# limit of their own.
+proof_limit=${MUTANT_PROOF_TIMEOUT:-4800}
 all=0
 ids=()
 while [ $# -gt 0 ]; do
