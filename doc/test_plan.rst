@@ -1440,6 +1440,10 @@ voided START and its successor, with and
 without a START between them
 a frame released PB and PB + 1 cycles after  window_collision
 a window packet, NC from 1 to N_MAX
+a START that takes a K with a row at or      window_start_clear
+above SH', after the chain drained and
+admitted in its predecessor's check (two
+cycles in, in E and in E + 1)
 window banks among random disturbances       mixed
 ============================================ ==================================
 
@@ -1518,6 +1522,16 @@ window_collision      small,       the build's case with NC of 1, 63, 64, 65,
                       layout       N/2, N and N_MAX: a START, then a START
                                    released PB cycles after it (reason 7) and one
                                    released PB + 1 cycles after it (admitted)
+window_start_clear    small,       the build's case with NC = N/2 and SH = M/4,
+                      layout       four rounds of windows until K has a row at
+                                   or above SH', then a START admitted after the
+                                   chain drained, two cycles into the check of
+                                   the window before it, in that check's end E
+                                   and in E + 1, and two windows after it. A
+                                   round is sent again, up to four times, until
+                                   its START takes such a K, because the START's
+                                   own update shifts the other rows out and a
+                                   missed clear would not show
 full_latency_window   full         the circulant code of full_latency_large as
                                    a window bank (NC = N, SH = M/2): a START
                                    and two windows decoding a syndrome whose

@@ -7,6 +7,7 @@
       "window_void_header": test_window_void_header();
       "window_void_behind": test_window_void_behind();
       "window_collision":   test_window_collision();
+      "window_start_clear": test_window_start_clear();
       default:              handled = 0;
     endcase
   endtask
@@ -147,4 +148,114 @@
       check_records();
     end
     measure("reason7", sb.rejected[7]);
+  endtask
+
+  // START ON A NONZERO CARRY
+  // A START drops K, so a START that took K with no row at or above SH' would look the same
+  // if K were never cleared, because the START's own update shifts those rows out.
+  function bit carry_past_shift(lbo_tb_case c, bit [255:0] k, int sh);
+    for (int i = sh; i < c.m; i++) if (k[i]) return 1;
+    return 0;
+  endfunction
+
+  // A window frame admitted in the given cycle
+  task send_admitted(lbo_tb_case c, bit start, longint unsigned admit, string what);
+    lbo_tb_frame f;
+    f = window_frame(c, start);
+    wait_until(admit - longint'(f.beats) - 3);
+    send(f);
+    if (f.t_last + 2 != admit)
+      sb.fail($sformatf("%s: admitted at %0d, aimed at %0d", what, f.t_last + 2, admit));
+  endtask
+
+  // Each round runs windows until K has a row at or above SH', then sends a START, after the
+  // chain has drained or admitted in the check of a window in flight: two cycles into it, in
+  // its check end E and in E + 1. Two windows follow the START. A round whose START took a K
+  // with no such row is sent again, up to four times.
+  task test_window_start_clear();
+    lbo_tb_case      c;
+    int              nc;
+    int              sh;
+    int              pb;
+    int              check_len;
+    int              windows;
+    int              starts;
+    int              on_carry;
+    bit              hit;
+    bit [255:0]      taken;
+    longint unsigned pred_release;
+    longint unsigned pred_end;
+    longint unsigned admit;
+    string           names[4] = '{
+        "START after the chain drained",
+        "START two cycles into the predecessor's check",
+        "START in the predecessor's check end",
+        "START one cycle after the predecessor's check end"
+    };
+    bring_up_window(default_case(), c, 50, 25);
+    if (aborted) return;
+    nc        = commit_for(c, 50);
+    sh        = shift_for(c, 25);
+    pb        = (nc + 63) / 64;
+    check_len = (c.n + 7) / 8 + 6;
+    send_window(c, 1);
+    expect_reason(0, "first START");
+    drain();
+    windows  = 1;
+    starts   = 1;
+    on_carry = 0;
+    foreach (names[round]) begin
+      hit = 0;
+      for (int attempt = 0; attempt < 4 && !hit; attempt++) begin
+        string what;
+        what = names[round];
+
+        // Windows until K has a row that survives the shift
+        for (int k = 0; k < 6 && !carry_past_shift(c, sb.carry, sh); k++) begin
+          send_window(c, 0);
+          expect_reason(0, {what, ", window before it"});
+          drain();
+          windows++;
+        end
+
+        // START, behind a drained chain or in the check of the window before it
+        if (round == 0) begin
+          send_window(c, 1);
+        end else begin
+          send_window(c, 0);
+          expect_reason(0, {what, ", predecessor"});
+          windows++;
+          pred_release = sb.last_job.release_time;
+          pred_end     = pred_release + longint'(pb) + 1 + longint'(check_len);
+          admit        = (round == 1) ? pred_release + longint'(pb) + 3 :
+                         (round == 2) ? pred_end : pred_end + 1;
+          send_admitted(c, 1, admit, what);
+        end
+        expect_reason(0, what);
+        windows++;
+        starts++;
+
+        // K as the START takes it, from the packets before its own
+        wait_until(sb.last_job.release_time - 1);
+        taken = sb.carry;
+        for (int i = c.m; i < 256; i++) taken[i] = 0;
+        if (taken != '0) on_carry++;
+        hit = carry_past_shift(c, taken, sh);
+        drain();
+
+        for (int k = 0; k < 2; k++) begin
+          send_window(c, 0);
+          expect_reason(0, {what, ", window after it"});
+          drain();
+          windows++;
+        end
+        check_records();
+      end
+      if (!hit) sb.fail({names[round], ": no START took a K with a row at or above SH'"});
+    end
+    expect_windows(windows, "START on a nonzero carry");
+    expect_count("START packets", sb.start_packets, starts);
+    expect_count("rejections", rejections(), 0);
+    measure("starts_on_carry", on_carry);
+    measure("window_jobs", windows);
   endtask
