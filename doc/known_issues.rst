@@ -160,7 +160,7 @@ Open items
    * - Job-path proofs other than carry leave out window jobs
      - Every job-path property but a_carry_bp is proved with WINDOW tied to
        zero and PARAM5 at its reset value, so no job is a window job and
-       every START frame is rejected. With WINDOW, START and PARAM5 free,
+       every START frame is rejected. With WINDOW, START and PARAM5 free, on smtbmc,
        release was still in its last step (46) after 30 minutes, and carry
        at depth 47 took two to five minutes a step from step 33 on, which
        does not fit FORMAL_TIMEOUT under the load of make ci. Window jobs
@@ -168,20 +168,16 @@ Open items
        PARAM5 free and software flushes) to depth 34, which holds one whole
        check of a predecessor and the BP start of the job that waited for
        its carry, and by the job checker, with all of its properties, in
-       every top-level simulation. Even with the window fields tied off the
-       tasks run longer than before, because the window logic of the
-       sequencer and the egress stays in their cone. Run through make with
-       a limit of 3,000 s, two or three at a time at a load average of 5 to
-       15 on the 8 cores, release passed in 1,677 s and reach in 1,664 s
-       (release 1.4: 321 s and 705 s), and ownership and memory were in step
-       43 of 47 after 2,290 s and 2,948 s, at two to five minutes a step,
-       with no result. Started again at a load average of 1 to 2, they were
-       only about a fifth faster over their first 27 steps. In a .ci/run on
-       a machine that also ran other work, memory and reach reached the
-       3,000 s limit of that run in steps 38 and 46 of 47 and failed, and
-       release and ownership were in steps 45 and 40 after 45 minutes.
-       FORMAL_TIMEOUT is now 6,600 s. Whether ownership and memory pass
-       within it under make ci was not measured.
+       every top-level simulation. With the window fields tied off, the
+       window logic of the sequencer and the egress still stays in the cone
+       of every task. On smtbmc, release and reach took about five times as
+       long as at release 1.4, and ownership and memory had no result after
+       38 to 50 minutes. Release, ownership, release_step, fallback, memory
+       and carry now run abc bmc3 at the same depths, and make formal passed
+       all eleven tasks in 2,810 s with three jobs at a load average of 5 to
+       27 (dv/formal/README.rst gives each time). Whether the job-path tasks
+       fit FORMAL_TIMEOUT on abc bmc3 with WINDOW, START and PARAM5 free was
+       not measured to the end.
 
 Limitations
 -----------
