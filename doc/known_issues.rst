@@ -255,13 +255,6 @@ Limitations
        and 2t + 1, so the valid slots of a combination are not packed from
        slot 0. No port shows the record, and the egress matches every valid
        slot.
-   * - One unit is past the usual size of a unit
-     - lbo_egress holds more than the house limit of about 600 lines of
-       logic. lbo_osd_cs is back under it (335 lines that are not blank,
-       comments or assertions), because its candidate lookup and its scoring
-       moved to lbo_cs_lookup and lbo_cs_score, and so is lbo_regs (522),
-       because its memory-error captures and injection register moved to
-       lbo_mem_regs (188).
    * - The block does not check a schedule
      - A bank whose schedule does not hold every edge exactly once gives
        undefined BP results, as the interface document states.
