@@ -110,8 +110,8 @@ Open items
        a bank, a fan-out that synthesis leaves unbuffered. In the block the
        input comes from a flop of the OSD engine. make synth met on the
        large-matrix tree (+8.6 ps by the layout estimate, +66 ps with an
-       ideal clock), and on this tree the whole block misses on the same
-       fan-out (see Full-build timing missed with an ideal clock).
+       ideal clock), and so does this tree (+21.2 ps and +86 ps), since the
+       OSD read bank comes from a flop of the sequencer.
    * - lbo_osd0 alone misses timing with an ideal clock
      - These figures are from release 1.4 and were not measured again on
        the large-matrix RTL, which changed the unit's abort gating.
@@ -141,22 +141,16 @@ Open items
        gates and make pnr-unit passed on commit 599abde, make pnr-unit
        without lbo_job_seq and lbo_egress. The full-build timing is missed
        with an ideal clock (next entry).
-   * - Full-build timing missed with an ideal clock
-     - make synth on the final RTL (2,398,043 cells) gives +24.6 ps by the
-       layout estimate and -421 ps with an ideal clock, on the dense-image
-       read address of bank 1: from the busy flop of slot 1 in lbo_job_seq
-       through the OSD engine's bank select to the address pins of the 32
-       dense macros of a bank, a net of fan-out 64 that synthesis leaves
-       with a slew of 1.5 ns. A run on the earlier commit gave +0.85 ps and
-       -128 ps, on the time-base input (40 % budget) through the header
-       commit into the correction port flops, which the final RTL shortened
-       by one level. A later egress change picks the header with the send
-       state, so the commit reaches only the load enable, and make synth was
-       not run after it. The dense bank select is still to be registered in
-       the RTL. Units alone (make synth-unit, 40 % port budgets) also miss
-       with an ideal clock on input paths that come from flops inside the
-       block: lbo_job_seq -94 ps (i_carry_slot to the carry shift) and
-       lbo_code_store -748 ps (entry above).
+   * - lbo_job_seq alone misses timing with an ideal clock
+     - make synth-unit UNIT=lbo_job_seq gives +32.4 ps by the layout
+       estimate and -103 ps with an ideal clock, from the i_adm_bank input,
+       which the unit-alone constraints start at 40 % of the period, through
+       the bank's prior and erasure selects to the hard-decision flops of a
+       slot. In the block the input is a flop of lbo_ingress, and make synth
+       meets (+21.2 ps and +86 ps). The OSD read bank and the carry bank now
+       come from flops of the sequencer, which removed the -421 ps of the
+       dense-image address fan-out from the full build and the -94 ps of the
+       carry shift from the unit.
    * - Job-path proofs other than carry leave out window jobs
      - Every job-path property but a_carry_bp is proved with WINDOW tied to
        zero and PARAM5 at its reset value, so no job is a window job and
