@@ -151,27 +151,21 @@ Open items
        come from flops of the sequencer, which removed the -421 ps of the
        dense-image address fan-out from the full build and the -94 ps of the
        carry shift from the unit.
-   * - Job-path proofs other than carry leave out window jobs
-     - Every job-path property but a_carry_bp is proved with WINDOW tied to
-       zero and PARAM5 at its reset value, so no job is a window job and
-       every START frame is rejected. With WINDOW, START and PARAM5 free, on smtbmc,
-       release was still in its last step (46) after 30 minutes, and carry
-       at depth 47 took two to five minutes a step from step 33 on, which
-       does not fit FORMAL_TIMEOUT under the load of make ci. Window jobs
-       are checked by the carry task (a_carry_bp, with WINDOW, START and
-       PARAM5 free and software flushes) to depth 34, which holds one whole
-       check of a predecessor and the BP start of the job that waited for
-       its carry, and by the job checker, with all of its properties, in
-       every top-level simulation. With the window fields tied off, the
-       window logic of the sequencer and the egress still stays in the cone
-       of every task. On smtbmc, release and reach took about five times as
-       long as at release 1.4, and ownership and memory had no result after
-       38 to 50 minutes. Release, ownership, release_step, fallback, memory
-       and carry now run abc bmc3 at the same depths, and make formal passed
-       all eleven tasks in 2,810 s with three jobs at a load average of 5 to
-       27 (dv/formal/README.rst gives each time). Whether the job-path tasks
-       fit FORMAL_TIMEOUT on abc bmc3 with WINDOW, START and PARAM5 free was
-       not measured to the end.
+   * - Record and reach leave out window jobs
+     - Every job-path task on abc bmc3 (release, ownership, release_step,
+       fallback, memory and carry) and carry_cover run with WINDOW, START
+       and PARAM5 free at their depths. Record and reach run on smtbmc,
+       because record with free data was slower on abc bmc3 and reach
+       proves covers, and on smtbmc the window-free release task was still
+       in its last step after 30 minutes, so both keep WINDOW tied to zero
+       and PARAM5 at its reset value, and no job of theirs is a window job.
+       Record and reach with the window free were not run to the end. Window
+       jobs reach a_stale_write only in the job checker of every top-level
+       simulation. The window-free tasks were each run alone beside other
+       work (release 328 s, ownership 1,367 s, memory 1,635 s, release_step
+       198 s and fallback 183 s, at a load average of 12 to 18), not yet
+       together under make ci, where reach, on smtbmc, is the longest task
+       (2,809 s in make formal with three jobs).
 
 Limitations
 -----------
