@@ -148,12 +148,14 @@ printed its verdict. On a clean clone of the tree before window banks and
 before these changes to how the steps run, `.ci/run` took 40 minutes 30
 seconds on 8 cores with an empty HOME and the system PATH, package installs
 included, and passed every step (41 minutes 46 seconds at release 1.4). On
-this tree a `.ci/run` was started on a clean clone on 8 cores that were also
-running other work, and it had not ended when this was written, so no time is
-given for it. It adds 43 top-level runs (window tests and the sort-key test), 34 mutant rows and two
-formal tasks, and the job-path proofs take longer than before (see
-dv/formal/README.rst), so it is expected above the half hour that the
-requirements aim at. A full-build test takes about 1.7 times its release 1.4
+this tree, before the job-path proofs were run with the window fields free,
+`.ci/run` on a clean clone passed every step in 3,238 s (54 minutes) on 8
+cores with an empty HOME and the system PATH, package installs included,
+while the same machine ran a layout and proofs beside it (load average 12 to
+18). That is above the half hour that the requirements aim at. The tree adds
+44 top-level runs (window tests and the sort-key test) and 35 mutant rows,
+and the longest step is now the reach task, a cover proof at depth 47 that
+keeps smtbmc and took 2,714 s (45 minutes) there. A full-build test takes about 1.7 times its release 1.4
 time, because the full build now has 4,096 columns.
 
 Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
