@@ -192,14 +192,15 @@ Limitations
        and the inputs a minimum delay of 5 % of the period, because the
        inputs come from flops on the same clock tree. The best-corner hold
        margins after layout are 8.0 ps (lbo_osd_engine) to 24.0 ps
-       (lbo_time_ref) unit by unit (make pnr-unit on six units, without
-       lbo_job_seq and lbo_egress, 8.4 ps at release 1.4) and 6.6 ps on the
-       whole block (make pnr, 5.5 ps at release 1.3). These values must be agreed
+       (lbo_time_ref) unit by unit (make pnr-unit, 8.4 ps at release 1.4)
+       and 6.5 ps on the whole block (make pnr, 6.6 ps at release 1.4 and
+       5.5 ps at release 1.3). These values must be agreed
        with the integrator of the decoder chip.
    * - Setup margins at full size
-     - The full build meets 384 MHz by +58.2 ps by the layout estimate and
-       +134 ps with an ideal clock (make synth), against +59.1 ps and +73 ps
-       at release 1.3 and +11.7 ps and +25 ps at release 1.2. Alone, the
+     - The full build of 4,096 columns meets 384 MHz by +21.2 ps by the
+       layout estimate and +86 ps with an ideal clock (make synth), against
+       +58.2 ps and +134 ps at release 1.4, +59.1 ps and +73 ps at release
+       1.3 and +11.7 ps and +25 ps at release 1.2. At release 1.4, alone, the
        tightest unit is lbo_osd_engine, +1.6 ps by the layout estimate and
        +29 ps with an ideal clock on its port-to-port path from i_abort to
        o_done under the 40 % port budgets (+74.8 ps and +194 ps at release

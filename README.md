@@ -209,7 +209,7 @@ named where a figure depends on it.
 | mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass, 175 of 175 event, phase and job-kind bins hit, release error 0 over 4,280 packets (430 of them of window jobs), 2,061 s with 2 jobs on a loaded machine. On the layout build 40 of 40 seeds pass (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`, 535 s) with release error 0 over 812 packets, and 112 of the 175 bins are hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=2` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met: lbo_top, 2,385,889 cells, +21.2 ps by the layout estimate and +86 ps with an ideal clock, the worst path inside the OSD-CS scoring (pair cost to flipped-column flops). Before the OSD bank was taken from a flop the same target gave +24.6 and -421 ps on the dense-image address fan-out | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +93.2 and +179, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +25.7 and +297, lbo_he_check +26.7 and +94, lbo_egress +23.2 and +27; missed with an ideal clock on unit input budgets: lbo_job_seq +32.4 and -103 (i_adm_bank to the slot hard decision), lbo_code_store +22.9 and -748 (see known issues). The other units were not run again | `make synth-unit` |
-| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | run on commit 2d64623 of this tree, before the collision length of window banks and the select of the last data beat changed: 363,218 cells (17 RAM macros, all placed) in a core of 143,558 um²; 374,471 nets routed with none open and no router DRC violation; worst setup slack +87.1 ps (WC) and +756.9 ps (BC), worst hold slack +33.9 ps (WC) and +8.0 ps (BC); routed netlist proved equal to its RTL; synthesis 329 s, layout 1,222 s and equivalence 323 s on 3 threads. Not run on the final RTL | `make pnr FLOW_THREADS=3` |
+| layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 357,167 cells (17 RAM macros, all placed) in a core of 143,579 um²; 368,460 nets routed with none open and no router DRC violation; worst setup slack +230.8 ps (WC) and +847.1 ps (BC), worst hold slack +31.3 ps (WC) and +6.5 ps (BC); routed netlist proved equal to its RTL; synthesis 202 s, layout 1,641 s and equivalence 310 s on 3 threads beside other work. An earlier commit of this tree gave +87.1 ps WC setup and +8.0 ps BC hold | `make pnr FLOW_THREADS=3` |
 | layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | all eight units, each routed with no open net and no router DRC violation, every RAM macro placed, and each routed netlist proved equal to its RTL; the worst setup slack of every unit is at WC and its worst hold slack at BC: lbo_ingress 7,224 cells, setup +115.5 ps, hold +10.5 ps; lbo_regs 12,093 cells, +305.6 and +13.9 ps; lbo_code_store 62,752 cells (14 macros), +268.2 and +14.8 ps; lbo_bp_engine 81,692 cells, +213.3 and +8.9 ps; lbo_osd_engine 174,885 cells (3 macros), +202.4 and +8.0 ps; lbo_time_ref 635 cells, +122.9 and +24.0 ps; lbo_job_seq 22,469 cells, +85.7 and +16.9 ps; lbo_egress 31,370 cells, +112.9 and +14.6 ps. The first six ran on commit 599abde (UNIT= naming them), whose RTL of those six units is that of this tree, and lbo_job_seq and lbo_egress on the final RTL. Wall time per unit on 2 threads of a loaded machine, synthesis, layout and equivalence together: 220 s, 324 s, 649 s, 635 s, 1,116 s, 240 s, 368 s and 453 s. Release 1.4: eight units routed with no open net and no router DRC violation, worst setup slack +29.2 ps (lbo_code_store), worst hold slack +8.4 ps (lbo_osd_engine), each equivalent | `make pnr-unit FLOW_THREADS=2` |
 | gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build of 128 x 32, 213,294 cells (41,726 registers), the smoke test passes on the netlist from X (7 packets, release error 0), and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles, 8 of 8 checks; 116 s on two threads beside other work. Commit 599abde, before the registered OSD bank and egress beat counts: 214,754 cells, the same checks pass. The large-matrix tree: 211,722 cells, the same checks pass | `make gates` |
 
