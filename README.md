@@ -192,19 +192,19 @@ named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles in every top-level test run on this tree, among them every window test on the small and layout builds and window_stream, window_flush_admit, window_soft_refused, full_latency_window, rate_window and large_key_spread on the full build, and the mixed seeds of make test with window banks; the whole of make test was not run to its end on the final tree (see the make ci paragraph). Release 1.4 with large matrices: 0 over 4,330 packets in 320 tests | `make test` |
+| release error over every decode | 0 cycles | 0 cycles in all 364 top-level runs of make test on this tree, in the .ci/run of the Build and test section, among them every window test on the small and layout builds and window_stream, window_flush_admit, window_soft_refused, full_latency_window, rate_window and large_key_spread on the full build, and the mixed seeds of make test with window banks. Release 1.4 with large matrices: 0 over 4,330 packets in 320 tests | `make test` |
 | BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases; 64 cycles at L = 24 (small) and 208 at L = 96 (full), as T_IT = 2L + 16 gives | `make test` (unit bp) |
 | worst-case latency, full build, N = 512, 32 iterations, lambda 16 | at most 3,072 cycles | the release 1.4 figures hold on every full_latency test: with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, frames with a map and soft frames, and on a layered bank with G = 8; 2,557 in cluster mode; 2,822 with the exhaustive sweep at w = 4; the formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
 | worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the tests check; full_latency_large's job (K = 258) completes its sweep at T_L + 8,911, and full_latency_window's window job (K = 260) at T_L + 8,911, and with D = 9,216 both are released complete | `make test` (full_latency_large, full_latency_window) |
 | one syndrome every 2,048 cycles, table writes to the other bank | no rejections | no rejections, release error 0, on all three builds with hard frames, a map on every frame, soft frames, a layered bank with G = 8 and a cluster bank, and on the full build with the exhaustive sweep at w = 4, hard and soft | `make test` (rate_2048 and its five variants) |
 | one frame every 8,192 cycles at N = 4,096, table writes to the other bank | no rejections | 6 frames, all accepted, every sweep complete, release error 0 | `make test` (rate_8192_large) |
 | one window every 10,240 cycles at N = 4,096, L = 96, 32 iterations, lambda 16, D = 9,216 | no rejections, release error 0 | 6 windows, all accepted, every sweep complete, each syndrome raw xor K as the model gives it, release error 0 | `make test` (rate_window) |
-| logical failures, 20,000 samples per code and run | within 10 % of double precision | 82 of 92 runs within the band; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
+| logical failures, 20,000 samples per code and run | within 10 % of double precision | 84 of 94 runs within the band in the .ci/run of this tree, two of them the window runs of the row below; the 87 runs of release 1.4 give the same ratios, missing on the same ten runs (qc256 flat 0.878, with the map 0.876, the exhaustive sweep of order 3 and 4 0.883 and 0.882, two and four layers 0.889 and 0.863, cluster mode 0.878 and soft 0.834, and qc64 with the map 0.895 and with the map and the scaling schedule 0.878, see known issues), and the counts of 14 of them were compared with the release 1.4 model and are equal. The five new runs of small/hgp128 (N 128 with OSD on 64) lie at 1.005 to 1.007 (the withheld-map run compares the map against none, 17,140 against 19,883), with the double build's count over all 128 columns printed beside (15,948 flat against 15,984 restricted) | `make lfr` |
 | logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014) with the rounded scaling of banks wider than N_OSD (8,211, 1.177, with the floor of release 1.4), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
 | logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 384 fixed against 379 double (1.013, its banks are wider than the small build's N_OSD of 64, so the scaling rounds), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
 | logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 970 fixed against 945 double (1.026), full/win_qc32 (p = 0.007) 916 against 970 (0.944), full/win_qc64 (p = 0.006) 886 against 872 (1.016), with the scaling of these banks of more than 512 columns rounded; the double build with OSD over all N columns fails 929, 926 and 693 times; 37 to 144 ms a shot | `make lfr-large` |
-| RTL line and branch coverage, small build | 90 % | not measured on the final tree. On the tree before the window banks the coverage script gave 100 % of lines (2,763) and of branches (875), 90 points excluded, and all 241 cover points, after the changes to the scripts | `make coverage` |
-| mutants | 30 rows, at most two waived | 219 rows. The 34 new rows M197 to M230, drawn for the units this tree changed, and the 108 earlier rows of those units were run: all killed or proved (M204 and M227 by new eqy proofs), M47 and M111 waived as before; M211 left the table with its line. The rows of the other units were not run on this tree | `make mutants` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,913) and of branches (924), 90 points excluded, and 255 of 255 cover points hit, among them the window, START and chain points of the mixed test, in the .ci/run of this tree | `make coverage` |
+| mutants | 30 rows, at most two waived | 220 rows, all run in the .ci/run of this tree: 201 killed, 17 survivors proved equivalent by their eqy proofs and M47 and M111 waived as before. The rows M197 to M230 were drawn for the units of the window banks and the rounded scaling, and M231 (the carry clear of a START never set) was written with the test window_start_clear; M211 left the table with its line | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes). Release, ownership, release_step, fallback, memory and carry run abc bmc3 with WINDOW, START and PARAM5 free: 328 s, 1,367 s, 198 s, 183 s, 1,635 s, each alone at a load average of 12 to 18. Record, reach, carry_cover and the SECDED tasks run smtbmc, record and reach with WINDOW and PARAM5 tied off (see known issues). make formal with three jobs, window tied off in every task but carry, passed in 2,810 s at a load average of 5 to 27, reach the longest at 2,809 s | `make formal` |
 | mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass, 175 of 175 event, phase and job-kind bins hit, release error 0 over 4,280 packets (430 of them of window jobs), 2,061 s with 2 jobs on a loaded machine. On the layout build 40 of 40 seeds pass (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`, 535 s) with release error 0 over 812 packets, and 112 of the 175 bins are hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=2` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met: lbo_top, 2,385,889 cells, +21.2 ps by the layout estimate and +86 ps with an ideal clock, the worst path inside the OSD-CS scoring (pair cost to flipped-column flops). Before the OSD bank was taken from a flop the same target gave +24.6 and -421 ps on the dense-image address fan-out | `make synth` |
