@@ -151,21 +151,19 @@ Open items
        come from flops of the sequencer, which removed the -421 ps of the
        dense-image address fan-out from the full build and the -94 ps of the
        carry shift from the unit.
-   * - Record and reach leave out window jobs
-     - Every job-path task on abc bmc3 (release, ownership, release_step,
-       fallback, memory and carry) and carry_cover run with WINDOW, START
-       and PARAM5 free at their depths. Record and reach run on smtbmc,
-       because record with free data was slower on abc bmc3 and reach
-       proves covers, and on smtbmc the window-free release task was still
-       in its last step after 30 minutes, so both keep WINDOW tied to zero
-       and PARAM5 at its reset value, and no job of theirs is a window job.
-       Record and reach with the window free were not run to the end. Window
-       jobs reach a_stale_write only in the job checker of every top-level
-       simulation. The window-free tasks were each run alone beside other
-       work (release 328 s, ownership 1,367 s, memory 1,635 s, release_step
-       198 s and fallback 183 s, at a load average of 12 to 18), not yet
-       together under make ci, where reach, on smtbmc, is the longest task
-       (2,809 s in make formal with three jobs).
+   * - Reach leaves out window jobs
+     - Every formal task of the job path but reach runs with WINDOW, START
+       and PARAM5 free at its depth. Reach, the cover task at depth 47 on
+       smtbmc, keeps WINDOW tied to zero and PARAM5 at its reset value, so
+       none of its covers is reached through a window job. It is the longest
+       task of make ci (2,714 s in the .ci/run of this tree) with the window
+       tied off, and on smtbmc the window-free release task was still in its
+       last step after 30 minutes, so reach with the window free was not
+       run. The window covers are reached by carry_cover at depth 34. The
+       window-free tasks were each run alone beside other work (release
+       328 s, ownership 1,367 s, memory 1,635 s, release_step 198 s,
+       fallback 183 s and record 759 s, at a load average of 12 to 18), and
+       all but record again inside a .ci/run of this tree (see the README).
 
 Limitations
 -----------

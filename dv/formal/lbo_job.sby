@@ -31,7 +31,7 @@ smt: smtbmc yices
 split_rel: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G SPLIT=24 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 step: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G TIME_STEPS=1 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 fixed: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
-steady: read_slang -D FORMAL -D SYNTHESIS lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+steady: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_own: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_mem: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_carry: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 -G DEEP_FLUSH=1 -G WINDOW_FREE=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
