@@ -131,16 +131,6 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
-   * - Release closure of 2.0 not complete
-     - The window banks and the rounded scaling of wide banks are built and
-       pass make ci, but the closure runs of the release are not all done on
-       the final RTL. make pnr ran on an earlier commit of this tree, before
-       later RTL changes (the collision length of window banks in lbo_ingress,
-       and the select of the last data beat, the registered beat counts and
-       the header select in lbo_egress), and passed (see the README). make
-       gates and make pnr-unit passed on commit 599abde, make pnr-unit
-       without lbo_job_seq and lbo_egress. The full-build timing is missed
-       with an ideal clock (next entry).
    * - lbo_job_seq alone misses timing with an ideal clock
      - make synth-unit UNIT=lbo_job_seq gives +32.4 ps by the layout
        estimate and -103 ps with an ideal clock, from the i_adm_bank input,
