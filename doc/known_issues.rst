@@ -146,14 +146,15 @@ Open items
        and PARAM5 free at its depth. Reach, the cover task at depth 47 on
        smtbmc, keeps WINDOW tied to zero and PARAM5 at its reset value, so
        none of its covers is reached through a window job. It is the longest
-       task of make ci (2,714 s in the .ci/run of this tree) with the window
+       task of make ci (2,332 s and 2,714 s in two .ci/run of this tree) with the window
        tied off, and on smtbmc the window-free release task was still in its
        last step after 30 minutes, so reach with the window free was not
        run. The window covers are reached by carry_cover at depth 34. The
        window-free tasks were each run alone beside other work (release
        328 s, ownership 1,367 s, memory 1,635 s, release_step 198 s,
        fallback 183 s and record 759 s, at a load average of 12 to 18), and
-       all but record again inside a .ci/run of this tree (see the README).
+       all but record again inside a .ci/run of this tree, where they passed
+       (see the README).
 
 Limitations
 -----------

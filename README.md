@@ -204,7 +204,7 @@ named where a figure depends on it.
 | logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 970 fixed against 945 double (1.026), full/win_qc32 (p = 0.007) 916 against 970 (0.944), full/win_qc64 (p = 0.006) 886 against 872 (1.016), with the scaling of these banks of more than 512 columns rounded; the double build with OSD over all N columns fails 929, 926 and 693 times; 37 to 144 ms a shot | `make lfr-large` |
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,913) and of branches (924), 90 points excluded, and 255 of 255 cover points hit, among them the window, START and chain points of the mixed test, in the .ci/run of this tree | `make coverage` |
 | mutants | 30 rows, at most two waived | 220 rows, all run in the .ci/run of this tree: 201 killed, 17 survivors proved equivalent by their eqy proofs and M47 and M111 waived as before. The rows M197 to M230 were drawn for the units of the window banks and the rounded scaling, and M231 (the carry clear of a START never set) was written with the test window_start_clear; M211 left the table with its line | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes), every job-path task but reach with WINDOW, START and PARAM5 free. Release, ownership, release_step, fallback, memory and carry run abc bmc3, each alone at a load average of 12 to 18 in 328 s, 1,367 s, 198 s, 183 s and 1,635 s; record, reach, carry_cover and the SECDED tasks run smtbmc, record window-free in 759 s, reach with the window tied off (see known issues). In the .ci/run of this tree with the window free in every abc bmc3 task, reach took 2,714 s (see Build and test) | `make formal` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes), every job-path task but reach with WINDOW, START and PARAM5 free. Release, ownership, release_step, fallback, memory and carry run abc bmc3, each alone at a load average of 12 to 18 in 328 s, 1,367 s, 198 s, 183 s and 1,635 s; record, reach, carry_cover and the SECDED tasks run smtbmc, record window-free in 759 s, reach with the window tied off (see known issues). In a .ci/run of this tree with the window free in every abc bmc3 task and record still tied off, all eleven passed: release 348 s, ownership 1,141 s, release_step 139 s, fallback 83 s, memory 1,255 s, carry 172 s, carry_cover 358 s, record 854 s and reach 2,332 s | `make formal` |
 | mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass on the final RTL, 175 of 175 event, phase, job-kind and chain bins hit, 1,188 s with 2 jobs beside other work; the scoreboard fails any packet that leaves off its cycle. Before the registered OSD bank and egress beat counts: 200 of 200, release error 0 over 4,280 packets (430 of them of window jobs). On the layout build 40 of 40 seeds pass (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`, 535 s, before those changes) with release error 0 over 812 packets, and 112 of the 175 bins are hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=2` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met: lbo_top, 2,385,889 cells, +21.2 ps by the layout estimate and +86 ps with an ideal clock, the worst path inside the OSD-CS scoring (pair cost to flipped-column flops). Before the OSD bank was taken from a flop the same target gave +24.6 and -421 ps on the dense-image address fan-out | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +93.2 and +179, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +25.7 and +297, lbo_he_check +26.7 and +94, lbo_egress +23.2 and +27; missed with an ideal clock on unit input budgets: lbo_job_seq +32.4 and -103 (i_adm_bank to the slot hard decision), lbo_code_store +22.9 and -748 (see known issues). The other units were not run again | `make synth-unit` |
