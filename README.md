@@ -151,10 +151,12 @@ this tree, before the job-path proofs were run with the window fields free,
 `.ci/run` on a clean clone passed every step in 3,238 s (54 minutes) on 8
 cores with an empty HOME and the system PATH, package installs included,
 while the same machine ran a layout and proofs beside it (load average 12 to
-18). That is above the half hour that the requirements aim at. The tree adds
+18). With the window fields free in the job-path proofs but record, it
+passed again in 2,937 s (49 minutes) with nothing else running. That is
+above the half hour that the requirements aim at. The tree adds
 44 top-level runs (window tests and the sort-key test) and 35 mutant rows,
 and the longest step is now the reach task, a cover proof at depth 47 that
-keeps smtbmc and took 2,714 s (45 minutes) there. A full-build test takes about 1.7 times its release 1.4
+keeps smtbmc and took 2,714 s and 2,332 s in those runs. A full-build test takes about 1.7 times its release 1.4
 time, because the full build now has 4,096 columns.
 
 Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
