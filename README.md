@@ -152,7 +152,8 @@ this tree, before the job-path proofs were run with the window fields free,
 cores with an empty HOME and the system PATH, package installs included,
 while the same machine ran a layout and proofs beside it (load average 12 to
 18). With the window fields free in the job-path proofs but record, it
-passed again in 2,937 s (49 minutes) with nothing else running. That is
+passed again in 2,937 s (49 minutes), beside the mixed test and a proof
+for its first 20 minutes. That is
 above the half hour that the requirements aim at. The tree adds
 44 top-level runs (window tests and the sort-key test) and 35 mutant rows,
 and the longest step is now the reach task, a cover proof at depth 47 that
