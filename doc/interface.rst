@@ -131,7 +131,7 @@ memory error), then that of slot 1.
 Control registers
 -----------------
 
-Unused bits read 0 and ignore writes. WSTRB is ignored (every write is a full
+Unused bits read 0 and ignore writes. A write-only register reads 0. WSTRB is ignored (every write is a full
 32-bit write). An unmapped address reads 0 with OKAY, and a write to it has no
 effect and returns OKAY, as does a write to a read-only register or to
 SWITCH_ARM with ARM at 0. A write takes effect in the cycle after both its AW
@@ -157,8 +157,10 @@ offset  name            type reset    fields
 0x018   SWITCH_LO       RW   0        boundary B, bits 31:0
 0x01C   SWITCH_HI       RW   0        boundary B, bits 63:32
 0x020   SWITCH_ARM      WO   --       [0] ARM
-0x024   FLOOR_LO        RO   0        floor boundary, bits 31:0
-0x028   FLOOR_HI        RO   0        floor boundary, bits 63:32
+0x024   FLOOR_LO        RO   0        floor boundary, bits 31:0, kept
+                                      while FLOOR_VALID is 0
+0x028   FLOOR_HI        RO   0        floor boundary, bits 63:32, kept
+                                      while FLOOR_VALID is 0
 0x02C   BUILD2          RO   --       [15:0] N_OSD, [31:16] L_MAX
 0x030   IRQ_STATUS      W1C  0        see below
 0x034   IRQ_ENABLE      RW   0        same bits as IRQ_STATUS
@@ -194,6 +196,7 @@ offset  name            type reset    fields
                                       2.0
 ======= =============== ==== ======== =========================================
 
+LOCK0 and LOCK1 read 1 in each cycle in which the bank is locked.
 ERR_HEAD and ERR_TIME read the head record and read 0 when the FIFO is empty.
 Counters are 32 bits and wrap.
 
@@ -230,7 +233,9 @@ bit name         event
 
 The register file takes every event and error record through an input
 register. An event in cycle t (for example a rejection at its admission cycle,
-a retirement, or the flush cycle of a discontinuity) therefore enters
+a retirement, the flush cycle of a discontinuity, a release in its header
+cycle, an H.e result in E, or a lost beat in the cycle after it) therefore
+enters
 IRQ_STATUS, its counter, ERR_STATUS and the record FIFO at the end of t + 1,
 and a read whose AR handshake is in t + 2 or later sees it. o_irq is a flop
 loaded from IRQ_STATUS and IRQ_ENABLE, so it is high in the cycle after a
@@ -504,6 +509,8 @@ cutoff and flush in one cycle             flush wins, the job gets a record
 flush after a header was sent             packet and check complete, no record
 ERR_POP and a record, FIFO full           the pop frees an entry, the record
                                           enters, nothing is dropped
+ERR_POP with bit 8 and a dropped record   OVERFLOW stays set
+in one cycle
 read in the cycle a write takes effect    returns the value before the write
 two releases                              cannot meet, the collision check
                                           keeps packets apart

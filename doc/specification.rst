@@ -494,7 +494,8 @@ a frame bound to a valid bank while enabled, the expected last beat (beat
 after the decision beat up to and including the next TLAST belong to the same
 frame and are dropped silently.
 
-With ``R = T_c + D`` (D sampled at the decision beat), the admission checks run
+With ``R = T_c + D`` (D, ENABLE and the bound bank's valid bit sampled at the
+decision beat), the admission checks run
 in this order, and the first that fails rejects the frame with its reason:
 
 ==== ============= ===========================================================
@@ -653,7 +654,8 @@ accepted. In the flush cycle f:
   it is cleared. After a discontinuity every frame admitted in f is rejected
   (see the next bullet), and the collision reference is cleared.
 * A frame whose decision beat is the discontinuity's previous cycle t - 1
-  (admission cycle f) is rejected as late (reason 6), because its R is on the
+  (admission cycle f) is rejected as late (reason 6), unless an earlier check
+  rejects it, because its R is on the
   old time base. A frame admitted in t holds its slot in f and is flushed
   there. A software flush has no such effect.
 
