@@ -511,19 +511,32 @@ code reason        fails when
 6    late          R < T_L + 16, or a completed bank switch has a boundary B
                    and T_c < B, or the cycle after the decision beat is a
                    discontinuity
-7    collision     R < R_prev + 1 + PB_prev, where R_prev and PB_prev, the
-                   data and flip beats of its packet, belong to the previous
-                   admitted job, and PB_prev counts ceil(N/64) data beats
-                   for a window job (see Window banks)
+7    collision     ``R < T_L + n``, where n is the number of cycles from the
+                   decision beat to the collision reference (see below)
 14   chain         the bound bank has WINDOW set, START is clear, and the
                    chain is broken in the admission cycle (see Window banks)
 ==== ============= ===========================================================
 
 The admission cycle is the second cycle after the decision beat, ``A = T_L + 2``. A rejection writes an error record
 (reason, job ID, T_L) and sends nothing on the correction port. An admitted job
-takes the lower-numbered free slot and holds it from A + 1. The collision
-reference is cleared by reset and by a flush. The ingress never stalls the
-stream except around reset.
+takes the lower-numbered free slot and holds it from A + 1. The ingress never
+stalls the stream except around reset.
+
+The collision reference is a cycle, the first in which the header of a new
+packet can leave without cutting into the packet before it or into that
+packet's gather. An admitted job sets it to ``R + 1 + PB_ref - T_L`` cycles
+after its decision beat, with ``PB_ref = ceil(N/64) + FB``, which is the cycle
+whose expected time is R + 1 + PB_ref while the time base advances by one. A
+window job sends
+fewer data beats, but the egress gathers all ceil(N/64) words of its
+correction (see Window banks), so PB_ref counts them all. While the time base
+advances by one, the rule is therefore ``R < R_prev + 1 + PB_ref,prev`` with
+the values of the previous admitted job. A flush sets the reference from the
+packet that it spares (see Flush and time-base discontinuity), and because the
+reference is a cycle it keeps its place across a discontinuity. Reset clears
+it, and a cleared reference rejects no frame. A frame is compared with the
+reference as it stands in the cycle after its decision beat, after a flush in
+that cycle.
 
 Engine grants
 ~~~~~~~~~~~~~
@@ -650,9 +663,14 @@ accepted. In the flush cycle f:
   because f has no expected time. A header sent in the flush cycle of a
   software flush was committed in the cycle before it.
 * Under a software flush, a frame whose admission cycle is f is decided
-  normally and survives. The collision reference after f is that job's, else
-  it is cleared. After a discontinuity every frame admitted in f is rejected
-  (see the next bullet), and the collision reference is cleared.
+  normally and survives, and the collision reference after f is that job's.
+  Otherwise, and always after a discontinuity, where every frame admitted in
+  f is rejected (see the next bullet), the collision reference in f becomes
+  the cycle ``h + 1 + PB_ref`` of the job whose header was sent in f or before
+  and whose packet or gather still runs after f, with h its header cycle. When
+  there is no such job the reference is cleared. A frame decided after f
+  therefore cannot have its header leave inside a spared packet, on either
+  time base.
 * A frame whose decision beat is the discontinuity's previous cycle t - 1
   (admission cycle f) is rejected as late (reason 6), unless an earlier check
   rejects it, because its R is on the
@@ -834,8 +852,8 @@ has no flip beats (FB = 0), so ``PB = NB``, and PB enters the check start as
 for any job. The H.e check still covers all N columns, and its result counts
 as for any job. The egress gathers all ceil(N/64) words of the correction for
 that check in the cycles after the cutoff, as for any job, and one gather runs
-at a time, so the collision rule counts ceil(N/64) data beats for a window job
-and not the NB that it sends.
+at a time, so the collision reference counts ceil(N/64) data beats for a
+window job and not the NB that it sends.
 
 Window period
 ~~~~~~~~~~~~~
