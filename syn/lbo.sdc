@@ -14,12 +14,17 @@ set_clock_uncertainty -hold 20 [get_clocks core_clk]
 # given 40 % of the period outside at the slow corner. Inputs come from flops
 # on the same clock tree, so their earliest change is the tree's insertion
 # delay (about 100 ps on one unit) plus a clock-to-output after the edge.
+# The flops that capture the outputs sit on the same tree, so an output must
+# hold past that insertion delay plus their hold time, which is a negative
+# minimum output delay.
+set tree_insertion 100
+set capture_hold 20
 set data_inputs [delete_from_list [all_inputs] [list $clk_port [get_ports i_rst_n]]]
 set input_min [expr {0.05 * $clk_period}]
 set_input_delay -max [expr {0.4 * $clk_period}] -clock core_clk $data_inputs
 set_input_delay -min $input_min -clock core_clk $data_inputs
 set_output_delay -max [expr {0.4 * $clk_period}] -clock core_clk [all_outputs]
-set_output_delay -min 20 -clock core_clk [all_outputs]
+set_output_delay -min [expr {-($tree_insertion + $capture_hold)}] -clock core_clk [all_outputs]
 
 # The reset is synchronous but reaches every flop unbuffered until the tree is
 # built, so it gets half a period of input delay.
