@@ -932,8 +932,10 @@ column store     word w of the  bits 64j to 64j + 63    OSD-CS sweep
 ================ ============== ======================= ==========================
 
 A column-store word packs the non-pivot columns u[8w] to u[8w + 7] as eight
-entries of ``EW = M_MAX + log2(N_MAX) + 8`` bits (reduced column, original
-index, prior), entry e at bits ``e EW`` upward, so it has
+entries of ``EW = M_MAX + log2(N_MAX) + 8`` bits, entry e at bits ``e EW``
+upward. Within an entry the prior takes bits 0 to 7, the original index the
+next log2(N_MAX) bits, and row r of the reduced column the bit
+``log2(N_MAX) + 8 + r``. The word has
 ``ceil(8 EW / 64)`` chunks and the last one is partly padding. A chunk with
 fewer than 64 data bits (a dense chunk of the small build, an adjacency chunk,
 the last column-store chunk) is padded as above.
