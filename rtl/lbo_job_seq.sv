@@ -800,9 +800,23 @@ module lbo_job_seq
     i_rst_n && osd_ue_take && !i_osd_done && !o_osd_abort |=> osd_busy_r && rec[osd_owner_r].mem_error)
   else $error("OSD engine dropped or memory flag clear after a labelling UE");
 
+  // The record's memory flag is also set by a voided carry, which does not
+  // stop the job, so the handover check keeps a flag of engine UE acts alone.
+  logic [SLOTS-1:0] engine_ue_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!i_rst_n || admit[s]) begin
+        engine_ue_r[s] <= 1'b0;
+      end else if (act_engine_ue[s]) begin
+        engine_ue_r[s] <= 1'b1;
+      end
+    end
+  end
+
   a_no_handover_after_ue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_osd_start |-> !rec[osd_grant_slot].mem_error)
+    o_osd_start |-> !engine_ue_r[osd_grant_slot])
   else $error("OSD handover of a job stopped by a UE");
 
   a_egr_act_released :
