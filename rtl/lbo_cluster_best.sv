@@ -16,6 +16,7 @@ module lbo_cluster_best
     input logic [EVALUATORS-1:0][M_MAX-1:0] i_lane_mask,
     input logic [EVALUATORS-1:0][PICK_FLIPS-1:0] i_lane_flip_valid,
     input logic [EVALUATORS-1:0][PICK_FLIPS-1:0][COL_W-1:0] i_lane_flip_col,
+    input logic i_lane_ue,  // lanes of a read with a UE, for the checks only
     input logic i_cluster_ok,
     input logic signed [COST_W-1:0] i_osd_cost,
     input logic [M_MAX-1:0] i_osd_sol,
@@ -218,8 +219,29 @@ module lbo_cluster_best
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comb_known_r |-> comb_cost_r <= 0)
   else $error("combination cost above OSD-0");
 
+  // Lanes of a group read with a UE reach the bests two cycles before the
+  // sweep stops at that group's merge, and no record takes them. Their vectors
+  // may share pivot rows, so the check skips the bests until their next clear.
+  logic lane_ue_r;
+  logic bests_ue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_ue_r  <= 1'b0;
+      bests_ue_r <= 1'b0;
+    end else begin
+      lane_ue_r <= i_valid && i_lane_ue;
+      if (clear_r) begin
+        bests_ue_r <= 1'b0;
+      end else if (lane_ue_r) begin
+        bests_ue_r <= 1'b1;
+      end
+    end
+  end
+
   a_disjoint_vectors :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && !clear_r |-> $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    started_r && !clear_r && !bests_ue_r |-> $countones(
       vec_sum ^ i_sol0
   ) == $countones(
       best_vec_r[0]

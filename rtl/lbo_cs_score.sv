@@ -31,6 +31,7 @@ module lbo_cs_score
     output logic [EVALUATORS-1:0][M_MAX-1:0] o_lane_mask,
     output logic [EVALUATORS-1:0][PICK_FLIPS-1:0] o_lane_flip_valid,
     output logic [EVALUATORS-1:0][PICK_FLIPS-1:0][COL_W-1:0] o_lane_flip_col,
+    output logic o_lane_ue,
     output logic o_valid,
     output logic o_last,
     output mem_flag_t o_flag,
@@ -337,6 +338,7 @@ module lbo_cs_score
   assign o_lane_valid = pipe_valid_r[COST_STAGE];
   assign o_lane_cost  = cost_r;
   assign o_lane_mask  = pipe_mask_r[COST_STAGE];
+  assign o_lane_ue    = pipe_flag_r[COST_STAGE].ue.valid;
 
   always_comb begin
     for (int i = 0; i < EVALUATORS; i++) begin

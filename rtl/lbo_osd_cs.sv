@@ -223,6 +223,7 @@ module lbo_osd_cs
   logic        [EVALUATORS-1:0][       M_MAX-1:0]            lane_mask_r;
   logic        [EVALUATORS-1:0][  PICK_FLIPS-1:0]            lane_flip_valid;
   logic        [EVALUATORS-1:0][  PICK_FLIPS-1:0][COL_W-1:0] lane_flip_col;
+  logic                                                      lane_ue;
   logic                                                      win_valid_r;
   logic                                                      win_last_r;
   mem_flag_t                                                 win_flag_r;
@@ -261,6 +262,7 @@ module lbo_osd_cs
       .o_lane_mask      (lane_mask_r),
       .o_lane_flip_valid(lane_flip_valid),
       .o_lane_flip_col  (lane_flip_col),
+      .o_lane_ue        (lane_ue),
       .o_valid          (win_valid_r),
       .o_last           (win_last_r),
       .o_flag           (win_flag_r),
@@ -328,6 +330,7 @@ module lbo_osd_cs
       .i_lane_mask      (lane_mask_r),
       .i_lane_flip_valid(lane_flip_valid),
       .i_lane_flip_col  (lane_flip_col),
+      .i_lane_ue        (lane_ue),
       .i_cluster_ok     (cluster_ok_r),
       .i_osd_cost       (best_cost_r),
       .i_osd_sol        (best_sol_r),
