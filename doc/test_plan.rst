@@ -2119,8 +2119,9 @@ c_cluster_combined         status 1 on a cluster bank, without the memory
                            flag, whose result is the combination
 c_cluster_cs_kept          status 1 on a cluster bank where a cluster improved
                            and the OSD-CS best is the result
-c_cluster_label_ue         status 1 with the memory flag on a cluster bank,
-                           which only a UE in the labelling gives
+c_cluster_label_ue         status 1 with the memory flag on a cluster bank
+                           without WINDOW, which only a UE in the labelling
+                           gives
 c_large_osd                status 1, 2 or 3 of a bank with N above N_OSD
 c_large_span_h_only        status 5 of a hard job on a bank with N above
                            N_OSD whose syndrome lies in the span of H, found

@@ -227,7 +227,7 @@ module lbo_tb_cover
     int kstar, kstar_np, clusters, improved, combined, comb_weight;
     int cost_delta_cs, cost_delta_comb, situations;
     if (!sb.cluster_on[bank] || !sb.pkt_active || status != 1) return;
-    cluster_label_ue = hdr_mem(hdr) != 0;
+    cluster_label_ue = hdr_mem(hdr) != 0 && !sb.pkt_entry.window_job;
     s = '0;
     for (int i = 0; i < c.m; i++) s[i] = sb.pkt_entry.syndrome[i];
     lbo_model_set_erase(sb.pkt_entry.erase);
