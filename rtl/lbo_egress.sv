@@ -14,6 +14,7 @@ module lbo_egress
     input  bank_param_t  [           1:0]                  i_bank_param,
     input  bank_param5_t [           1:0]                  i_bank_param5,
     input  logic                                           i_flush,
+    output logic         [COLL_REF_W-1:0]                  o_sent_ref,
     output logic                                           o_released_valid,
     output logic         [SLOT_IDX_W-1:0]                  o_released_slot,
     output logic                                           o_free_valid,
@@ -47,6 +48,7 @@ module lbo_egress
   localparam int BEAT_SEL_W = (COR_BEATS_MAX > 1) ? $clog2(COR_BEATS_MAX) : 1;
   localparam int BEAT_CNT_W = $clog2(COR_BEATS_MAX + 1);
   localparam int PACKET_CNT_W = $clog2(COR_BEATS_MAX + FLIP_BEATS_MAX + 1);
+  localparam int REF_CNT_W = $clog2(COR_BEATS_MAX + FLIP_BEATS_MAX + 2);
   localparam int FLIP_SEL_W = (FLIP_BEATS_MAX > 1) ? $clog2(FLIP_BEATS_MAX) : 1;
   localparam int FLIP_BITS = (2 ** FLIP_SEL_W) * AXIS_W;
   localparam int BUF_BEATS = 2 ** BEAT_SEL_W;
@@ -291,6 +293,7 @@ module lbo_egress
   logic [       SLOTS-1:0][      TIME_W-1:0] decide_time_r;
   logic [       SLOTS-1:0][  BEAT_CNT_W-1:0] data_beats_r;
   logic [       SLOTS-1:0][PACKET_CNT_W-1:0] beats_r;  // PB, data and flip beats
+  logic [       SLOTS-1:0][   REF_CNT_W-1:0] ref_beats_r;  // 1 + PB_ref, all gathered words
   logic [       SLOTS-1:0][      AXIS_W-1:0] tail_mask_r;  // columns sent in the last data beat
   logic [      AXIS_W-1:0]                   tail_mask;
   logic [       SLOTS-1:0][      AXIS_W-1:0] header_live;
@@ -331,6 +334,7 @@ module lbo_egress
       release_time_r[gather_slot_r] <= gather_rec.release_time;
       data_beats_r[gather_slot_r]   <= gather_nb_r;
       beats_r[gather_slot_r]        <= PACKET_CNT_W'(gather_nb_r) + gather_fb;
+      ref_beats_r[gather_slot_r]    <= REF_CNT_W'(gather_words_r) + REF_CNT_W'(gather_fb) + 1'b1;
       tail_mask_r[gather_slot_r]    <= tail_mask;
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -399,6 +403,24 @@ module lbo_egress
       if (commit) committed_r[commit_slot] <= 1'b1;
     end
   end
+
+  // COLLISION REFERENCE OF THE LAST PACKET SENT
+  // Cycles from now to h + 1 + PB_ref of the last committed header, 0 once
+  // passed. The ingress takes it in a flush cycle, when the packets it
+  // counted from admissions may be gone and the time base may have stepped.
+  logic [REF_CNT_W-1:0] sent_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_ref_r <= '0;
+    end else if (commit) begin
+      sent_ref_r <= ref_beats_r[commit_slot];
+    end else if (sent_ref_r != '0) begin
+      sent_ref_r <= sent_ref_r - 1'b1;
+    end
+  end
+
+  assign o_sent_ref = COLL_REF_W'(sent_ref_r);
 
   // DATA AND FLIP BEAT SEQUENCE
   // Beat b of a packet is loaded into the port flops in cycle R + b - 1. Flip
@@ -654,6 +676,41 @@ module lbo_egress
     if (i_rec[cor_slot_r].soft_syn) expect_pb += (int'(i_bank_param[bank].m) + AXIS_W - 1) / AXIS_W;
   end
 
+  // 1 + PB_ref of the packet on the port, and the count a cycle before
+  int                   expect_ref;
+  logic                 commit_past;
+  logic [REF_CNT_W-1:0] sent_ref_past;
+
+  always_ff @(posedge i_clk) begin
+    commit_past   <= commit;
+    sent_ref_past <= (sent_ref_r == '0) ? '0 : sent_ref_r - 1'b1;
+  end
+
+  always_comb begin
+    logic bank;
+    bank = i_rec[cor_slot_r].bank;
+    expect_ref = 1 + (int'(i_bank_param[bank].n) + AXIS_W - 1) / AXIS_W;
+    if (i_rec[cor_slot_r].soft_syn) begin
+      expect_ref += (int'(i_bank_param[bank].m) + AXIS_W - 1) / AXIS_W;
+    end
+  end
+
+  a_sent_ref_at_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cor_header_r |-> (int'(sent_ref_r) == expect_ref))
+  else $error("reference count in the header cycle is not 1 + PB_ref");
+  a_sent_ref_counts_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !commit_past |-> (sent_ref_r == sent_ref_past))
+  else $error("reference count moved other than by one without a commit");
+  a_header_after_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> (sent_ref_r <= 1))
+  else $error("header before the collision reference of the packet before it");
+  a_flushed_gather_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_flush && gather_active_r && !committed_r[gather_slot_r]) |=> !gather_active_r
+      && !write_valid_r)
+  else $error("gather of a flushed job goes on after its flush cycle");
   a_tlast_at_pb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
     (cor_valid_r && !cor_header_r) |-> (cor_last_r == (int'(cor_user_r) == expect_pb)))

@@ -27,6 +27,7 @@ module lbo_ingress
     input  logic                                    i_flush,
     input  logic                                    i_time_step,
     input  logic                                    i_chain_break,
+    input  logic         [COLL_REF_W-1:0]           i_sent_ref,
     output logic                                    o_adm_valid,
     output logic         [  JOB_ID_W-1:0]           o_adm_job_id,
     output logic                                    o_adm_bank,
@@ -158,7 +159,7 @@ module lbo_ingress
   logic                                         future;
   logic                                         late_time;
   logic                                         late_floor;
-  logic         [           HALF_W:0]           end_lo_sum;
+  logic         [          LOW_W-1:0]           lead;
   logic         [          M_MAX-1:0]           row_mask;
   reason_e                                      pre_reason;
 
@@ -166,12 +167,9 @@ module lbo_ingress
   logic                                         s2_valid_r;
   reason_e                                      s2_pre_reason_r;
   logic                                         s2_late_r;
-  logic                                         s2_coll_hi_lt_r;
-  logic                                         s2_coll_hi_eq_r;
-  logic                                         s2_coll_lo_lt_r;
+  logic                                         s2_collision_r;
   logic         [         TIME_W-1:0]           s2_release_r;
-  logic         [         HALF_W-1:0]           s2_end_lo_r;
-  logic                                         s2_end_carry_r;
+  logic         [     COLL_REF_W-1:0]           s2_ref_r;
   logic         [         TIME_W-1:0]           s2_capture_r;
   logic         [         TIME_W-1:0]           s2_decision_time_r;
   logic         [       JOB_ID_W-1:0]           s2_job_id_r;
@@ -192,12 +190,10 @@ module lbo_ingress
   logic                                         chain_set;
   logic                                         chain_clear;
 
-  // COLLISION REFERENCE, END OF THE PREVIOUS ADMITTED PACKET
-  logic                                         ref_valid_r;
-  logic                                         ref_valid_nxt;
-  logic         [         TIME_W-1:0]           ref_end_r;
-  logic         [         TIME_W-1:0]           ref_cand_r;
-  logic         [         TIME_W-1:0]           ref_now;
+  // COLLISION REFERENCE, CYCLES TO IT
+  logic         [     COLL_REF_W-1:0]           ref_count_r;
+  logic         [     COLL_REF_W-1:0]           ref_cand_r;
+  logic         [     COLL_REF_W-1:0]           ref_now;
   logic                                         ref_load_r;
 
   // READY
@@ -219,8 +215,7 @@ module lbo_ingress
   // The lengths and kind trail the bank parameters by a cycle, which keeps
   // the parameter ports off the decision beat. Frames bind only to a locked
   // bank, so its parameters have been stable for many cycles by the first
-  // syndrome beat. The packet length is kept plus one, as the collision
-  // reference needs it.
+  // syndrome beat.
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
       logic [BEAT_CNT_W-1:0] hard_beats;
@@ -238,7 +233,7 @@ module lbo_ingress
       bank_syn_beats_r[b] <= syn_beats;
       bank_map_beats_r[b] <= map_beats;
       bank_beats_r[b] <= syn_beats + map_beats;
-      bank_packet_r[b] <= data_beats + flip_beats + 1'b1;
+      bank_packet_r[b] <= data_beats + flip_beats;
       bank_soft_r[b] <= i_bank_param3[b].soft_syn;
       bank_map_r[b] <= i_bank_param2[b].erase;
       bank_window_r[b] <= i_bank_param3[b].window;
@@ -461,7 +456,9 @@ module lbo_ingress
   assign late_floor = s1_floor_valid_r
       && (s1_floor_hi_lt_r || (s1_floor_hi_eq_r && s1_floor_lo_lt_r));
 
-  assign end_lo_sum = {1'b0, release_time[HALF_W-1:0]} + (HALF_W + 1)'(s1_packet_beats_r);
+  // R - T_L from the low parts alone. It is exact for every frame that the
+  // future and late tests pass, because R - T_L is then between 16 and D.
+  assign lead = s1_release_low_r - i_time_prev[LOW_W-1:0];
 
   always_comb begin
     for (int i = 0; i < M_MAX; i++) begin
@@ -491,21 +488,13 @@ module lbo_ingress
     end
   end
 
-  // The collision halves use the reference as it stands one cycle before
-  // admission. No admission can fall in that cycle, because admissible
-  // frames are at least two beats long.
-  assign ref_now = ref_load_r ? ref_cand_r : ref_end_r;
-
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_pre_reason_r <= pre_reason;
       s2_late_r <= late_time || late_floor;
-      s2_coll_hi_lt_r <= release_time[TIME_W-1:HALF_W] < ref_now[TIME_W-1:HALF_W];
-      s2_coll_hi_eq_r <= release_time[TIME_W-1:HALF_W] == ref_now[TIME_W-1:HALF_W];
-      s2_coll_lo_lt_r <= release_time[HALF_W-1:0] < ref_now[HALF_W-1:0];
+      s2_collision_r <= COLL_REF_W'(lead) <= ref_now;
       s2_release_r <= release_time;
-      s2_end_lo_r <= end_lo_sum[HALF_W-1:0];
-      s2_end_carry_r <= end_lo_sum[HALF_W];
+      s2_ref_r <= COLL_REF_W'(lead) + COLL_REF_W'(s1_packet_beats_r) - COLL_REF_W'(2);
       s2_capture_r <= capture_r;
       s2_decision_time_r <= i_time_prev;
       s2_job_id_r <= job_id_r;
@@ -526,7 +515,7 @@ module lbo_ingress
   // ADMISSION DECISION
   // A time step in the cycle after the decision beat leaves R on the old time
   // base. Its flush cycle is the admission cycle, and the frame is late.
-  assign collision  = ref_valid_r && (s2_coll_hi_lt_r || (s2_coll_hi_eq_r && s2_coll_lo_lt_r));
+  assign collision  = s2_collision_r;
   assign chain_fail = s2_chain_need_r && (!chain_r || i_flush);
 
   always_comb begin
@@ -587,35 +576,29 @@ module lbo_ingress
   end
 
   // COLLISION REFERENCE
-  always_comb begin
-    ref_valid_nxt = ref_valid_r;
-    if (o_adm_valid) begin
-      ref_valid_nxt = 1'b1;
-    end else if (i_flush) begin
-      ref_valid_nxt = 1'b0;
-    end
-  end
+  // The reference is kept as the number of cycles from now to it, 0 when it
+  // is cleared or passed, so it holds its place across a discontinuity. In a
+  // flush cycle it is the egress count of the last packet sent, and an
+  // admission in that cycle still sets it from A + 1. A frame compares in
+  // T_L + 1 with the count of that cycle, so R < T_L + count + 1 collides.
+  assign ref_now = i_flush ? i_sent_ref : (ref_load_r ? ref_cand_r : ref_count_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_valid_r <= 1'b0;
+      ref_count_r <= '0;
       ref_load_r  <= 1'b0;
     end else begin
-      ref_valid_r <= ref_valid_nxt;
+      ref_count_r <= (ref_now == '0) ? '0 : ref_now - 1'b1;
       ref_load_r  <= o_adm_valid;
     end
   end
 
-  // The end of every decided frame is kept as a candidate, and the reference
-  // takes it in the cycle after admission, so o_adm_valid, which settles late
-  // on the busy input, drives no wide load enable. ref_now gives the
-  // candidate in that cycle.
+  // The count in A + 1 of every decided frame is kept as a candidate, and
+  // ref_now takes it in A + 1 after an admission, so o_adm_valid, which
+  // settles late on the busy input, drives no wide load enable.
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      ref_cand_r <= {s2_release_r[TIME_W-1:HALF_W] + HALF_W'(s2_end_carry_r), s2_end_lo_r};
-    end
-    if (ref_load_r) begin
-      ref_end_r <= ref_cand_r;
+      ref_cand_r <= s2_ref_r;
     end
   end
 
@@ -731,6 +714,34 @@ module lbo_ingress
   a_chain_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !chain_r)
   else $error("chain valid after reset");
+
+  // Reference from the full times, and the previous cycle's state
+  logic                  adm_valid_past;
+  logic [COLL_REF_W-1:0] ref_now_past;
+  logic [COLL_REF_W-1:0] ref_expected;
+
+  always_ff @(posedge i_clk) begin
+    adm_valid_past <= o_adm_valid;
+    ref_now_past <= ref_now;
+    ref_expected <= COLL_REF_W'(o_adm_release - s2_decision_time_r
+        + TIME_W'(bank_packet_r[o_adm_bank]) - TIME_W'(2));
+  end
+
+  a_ref_from_admission :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    adm_valid_past |-> i_flush || (ref_now == ref_expected))
+  else $error("collision reference in A + 1 is not R + 1 + PB_ref - (A + 1)");
+
+  a_ref_counts_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!adm_valid_past && !i_flush) |-> ((ref_now == '0) || (ref_now < ref_now_past)))
+  else $error("collision reference moved later without an admission or a flush");
+
+  a_ref_no_reject_when_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_valid_r && (ref_now < COLL_REF_W'(LATE_MIN))) |=> !s2_collision_r || s2_late_r
+      || (s2_pre_reason_r != RSN_NONE))
+  else $error("collision on a cleared or passed reference");
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_syn_tready)

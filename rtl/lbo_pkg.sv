@@ -75,6 +75,7 @@ package lbo_pkg;
   localparam int JOB_ID_W = 16;
   localparam int DELAY_W = 16;
   localparam int DELAY_MAX = 65535;
+  localparam int COLL_REF_W = DELAY_W + 1;  // cycles to the collision reference
   localparam int CUTOFF_LEAD = 8;  // P, cutoff at R - P
   localparam int LATE_MIN = 16;  // late when R < last beat time + LATE_MIN
   localparam int SLOTS = 2;

@@ -110,6 +110,7 @@ module lbo_top
   logic        [     SLOTS-1:0]                               slot_bank;
   logic                                                       flush;
   logic                                                       chain_break;
+  logic        [COLL_REF_W-1:0]                               sent_ref;
   logic                                                       carry_valid;
   logic                                                       carry_void;
   logic        [SLOT_IDX_W-1:0]                               carry_slot;
@@ -273,6 +274,7 @@ module lbo_top
       .i_flush         (flush),
       .i_time_step     (time_step),
       .i_chain_break   (chain_break),
+      .i_sent_ref      (sent_ref),
       .o_adm_valid     (adm_valid),
       .o_adm_job_id    (adm_job_id),
       .o_adm_bank      (adm_bank),
@@ -472,6 +474,7 @@ module lbo_top
       .i_bank_param    (bank_param),
       .i_bank_param5   (bank_param5),
       .i_flush         (flush),
+      .o_sent_ref      (sent_ref),
       .o_released_valid(released_valid),
       .o_released_slot (released_slot),
       .o_free_valid    (free_valid),

@@ -245,6 +245,7 @@ module lbo_job_formal
   logic                        adm_window;
   logic                        adm_start;
   logic                        chain_break;
+  logic       [COLL_REF_W-1:0]   sent_ref;
   logic                        carry_valid;
   logic                        carry_void;
   logic       [SLOT_IDX_W-1:0] carry_slot;
@@ -476,6 +477,7 @@ module lbo_job_formal
       .i_flush         (flush),
       .i_time_step     (time_step),
       .i_chain_break   (chain_break),
+      .i_sent_ref      (sent_ref),
       .o_adm_valid     (adm_valid),
       .o_adm_job_id    (adm_job_id),
       .o_adm_bank      (adm_bank),
@@ -593,6 +595,7 @@ module lbo_job_formal
       .i_bank_param    (bank_param),
       .i_bank_param5   (bank_param5),
       .i_flush         (flush),
+      .o_sent_ref      (sent_ref),
       .o_released_valid(released_valid),
       .o_released_slot (released_slot),
       .o_free_valid    (free_valid),

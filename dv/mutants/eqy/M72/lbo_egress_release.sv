@@ -14,6 +14,7 @@ module lbo_egress_release
     input  bank_param_t [           1:0]                  i_bank_param,
     input  bank_param5_t[           1:0]                  i_bank_param5,
     input  logic                                          i_flush,
+    output logic        [COLL_REF_W-1:0]                  o_sent_ref,
     output logic                                          o_released_valid,
     output logic        [SLOT_IDX_W-1:0]                  o_released_slot,
     output logic                                          o_free_valid,
