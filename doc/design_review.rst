@@ -65,8 +65,8 @@ Findings
      - The time base restarted at 0 with two jobs holding R near 10^12, so
        both slots stayed busy for minutes. A huge D did the same.
      - serious
-     - A time-base step flushes every unreleased job and clears the collision
-       reference. D is at most 8,191. A capture time in the future is
+     - A time-base step flushes every unreleased job, and the collision
+       reference then comes from the packet it spares. D is at most 8,191. A capture time in the future is
        rejected (reason 4).
      - time_step, step_before_release, step_at_cutoff, step_late_window,
        reject_reasons

@@ -90,25 +90,24 @@ the decision beat, so the stage that sees the time base only compares.
 * T_L, the decision beat: the frame flags, the low 16 bits of R = T_c + D and
   their carry, the low 16 bits of the late bound T_c + D - 16 with flags for a
   negative bound and a carry out of the low part, T_c's upper 48 bits plus
-  one, the packet length of the bound bank, the kind check and the floor
-  compares.
+  one, PB_ref of the bound bank, the kind check and the floor compares.
 * T_L + 1, where i_time_prev is T_L: the future test (T_c > T_L) and the late
   test by compares on the 48/16 split. The age T_L - T_c is below 2^16 when
   the upper parts are equal, or differ by one with a borrow from the low part,
   and only then does its low part meet the bound. R is completed by a select
-  between T_c's upper part and the stored increment. The collision halves and
-  the rejection time stamp are taken here, and so are the bound bank's WINDOW
-  bit and START with a flag for a window frame without START. A frame decided
-  on its header beat has its bank bound only from this cycle.
+  between T_c's upper part and the stored increment. The lead R - T_L is
+  taken from the low 16 bits alone, which is exact for every frame that passes
+  the future and late tests, because the lead is then between 16 and D. The
+  collision test (lead at most the reference count of this cycle), the
+  rejection time stamp, the bound bank's WINDOW bit and START with a flag for
+  a window frame without START are registered here. A frame decided on its
+  header beat has its bank bound only from this cycle.
 * A: the busy check, a discontinuity flush in A (i_time_step, reason 6), the
   collision, and last the chain test (reason 14), which is that flag ANDed
   with chain_r clear or i_flush. The outcome and o_adm_* come from the
-  stage-two flops through this logic alone. The end of every decided frame's packet is loaded into a
-  candidate in A, and the collision reference takes it in A + 1 when the frame
-  was admitted, so the outcome drives no wide load enable. Stage one compares
-  with the candidate in A + 1.
+  stage-two flops through this logic alone.
 
-The lengths of each bank (SB, EB, SB + EB and PB + 1) and its SOFT, ERASE and
+The lengths of each bank (SB, EB, SB + EB and PB_ref) and its SOFT, ERASE and
 WINDOW bits are flops that follow the bank parameters a cycle behind, so no
 length is computed on the beat path. The collision length of a window bank
 counts ceil(N/64) data beats, the words that the egress gathers, rather than
@@ -117,6 +116,25 @@ and compared with the bound bank's SOFT, ERASE and WINDOW in the decision
 beat. A mismatch
 is held in stage one and gives reason 3 after the disabled and bank-invalid
 checks, and the decision beat stays the one of the bound bank's length.
+
+The collision reference is kept as a count of the cycles from the current
+cycle to it, 17 bits wide and held at 0 once the reference has passed, so it
+keeps its place across a discontinuity. A count below 16 rejects no frame,
+because a frame that it could reject is late. Reset clears the count, and a flush that spares
+no running packet or gather leaves it below 16 (at most 8 + FB, for a window
+job whose gather ends after its packet). The count of a cycle (ref_now) is
+chosen as follows:
+
+* in a flush cycle, i_sent_ref from the egress, the count of the last packet
+  whose header was sent,
+* in A + 1 after an admission, a candidate loaded in A from stage two with
+  ``lead + PB_ref - 2``,
+* otherwise the count flop, which takes ref_now less one.
+
+The candidate is loaded for every decided frame and selected by a flop of
+o_adm_valid, so the outcome drives no wide load enable. An admission in a
+flush cycle of a software flush selects its candidate in the next cycle, so
+it wins over the flush.
 
 A syndrome beat is registered and written into the syndrome and mu flops in
 the next cycle, where a soft beat's eight bytes become their signs and
@@ -366,7 +384,12 @@ Egress:
 * The header word takes bit 20 from mem_error of the frozen record. PB is
   stored with the header, NB plus FB for a record with the soft bit set.
 * i_flush in f disarms every slot and stops a gather whose header is not
-  committed. A committed packet keeps its beats and its check.
+  committed. A committed packet keeps its beats, its gather and its check.
+* o_sent_ref is a down-counter loaded at the commit with 1 + PB_ref of the
+  committed job, so it reads 1 + PB_ref in the header cycle h and counts the
+  cycles to h + 1 + PB_ref, holding at 0. PB_ref is ceil(N/64) plus FB, stored
+  per slot with the header, so a window job counts every gathered word. The
+  ingress takes it in a flush cycle as the collision reference.
 * A beat on the port with i_cor_tready low is lost. o_ev_overflow pulses in
   the next cycle for the first lost beat of a packet.
 
