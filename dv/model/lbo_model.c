@@ -1050,6 +1050,7 @@ typedef struct {
   mem_event_t adj_ce, adj_ue;         /* counted adjacency errors, acting at the check end */
   int window, start, nb;              /* window job, START frame, data beats */
   u64 take;                           /* T_K */
+  u64 coll_ref;                       /* cycle after its packet and gather, current time base */
   u64 void_end;                       /* E of a pending predecessor whose check is void */
   uint64_t raw[LBO_MW];               /* syndrome of the frame, rows below M */
   uint64_t carry_in[LBO_MW];          /* K as taken */
@@ -1092,8 +1093,7 @@ typedef struct {
   int slot_job[2];
   u64 bp_free, osd_free;
   int coll_valid;
-  u64 coll_release;
-  int coll_pb;
+  u64 coll_ref;                        /* collision reference, as the expected time of its cycle */
   long long serial_next;
   int chain;                           /* chain valid */
   long long start_mark;                /* serial of the last START job plus one, 0 for none; a job
@@ -1931,7 +1931,7 @@ static int decide(const frame_t *f)
     if (slot < 0) reason = LBO_RSN_BUSY;
   }
   if (!reason && (release < f->t_last + 16 || f->floor_late || f->step_late)) reason = LBO_RSN_LATE;
-  if (!reason && g.tm.coll_valid && release < g.tm.coll_release + 1 + (u64)g.tm.coll_pb)
+  if (!reason && g.tm.coll_valid && release < g.tm.coll_ref)
     reason = LBO_RSN_COLLISION;
   int window = g.bank[f->bank].code.window;
   if (!reason && window && !f->start && chain_broken(admit)) reason = LBO_RSN_CHAIN;
@@ -1987,14 +1987,31 @@ static int decide(const frame_t *f)
   g.tm.bp_free = j->bp_out;
   g.tm.osd_free = j->osd_out;
   g.tm.slot_job[slot] = g.tm.job_count - 1;
+  /* A window job sends NB data beats but gathers all ceil(N/64) words */
+  j->coll_ref = release + 1 + (u64)(j->window ? (j->n + 63) / 64 : j->pb);
   g.tm.coll_valid = 1;
-  g.tm.coll_release = release;
-  g.tm.coll_pb = j->window ? (j->n + 63) / 64 : j->pb;  /* a window job gathers all N */
+  g.tm.coll_ref = j->coll_ref;
   g.tm.serial_next++;
   return 0;
 }
 
 /* FLUSH */
+/* Collision reference after a flush without a survivor: the cycle after the packet and
+   gather of the last job whose header was sent, when that gather runs past the flush cycle,
+   else none. The reference of a flushed job goes with it. Ends compare by their signed
+   distance, because a backward step can move the end of an old packet below zero. */
+static void spared_reference(u64 after_flush)
+{
+  g.tm.coll_valid = 0;
+  for (int x = 0; x < g.tm.job_count; x++) {
+    const job_t *j = &g.jobs[x];
+    if (j->flushed || !j->released || (long long)(j->coll_ref - after_flush) <= 0) continue;
+    if (!g.tm.coll_valid || (long long)(j->coll_ref - g.tm.coll_ref) > 0)
+      g.tm.coll_ref = j->coll_ref;
+    g.tm.coll_valid = 1;
+  }
+}
+
 /* Flush in cycle f, given on the time base before any step. A job whose header
    is due at or before hdr_last finishes its packet and check; every other job in
    a slot gets a record with time record_t. After a step, what survives moves by
@@ -2012,6 +2029,7 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
       job_t *j = &g.jobs[x];
       if (j->released) j->check_end = j->check_end >= step_cycle ? j->check_end + (u64)shift : 0;
       if (j->window && j->take >= step_cycle) j->take += (u64)shift;
+      j->coll_ref += (u64)shift;
       for (int r = 0; r < j->report_count; r++)
         if (j->reports[r].ev.ram == RAM_ADJ && j->reports[r].cycle >= step_cycle) {
           /* An act in the step cycle itself records the time base before the step */
@@ -2059,10 +2077,12 @@ static void flush_at(u64 f, u64 hdr_last, int reason, u64 record_t, long long sh
     window_commit(survivor);
     g.tm.bp_free = survivor->bp_out;
     g.tm.osd_free = survivor->osd_out;
+    g.tm.coll_valid = 1;
+    g.tm.coll_ref = survivor->coll_ref;
   } else {
     g.tm.bp_free = shift ? free_from : min_u64(g.tm.bp_free, free_from);
     g.tm.osd_free = shift ? free_from : min_u64(g.tm.osd_free, free_from);
-    g.tm.coll_valid = 0;
+    spared_reference(free_from);
   }
 }
 

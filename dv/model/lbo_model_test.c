@@ -1116,6 +1116,136 @@ static void test_step(void)
   CHECK(pop(&p) == 1 && p.id == 1 && pop(&p) == 0, "flush on header: A goes out");
 }
 
+/* COLLISION REFERENCE ACROSS A FLUSH */
+/* A hard bank of 2,048 columns and one check, so PB = 32. Job A has D = 41 and its header
+   at 1041, and the reference after it is 1041 + 1 + 32 = 1074. */
+static char long_dir[4200];
+
+static void setup_long(int window)
+{
+  lbo_model_init(4096, 256);
+  CHECK(lbo_model_load_bank(0, long_dir) == 0, "load the long case");
+  lbo_model_set_bank_valid(0, 1);
+  lbo_model_set_enable(1);
+  if (window) {
+    CHECK(lbo_model_set_param3_word(0, 8) == 0, "long case: WINDOW taken");
+    CHECK(lbo_model_set_param5_word(0, 64) == 0, "long case: NC 64 taken");
+  }
+  memset(syn_sv, 0, sizeof(syn_sv));
+}
+
+static int long_frame(int id, unsigned long long capture, int delay)
+{
+  lbo_model_set_delay(delay);
+  return lbo_model_frame(id, capture, capture, capture + 1, 0, syn_sv);
+}
+
+static void long_job_a(void)
+{
+  setup_long(0);
+  CHECK(long_frame(1, 1000, 41) == 0, "job A admitted");
+}
+
+static int pop_is(int id, unsigned long long release)
+{
+  packet_t p;
+  return pop(&p) == 1 && p.id == id && p.release == release;
+}
+
+static void test_spared_packet(void)
+{
+  packet_t p;
+  int reason, id;
+  unsigned long long t;
+
+  /* software flush in h + 1 and B decided there with R = T_L + 16 */
+  long_job_a();
+  lbo_model_flush(1042, 9);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "flush in h + 1: A spared");
+  CHECK(long_frame(2, 1041, 17) == 7 && record_is(7, 2, 1042), "flush in h + 1: B collides");
+  CHECK(pop_is(1, 1041) && pop(&p) == 0, "flush in h + 1: A alone");
+
+  /* a frame released exactly at the reference is apart */
+  long_job_a();
+  lbo_model_flush(1042, 9);
+  CHECK(long_frame(2, 1041, 32) == 7, "flush in h + 1: R 1073 collides");
+  CHECK(long_frame(3, 1043, 31) == 0, "flush in h + 1: R 1074 is apart");
+  CHECK(pop_is(1, 1041) && pop_is(3, 1074), "flush in h + 1: A, then the frame at 1074");
+
+  /* flush in a later beat, the last beat and after the packet */
+  long_job_a();
+  lbo_model_flush(1072, 9);
+  CHECK(long_frame(2, 1056, 17) == 7, "flush in beat 31: R 1073 collides");
+  long_job_a();
+  lbo_model_flush(1073, 9);
+  CHECK(long_frame(2, 1073, 17) == 0 && lbo_model_next_record(&reason, &id, &t) == 0,
+        "flush in the last beat: no reference");
+  CHECK(pop_is(1, 1041) && pop_is(2, 1090), "flush in the last beat: both packets");
+
+  /* step in the header cycle: the reference moves with the cycle, to 6033 */
+  long_job_a();
+  lbo_model_time_step(1040, 6000);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "step in h: A spared");
+  CHECK(long_frame(2, 6001, 17) == 7 && record_is(7, 2, 6002), "step in h: B collides");
+  CHECK(long_frame(3, 6003, 29) == 7, "step in h: R 6032 collides");
+  CHECK(long_frame(4, 6005, 28) == 0, "step in h: R 6033 is apart");
+  CHECK(pop_is(1, 1041) && pop_is(4, 6033), "step in h: A, then the frame at 6033");
+
+  /* backward step in the third data beat, cycle h + 3 at 400, reference 430 */
+  long_job_a();
+  lbo_model_time_step(1043, 400);
+  CHECK(lbo_model_next_record(&reason, &id, &t) == 0, "step in a data beat: A spared");
+  CHECK(long_frame(2, 401, 17) == 7 && record_is(7, 2, 402), "step in a data beat: B collides");
+  CHECK(long_frame(3, 405, 25) == 0, "step in a data beat: R 430 is apart");
+
+  /* backward step after the packet ended: the old reference would reject B */
+  long_job_a();
+  lbo_model_time_step(1080, 500);
+  CHECK(long_frame(2, 501, 17) == 0, "step after the packet: no reference");
+  CHECK(pop_is(1, 1041) && pop_is(2, 518), "step after the packet: both packets");
+
+  /* the reference of a flushed job is dropped: X (R 1210, reference 1243) goes, A stays */
+  long_job_a();
+  CHECK(long_frame(5, 1010, 200) == 0, "job X admitted behind A");
+  lbo_model_flush(1042, 9);
+  CHECK(record_is(9, 5, 1041), "X flushed");
+  CHECK(long_frame(7, 1043, 100) == 0, "R 1143 would collide only with X");
+  CHECK(pop_is(1, 1041) && pop_is(7, 1143) && pop(&p) == 0, "A, then the frame at 1143");
+
+  /* the same under a step in the header cycle */
+  long_job_a();
+  CHECK(long_frame(5, 1010, 200) == 0, "step: job X admitted behind A");
+  lbo_model_time_step(1040, 6000);
+  CHECK(record_is(8, 5, 6000), "step: X flushed");
+  CHECK(long_frame(7, 6001, 100) == 0, "step: a frame past 6033 is admitted");
+
+  /* a window job sends NB = 1 beat but gathers 32 words, so a flush in h + 5 still sets
+     the reference to 1074 */
+  setup_long(1);
+  lbo_model_set_start(1);
+  CHECK(long_frame(10, 1000, 41) == 0, "window job A admitted");
+  lbo_model_flush(1046, 9);
+  lbo_model_set_start(1);
+  CHECK(long_frame(11, 1047, 17) == 7 && record_is(7, 11, 1048),
+        "window gather: B collides after the packet");
+  lbo_model_set_start(1);
+  CHECK(long_frame(12, 1049, 25) == 0, "window gather: R 1074 is apart");
+  CHECK(pop_is(10, 1041) && pop_is(12, 1074), "window gather: both packets");
+
+  /* a frame admitted in f sets the reference afterwards: X (R 1050) is flushed and S
+     (R 1099, reference 1132) survives */
+  setup_long(0);
+  CHECK(long_frame(5, 1000, 50) == 0, "flush with a survivor: job X");
+  CHECK(long_frame(20, 1039, 60) == 0, "flush with a survivor: job S");
+  lbo_model_flush(1042, 9);
+  CHECK(record_is(9, 5, 1041) && lbo_model_next_record(&reason, &id, &t) == 0,
+        "flush with a survivor: X flushed, S survives");
+  CHECK(long_frame(21, 1043, 88) == 7 && record_is(7, 21, 1044),
+        "flush with a survivor: R 1131 collides with S");
+  CHECK(long_frame(22, 1045, 87) == 0, "flush with a survivor: R 1132 is apart");
+  CHECK(pop_is(20, 1099) && pop_is(22, 1132), "flush with a survivor: S, then the frame");
+}
+
 /* BP TRACE */
 static void test_trace(void)
 {
@@ -3624,6 +3754,19 @@ int main(int argc, char **argv)
     printf("cannot write %s\n", case_dir);
     return 1;
   }
+  {
+    static char row[2049];
+    static int prior[2048];
+    const char *rows[] = {row};
+    memset(row, '0', 2048);
+    memset(row, '1', 12);
+    for (int j = 0; j < 2048; j++) prior[j] = 20;
+    snprintf(long_dir, sizeof(long_dir), "%.*s/selftest_long", len, slash ? argv[0] : ".");
+    if (write_case(long_dir, "2048 1 12 0 1 4", rows, 1, prior, 2048)) {
+      printf("cannot write %s\n", long_dir);
+      return 1;
+    }
+  }
 
   test_bp();
   test_osd();
@@ -3659,6 +3802,7 @@ int main(int argc, char **argv)
   test_dense_flip();
   test_carry_rule();
   test_window_jobs();
+  test_spared_packet();
 
   if (argc > 1) {
     int found = walk_cases(argv[1]);
