@@ -572,6 +572,53 @@ each data beat of the packet             step_mid_packet      A sent and
 cycle before, on and after the cutoff    step_at_cutoff       A and B flushed
 ======================================== ==================== ===================
 
+Packets spared by a flush
+-------------------------
+
+A flush or a step after a header spares that packet, and the collision
+reference it leaves must keep the header of a later frame out of the spared
+packet and its gather. These tests need a packet longer than 16 beats, so
+they run on the full build only, with the build's smallest case padded to
+N = 2,048 and M = 64 (a frame of two beats, a packet of 32 data beats). Job A
+has D = 41 and T_c at its header beat, so R_A = T_L + 40, and the header
+leaves in cycle h. Frame B has D = 17 and R_B = T_L + 16. B is aimed by cycle
+count from h - 20, so that a step on the way does not move it, and the test
+fails when a flush cycle or a decision beat misses its aim. The scoreboard
+checks every beat of A against the model, and the test reads back every
+record. B is rejected with reason 7 when its header would leave before
+h + 33, and it is sent after A otherwise.
+
+The model's self-test (make test-model) runs the same rule on a bank of 2,048
+columns: a software flush in h + 1, in beat 31 and in the last beat, a step in
+h and in a data beat, a backward step after the packet, a flushed job whose
+reference is dropped under a flush and under a step, a window job whose gather
+outlasts its one data beat, and a frame admitted in the flush cycle, which
+sets the reference after the flush. Each case also checks a frame released
+exactly at the reference, which is admitted.
+
+======================================== ==================== ===================
+event                                    test                 outcome checked
+======================================== ==================== ===================
+FLUSH in h + 1, B decided in h + 1, job  spared_flush         A whole, X reason
+X behind A with a far R                                       9, B reason 7, a
+                                                              frame with R in
+                                                              h + 40 admitted
+FLUSH in h + 8, h + 16, h + 17 and       spared_flush_beat    B reason 7 for
+h + 32, B decided in the flush cycle                          h + 8 and h + 16,
+                                                              sent after A from
+                                                              h + 17
+step in h, forward and back, B decided   spared_step_header   A whole, B reason
+in h + 2                                                      7
+step in data beat 1, 14 and 15, B        spared_step_beat     B reason 7 for
+decided two cycles after the step                             beats 1 and 14,
+                                                              sent in h + 33 for
+                                                              beat 15
+window bank with NC 64 (NB = 1), FLUSH   spared_window_gather B reason 7 for
+in h + 5 and h + 17, B a START frame                          h + 5 inside the
+decided in the flush cycle                                    gather, sent from
+                                                              h + 17
+======================================== ==================== ===================
+
 Timed events next to a flush
 ----------------------------
 
