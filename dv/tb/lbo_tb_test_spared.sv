@@ -10,6 +10,7 @@
       "spared_step_header":   test_spared_step_header();
       "spared_step_beat":     test_spared_step_beat();
       "spared_window_gather": test_spared_window_gather();
+      "spared_same_cycle":    test_spared_same_cycle();
       default:                handled = 0;
     endcase
   endtask
@@ -219,4 +220,41 @@
       spared_outcome(a, b, beats[k], $sformatf("window, flush in h + %0d", beats[k]));
     end
     expect_count("window packets", sb.window_packets, 3);
+  endtask
+
+  // B decided in the cycle before the flush cycle, so that it is compared in the flush cycle
+  // itself, after the flush: a software flush in h + 1 with B decided in h, and steps in h
+  // and in data beat 3 with B decided in the step cycle. B's header beat comes before the
+  // step, so its D is 5,017 for R = T_L + 16 on the new time base.
+  task test_spared_same_cycle();
+    lbo_tb_case      c;
+    lbo_tb_frame     a;
+    lbo_tb_frame     b;
+    longint unsigned r;
+    int              lead;
+    int              beats [3] = '{0, 0, 3};
+    string           label;
+    spared_bank("spared_same_cycle", 0, c);
+    if (aborted) return;
+    foreach (beats[k]) begin
+      spared_job(c, 0, a, r, lead);
+      wr(REG_DELAY, (k == 0) ? 17 : 5017, OKAY);
+      b = spared_frame(c, 0);
+      if (k == 0) begin
+        label = "flush in h + 1, B decided in h";
+        fork
+          decide_in_beat(r, lead, 0, b);
+          flush_in_beat(r, 1);
+        join
+        expect_time("flush cycle", sb.last_flush_cycle_time, r + 1);
+        expect_time("decision beat of B", b.t_last, r);
+      end else begin
+        label = $sformatf("step in h + %0d, B decided in the step cycle", beats[k]);
+        arm_step(r + longint'(beats[k]) - 1, r + longint'(beats[k]) + 5000);
+        decide_in_beat(r, lead, beats[k], b);
+        expect_time("decision beat of B", b.t_last, r + longint'(beats[k]) + 5000);
+      end
+      spared_outcome(a, b, beats[k], label);
+    end
+    expect_count("collision rejections", sb.rejected[7], 3);
   endtask
