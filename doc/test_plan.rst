@@ -617,6 +617,10 @@ window bank with NC 64 (NB = 1), FLUSH   spared_window_gather B reason 7 for
 in h + 5 and h + 17, B a START frame                          h + 5 inside the
 decided in the flush cycle                                    gather, sent from
                                                               h + 17
+FLUSH in h + 1 with B decided in h, and  spared_same_cycle    B reason 7, as it
+steps in h and h + 3 with B decided in                        is compared in the
+the step cycle (D = 5,017)                                    flush cycle after
+                                                              the flush
 ======================================== ==================== ===================
 
 Timed events next to a flush
