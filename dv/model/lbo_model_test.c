@@ -1244,6 +1244,9 @@ static void test_spared_packet(void)
         "flush with a survivor: R 1131 collides with S");
   CHECK(long_frame(22, 1045, 87) == 0, "flush with a survivor: R 1132 is apart");
   CHECK(pop_is(20, 1099) && pop_is(22, 1132), "flush with a survivor: S, then the frame");
+
+  /* Later tests that do not load a bank expect the wide case in bank 0 */
+  setup_wide();
 }
 
 /* BP TRACE */
