@@ -588,14 +588,6 @@ checks every beat of A against the model, and the test reads back every
 record. B is rejected with reason 7 when its header would leave before
 h + 33, and it is sent after A otherwise.
 
-The model's self-test (make test-model) runs the same rule on a bank of 2,048
-columns: a software flush in h + 1, in beat 31 and in the last beat, a step in
-h and in a data beat, a backward step after the packet, a flushed job whose
-reference is dropped under a flush and under a step, a window job whose gather
-outlasts its one data beat, and a frame admitted in the flush cycle, which
-sets the reference after the flush. Each case also checks a frame released
-exactly at the reference, which is admitted.
-
 ======================================== ==================== ===================
 event                                    test                 outcome checked
 ======================================== ==================== ===================
@@ -622,6 +614,14 @@ steps in h and h + 3 with B decided in                        is compared in the
 the step cycle (D = 5,017)                                    flush cycle after
                                                               the flush
 ======================================== ==================== ===================
+
+The model's self-test (make test-model) runs the same rule on a bank of 2,048
+columns: a software flush in h + 1, in beat 31 and in the last beat, a step in
+h and in a data beat, a backward step after the packet, a flushed job whose
+reference is dropped under a flush and under a step, a window job whose gather
+outlasts its one data beat, and a frame admitted in the flush cycle, which
+sets the reference after the flush. Most cases also check a frame released
+exactly at the reference, which is admitted.
 
 Timed events next to a flush
 ----------------------------

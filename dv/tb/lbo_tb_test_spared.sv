@@ -37,8 +37,8 @@
     return f;
   endfunction
 
-  // Job A with D = 41, so R = T_L + 40, then D = 17 for the frames after it. Lead is the
-  // number of cycles from a send to the decision beat.
+  // Job A with D = 41, so R = T_L + 40. Lead is the number of cycles from a send to the
+  // decision beat.
   task spared_job(lbo_tb_case c, bit start, output lbo_tb_frame a, output longint unsigned r,
                   output int lead);
     longint unsigned sent_at;
@@ -146,6 +146,7 @@
         flush_in_beat(r, beats[k]);
       join
       expect_time("flush cycle", sb.last_flush_cycle_time, r + longint'(beats[k]));
+      expect_time("decision beat of B", b.t_last, r + longint'(beats[k]));
       spared_outcome(a, b, beats[k], label);
     end
   endtask
@@ -217,6 +218,7 @@
         flush_in_beat(r, beats[k]);
       join
       expect_time("flush cycle", sb.last_flush_cycle_time, r + longint'(beats[k]));
+      expect_time("decision beat of B", b.t_last, r + longint'(beats[k]));
       spared_outcome(a, b, beats[k], $sformatf("window, flush in h + %0d", beats[k]));
     end
     expect_count("window packets", sb.window_packets, 3);
