@@ -257,6 +257,17 @@ mem_inject_meet      small            an arm, an earlier arm, a re-arm and a
                                       disarm aimed at a column-store write
 mem_both_ue          small, layout    an adjacency UE of slot 0 and a dense UE of
                                       slot 1 aimed at one cycle
+cluster_cstore_first small            six random codes (N 40 to 64, M 6 to 16,
+                                      I = 1) on cluster banks, ten jobs each, each
+                                      armed for a double error in column-store
+                                      word 0, mostly with syndromes that improve
+                                      a cluster at the merge of group 0 of a
+                                      region with two clusters or more
+cluster_cstore_later small            three random codes on cluster banks, eight
+                                      jobs each, armed between the writes of
+                                      words x - 1 and x of the elimination for a
+                                      random x from 1, so the sweep stops at
+                                      group x
 erase_map            small, layout,   maps of no column, every column, one column
                      full             and random sets on an ERASE bank, errors
                                       inside and around them, cutoffs in BP, OSD
@@ -707,6 +718,8 @@ schedule double error, both banks in flight  mem_sched_two_banks
 dense error, converging and OSD jobs         mem_dense_paths
 column store: merged, after the cutoff, last mem_cstore_groups
 partly used word
+column store of a cluster bank at group 0    cluster_cstore_first,
+and at a later group                         cluster_cstore_later
 chunk no reader uses                         mem_unused_chunks, mem_cstore_groups
 adjacency error under the H.e check          mem_adj_check
 injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch,
@@ -1438,6 +1451,9 @@ voided START check
 a window frame between the check ends of a   window_void_behind
 voided START and its successor, with and
 without a START between them
+a window job behind a voided check that      window_void_osd
+takes K = 0 and its memory flag, then runs
+BP and the whole sweep
 a frame released PB and PB + 1 cycles after  window_collision
 a window packet, NC from 1 to N_MAX
 a START that takes a K with a row at or      window_start_clear
@@ -1518,6 +1534,14 @@ window_void_behind    small,       an adjacency UE in bank 1, twice: a START, a
                                    a START 8 cycles after the first check end and
                                    a window frame 8 cycles after the second
                                    (admitted)
+window_void_osd       small, full  a random code (N 36 to 44, M 10 to 14,
+                                   I = 2) as a window bank with NC = N and
+                                   SH = 0, adjacency word 0 stored with a
+                                   double error by an arm before the load.
+                                   Rounds of a START with D = 41 and a window
+                                   captured 5 cycles after it, admitted before
+                                   the START's check end, whose D covers the
+                                   sweep and whose syndrome BP does not solve
 window_collision      small,       the build's case with NC of 1, 63, 64, 65,
                       layout       N/2, N and N_MAX: a START, then a START
                                    released PB cycles after it (reason 7) and one

@@ -525,6 +525,7 @@ class lbo_tb_test;
         if (!handled) run_window(test_name, handled);
         if (!handled) run_window_edges(test_name, handled);
         if (!handled) run_sort_key(test_name, handled);
+        if (!handled) run_ue_paths(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
           aborted = 1;
@@ -555,6 +556,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_window2.sv"
   `include "lbo_tb_test_window_edges.sv"
   `include "lbo_tb_test_sort_key.sv"
+  `include "lbo_tb_test_ue_paths.sv"
 
   // CASE OF THE BUILD
   // Fails a test that needs the full build on any other
