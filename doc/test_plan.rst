@@ -268,6 +268,16 @@ cluster_cstore_later small            three random codes on cluster banks, eight
                                       words x - 1 and x of the elimination for a
                                       random x from 1, so the sweep stops at
                                       group x
+cstore_cl_many       small            the hand case cl_many on a cluster bank, 80
+                                      jobs with syndromes of random errors of
+                                      weight 1 to 8, each armed for a double
+                                      error in chunk 0 of column-store word 0,
+                                      mostly on rows of entry 0 at either end of
+                                      the entry. The first job has syndrome
+                                      0x28a0615d, whose merge of group 0 improves
+                                      two clusters, and bits 21 and 36
+cstore_cl_sixteen    small            the same on cl_sixteen, without the fixed
+                                      first job
 erase_map            small, layout,   maps of no column, every column, one column
                      full             and random sets on an ERASE bank, errors
                                       inside and around them, cutoffs in BP, OSD
@@ -720,6 +730,8 @@ column store: merged, after the cutoff, last mem_cstore_groups
 partly used word
 column store of a cluster bank at group 0    cluster_cstore_first,
 and at a later group                         cluster_cstore_later
+a group-0 UE whose corrupted entry holds a   cstore_cl_many, cstore_cl_sixteen
+pivot row of another cluster's best
 chunk no reader uses                         mem_unused_chunks, mem_cstore_groups
 adjacency error under the H.e check          mem_adj_check
 injection during table traffic and a switch  mem_inject_traffic, mem_inject_switch,

@@ -8,6 +8,8 @@
       "window_void_osd":      test_window_void_osd();
       "cluster_cstore_first": test_cluster_cstore_first();
       "cluster_cstore_later": test_cluster_cstore_later();
+      "cstore_cl_many":       test_cluster_cstore_hand("cl_many");
+      "cstore_cl_sixteen":    test_cluster_cstore_hand("cl_sixteen");
       default:                handled = 0;
     endcase
   endtask
@@ -362,3 +364,79 @@
     end
     measure("later_group_ue", placed);
   endtask
+
+  // COLUMN-STORE UE ON A HAND CLUSTER CASE
+  // Two codeword bits of chunk 0 aimed at entry 0 of word 0. The entry holds the reduced
+  // column, the original index and the prior, and the reduced column sits at one end of it.
+  // Both ends are drawn, so that a flip lands on a row whichever end holds the column.
+  function int entry_row_bit(lbo_tb_case c, bit top);
+    int row;
+    row = $urandom_range(c.m - 1);
+    return top ? lbo_pkg::CSTORE_ENTRY_W - lbo_pkg::M_MAX + row : row;
+  endfunction
+
+  function void hand_cstore_bits(lbo_tb_case c, output int bit0, output int bit1);
+    int way;
+    bit top;
+    way = $urandom_range(9);
+    top = $urandom_range(1);
+    if (way < 6) begin
+      bit0 = entry_row_bit(c, top);
+      do bit1 = entry_row_bit(c, top); while (bit1 == bit0);
+    end else if (way < 9) begin
+      bit0 = entry_row_bit(c, top);
+      bit1 = 64 + $urandom_range(7);
+    end else begin
+      bit0 = $urandom_range(lbo_pkg::CSTORE_ENTRY_W - 1);
+      do bit1 = $urandom_range(lbo_pkg::CSTORE_ENTRY_W - 1); while (bit1 == bit0);
+    end
+  endfunction
+
+  // Every job is armed for a double error in chunk 0 of its column-store word 0. On cl_many
+  // the first job is a syndrome whose group 0 improves two clusters, with bits 21 and 36, so
+  // that the corrupted entry takes a pivot row of the other cluster's best.
+  task test_cluster_cstore_hand(string case_name);
+    lbo_tb_case c;
+    int         jobs;
+    int         ue_acts;
+    jobs    = 80;
+    ue_acts = 0;
+    hand_use(case_name, c);
+    if (aborted) return;
+
+    for (int k = 0; k < jobs && !sb.watchdog_fired; k++) begin
+      lbo_tb_frame         f;
+      logic        [ 63:0] header;
+      bit          [255:0] s;
+      int                  bit0;
+      int                  bit1;
+      int                  ue_before;
+      if (k == 0 && case_name == "cl_many") begin
+        s    = 256'h28a0615d;
+        bit0 = 36;
+        bit1 = 21;
+      end else begin
+        s = c.syndrome_of(c.random_error($urandom_range(1, 8)));
+        hand_cstore_bits(c, bit0, bit1);
+      end
+      $display("MEM job %0d: syndrome %h, column store chunk 0 bits %0d and %0d", next_job, s,
+               bit0, bit1);
+
+      ue_before = lbo_model_mem_count(now() + 1, 1);
+      inject_arm(RAM_CSTORE, 0, 0, bit0, bit1);
+      f = make_frame(c, s);
+      send(f);
+      drain();
+      check_records();
+      if (header_seen(f, header) && hdr_mem(header) &&
+          lbo_model_mem_count(now() + 1, 1) > ue_before)
+        ue_acts++;
+      if (k % 16 == 15) begin
+        check_mem_regs();
+        mem_clear_all();
+      end
+    end
+    measure("hand_cstore_ue_acts", ue_acts);
+    if (ue_acts == 0) sb.fail({"no job on ", case_name, " took a column-store UE"});
+  endtask
+
