@@ -492,7 +492,7 @@ module lbo_ingress
     if (s1_valid_r) begin
       s2_pre_reason_r <= pre_reason;
       s2_late_r <= late_time || late_floor;
-      s2_collision_r <= COLL_REF_W'(lead) <= ref_now;
+      s2_collision_r <= (COLL_REF_W'(lead) <= ref_now);
       s2_release_r <= release_time;
       s2_ref_r <= COLL_REF_W'(lead) + COLL_REF_W'(s1_packet_beats_r) - COLL_REF_W'(2);
       s2_capture_r <= capture_r;
