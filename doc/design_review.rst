@@ -66,8 +66,8 @@ Findings
        both slots stayed busy for minutes. A huge D did the same.
      - serious
      - A time-base step flushes every unreleased job, and the collision
-       reference then comes from the packet it spares. D is at most 8,191. A capture time in the future is
-       rejected (reason 4).
+       reference then comes from the packet it spares. D is at most 65,535.
+       A capture time in the future is rejected (reason 4).
      - time_step, step_before_release, step_at_cutoff, step_late_window,
        reject_reasons
    * - R7

@@ -120,9 +120,9 @@ checks, and the decision beat stays the one of the bound bank's length.
 The collision reference is kept as a count of the cycles from the current
 cycle to it, 17 bits wide and held at 0 once the reference has passed, so it
 keeps its place across a discontinuity. A count below 16 rejects no frame,
-because a frame that it could reject is late. Reset clears the count, and a flush that spares
-no running packet or gather leaves it below 16 (at most 8 + FB, for a window
-job whose gather ends after its packet). The count of a cycle (ref_now) is
+because a frame that it could reject is late. Reset clears the count, and a
+flush that spares no running packet or gather leaves it below 16 (at most 9,
+for a window job whose gather ends after its packet). The count of a cycle (ref_now) is
 chosen as follows:
 
 * in a flush cycle, i_sent_ref from the egress, the count of the last packet
