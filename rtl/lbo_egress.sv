@@ -681,8 +681,10 @@ module lbo_egress
   logic                 commit_past;
   logic [REF_CNT_W-1:0] sent_ref_past;
 
+  // A reset in the previous cycle counts as a reload, because the count is
+  // cleared there.
   always_ff @(posedge i_clk) begin
-    commit_past   <= commit;
+    commit_past   <= commit || !i_rst_n;
     sent_ref_past <= (sent_ref_r == '0) ? '0 : sent_ref_r - 1'b1;
   end
 

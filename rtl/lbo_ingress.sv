@@ -717,11 +717,13 @@ module lbo_ingress
 
   // Reference from the full times, and the previous cycle's state
   logic                  adm_valid_past;
+  logic                  reset_past;
   logic [COLL_REF_W-1:0] ref_now_past;
   logic [COLL_REF_W-1:0] ref_expected;
 
   always_ff @(posedge i_clk) begin
-    adm_valid_past <= o_adm_valid;
+    adm_valid_past <= o_adm_valid && i_rst_n;
+    reset_past <= !i_rst_n;
     ref_now_past <= ref_now;
     ref_expected <= COLL_REF_W'(o_adm_release - s2_decision_time_r
         + TIME_W'(bank_packet_r[o_adm_bank]) - TIME_W'(2));
@@ -734,7 +736,7 @@ module lbo_ingress
 
   a_ref_counts_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!adm_valid_past && !i_flush) |-> ((ref_now == '0) || (ref_now < ref_now_past)))
+    (!adm_valid_past && !reset_past && !i_flush) |-> ((ref_now == '0) || (ref_now < ref_now_past)))
   else $error("collision reference moved later without an admission or a flush");
 
   a_ref_no_reject_when_clear :
