@@ -41,5 +41,7 @@ puts $report [format "core_area %.0f" $core_area]
 foreach corner $::env(CORNERS) {
   puts $report [format "%s_setup %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "%s_hold %.1f" $corner [worst_slack -min -corner $corner]]
+  set output_path [find_timing_paths -path_delay min -corner $corner -to [all_outputs]]
+  puts $report [format "%s_output_hold %.1f" $corner [get_property $output_path slack]]
 }
 close $report
