@@ -79,14 +79,15 @@ fi
 
 # SLACK
 for corner in WC BC; do
-  for kind in setup hold; do
+  for kind in setup hold output_hold; do
     slack=$(value "${corner}_$kind")
+    label="$corner ${kind/_/ } slack"
     if [[ -z $slack ]]; then
-      fail "$corner $kind slack" "not reported"
+      fail "$label" "not reported"
     elif awk -v s="$slack" 'BEGIN {exit !(s >= 0)}'; then
-      echo "$corner $kind slack: PASS ($slack ps)"
+      echo "$label: PASS ($slack ps)"
     else
-      fail "$corner $kind slack" "$slack ps"
+      fail "$label" "$slack ps"
     fi
   done
 done
