@@ -110,7 +110,7 @@ Open items
        a bank, a fan-out that synthesis leaves unbuffered. In the block the
        input comes from a flop of the OSD engine. make synth met on the
        large-matrix tree (+8.6 ps by the layout estimate, +66 ps with an
-       ideal clock), and so does this tree (+21.2 ps and +86 ps), since the
+       ideal clock), and so does this tree (+7.7 ps and +108 ps), since the
        OSD read bank comes from a flop of the sequencer.
    * - lbo_osd0 alone misses timing with an ideal clock
      - These figures are from release 1.4 and were not measured again on
@@ -137,7 +137,7 @@ Open items
        which the unit-alone constraints start at 40 % of the period, through
        the bank's prior and erasure selects to the hard-decision flops of a
        slot. In the block the input is a flop of lbo_ingress, and make synth
-       meets (+21.2 ps and +86 ps). The OSD read bank and the carry bank now
+       meets (+7.7 ps and +108 ps). The OSD read bank and the carry bank now
        come from flops of the sequencer, which removed the -421 ps of the
        dense-image address fan-out from the full build and the -94 ps of the
        carry shift from the unit.
@@ -146,14 +146,14 @@ Open items
        and PARAM5 free at its depth. Reach, the cover task at depth 47 on
        smtbmc, keeps WINDOW tied to zero and PARAM5 at its reset value, so
        none of its covers is reached through a window job. It is the longest
-       task of make ci (2,332 s and 2,714 s in two runs of .ci/run on this tree) with the window
+       task of make ci (925 s in the .ci/run of this tree) with the window
        tied off, and on smtbmc the window-free release task was still in its
        last step after 30 minutes, so reach with the window free was not
        run. The window covers are reached by carry_cover at depth 34. The
        window-free tasks were each run alone beside other work (release
        328 s, ownership 1,367 s, memory 1,635 s, release_step 198 s,
        fallback 183 s and record 759 s, at a load average of 12 to 18), and
-       all but record again inside a .ci/run of this tree, where they passed
+       all of them again inside the .ci/run of this tree, where they passed
        (see the README).
 
 Limitations
@@ -176,19 +176,24 @@ Limitations
        reset in the next cycle, so a write response, read data, frame or
        table burst it started is never completed. AXI masters must be reset
        with the block or treat such a transfer as lost.
-   * - Hold constraints relaxed for layout
-     - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup)
-       and the inputs a minimum delay of 5 % of the period, because the
-       inputs come from flops on the same clock tree. The best-corner hold
-       margins after layout are 8.0 ps (lbo_osd_engine) to 24.0 ps
-       (lbo_time_ref) unit by unit (make pnr-unit, 8.4 ps at release 1.4)
-       and 6.5 ps on the whole block (make pnr, 6.6 ps at release 1.4 and
-       5.5 ps at release 1.3). These values must be agreed
-       with the integrator of the decoder chip.
+   * - Hold constraints for layout
+     - syn/lbo.sdc gives hold a clock uncertainty of 20 ps (50 ps for setup).
+       The inputs get a minimum delay of 5 % of the period (130 ps), because
+       they come from flops on the same clock tree, whose edge arrives about
+       an insertion delay of 100 ps after the ideal edge. The outputs get a
+       minimum delay of -120 ps, that insertion delay plus a hold time of
+       20 ps for the flops that capture them, so an output must hold until
+       140 ps after the ideal edge. On the whole block (make pnr) the worst
+       hold slack at an output is +126.0 ps at the best corner and +328.5 ps
+       at the worst, and the worst on any path +8.4 ps. Unit by
+       unit (make pnr-unit) the best-corner hold margins are 5.0 ps
+       (lbo_ingress, lbo_job_seq) to 15.2 ps (lbo_code_store). The insertion
+       delay, the capture hold time and these margins must be agreed with
+       the integrator of the decoder chip.
    * - Setup margins at full size
-     - The full build of 4,096 columns meets 384 MHz by +21.2 ps by the
-       layout estimate and +86 ps with an ideal clock (make synth), against
-       +58.2 ps and +134 ps at release 1.4, +59.1 ps and +73 ps at release
+     - The full build of 4,096 columns meets 384 MHz by +7.7 ps by the
+       layout estimate and +108 ps with an ideal clock (make synth), against
+       +21.2 ps and +86 ps at release 2.0, +58.2 ps and +134 ps at release 1.4, +59.1 ps and +73 ps at release
        1.3 and +11.7 ps and +25 ps at release 1.2. At release 1.4, alone, the
        tightest unit is lbo_osd_engine, +1.6 ps by the layout estimate and
        +29 ps with an ideal clock on its port-to-port path from i_abort to
@@ -289,7 +294,11 @@ Verification gaps
      - The combination XORs the pivot-row vectors of the cluster bests, which
        is exact because they lie on disjoint pivot rows, as the specification
        shows. The hardware checks this with the assertion
-       a_disjoint_vectors in simulation only.
+       a_disjoint_vectors in simulation only. The bests take the lanes of a
+       group before its merge, so after a group whose column-store read
+       flagged a UE they can hold a corrupted vector until their next clear.
+       No merge is taken from them in that time, and the assertion leaves
+       those cycles out.
    * - K below lambda on one code only
      - Only the small tiny code has fewer than 16 non-pivot columns (13), so
        osde_short runs lambda' below lambda on the small build only. The
