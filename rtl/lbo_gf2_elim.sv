@@ -9,6 +9,7 @@ module lbo_gf2_elim
     input  logic              i_shift,
     input  logic [ M_MAX-1:0] i_col,
     input  logic              i_step,
+    input  logic              i_abort,
     output logic              o_retire_valid,
     output logic              o_retire_pivot,
     output logic [ ROW_W-1:0] o_retire_row,
@@ -173,11 +174,14 @@ module lbo_gf2_elim
   end
 
   // RETIRE
+  // A step in the abort cycle still moves the array, because the abort is
+  // late and stays off the advance enable. Only its retire flag is dropped,
+  // so nothing downstream takes the column.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       retire_valid_r <= 1'b0;
     end else begin
-      retire_valid_r <= i_step;
+      retire_valid_r <= i_step && !i_abort;
     end
   end
 
@@ -236,8 +240,20 @@ module lbo_gf2_elim
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (loop_elim_r & loop_pivot_r) == '0)
   else $error("row operation targets its own pivot row");
 
+  // The step of an abort cycle pivots without a retire, so the pivot rows and
+  // the rank agree only until an abort.
+  logic aborted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      aborted_r <= 1'b0;
+    end else if (i_abort) begin
+      aborted_r <= 1'b1;
+    end
+  end
+
   a_rank_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !aborted_r |-> $countones(
       pivoted_r
   ) == int'(rank_r) + int'(retire_valid_r && retire_pivot_r))
   else $error("rank differs from the number of pivot rows");
@@ -257,12 +273,16 @@ module lbo_gf2_elim
     i_rst_n && in_span_r && !i_start |=> in_span_r)
   else $error("syndrome left the span of the retired columns");
 
-  // The antecedent repeats the reset because a one-cycle reset is over before
+  // The antecedents repeat the reset because a one-cycle reset is over before
   // the consequent is checked, and the step it catches is cleared.
   a_retire_follows_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && !i_start && i_step |=> o_retire_valid)
+    i_rst_n && !i_start && i_step && !i_abort |=> o_retire_valid)
   else $error("retire output missing after a step");
+
+  a_no_retire_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_abort |=> !o_retire_valid)
+  else $error("column retired after an abort");
 `endif
 
 endmodule

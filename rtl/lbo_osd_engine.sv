@@ -288,6 +288,7 @@ module lbo_osd_engine
       .i_shift        (shift_r),
       .i_col          (shift_col_r),
       .i_step         (step),
+      .i_abort        (i_abort),
       .o_retire_valid (retire_valid),
       .o_retire_pivot (retire_pivot),
       .o_retire_row   (retire_row),
@@ -596,9 +597,7 @@ module lbo_osd_engine
   else $error("erasure map or PARAM2 changed while priors are read");
 
   a_map_in_elim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_wr |-> phase_r == PH_ELIM || $past(
-      i_abort
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_wr |-> phase_r == PH_ELIM)
   else $error("map write outside the elimination phase");
 `endif
 

@@ -45,6 +45,7 @@ module tb_lbo_cluster_label;
       .i_shift        (shift),
       .i_col          (shift_col),
       .i_step         (step),
+      .i_abort        (abort),
       .o_retire_valid (retire_valid),
       .o_retire_pivot (retire_pivot),
       .o_retire_row   (retire_row),

@@ -12,6 +12,7 @@ module tb_lbo_gf2_elim;
   logic              shift;
   logic [ M_MAX-1:0] col;
   logic              step;
+  logic              abort;
   logic              retire_valid;
   logic              retire_pivot;
   logic [ ROW_W-1:0] retire_row;
@@ -29,6 +30,7 @@ module tb_lbo_gf2_elim;
       .i_shift        (shift),
       .i_col          (col),
       .i_step         (step),
+      .i_abort        (abort),
       .o_retire_valid (retire_valid),
       .o_retire_pivot (retire_pivot),
       .o_retire_row   (retire_row),
@@ -72,6 +74,12 @@ module tb_lbo_gf2_elim;
   int inject_cycle[$];
   int flags_seen;
   int injections_seen;
+  int aborts_run;
+  int word_aborts;  // aborts around the step of the eighth entry of word 0
+  int eighth_aborts;  // aborts with that step
+  bit start_now;  // next job starts in the cycle after an abort
+  bit quiet;
+  int abort_cycle;
 
   // COLUMN STORE BEHIND THE ARRAY
   // lbo_osd0 takes the retired columns as the engine feeds it, and is checked
@@ -122,7 +130,7 @@ module tb_lbo_gf2_elim;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_start         (start),
-      .i_abort         (1'b0),
+      .i_abort         (abort),
       .i_n             (OSD_CNT_W'(case_n)),
       .i_retire_valid  (retire_valid),
       .i_retire_pivot  (retire_pivot),
@@ -196,6 +204,20 @@ module tb_lbo_gf2_elim;
     $error("case %0d: %s", case_id, message);
     errors++;
   endfunction
+
+  // NOTHING AFTER AN ABORT
+  // From the cycle after an abort to the first step of the next job, no
+  // column may retire and the column store may take no write or injection.
+  always @(posedge clk) begin
+    if (rst_n && quiet && (retire_valid || u_osd0.cstore_we || inject_used)) begin
+      fail($sformatf(
+           "retire, column store write or injection %0d cycles after the abort", cycle - abort_cycle
+           ));
+    end
+    if (!rst_n) quiet <= 1'b0;
+    else if (abort) quiet <= 1'b1;
+    else if (step) quiet <= 1'b0;
+  end
 
   // CHECKS
   task automatic check_case();
@@ -360,11 +382,72 @@ module tb_lbo_gf2_elim;
     end
   endtask
 
+  // ABORT CHECKS
+  // The abort comes with the step of column a, so columns 0 to a - 1 retire
+  // and word w is written only when it falls before the abort cycle, that is
+  // when its eighth entry steps before column a - 2.
+  task automatic check_abort(input int abort_step);
+    int nonpivot [$];
+    int words;
+    bit injected;
+    for (int k = 0; k < case_n; k++) if (!exp_pivot[k]) nonpivot.push_back(k);
+    words = 0;
+    while (8 * words + 8 <= nonpivot.size() && nonpivot[8*words+7] + 2 < abort_step) words++;
+
+    if (retire_count != abort_step) begin
+      fail($sformatf("%0d columns retired before an abort at column %0d", retire_count, abort_step
+           ));
+    end
+    if (write_cycle.size() != words) begin
+      fail($sformatf(
+           "%0d column store writes before an abort at column %0d, expected %0d",
+           write_cycle.size(),
+           abort_step,
+           words
+           ));
+      return;
+    end
+    for (int w = 0; w < words; w++) begin
+      if (write_cycle[w] != step_cycle[nonpivot[8*w+7]] + 2 || write_addr[w] != w) begin
+        fail($sformatf("column store word %0d written at %0d before an abort", w, write_cycle[w]));
+      end
+    end
+    injected = words > 0 && int'(inject.chunk) < CSTORE_CHUNKS;
+    if (inject_cycle.size() != int'(injected) || (injected && inject_cycle[0] != write_cycle[0] + 1)) begin
+      fail($sformatf(
+           "injection used %0d times before an abort, expected %0d", inject_cycle.size(), injected
+           ));
+    end
+  endtask
+
+  // Column a of an abort case lies around the eighth non-pivot column, where
+  // word 0 is due, or anywhere when the case has fewer non-pivot columns.
+  function automatic int abort_point();
+    int offset[5] = '{0, -1, 1, 2, 3};
+    int seen;
+    int point;
+    seen = 0;
+    for (int k = 0; k < case_n; k++) begin
+      if (!exp_pivot[k]) seen++;
+      if (seen == EVALUATORS) begin
+        point = k + offset[word_aborts%5];
+        word_aborts++;
+        if (point >= case_n) point = case_n - 1;
+        if (point == k) eighth_aborts++;
+        return point;
+      end
+    end
+    return $urandom_range(case_n - 1);
+  endfunction
+
   // STIMULUS
-  task automatic run_case();
+  // An abort comes with the step of column abort_step, as in the engine, and
+  // ends the job.
+  task automatic run_case(input int abort_step = -1);
     logic [M_MAX-1:0] final_syn;
     logic [M_MAX-1:0] final_rows;
-    @(negedge clk);
+    if (!start_now) @(negedge clk);
+    start_now = 1'b0;
     start    = 1'b1;
     syndrome = case_syn;
     for (int k = 0; k < N_MAX; k++) case_prior[k] = PRIOR_W'($urandom);
@@ -396,11 +479,20 @@ module tb_lbo_gf2_elim;
 
     for (int k = 0; k < case_n; k++) begin
       step          = 1'b1;
+      abort         = k == abort_step;
       step_pos      = orig_col(k);
       step_cycle[k] = cycle;
       @(negedge clk);
+      if (abort) break;
     end
     step = 1'b0;
+    if (abort) begin
+      abort       = 1'b0;
+      abort_cycle = step_cycle[abort_step];
+      check_abort(abort_step);
+      aborts_run++;
+      return;
+    end
 
     // Results are final RESULT_LAT cycles after the last step and stay put
     repeat (RESULT_LAT - 1) @(negedge clk);
@@ -435,6 +527,7 @@ module tb_lbo_gf2_elim;
     start           = 1'b0;
     shift           = 1'b0;
     step            = 1'b0;
+    abort           = 1'b0;
     syndrome        = '0;
     col             = '0;
     finish          = 1'b0;
@@ -445,6 +538,10 @@ module tb_lbo_gf2_elim;
     cs_rd_use       = '0;
     flags_seen      = 0;
     injections_seen = 0;
+    aborts_run      = 0;
+    word_aborts     = 0;
+    eighth_aborts   = 0;
+    start_now       = 1'b0;
     if (!$value$plusargs("cases=%s", path)) begin
       case (N_OSD)
         64: build = "small";
@@ -489,6 +586,12 @@ module tb_lbo_gf2_elim;
       end else if (tag == "sol") begin
         if ($sscanf(line, "sol %h", exp_sol) != 1)
           $fatal(1, "TEST gf2_elim FAIL unparsed: %s", line);
+        // Every third case is first aborted, and every other abort is
+        // followed by a start in the next cycle.
+        if (cases_run % 3 == 1 && case_n > 0) begin
+          run_case(abort_point());
+          start_now = aborts_run % 2 == 0;
+        end
         run_case();
       end else if (tag == "done") begin
         break;
@@ -503,9 +606,12 @@ module tb_lbo_gf2_elim;
     if (injections_seen == 0 || flags_seen == 0) begin
       $fatal(1, "TEST gf2_elim FAIL no column store injection reached a read");
     end
+    if (eighth_aborts == 0)
+      $fatal(1, "TEST gf2_elim FAIL no abort with the step of a word's last entry");
     if (errors != 0) $fatal(1, "TEST gf2_elim FAIL %0d errors in %0d cases", errors, cases_run);
-    $display("TEST gf2_elim PASS %0d cases (N_OSD %0d, M_MAX %0d), %0d injections, %0d flagged",
-             cases_run, N_OSD, M_MAX, injections_seen, flags_seen);
+    $display(
+        "TEST gf2_elim PASS %0d cases (N_OSD %0d, M_MAX %0d), %0d aborted, %0d injections, %0d flagged",
+        cases_run, N_OSD, M_MAX, aborts_run, injections_seen, flags_seen);
     $finish;
   end
 

@@ -31,7 +31,8 @@ module lbo_gf2_elim_drive
 
   // A job starts, waits out its sort, shifts in N_OSD columns, waits, and
   // takes n consecutive steps with n at most N_OSD. An abort ends it at any
-  // point, and the next job starts again with a full load.
+  // point, a step still being taken in the abort cycle, and the next job
+  // starts again with a full load.
   drive_e              state_r;
   logic   [NCNT_W-1:0] count_r;
   logic   [NCNT_W-1:0] n_r;
@@ -41,7 +42,7 @@ module lbo_gf2_elim_drive
 
   assign start = (state_r == DR_IDLE) && i_go && !i_abort;
   assign shift = (state_r == DR_LOAD) && !i_abort;
-  assign step  = (state_r == DR_ELIM) && (count_r < n_r) && !i_abort;
+  assign step  = (state_r == DR_ELIM) && (count_r < n_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -87,6 +88,7 @@ module lbo_gf2_elim_drive
       .i_shift        (shift),
       .i_col          (i_col),
       .i_step         (step),
+      .i_abort        (i_abort),
       .o_retire_valid (o_retire_valid),
       .o_retire_pivot (o_retire_pivot),
       .o_retire_row   (o_retire_row),
