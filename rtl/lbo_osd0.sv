@@ -292,6 +292,23 @@ module lbo_osd0
     cstore_we |-> {1'b0, cstore_addr} == next_word)
   else $error("column store word written out of order");
 
+  // Nothing of an aborted job is taken or written from the cycle after the
+  // abort up to and including the next start, which can be that cycle.
+  logic aborted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      aborted_r <= 1'b0;
+    end else if (i_abort) begin
+      aborted_r <= 1'b1;
+    end
+  end
+
+  a_quiet_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aborted_r |-> !i_retire_valid && !word_full_r && !cstore_we && !inject && !inject_used_r)
+  else $error("retire, column store write or injection after an abort");
+
   a_nonpivot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_finish |-> nonpivot_cnt_r == i_n - OSD_CNT_W'(i_rank))
