@@ -71,9 +71,9 @@ module lbo_cluster_label
     end
   end
 
-  // The elimination still retires the column of the abort cycle, and the
-  // engine's bank may be written from then on, so an aborted job issues no
-  // further read.
+  // The column stepped before the abort retires in the abort cycle and has
+  // its slot in the next, and the engine's bank may be written from then on,
+  // so an aborted job issues no further read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       halt_r <= 1'b0;
@@ -292,6 +292,10 @@ module lbo_cluster_label
   a_no_issue_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> !o_rd_issue && !done_r)
   else $error("label read or done after an abort");
+
+  a_no_slot_after_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |=> !slot_r)
+  else $error("column retired after an abort");
 
   a_issue_in_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_issue |-> !i_in_span && !done_r)
