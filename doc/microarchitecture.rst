@@ -513,6 +513,12 @@ Timing structure
   search for the next column runs for both values of the pivot row's bit, and
   the one-hot pivot that fans out to the array is a separate register from the
   one in the loop.
+* lbo_gf2_elim takes the OSD engine's i_abort, which comes late from the
+  sequencer's cutoff and flush compare. A step in the abort cycle sets no
+  retire flag, so its column never retires. The array, the pivot rows and the
+  syndrome column still take that step, and the next job reloads or clears
+  them. The abort so reaches the D input of one flop and stays off the
+  advance enable of the array and off the pivot loop.
 * The sweep's masked sums are carry-save trees, pipelined over the 13-cycle
   start-to-merge latency.
 * The labeller's id loop is one cycle per column and remaps an 8-bit set. The
@@ -525,7 +531,11 @@ Timing structure
 * lbo_osd0 gates only the column store's write enable and the injection-used
   pulse with i_abort. The address select and the injection flip take the
   write request without it, which keeps the abort off the RAM's address and
-  data pins. A write never meets a read, so the select holds.
+  data pins. A write never meets a read, so the select holds. The abort also
+  clears the full-word flag that a retire in the abort cycle raises, and no
+  column retires after the abort cycle, so an aborted job has no write, no
+  injection and no map write from the next cycle on (assertion
+  a_quiet_after_abort).
 * The sequencer builds its column masks (columns below N) from the 64-column
   word of N and the bit within it, which is one gate a column at 4,096
   columns. It uses a copy of each bank's N registered a cycle late, which
@@ -857,9 +867,11 @@ Each region non-pivot gets an entry in sorted non-pivot order, written with
 the target of its column in t0 + j + 8 and remapped by every later merge. The
 entries' count is K*. o_done rises in t0 + k* + 9, at most E0 - 10, and the
 last label flag is in by E0 - 14 (assertion a_label_before_e0). After an abort
-the labeller issues no read and no o_done, because the elimination still
-retires the column stepped in the abort cycle and the bank may be written from
-then on.
+the labeller issues no read and no o_done, because the column stepped in the
+cycle before the abort still retires in the abort cycle and has its slot in
+the next, and the bank may be written from then on. The column stepped in the
+abort cycle never retires, so no later slot follows (assertion
+a_no_slot_after_halt).
 
 Read-port sharing. The loader issues its N_OSD reads in the load phase and the
 labeller issues only during elimination, so they never meet. A label read
