@@ -527,6 +527,7 @@ class lbo_tb_test;
         if (!handled) run_sort_key(test_name, handled);
         if (!handled) run_spared(test_name, handled);
         if (!handled) run_ue_paths(test_name, handled);
+        if (!handled) run_stop_write(test_name, handled);
         if (!handled) begin
           sb.fail({"unknown test ", test_name});
           aborted = 1;
@@ -559,6 +560,7 @@ class lbo_tb_test;
   `include "lbo_tb_test_sort_key.sv"
   `include "lbo_tb_test_spared.sv"
   `include "lbo_tb_test_ue_paths.sv"
+  `include "lbo_tb_test_stop_write.sv"
 
   // CASE OF THE BUILD
   // Fails a test that needs the full build on any other
