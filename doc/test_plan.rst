@@ -278,6 +278,24 @@ cstore_cl_many       small            the hand case cl_many on a cluster bank, 8
                                       two clusters, and bits 21 and 36
 cstore_cl_sixteen    small            the same on cl_sixteen, without the fixed
                                       first job
+stop_write_cut       small, layout,   three random codes (N 40 to 64, M 8 to 16,
+                     full             I = 1, lambda 4), each with MEM_INJECT
+                                      0x021C100D (column store, chunk 0, bits 2
+                                      and 7) armed and job A cut off two cycles
+                                      before the write of word 0, then job B
+                                      with the same syndrome and a full D
+stop_write_flush     small, layout,   the same with a software flush whose flush
+                     full             cycle is there
+stop_write_step      small, layout,   the same with a step whose flush cycle is
+                     full             there, forward and back
+stop_sweep_cut       small, layout,   the cutoff from four cycles before to one
+                     full             after the write of word 0, of a later full
+                                      word and of the only word of a code with
+                                      fewer than eight non-pivot columns
+stop_sweep_flush     small, layout,   the same with software flushes
+                     full
+stop_sweep_step      small, layout,   the same with steps, forward and back in
+                     full             turn
 erase_map            small, layout,   maps of no column, every column, one column
                      full             and random sets on an ERASE bank, errors
                                       inside and around them, cutoffs in BP, OSD
@@ -769,6 +787,18 @@ model's self-test (make test-model) checks the Hsiao columns of all 72 bits,
 the schedule, dense, column-store and adjacency outcomes, the use masks, the
 arm-cycle rule, covering writes, DONE after a disarm and the capture clear.
 
+The stop tests place job A's cutoff, a software flush or the flush cycle of a
+step in each cycle from four before to one after the write of a column-store
+word that an injection is armed for. The testbench finds the write cycles by
+its own elimination over the model's posteriors, with the model's sorted
+positions, and requires the model's plan for a job with a full D to match.
+MEM_INJECT must read the armed value after A when the stop came in or before
+the write cycle, and DONE with ARM clear when it came after. Job B, the same
+syndrome with a full D, must then leave MEM_INJECT with DONE and, when A did
+not store the word, take the injection at its word 0: status OSD-0 with the
+memory flag, a reason-13 record with the time base before its merge of group
+0, one more MEM_UE and the capture of word 0, chunk 0.
+
 ============================================ ==================================
 item of the memory-protection verification   tests
 ============================================ ==================================
@@ -796,6 +826,9 @@ acts of both slots, steps, resets, edges     mem_both_slots, mem_both_ue,
                                              mem_reset_inject, mem_use_edges
 injection meeting writes, strobes, a cutoff  mem_inject_meet, mem_inject_strobe,
                                              mem_cstore_cut, mem_same_bit
+column-store write around a cutoff, a flush  stop_write_cut, stop_write_flush,
+or a step, the arm left for the next job     stop_write_step, stop_sweep_cut,
+                                             stop_sweep_flush, stop_sweep_step
 SECDED unit test and bounded proof           the ecc unit test, make formal
                                              (ecc_wide, ecc_narrow)
 ============================================ ==================================
