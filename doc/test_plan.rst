@@ -1556,6 +1556,9 @@ a START that takes a K with a row at or      window_start_clear
 above SH', after the chain drained and
 admitted in its predecessor's check (two
 cycles in, in E and in E + 1)
+a plain job behind a window job whose        window_cut_grant (known failure)
+cutoff falls in the cycle its BP would
+start, and that cutoff one cycle either side
 window banks among random disturbances       mixed
 ============================================ ==================================
 
@@ -1652,6 +1655,13 @@ window_start_clear    small,       the build's case with NC = N/2 and SH = M/4,
                                    its START takes such a K, because the START's
                                    own update shifts the other rows out and a
                                    missed clear would not show
+window_cut_grant      small        the build's case as a window bank (NC = N,
+                                   SH = M/4) on bank 1 and hgp on bank 0, with
+                                   D = 300: a START P, a window W waiting for P's
+                                   check end E and cut off in E + 1, E + 2 or
+                                   E + 3, and a plain job with a zero syndrome on
+                                   bank 0, behind a pending switch, admitted in
+                                   E + 1
 full_latency_window   full         the circulant code of full_latency_large as
                                    a window bank (NC = N, SH = M/2): a START
                                    and two windows decoding a syndrome whose

@@ -517,6 +517,7 @@ class lbo_tb_test;
       "osde_erase":       test_osde_erase();
       "capture_carry":    test_capture_carry();
       "ctl_write_order":  test_ctl_write_order();
+      "window_cut_grant": test_window_cut_grant();
       default: begin
         bit handled;
         run_layered(test_name, handled);

@@ -516,3 +516,64 @@
       mem_clear_all();
     end
   endtask
+
+  // GRANT BEHIND A WINDOW JOB CUT OFF AT ITS OWN GRANT
+  // Plain job Y waits behind window job W, whose cutoff falls in the cycle its
+  // BP would start. Y may start BP from the cycle after that cutoff, so a
+  // capture of W one cycle either side gives the control rounds.
+  task test_window_cut_grant();
+    lbo_tb_case      c1;
+    lbo_tb_case      c0;
+    lbo_tb_frame     p;
+    lbo_tb_frame     w;
+    lbo_tb_frame     y;
+    int              d;
+    int              lead;
+    longint unsigned t0;
+    longint unsigned e_p;
+    longint unsigned tcy;
+    for (int delta = -1; delta <= 1; delta++) begin
+      if (delta == -1) begin
+        load_case(1, default_case(), c1);
+        if (aborted) return;
+        write_window(1, c1.n, c1.m / 4);
+        wr(REG_BANK_CTRL, 32'h32, OKAY);
+        load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
+        if (aborted) return;
+        wr(REG_BANK_CTRL, 32'h33, OKAY);
+        d = 300;
+        wr(REG_DELAY, d, OKAY);
+        wr(REG_CTRL, 32'h1, OKAY);
+        // lead of a window frame
+        p = window_frame(c1, 1);
+        t0 = now();
+        send(p);
+        lead = int'(p.t_last - t0);
+        drain();
+      end else begin
+        // back to bank 1
+        wr(REG_CTRL, 32'h0, OKAY);
+        wr(REG_BANK_CTRL, 32'h33, OKAY);
+        wr(REG_CTRL, 32'h1, OKAY);
+      end
+      t0  = now() + 100;
+      e_p = (t0 - 10) + longint'(d) + 16;
+      tcy = e_p + longint'(c0.sched_len) + 18 - longint'(d);
+      arm_switch(tcy);
+      p = window_frame(c1, 1);
+      p.capture_fixed = 1;
+      p.capture = t0 - 10;
+      send_decided_at(p, t0, lead);
+      w = window_frame(c1, 0);
+      w.capture_fixed = 1;
+      w.capture = e_p + 10 - longint'(d) + longint'(delta);
+      send_decided_at(w, e_p - 20, lead);
+      y = make_frame(c0, '0);
+      y.capture_fixed = 1;
+      y.capture = tcy;
+      send_decided_at(y, e_p - 1, lead);
+      drain();
+      wait_until(tcy + d + 20);
+      drain();
+    end
+  endtask
