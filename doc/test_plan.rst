@@ -525,7 +525,19 @@ bp        small (2 seeds),      the reference model's BP trace, with reset and
           layout, full          abort in mid-job, and planted schedule flags
 gf2_elim  small, layout, full   vectors generated with galois, and the column
                                 store behind the array: write cycles, stored
-                                words and the injection on the first word
+                                words and the injection on the first word.
+                                Every third case is first aborted with the
+                                step of its eighth non-pivot column, of the
+                                column before it or of one of the three after
+                                it (of any column when it has fewer), then run
+                                whole, and every other abort is followed by a
+                                start in the next cycle. Only the columns
+                                stepped before the abort retire, only words
+                                whose eighth entry steps three or more columns
+                                ahead of it are written, and from the cycle
+                                after the abort to the next job's first step
+                                nothing retires, is written or takes the
+                                injection
 osd_cs    small, layout, full   a behavioural model of the sweep's group order,
                                 with planted CE and UE flags on column-store
                                 reads and the use mask of every read, and on
