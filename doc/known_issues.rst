@@ -408,9 +408,11 @@ Verification gaps
        task time limit.
    * - Mutant M148 proved at a reduced size under the engine's drive
      - M148 leaves the last fan-out bit of the elimination array undriven.
-       eqy proves it equivalent at N_MAX 8 and M_MAX 4 with the array driven
-       as the OSD engine drives it (N_MAX shifts, then at most N_MAX steps).
-       A driver that steps past N_MAX after a load would see the fault.
+       eqy proves it equivalent at N_OSD 8, N_MAX 16 and M_MAX 4 with the
+       array driven as the OSD engine drives it (N_OSD shifts, then at most
+       N_OSD steps, with a step in an abort cycle and the abort passed to the
+       array). A driver that steps past N_OSD after a load would see the
+       fault.
    * - Mutant M47 waived
      - M47 loads the high half of a slot's cutoff time a cycle late. The
        stale half is compared only in the second cycle after admission, where
