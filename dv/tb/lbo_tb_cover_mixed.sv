@@ -15,6 +15,8 @@ module lbo_tb_cover_mixed
   logic             [MIX_KINDS-1:0][MIX_JOB_KINDS-1:0] landed_on_kind = '0;
   logic             [MIX_PHASES-1:0]                landed_large = '0;  // any event kind
   logic             [MIX_CHAIN_EVENTS-1:0]          landed_chain = '0;
+  logic             [MIX_STOP_KINDS-1:0][MIX_OFFSETS-1:0] landed_stop = '0;
+  logic             [1:0][MIX_OFFSETS-1:0]          landed_stop_word = '0;  // full and part
 
   // PREDICTED PHASES
   int                                               phases_now = 0;  // the cycle just handled
@@ -35,6 +37,8 @@ module lbo_tb_cover_mixed
   int                                               voids_prev = 0;
   int                                               cut_waiting_prev = 0;
   bit                                               refused_since_start = 1'b0;
+  int                                               stops_prev[MIX_STOP_KINDS][MIX_OFFSETS];
+  int                                               stop_words_prev[2][MIX_OFFSETS];
 
   // A header or data beat on the port in the cycle just handled
   function automatic int port_phases();
@@ -151,13 +155,30 @@ module lbo_tb_cover_mixed
     cut_waiting_prev   = sb.window_cut_before_bp;
   endfunction
 
+  // Stops at column-store writes, which the test itself places and counts
+  function automatic void stop_events();
+    for (int o = 0; o < MIX_OFFSETS; o++) begin
+      for (int k = 0; k < MIX_STOP_KINDS; k++) begin
+        landed_stop[k][o] = lbo_tb_mixed::landed_stop[k][o] > stops_prev[k][o];
+        stops_prev[k][o]  = lbo_tb_mixed::landed_stop[k][o];
+      end
+      for (int p = 0; p < 2; p++) begin
+        landed_stop_word[p][o] = lbo_tb_mixed::landed_stop_word[p][o] > stop_words_prev[p][o];
+        stop_words_prev[p][o]  = lbo_tb_mixed::landed_stop_word[p][o];
+      end
+    end
+  endfunction
+
   always @(negedge clk) begin
     sb     = lbo_tb.scoreboard;
     landed = '0;
     landed_on_kind = '0;
     landed_large = '0;
     landed_chain = '0;
+    landed_stop = '0;
+    landed_stop_word = '0;
     if (sb != null && lbo_tb_mixed::active) begin
+      stop_events();
       phases_last  = phases_now;
       phases_now   = ahead_one;
       phases_flush = ahead_two;
@@ -255,6 +276,21 @@ module lbo_tb_cover_mixed
   c_chain_behind : cover property (@(posedge clk) landed_chain[MIX_CHAIN_BEHIND]);
   c_chain_void : cover property (@(posedge clk) landed_chain[MIX_CHAIN_VOID]);
   c_chain_cut_waiting : cover property (@(posedge clk) landed_chain[MIX_CHAIN_CUT_WAITING]);
+
+  // Stops by kind and by word against the offset from the write cycle
+`define LBO_STOPS(name, bins) \
+  c_stop_``name``_before3 : cover property (@(posedge clk) bins[0]); \
+  c_stop_``name``_before2 : cover property (@(posedge clk) bins[1]); \
+  c_stop_``name``_before1 : cover property (@(posedge clk) bins[2]); \
+  c_stop_``name``_on : cover property (@(posedge clk) bins[3]); \
+  c_stop_``name``_after1 : cover property (@(posedge clk) bins[4]);
+
+  `LBO_STOPS(flush, landed_stop[MIX_STOP_FLUSH])
+  `LBO_STOPS(step, landed_stop[MIX_STOP_STEP])
+  `LBO_STOPS(cutoff, landed_stop[MIX_STOP_CUTOFF])
+  `LBO_STOPS(full, landed_stop_word[MIX_WORD_FULL])
+  `LBO_STOPS(part, landed_stop_word[MIX_WORD_PART])
+`undef LBO_STOPS
 
 endmodule
 

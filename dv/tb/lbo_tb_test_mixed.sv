@@ -12,10 +12,12 @@ typedef enum int {
   MIX_SWITCH,
   MIX_TREADY,
   MIX_RESET,
-  MIX_INJECT
+  MIX_INJECT,
+  MIX_STOP
 } lbo_tb_mix_event_e;
 
-localparam int MIX_KINDS = 7;
+localparam int MIX_KINDS = 7;  // kinds with phase bins
+localparam int MIX_EVENTS = 8;
 localparam int MIX_PH_WAIT = 0;
 localparam int MIX_PH_BP = 1;
 localparam int MIX_PH_ELIM = 2;
@@ -47,6 +49,16 @@ localparam int MIX_CHAIN_VOID = 5;  // window check voided by a UE
 localparam int MIX_CHAIN_CUT_WAITING = 6;  // window job cut off before its BP
 localparam int MIX_CHAIN_EVENTS = 7;
 
+// STOPS AT COLUMN-STORE WRITES
+localparam int MIX_STOP_FLUSH = 0;
+localparam int MIX_STOP_STEP = 1;
+localparam int MIX_STOP_CUTOFF = 2;
+localparam int MIX_STOP_KINDS = 3;
+localparam int MIX_OFFSET_FIRST = -3;  // stop cycle less the write cycle
+localparam int MIX_OFFSETS = 5;  // -3 to +1
+localparam int MIX_WORD_FULL = 0;
+localparam int MIX_WORD_PART = 1;
+
 class lbo_tb_mixed;
 
   // LANDINGS, COUNTED BY THE COVER MODULE
@@ -55,15 +67,17 @@ class lbo_tb_mixed;
   static int landed_on_kind[MIX_KINDS][MIX_JOB_KINDS];
   static int landed_large[MIX_KINDS][MIX_PHASES];  // every job in flight of a large bank
   static int landed_chain[MIX_CHAIN_EVENTS];
+  static int landed_stop[MIX_STOP_KINDS][MIX_OFFSETS];
+  static int landed_stop_word[2][MIX_OFFSETS];  // full and part word
 
   lbo_tb_test t;
   lbo_tb_case code[2];
   int full;
   int jobs;
-  int rate[MIX_KINDS];  // events per 100 jobs
-  int planned[MIX_KINDS];
-  int performed[MIX_KINDS];
-  mailbox #(int) requests[MIX_KINDS];
+  int rate[MIX_EVENTS];  // events per 100 jobs
+  int planned[MIX_EVENTS];
+  int performed[MIX_EVENTS];
+  mailbox #(int) requests[MIX_EVENTS];
   int busy;
   semaphore step_lock;
   semaphore sequence_lock;  // register sequences that a reset must not split
@@ -96,6 +110,9 @@ class lbo_tb_mixed;
   bit window_loaded;  // the last pass set WINDOW
   int start_frames;  // START frames sent to window banks
   int start_on_plain;  // START frames sent to banks without WINDOW
+  int stop_frames;  // frames sent by the stop events
+  int stops_spoilt;  // aimed stops that missed their bin
+  int offsets[2][$];  // offsets still to deal, for the first job and the second
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -103,7 +120,7 @@ class lbo_tb_mixed;
     sequence_lock = new(1);
     table_lock    = new(1);
     frame_lock    = new(1);
-    for (int k = 0; k < MIX_KINDS; k++) requests[k] = new();
+    for (int k = 0; k < MIX_EVENTS; k++) requests[k] = new();
   endfunction
 
   // NAMES AND KNOBS
@@ -115,7 +132,8 @@ class lbo_tb_mixed;
       MIX_SWITCH:       return "switch";
       MIX_TREADY:       return "tready";
       MIX_RESET:        return "reset";
-      default:          return "inject";
+      MIX_INJECT:       return "inject";
+      default:          return "stop";
     endcase
   endfunction
 
@@ -144,6 +162,24 @@ class lbo_tb_mixed;
     endcase
   endfunction
 
+  static function string stop_name(int kind);
+    case (kind)
+      MIX_STOP_FLUSH: return "flush";
+      MIX_STOP_STEP:  return "step";
+      default:        return "cutoff";
+    endcase
+  endfunction
+
+  static function string offset_name(int index);
+    case (index + MIX_OFFSET_FIRST)
+      -3:      return "before3";
+      -2:      return "before2";
+      -1:      return "before1";
+      0:       return "on";
+      default: return "after1";
+    endcase
+  endfunction
+
   static function string phase_name(int phase);
     case (phase)
       MIX_PH_WAIT:    return "wait";
@@ -161,7 +197,7 @@ class lbo_tb_mixed;
   function void read_knobs();
     int value;
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
-    rate = '{10, 10, 10, 10, 15, 10, 50};
+    rate = '{10, 10, 10, 10, 15, 10, 50, 10};
     if ($value$plusargs("MIX_STEP_FORWARD=%d", value)) rate[MIX_STEP_FORWARD] = value;
     if ($value$plusargs("MIX_STEP_BACK=%d", value)) rate[MIX_STEP_BACK] = value;
     if ($value$plusargs("MIX_FLUSH=%d", value)) rate[MIX_FLUSH] = value;
@@ -169,14 +205,15 @@ class lbo_tb_mixed;
     if ($value$plusargs("MIX_TREADY=%d", value)) rate[MIX_TREADY] = value;
     if ($value$plusargs("MIX_RESET=%d", value)) rate[MIX_RESET] = value;
     if ($value$plusargs("MIX_INJECT=%d", value)) rate[MIX_INJECT] = value;
+    if ($value$plusargs("MIX_STOP=%d", value)) rate[MIX_STOP] = value;
     if (!$value$plusargs("MIX_WINDOW=%d", window_rate)) window_rate = 70;
   endfunction
 
   // Each kind gets rate x jobs / 100 events, each requested after a random job. Resets come
   // in the first three quarters, so that the checks at the end see traffic since the last one.
-  function void plan(ref int after_job[MIX_KINDS][$]);
+  function void plan(ref int after_job[MIX_EVENTS][$]);
     int last;
-    for (int k = 0; k < MIX_KINDS; k++) begin
+    for (int k = 0; k < MIX_EVENTS; k++) begin
       planned[k] = (rate[k] * jobs + 50) / 100;
       last = (k == MIX_RESET) ? jobs * 3 / 4 : jobs - 1;
       after_job[k].delete();
@@ -244,17 +281,24 @@ class lbo_tb_mixed;
       MIX_SWITCH:       switch_banks();
       MIX_TREADY:       drop_ready();
       MIX_RESET:        reset_block();
-      default:          inject();
+      MIX_INJECT:       inject();
+      default:          stop_at_write();
     endcase
     performed[kind]++;
   endtask
 
-  // The step cycle has the expected time x and the time base x + jump.
   task step(bit forward);
     longint unsigned x;
-    longint signed   jump;
     step_lock.get();
     aim(3, x);
+    step_at(x, forward);
+    step_lock.put();
+  endtask
+
+  // The step cycle has the expected time x and the time base x + jump. It is armed two
+  // cycles ahead.
+  task step_at(longint unsigned x, bit forward);
+    longint signed jump;
     jump = ($urandom_range(1) == 0) ? $urandom_range(1, 64) : $urandom_range(1000, 100_000);
     if (!forward) jump = -jump;
     if (t.sb.verbose) t.sb.note($sformatf("step after %0d to %0d", x - 1, x + jump));
@@ -263,7 +307,6 @@ class lbo_tb_mixed;
     t.sys.step_armed = 1'b1;
     while (t.sys.step_armed && !t.sb.watchdog_fired) t.cycles(1);
     t.cycles(2);
-    step_lock.put();
   endtask
 
   // The write is offered two cycles ahead, so the flush cycle is x unless the port is busy.
@@ -348,18 +391,22 @@ class lbo_tb_mixed;
     int bit0;
     int bit1;
     bit armed;
-    ram  = $urandom_range(3);
+    ram = $urandom_range(3);
+    draw_bits(bit0, bit1);
+    if (ram == lbo_tb_test::RAM_CSTORE) inject_column_store(bit0, bit1, armed);
+    else inject_table(ram, bit0, bit1, armed);
+    if (armed) injected[ram][bit1>=0]++;
+    else missed++;
+  endtask
+
+  function void draw_bits(output int bit0, output int bit1);
     bit0 = ($urandom_range(3) == 0) ? 64 + $urandom_range(7) : $urandom_range(31);
     bit1 = -1;
     if ($urandom_range(1)) begin
       bit1 = 64 + $urandom_range(7);
       if (bit1 == bit0) bit1 = (bit0 == 71) ? 64 : bit0 + 1;
     end
-    if (ram == lbo_tb_test::RAM_CSTORE) inject_column_store(bit0, bit1, armed);
-    else inject_table(ram, bit0, bit1, armed);
-    if (armed) injected[ram][bit1>=0]++;
-    else missed++;
-  endtask
+  endfunction
 
   // A table error goes into a counted chunk of the inactive bank, stored by a rewrite of its
   // unit or by the next background pass. A rewrite is aimed like the other events, about
@@ -470,6 +517,289 @@ class lbo_tb_mixed;
   function bit idle(int cycles);
     for (int k = 0; k < cycles; k++) if (lbo_model_phases(t.now() + longint'(k)) != 0) return 0;
     return 1;
+  endfunction
+
+  // STOPS AT COLUMN-STORE WRITES
+  // An event sends two jobs of its own, each with no other job in flight and with a
+  // column-store injection armed for one of its words. The first is stopped by a software
+  // flush or a time-base step whose flush cycle is that word's write cycle plus an offset
+  // from -3 to +1. The second carries the same frame, so it writes its words at the same
+  // cycles after its decision beat, and its D puts the cutoff at such an offset from a
+  // write. Other steps, table writes, switches and frames wait while the event runs.
+  //
+  // A first job that writes no word is flushed at once, and the event tries again later, up
+  // to four times, because a table UE can stop the BP of every job of the active bank until
+  // the bank has been switched out and rewritten.
+  task stop_at_write();
+    lbo_tb_case      c;
+    lbo_tb_frame     first;
+    longint unsigned writes[$];
+    longint unsigned handover;
+    int              delay;
+    bit              ok;
+    bit              idle_again;
+    ok = 0;
+    for (int tries = 0; tries < 4 && !ok && !t.sb.watchdog_fired; tries++) begin
+      if (tries > 0) t.cycles($urandom_range(500, 1500));
+      step_lock.get();
+      table_lock.get();
+      frame_lock.get();
+      delay = t.sb.delay;
+      c     = code[t.sb.active_bank];
+      send_first(c, first, writes, handover, ok);
+      if (ok) begin
+        stop_first(c, writes);
+        wait_idle(idle_again);
+        if (idle_again) cut_second(c, first, writes, handover);
+      end
+      t.wr(lbo_tb_test::REG_DELAY, delay);
+      frame_lock.put();
+      table_lock.put();
+      step_lock.put();
+    end
+  endtask
+
+  // A frame sent once no job is in flight, with D long enough for all its writes. Gives the
+  // job's write cycle of each word and its handover, or flushes it when it writes none.
+  task automatic send_first(lbo_tb_case c, output lbo_tb_frame f, ref longint unsigned writes[$],
+                            output longint unsigned handover, output bit ok);
+    logic [1:0] resp;
+    wait_idle(ok);
+    if (!ok) return;
+    t.wr(lbo_tb_test::REG_DELAY, full);
+    f = stop_frame(c);
+    send_admitted(f, ok);
+    writes.delete();
+    while (ok && writes.size() < lbo_pkg::N_OSD / 8 && lbo_model_cstore_write(writes.size()) != 0)
+      writes.push_back(lbo_model_cstore_write(writes.size()));
+    ok = ok && writes.size() > 0;
+    if (ok) handover = elim_start(f.t_last, writes[0]);
+    else t.ctl.write(lbo_tb_test::REG_CTRL, {30'h0, 1'b1, t.sb.enable}, resp, 1);
+  endtask
+
+  // The first job is stopped by a flush or a step aimed at a write
+  task automatic stop_first(lbo_tb_case c, ref longint unsigned writes[$]);
+    int              kind;
+    int              offset;
+    int              word;
+    int              resets_before;
+    bit              part;
+    bit              aimed;
+    bit              reached;
+    longint unsigned stop;
+    logic            [1:0] resp;
+    kind          = $urandom_range(MIX_STOP_STEP);
+    offset        = deal_offset(0);
+    word          = pick_word(c, writes, (kind == MIX_STOP_FLUSH) ? 4 - offset : 6 - offset, part);
+    resets_before = resets;
+    arm_for_word(writes, word, aimed);
+    stop = writes[word] + longint'(offset);
+    if (kind == MIX_STOP_FLUSH) begin
+      wait_for(stop - 2, reached);
+      aimed = aimed && reached && in_force(writes, word) && still_due(writes[word]);
+      if (reached) t.ctl.write(lbo_tb_test::REG_CTRL, {30'h0, 1'b1, t.sb.enable}, resp, 1);
+      stop = t.sb.last_flush_cycle_time;
+    end else begin
+      wait_for(stop - 4, reached);
+      aimed = aimed && reached && in_force(writes, word) && still_due(writes[word]);
+      if (reached) step_at(stop - 1, $urandom_range(1));
+    end
+
+    // A job that was not stopped can still act at E0 between the register reads
+    if (reached) begin
+      t.cycles(8);
+      check_after_stop();
+    end
+    if (aimed && resets == resets_before) land_stop(kind, longint'(stop - writes[word]), part);
+    else stops_spoilt++;
+  endtask
+
+  // The second job takes the first one's frame again, with the cutoff aimed at a write. Its
+  // handover confirms that its writes follow its decision beat as the first job's did.
+  task automatic cut_second(lbo_tb_case c, lbo_tb_frame first, ref longint unsigned writes[$],
+                            input longint unsigned handover);
+    lbo_tb_frame     f;
+    longint unsigned moved[$];
+    longint unsigned flush_before;
+    int              offset;
+    int              word;
+    int              delay;
+    int              resets_before;
+    bit              part;
+    bit              aimed;
+    bit              reached;
+    logic            [1:0] resp;
+    offset        = deal_offset(1);
+    word          = pick_word(c, writes, 1, part);
+    delay         = int'(writes[word] - first.capture) + offset + 8;
+    resets_before = resets;
+    flush_before  = t.sb.last_flush_cycle_time;
+    t.ctl.write(lbo_tb_test::REG_DELAY, delay, resp);
+    f = copy_frame(first, c);
+    send_admitted(f, aimed);
+    foreach (writes[k]) moved.push_back(f.t_last + (writes[k] - first.t_last));
+    aimed = aimed && resp == 2'd0 && f.t_last - f.capture == first.t_last - first.capture &&
+        elim_start(f.t_last, moved[word]) - f.t_last == handover - first.t_last;
+    if (!aimed) begin
+      stops_spoilt++;
+      return;
+    end
+    arm_for_word(moved, word, aimed);
+    wait_for(moved[word] + 6, reached);
+    check_after_stop();
+    aimed = aimed && reached && in_force(moved, word) && resets == resets_before &&
+        t.sb.last_flush_cycle_time == flush_before;
+    if (aimed) land_stop(MIX_STOP_CUTOFF, longint'(f.capture + delay - 8 - moved[word]), part);
+    else stops_spoilt++;
+  endtask
+
+  // Waits, with frames held back, until the model has no job in flight
+  task automatic wait_idle(output bit ok);
+    ok = 0;
+    for (int tries = 0; tries < 500 && !ok && !t.sb.watchdog_fired; tries++) begin
+      ok = idle(40);
+      if (!ok) t.cycles(20);
+    end
+  endtask
+
+  // A syndrome that BP seldom solves, on a START frame for a window bank
+  function lbo_tb_frame stop_frame(lbo_tb_case c);
+    lbo_tb_frame f;
+    int          bank;
+    bank = t.sb.active_bank;
+    if ($urandom_range(1)) f = t.make_frame(c, c.random_syndrome());
+    else f = t.make_frame(c, c.syndrome_of(c.random_error($urandom_range(7, c.n / 4 + 7))));
+    dress(f, c, bank);
+    f.start = t.sb.window_on[bank];
+    if (f.start) start_frames++;
+    f.lag = $urandom_range(2, 20);
+    return f;
+  endfunction
+
+  // The same frame under a new job ID, also without beat gaps
+  function lbo_tb_frame copy_frame(lbo_tb_frame f, lbo_tb_case c);
+    lbo_tb_frame copy;
+    copy             = t.make_frame(c, f.syndrome);
+    copy.beats       = f.beats;
+    copy.erase_map   = f.erase_map;
+    copy.map_beats   = f.map_beats;
+    copy.soft_frame  = f.soft_frame;
+    copy.soft_values = f.soft_values;
+    copy.start       = f.start;
+    copy.lag         = f.lag;
+    if (copy.start) start_frames++;
+    return copy;
+  endfunction
+
+  task automatic send_admitted(lbo_tb_frame f, output bit ok);
+    stop_frames++;
+    t.send(f);
+    t.cycles(2);
+    ok = !f.aborted && t.sb.last_job.job_id == f.job_id && t.sb.last_reason == 0;
+  endtask
+
+  // First cycle from `from` to `last` in which the model has a job in the elimination
+  function longint unsigned elim_start(longint unsigned from, longint unsigned last);
+    for (longint unsigned x = from; x <= last; x++)
+    if (lbo_model_phases(x) >> MIX_PH_ELIM & 1) return x;
+    return 0;
+  endfunction
+
+  // The job still has the write planned
+  function bit still_due(longint unsigned write);
+    return 1'(lbo_model_phases(write) >> MIX_PH_ELIM);
+  endfunction
+
+  // The arm took effect no earlier than the write of the word before, and is in force for
+  // the word
+  function bit in_force(ref longint unsigned writes[$], input int word);
+    return (word == 0 || t.sb.last_inject_time >= writes[word-1]) &&
+        (lbo_model_inject_status(writes[word]) & 1);
+  endfunction
+
+  // The part word one time in three where the job has one, else a full word. The words of a
+  // code wider than N_OSD are counted as full only up to N_OSD - M entries, which every
+  // such job has. A word after the first needs room after the write before it for a flush
+  // write or a step armed after the arm.
+  function int pick_word(lbo_tb_case c, ref longint unsigned writes[$], input int room,
+                         output bit part);
+    int entries;
+    int full_words;
+    int word;
+    bit has_part;
+    entries    = (c.n <= lbo_pkg::N_OSD) ? c.n - c.rank : lbo_pkg::N_OSD - c.m;
+    full_words = entries / 8;
+    has_part   = c.n <= lbo_pkg::N_OSD && entries % 8 != 0 && writes.size() == full_words + 1;
+    if (full_words > writes.size()) full_words = writes.size();
+    part = has_part &&
+        (full_words == 0 || ($urandom_range(2) == 0 && roomy(writes, full_words, room)));
+    if (part) return full_words;
+    word = (full_words > 0) ? $urandom_range(full_words - 1) : 0;
+    return roomy(writes, word, room) ? word : 0;
+  endfunction
+
+  function bit roomy(ref longint unsigned writes[$], input int word, input int room);
+    return word == 0 || writes[word] >= writes[word-1] + longint'(room);
+  endfunction
+
+  // Arms a column-store injection that takes effect in the cycle of the write of the word
+  // before, which it does not take, or at once for word 0. The word given is then the next
+  // write it can take, even when it follows the one before in the next cycle.
+  task automatic arm_for_word(ref longint unsigned writes[$], input int word, output bit armed);
+    int         bit0;
+    int         bit1;
+    int         chunk;
+    bit         reached;
+    logic [1:0] resp;
+    draw_bits(bit0, bit1);
+    chunk   = $urandom_range(lbo_pkg::CSTORE_CHUNKS - 1);
+    reached = 1;
+    if (word > 0) wait_for(writes[word-1] - 2, reached);
+    sequence_lock.get();
+    if (t.sb.verbose)
+      t.sb.note($sformatf("stop: word %0d written at %0d, bits %0d %0d", word, writes[word], bit0,
+                          bit1));
+    t.ctl.write(lbo_tb_test::REG_MEM_INJECT, t.inject_value(lbo_tb_test::RAM_CSTORE, 0, chunk, bit0,
+                                                             bit1), resp, 1);
+    sequence_lock.put();
+    armed = reached && resp == 2'd0;
+  endtask
+
+  // The memory registers, once the write that the stop drops is due
+  task check_after_stop();
+    sequence_lock.get();
+    t.check_mem_regs();
+    sequence_lock.put();
+  endtask
+
+  // Offsets come from a shuffled deck of all five, so that a few events cover them
+  function int deal_offset(int which);
+    if (offsets[which].size() == 0) begin
+      for (int k = 0; k < MIX_OFFSETS; k++) offsets[which].push_back(MIX_OFFSET_FIRST + k);
+      for (int k = MIX_OFFSETS - 1; k > 0; k--) begin
+        int j;
+        int x;
+        j                    = $urandom_range(k);
+        x                    = offsets[which][k];
+        offsets[which][k]    = offsets[which][j];
+        offsets[which][j]    = x;
+      end
+    end
+    return offsets[which].pop_front();
+  endfunction
+
+  function void land_stop(int kind, longint signed offset, bit part);
+    int index;
+    index = int'(offset) - MIX_OFFSET_FIRST;
+    if (t.sb.verbose)
+      t.sb.note($sformatf("%s stop %0d from a %s word write", stop_name(kind), offset,
+                          part ? "part" : "full"));
+    if (index < 0 || index >= MIX_OFFSETS) begin
+      stops_spoilt++;
+      return;
+    end
+    landed_stop[kind][index]++;
+    landed_stop_word[part][index]++;
   endfunction
 
   // One thread per kind takes its requests in turn. A negative request ends it.
@@ -784,19 +1114,7 @@ class lbo_tb_mixed;
       f = t.make_frame(c, c.random_syndrome());
       f.fault = lbo_tb_frame::TLAST_MISSING;
     end
-    if (t.sb.erase_on[bank]) begin
-      pick = $urandom_range(9);
-      f.map_beats = c.correction_beats();
-      if (pick == 0) f.erase_map = t.all_columns(c);
-      else if (pick > 1) f.erase_map = c.random_error($urandom_range(1, c.n / 4));
-      if (pick > 6) f.syndrome = c.syndrome_of(t.error_in(c, f.erase_map, $urandom_range(1, 6)));
-    end
-    if (t.sb.soft_on[bank]) begin
-      f.soft_frame  = 1;
-      f.beats       = c.soft_beats();
-      f.soft_values = t.soft_values(c, f.syndrome, t.random_checks(c, $urandom_range(c.m / 8)), 0,
-                                    128, 1, 12);
-    end
+    dress(f, c, bank);
 
     // START goes mostly to a window bank whose chain is broken, and now and then to a plain
     // bank, which rejects it as framing
@@ -817,6 +1135,24 @@ class lbo_tb_mixed;
     f.lag          = $urandom_range(2, 40);
     f.beat_gap_max = $urandom_range(1);
     return f;
+  endfunction
+
+  // Erasure map and readout values for the bank's kind
+  function void dress(lbo_tb_frame f, lbo_tb_case c, int bank);
+    int pick;
+    if (t.sb.erase_on[bank]) begin
+      pick = $urandom_range(9);
+      f.map_beats = c.correction_beats();
+      if (pick == 0) f.erase_map = t.all_columns(c);
+      else if (pick > 1) f.erase_map = c.random_error($urandom_range(1, c.n / 4));
+      if (pick > 6) f.syndrome = c.syndrome_of(t.error_in(c, f.erase_map, $urandom_range(1, 6)));
+    end
+    if (t.sb.soft_on[bank]) begin
+      f.soft_frame  = 1;
+      f.beats       = c.soft_beats();
+      f.soft_values = t.soft_values(c, f.syndrome, t.random_checks(c, $urandom_range(c.m / 8)), 0,
+                                    128, 1, 12);
+    end
   endfunction
 
   // Memory registers too, now and then, with the captures and IRQ bits sometimes cleared.
@@ -856,7 +1192,7 @@ class lbo_tb_mixed;
   function void report();
     string ram_names[4] = '{"sched", "dense", "adj", "cstore"};
     int    hit;
-    for (int k = 0; k < MIX_KINDS; k++) begin
+    for (int k = 0; k < MIX_EVENTS; k++) begin
       t.measure({"planned_", kind_name(k)}, planned[k]);
       t.measure({"performed_", kind_name(k)}, performed[k]);
     end
@@ -909,6 +1245,22 @@ class lbo_tb_mixed;
     end
     t.measure("chain_bins_hit", hit);
     t.measure("chain_bins", MIX_CHAIN_EVENTS);
+    hit = 0;
+    for (int o = 0; o < MIX_OFFSETS; o++) begin
+      for (int k = 0; k < MIX_STOP_KINDS; k++) begin
+        t.measure($sformatf("landed_stop_%s_%s", stop_name(k), offset_name(o)), landed_stop[k][o]);
+        if (landed_stop[k][o] > 0) hit++;
+      end
+      for (int p = MIX_WORD_FULL; p <= MIX_WORD_PART; p++) begin
+        t.measure($sformatf("landed_stop_%s_%s", (p == MIX_WORD_PART) ? "part" : "full",
+                            offset_name(o)), landed_stop_word[p][o]);
+        if (landed_stop_word[p][o] > 0) hit++;
+      end
+    end
+    t.measure("stop_bins_hit", hit);
+    t.measure("stop_bins", (MIX_STOP_KINDS + 2) * MIX_OFFSETS);
+    t.measure("stop_frames", stop_frames);
+    t.measure("stops_spoilt", stops_spoilt);
     t.measure("window_loads", window_loads);
     t.measure("start_frames", start_frames);
     t.measure("start_on_plain", start_on_plain);
@@ -927,7 +1279,7 @@ class lbo_tb_mixed;
 
   // TEST
   task run();
-    int after_job[MIX_KINDS][$];
+    int after_job[MIX_EVENTS][$];
 
     int gaps[8] = '{2048, 1500, 1000, 600, 300, 100, 20, 0};
     bit tables_done;
@@ -991,7 +1343,7 @@ class lbo_tb_mixed;
       t.background_reads(reads_done);
       watch_headers();
     join_none
-    for (int k = 0; k < MIX_KINDS; k++) begin
+    for (int k = 0; k < MIX_EVENTS; k++) begin
       fork
         automatic int kind = k;
         event_thread(kind);
@@ -1005,7 +1357,7 @@ class lbo_tb_mixed;
       frame_lock.get();
       t.send(f);
       frame_lock.put();
-      for (int e = 0; e < MIX_KINDS; e++)
+      for (int e = 0; e < MIX_EVENTS; e++)
       foreach (after_job[e][n]) if (after_job[e][n] == k) void'(requests[e].try_put(k));
       t.cycles(gaps[($urandom_range(9)<8)?$urandom_range(5) : $urandom_range(7)]);
       check_records();
@@ -1014,7 +1366,7 @@ class lbo_tb_mixed;
 
     // Every event ends before the checks at the end of the test
     frames_done = 1;
-    for (int e = 0; e < MIX_KINDS; e++) void'(requests[e].try_put(-1));
+    for (int e = 0; e < MIX_EVENTS; e++) void'(requests[e].try_put(-1));
     while (!t.sb.watchdog_fired && (busy > 0 || requests_left())) t.cycles(1);
     t.background_stop = 1;
     wait (tables_done && reads_done);
@@ -1028,7 +1380,7 @@ class lbo_tb_mixed;
   endtask
 
   function bit requests_left();
-    for (int e = 0; e < MIX_KINDS; e++) if (requests[e].num() > 0) return 1;
+    for (int e = 0; e < MIX_EVENTS; e++) if (requests[e].num() > 0) return 1;
     return 0;
   endfunction
 
