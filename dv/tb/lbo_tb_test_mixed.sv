@@ -560,7 +560,8 @@ class lbo_tb_mixed;
   endtask
 
   // A frame sent once no job is in flight, with D long enough for all its writes. Gives the
-  // job's write cycle of each word and its handover, or flushes it when it writes none.
+  // job's write cycle of each word and its handover, or flushes it when it writes none or
+  // its load reads a dense UE.
   task automatic send_first(lbo_tb_case c, output lbo_tb_frame f, ref longint unsigned writes[$],
                             output longint unsigned handover, output bit ok);
     logic [1:0] resp;
@@ -572,7 +573,7 @@ class lbo_tb_mixed;
     writes.delete();
     while (ok && writes.size() < lbo_pkg::N_OSD / 8 && lbo_model_cstore_write(writes.size()) != 0)
       writes.push_back(lbo_model_cstore_write(writes.size()));
-    ok = ok && writes.size() > 0;
+    ok = ok && writes.size() > 0 && !dense_ue(writes[writes.size()-1]);
     if (ok) handover = elim_start(f.t_last, writes[0]);
     else t.ctl.write(lbo_tb_test::REG_CTRL, {30'h0, 1'b1, t.sb.enable}, resp, 1);
   endtask
@@ -646,9 +647,13 @@ class lbo_tb_mixed;
     end
     arm_for_word(moved, word, aimed);
     wait_for(moved[word] + 6, reached);
-    check_after_stop();
     aimed = aimed && reached && in_force(moved, word) && resets == resets_before &&
         t.sb.last_flush_cycle_time == flush_before;
+
+    // The registers are read once the job has left, because the adjacency act at the end of
+    // its H.e check could fall between the reads of a capture's INFO and ADDR
+    wait_idle(reached);
+    check_after_stop();
     if (aimed) land_stop(MIX_STOP_CUTOFF, longint'(f.capture + delay - 8 - moved[word]), part);
     else stops_spoilt++;
   endtask
@@ -703,6 +708,16 @@ class lbo_tb_mixed;
     for (longint unsigned x = from; x <= last; x++)
     if (lbo_model_phases(x) >> MIX_PH_ELIM & 1) return x;
     return 0;
+  endfunction
+
+  // A UE act at E0, which only the load of the dense image makes. The elimination then works
+  // on a column that the specification does not give, and the model places the writes as
+  // for the stored one.
+  function bit dense_ue(longint unsigned last_write);
+    longint unsigned e0;
+    e0 = last_write;
+    while (lbo_model_phases(e0 + 1) >> MIX_PH_ELIM & 1) e0++;
+    return lbo_model_mem_count(e0 + 2, 1) > lbo_model_mem_count(e0 + 1, 1);
   endfunction
 
   // The job still has the write planned
