@@ -113,6 +113,7 @@ class lbo_tb_mixed;
   int stop_frames;  // frames sent by the stop events
   int stops_spoilt;  // aimed stops that missed their bin
   int offsets[2][$];  // offsets still to deal, for the first job and the second
+  bit stop_arm_left;  // a stop event's arm may still be in force
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -386,11 +387,16 @@ class lbo_tb_mixed;
 
   // ERROR INJECTION
   // One or two bits, a data bit and a check bit for a double, in a random RAM.
+  //
+  // A column-store arm that a stop event left in force goes first to the next job that
+  // writes the column store, as the event's own arms do. The model cannot place another
+  // MEM_INJECT write while it is in force and an earlier job has writes to come.
   task inject();
     int ram;
     int bit0;
     int bit1;
     bit armed;
+    while (arm_left() && !t.sb.watchdog_fired) t.cycles(20);
     ram = $urandom_range(3);
     draw_bits(bit0, bit1);
     if (ram == lbo_tb_test::RAM_CSTORE) inject_column_store(bit0, bit1, armed);
@@ -427,7 +433,7 @@ class lbo_tb_mixed;
       bank = 1 - t.sb.active_bank;
       if (bank_quiet(bank)) begin
         sequence_lock.get();
-        if (bank == 1 - t.sb.active_bank && bank_quiet(bank)) begin
+        if (bank == 1 - t.sb.active_bank && bank_quiet(bank) && !arm_left()) begin
           t.pick_target(code[bank], ram, word, chunk);
           if (t.sb.verbose)
             t.sb.note($sformatf(
@@ -505,6 +511,11 @@ class lbo_tb_mixed;
     return 1'(lbo_model_inject_status(t.now()));
   endfunction
 
+  function bit arm_left();
+    if (stop_arm_left && !arm_in_force()) stop_arm_left = 0;
+    return stop_arm_left && !(frames_done && idle(40));
+  endfunction
+
   task arm_column_store(int chunk, int bit0, int bit1);
     sequence_lock.get();
     if (t.sb.verbose)
@@ -551,6 +562,7 @@ class lbo_tb_mixed;
         stop_first(c, writes);
         wait_idle(idle_again);
         if (idle_again) cut_second(c, first, writes, handover);
+        stop_arm_left = 1;
       end
       t.wr(lbo_tb_test::REG_DELAY, delay);
       frame_lock.put();
