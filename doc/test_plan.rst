@@ -1757,6 +1757,10 @@ plusarg               default event
 ``+MIX_INJECT``       50      MEM_INJECT armed for a random RAM, chunk and one
                               or two bits, aimed at a write that a job reads
                               (see Error injection)
+``+MIX_STOP``         10      two jobs of the event's own, stopped by a flush
+                              or a step and by the cutoff close to a
+                              column-store write (see Stops at column-store
+                              writes)
 ``+MIX_WINDOW``       70      PARAM3 loads without SOFT that also set WINDOW,
                               per 100 (not an event kind)
 ===================== ======= =================================================
@@ -1776,7 +1780,8 @@ after it has retired or been resolved, because a frame in the step cycle that
 resolves a switch can still bind to the old bank.
 
 Adding a kind takes an enum value, a rate plusarg and one branch of
-``perform``.
+``perform``. The kinds that land on phases come first and are counted by
+MIX_KINDS, and MIX_EVENTS counts them all.
 
 Bank 0 starts with ERASE set, a random ERASE_LLR, ASCHED at random and a
 random ALPHA table. Half of the background passes also write a new PARAM2 to
@@ -1895,6 +1900,89 @@ A reset disarms an injection that is still armed, and a flush, step or
 cutoff drops an act of a job as the specification gives. The model predicts
 every outcome of each. The test counts the arms that a reset cleared, but not
 the acts that a flush, step or cutoff dropped.
+
+Stops at column-store writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The elimination writes full column-store word w in ``E0 - N' - 17 + k`` and a
+last part word in ``E0 - 18``, and a word whose write cycle is at or after the
+cutoff, or in or after a flush cycle of the job, is not written. An armed
+injection disarms only at a stored write, so a stop a cycle or two before a
+write shows at once whether the word was written. The random events seldom
+land there while a column-store injection is armed, and the stop event aims
+at it. It takes the step, table and frame locks, so that no other step, table
+write, switch or frame comes while it runs, and then:
+
+* waits until the model has no job in flight and sends a frame for the active
+  bank with the full D. The syndrome is a random one or that of 7 to N/4 + 7
+  errors, with the bank's erasure map or readout values, and START on a window
+  bank. The model gives the write cycle of each word.
+* picks a word and arms MEM_INJECT for the column store, with a random chunk
+  and bits drawn as for the inject event. The arm takes effect at once for
+  word 0, and otherwise in the write cycle of the word before, which it does
+  not take, so the word picked is the next write it can take.
+* stops the job by a software flush or a time-base step (1 to 64 or 1,000 to
+  100,000 cycles either way, as the step events) whose flush cycle is the
+  word's write cycle plus an offset from -3 to +1. Eight cycles later it
+  compares both captures, IRQ_STATUS bits 8 and 9 and MEM_INJECT's ARM and
+  DONE with the model.
+* waits until no job is in flight, sends the same frame again with D set so
+  that the cutoff R - 8 falls at such an offset from a write of a word picked
+  the same way, and arms for that word. Both jobs start on free engines, so
+  the second writes each word at the same cycle after its decision beat as the
+  first. The test confirms this by the first cycle in which the model shows
+  each job in the elimination. The registers are compared once no job is in
+  flight, because the adjacency act at the end of the job's H.e check could
+  otherwise fall between the reads of a capture's INFO and ADDR.
+
+The part word is picked one time in three where the job has one (N <= N_OSD
+and N minus the rank not a multiple of 8), and a random full word otherwise.
+On a bank with N above N_OSD only the first (N_OSD - M)/8 words count as full,
+and none as part. A word after word 0 needs room after the write of the word
+before it, because the arm's register write comes first: 4 cycles less the
+offset for a flush, 6 less the offset for a step and 1 for a cutoff. Without
+that room word 0 is taken. The offsets of each of the two jobs are dealt from
+a shuffled deck of all five, so that five events cover every offset.
+
+A first job that writes no word is flushed at once, and so is one whose load
+reads a dense UE (a UE act at E0). The elimination of such a job works on a
+column whose contents the specification does not give, while the model places
+the writes as for the stored column. The event then tries again 500 to 1,500
+cycles later, up to four times, because a UE in the tables of the active bank
+hits every job of that bank until the bank has been switched out and
+rewritten.
+
+The outcome is checked through the model, as for every event. A word that is
+not written takes no injection, so MEM_INJECT keeps ARM and the next job that
+writes the column store takes it, with the CE or UE that this gives. The
+second job's word 0 does so when the first job's stop dropped the word aimed
+at and the second aims at a later word. An arm that the event leaves in force
+goes to the next job of the traffic that writes the column store, and the
+inject event makes no MEM_INJECT write until then (or until the frames have
+ended and no job is in flight), because the model cannot place a new arm while
+an earlier job has column-store writes to come. The flushes and steps of the
+event also land in the flush and step bins of the phases.
+
+A stop counts only where the model shows the injection in force for the word
+and no reset came during the event. The test counts the stops by kind and by
+word against the offset, and the cover module turns each count into a point:
+
+====================== =======================================================
+cover point            stop
+====================== =======================================================
+c_stop_flush_OFFSET    the software flush of the first job
+c_stop_step_OFFSET     the time-base step of the first job
+c_stop_cutoff_OFFSET   the cutoff of the second job
+c_stop_full_OFFSET     any of them, on a full word
+c_stop_part_OFFSET     any of them, on the part word
+====================== =======================================================
+
+OFFSET is ``before3``, ``before2``, ``before1``, ``on`` or ``after1`` for the
+stop cycle less the write cycle from -3 to +1, so there are 25 points. The
+test prints them as ``landed_stop_KIND_OFFSET`` with ``stop_bins_hit`` of 25,
+``stop_frames`` (frames that the stop events sent) and ``stops_spoilt``
+(stops that missed their bin, through a reset, another flush, an arm or a
+stop write that came late, or a second job whose elimination moved).
 
 Checks
 ~~~~~~
@@ -2027,6 +2115,20 @@ sent 4,653 packets, 1,194 erasure frames, 953 soft frames and 161 frames with
 wrong kind bits, made 1,104 layered and 750 cluster PARAM3 loads and 287
 refused PARAM3 and PARAM4 words, armed 1,538 switches between banks of
 different kinds and 4,000 injections.
+
+With the stop event added, ``make test-mixed SEEDS=200 MIXED_JOBS=2`` on the
+small build passed on all 200 seeds in 8 min 22 s and hit all 200 event and
+phase bins, the 25 stop bins among them. The 800 stop events sent 1,920 frames
+and landed 1,386 stops, 689 cutoffs, 344 flushes and 353 steps, with each kind
+at each offset 60 to 147 times. Of these, 1,264 fell on full words and 122 on
+part words, the rarest bin being the part word two cycles before its write
+(14 landings, in 14 seeds). Another 122 stops missed their bin. A seed hits 0
+to 16 of the 25 stop bins, 13 in the median, and layout seeds 1 to 3 pass and
+hit 12 to 14. The eleven CI seeds took 25 to 32 s with two parallel runs,
+against 29 s for the test without the stop event. The 88 mixed seeds of make
+coverage (the eight small CI seeds and 16 to 95), run alone with the script's
+Verilator build, all passed and hit all 160 points of lbo_tb_cover_mixed.sv,
+the rarest c_stop_part_on in 7 cycles.
 
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
@@ -2311,7 +2413,7 @@ verilator_coverage, and reports the files under rtl/ only:
   same file by the cover file's path, the word ``point``, the point's name and
   a reason. A waiver of a point that is hit or does not exist fails the run.
 
-One seed of the mixed test lands on a part of its 121 cover points, and the
+One seed of the mixed test lands on a part of its 160 cover points, and the
 rarest bins (an injection on a packet or on a waiting job) landed in 2 and 3
 of the first 45 small seeds in the simulator. The script therefore runs the
 mixed test on 80 further seeds, from the one after the highest listed seed
