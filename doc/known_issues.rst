@@ -385,6 +385,21 @@ Verification gaps
        one job ahead, and the mixed test arms it only past the handover of the
        last admitted job or with no job in flight, holding new frames back
        until the arm has taken effect.
+   * - Column-store write cycles after a dense UE
+     - The specification does not say what data the elimination takes from
+       a dense-image read with a UE. The RTL eliminates on the corrupted
+       column, so the pivots and the column-store write cycles of that job
+       can move, while the reference model places the writes as for the
+       clean column. A column-store arm timed against such a job can then
+       disagree with the model. The mixed test's stop event flushes a job
+       whose load reads a dense UE and tries again, so no test aims a stop
+       or an arm at the writes of such a job.
+   * - A disarm does not free the model's injection placement
+     - When the reference model places a new MEM_INJECT write, it looks
+       only at the last arm and not at a disarm after it. A table arm made
+       while a disarmed column-store arm is still the last one is reported
+       as not placeable. The mixed test's injection event waits until the
+       column-store arm of a stop event has been taken.
    * - Memory-error reports outside the formal proofs
      - The job-path proofs give the engines' memory acts and the adjacency
        read flags to the solver, and prove the job outcomes of a UE (no
