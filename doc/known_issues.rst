@@ -207,8 +207,8 @@ Limitations
        delay, the capture hold time and these margins must be agreed with
        the integrator of the decoder chip.
    * - Setup margins at full size
-     - The full build of 4,096 columns meets 384 MHz by +7.7 ps by the
-       layout estimate and +108 ps with an ideal clock (make synth), against
+     - The full build of 4,096 columns meets 384 MHz by +30.0 ps by the
+       layout estimate and +37 ps with an ideal clock (make synth), against
        +21.2 ps and +86 ps at release 2.0, +58.2 ps and +134 ps at release 1.4, +59.1 ps and +73 ps at release
        1.3 and +11.7 ps and +25 ps at release 1.2. At release 1.4, alone, the
        tightest unit is lbo_osd_engine, +1.6 ps by the layout estimate and
@@ -219,7 +219,15 @@ Limitations
        at flops. lbo_cnp alone is synthesized at its default INDEX of 0,
        where the two compares of the layer range fold to constants, so the
        range compares of the other lanes are timed only in the engine and in
-       the full block.
+       the full block. With an ideal clock the worst path runs from the
+       table port's AWADDR to the burst check of lbo_tbl_axi. The saved
+       netlist was also timed by itself with the same libraries and SDC, a
+       step that no make target runs. That timing took the full load of the
+       net from the sequencer's OSD bank flop through an inverter of 67 loads
+       to the address pins of the 32 bank-1 dense macros, and left that path
+       only a few picoseconds of slack, where the report inside synthesis
+       gives it over 700 ps. The full build is not laid out, so no buffer
+       repair runs on it.
    * - Layout of the whole block
      - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
        routes and meets setup and hold at both corners after extraction. The
