@@ -200,10 +200,13 @@ Limitations
        minimum delay of -120 ps, that insertion delay plus a hold time of
        20 ps for the flops that capture them, so an output must hold until
        140 ps after the ideal edge. On the whole block (make pnr) the worst
-       hold slack at an output is +126.0 ps at the best corner and +328.5 ps
-       at the worst, and the worst on any path +8.4 ps. Unit by
+       hold slack at an output is +134.7 ps at the best corner and +343.9 ps
+       at the worst, and the worst on any path +8.0 ps. Unit by
        unit (make pnr-unit) the best-corner hold margins are 5.0 ps
-       (lbo_ingress, lbo_job_seq) to 15.2 ps (lbo_code_store). The insertion
+       (lbo_ingress, lbo_job_seq) to 15.2 ps (lbo_code_store), with
+       lbo_osd_engine at 7.9 ps. The layout's hold repair also delays paths
+       from the inputs, so the worst setup paths of the whole block run from
+       input ports through hold buffers, at +46.5 ps at the worst corner. The insertion
        delay, the capture hold time and these margins must be agreed with
        the integrator of the decoder chip.
    * - Setup margins at full size
