@@ -19,6 +19,7 @@ start=$(date +%s)
 
 rm -rf "$out/data" "$out/logs" "$out/annotated"
 mkdir -p "$out/data" "$out/logs"
+out=$(cd "$out" && pwd)
 
 # JOB SLOTS
 # Every build and run takes a slot of a make job server, and the C++ compile of
@@ -76,13 +77,19 @@ run_one() {
   local name=$1 test=$2 seed=$3
   local tag=${name}_${test}_${seed}
   local log=$out/logs/run_$tag.log
+  local work=$out/work/$5_$tag
   local verdict=FAIL
-  if timeout "$limit" "$out/obj_$name/V$4" +TEST="$test" +CASES="$root/dv/tests/cases/$build" \
-      +ROOT="$root" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      +verilator+coverage+file+"$out/data/$tag.dat" >"$log" 2>&1 &&
+  # Each run has a folder of its own, because tests of the same seed draw the
+  # same names for their scratch files.
+  rm -rf "$work"
+  mkdir -p "$work"
+  if (cd "$work" && timeout "$limit" "$out/obj_$name/V$4" +TEST="$test" \
+      +CASES="$root/dv/tests/cases/$build" +ROOT="$root" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$out/data/$tag.dat") >"$log" 2>&1 &&
       grep -q "^TEST $test PASS" "$log"; then
     verdict=PASS
   fi
+  rm -rf "$work"
   if [ $verdict = FAIL ] && grep -qs "^$5 $build $test $seed " "$known"; then
     verdict=XFAIL
   fi
