@@ -147,7 +147,7 @@ Open items
        and PARAM5 free at its depth. Reach, the cover task at depth 47 on
        smtbmc, keeps WINDOW tied to zero and PARAM5 at its reset value, so
        none of its covers is reached through a window job. It is the longest
-       task of make ci (925 s in the .ci/run of this tree) with the window
+       task of make ci (1,048 s in the .ci/run of this tree) with the window
        tied off, and on smtbmc the window-free release task was still in its
        last step after 30 minutes, so reach with the window free was not
        run. The window covers are reached by carry_cover at depth 34. The
