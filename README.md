@@ -144,7 +144,7 @@ testbench ahead of the unit testbenches, starts its mixed runs first, because
 they are its longest, and merges its data files in groups side by side. A
 failing step still fails `make ci`, after every other step has finished and
 printed its verdict. On a clean clone of commit a40cad4, which differs from
-this tree only in the README's figures, `.ci/run` passed every step in
+this tree only in README and known-issues text, `.ci/run` passed every step in
 1,437 s (24 minutes) on 8 cores with an empty HOME and the system PATH,
 package installs included, with nothing else running on the machine. Its
 longest step is the coverage run.
