@@ -1187,8 +1187,9 @@ The RTL follows this contract as below.
   flips are still 0.
 * Two jobs can now wait for the BP engine together, a taken window job and a
   job admitted after it. The sequencer keeps the slot admitted first
-  (older_r) and grants it first. An older job at its cutoff, which it cannot
-  be granted in, lets the younger through in the same cycle.
+  (older_r) and grants it first. An older job at its cutoff is granted but
+  not started, so the younger one starts from the next cycle, when the older
+  one no longer waits.
 * lbo_carry keeps the rows below M and SH of each bank in flops a cycle
   behind the code store, as for N in the admission masks. The update is
   ``((K xor carry_he) & rows(M)) >> SH``, which is the rule of the

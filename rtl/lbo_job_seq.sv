@@ -351,8 +351,8 @@ module lbo_job_seq
   // job, which is granted when it has taken K, and the older job goes first.
   // The granted slot is the waiting one whether or not it stops in this
   // cycle, which keeps the flush off the engine's tag, bank and syndrome. A
-  // job that stops is not started, and an older job at its cutoff lets the
-  // younger one through.
+  // job that stops is not started, and the younger one is granted from the
+  // next cycle, when the older one no longer waits.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       bp_queued[s]   = busy[s] && (phase_r[s] == PH_WAIT_BP);
@@ -363,7 +363,7 @@ module lbo_job_seq
   end
 
   assign bp_both_queued = &bp_queued;
-  assign bp_grant_slot = bp_both_queued ? (older_r ^ cut_hit[older_r]) : bp_queued[1];
+  assign bp_grant_slot = bp_both_queued ? older_r : bp_queued[1];
   assign osd_grant_slot = osd_queued[1];
   assign o_bp_start = !bp_busy_r && bp_waiting[bp_grant_slot] && rec[bp_grant_slot].taken;
   assign o_osd_start = !osd_busy_r && (|osd_waiting);
@@ -740,7 +740,7 @@ module lbo_job_seq
 
   a_bp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_bp_start && bp_both_queued) |-> ((bp_grant_slot == older_r) || cut_hit[older_r]))
+    (o_bp_start && bp_both_queued) |-> (bp_grant_slot == older_r))
   else $error("BP granted to the younger of two waiting jobs");
 
   a_one_take :
