@@ -260,7 +260,8 @@ module lbo_job_checker
   // ENGINE GRANTS IN ADMISSION ORDER
   assign bp_wait_now = bp_wait_r & ~stop;
   assign osd_wait_now = osd_wait_r & ~stop;
-  assign bp_grant = bp_wait_now[older_r] ? older_r : !older_r;
+  // An older job that stops keeps its turn for that cycle.
+  assign bp_grant = bp_wait_r[older_r] ? older_r : !older_r;
   assign osd_grant = osd_wait_now[older_r] ? older_r : !older_r;
   // A window job that has not taken K holds back every job behind it.
   assign bp_ready_wait = bp_wait_now[bp_grant] && carry_ready_r[bp_grant];
