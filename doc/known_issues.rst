@@ -4,10 +4,9 @@ Known issues
 Each entry is a failing check, a missed target, a limitation an integrator
 must plan for, or a weakness found by review, with its reason. The release has
 every feature of the specification, and no entry is a known hang. The failing
-checks are the logical-failure entries and one grant entry, which is a known
-departure from the specification. Their runs are listed in
-dv/tests/known_failures.txt, so make lfr and make test report them as XFAIL
-and CI does not fail on them.
+checks are the logical-failure entries. Their runs are listed in
+dv/tests/known_failures.txt, so make lfr reports them as XFAIL and CI does not
+fail on them.
 
 Open items
 ----------
@@ -156,21 +155,6 @@ Open items
        fallback 183 s and record 759 s, at a load average of 12 to 18), and
        all of them again inside the .ci/run of this tree, where they passed
        (see the README).
-   * - The job behind a window job cut off at its grant starts BP a cycle early
-     - The specification lets the job behind a window job that is cut off
-       before its BP starts begin from c + 1, c being that cutoff. When both
-       slots wait for the BP engine and the older one is a window job whose
-       cutoff falls in the cycle its BP would start, the sequencer grants the
-       younger job in c itself. Every timed event of that job then comes a
-       cycle early, and its result can differ from the specification's (a
-       convergence in the cycle of its own cutoff is kept where it must be
-       dropped). A review of the sequencer found the case only with a window
-       job in the older slot, which can wait with the engine free for its
-       predecessor's check and carry take. The test window_cut_grant (small
-       build) builds this case with a plain job on the other bank behind a
-       pending switch, and fails on the header status and two release counters,
-       with the control rounds one cycle either side passing. It is listed as a
-       known failure. The RTL is not mended in this release.
 
 Limitations
 -----------
