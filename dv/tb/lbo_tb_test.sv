@@ -518,6 +518,7 @@ class lbo_tb_test;
       "capture_carry":    test_capture_carry();
       "ctl_write_order":  test_ctl_write_order();
       "window_cut_grant": test_window_cut_grant();
+      "window_cut_grant_iter": test_window_cut_grant_iter();
       default: begin
         bit handled;
         run_layered(test_name, handled);

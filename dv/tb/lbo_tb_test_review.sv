@@ -518,62 +518,195 @@
   endtask
 
   // GRANT BEHIND A WINDOW JOB CUT OFF AT ITS OWN GRANT
-  // Plain job Y waits behind window job W, whose cutoff falls in the cycle its
-  // BP would start. Y may start BP from the cycle after that cutoff, so a
-  // capture of W one cycle either side gives the control rounds.
-  task test_window_cut_grant();
-    lbo_tb_case      c1;
-    lbo_tb_case      c0;
+  // Plain job Y waits behind window job W, whose cutoff c falls in the cycle its
+  // BP would start. Y may start BP from c + 1, so a capture of W one cycle
+  // either side gives the control rounds, in which Y starts at c and c + 2.
+
+  // Bank 1 as a window bank with the build's case, bank 0 plain, D = 300
+  task cut_grant_banks(output lbo_tb_case c1, output lbo_tb_case c0, output int lead,
+                       input int iters = -1);
     lbo_tb_frame     p;
-    lbo_tb_frame     w;
-    lbo_tb_frame     y;
+    longint unsigned t0;
+    load_case(1, default_case(), c1);
+    if (aborted) return;
+    write_window(1, c1.n, c1.m / 4);
+    wr(REG_BANK_CTRL, 32'h32, OKAY);
+    load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0, iters);
+    if (aborted) return;
+    wr(REG_BANK_CTRL, 32'h33, OKAY);
+    wr(REG_DELAY, 300, OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+
+    // lead of a window frame
+    p  = window_frame(c1, 1);
+    t0 = now();
+    send(p);
+    lead = int'(p.t_last - t0);
+    drain();
+  endtask
+
+  // Bank 1 active again after the switch of a round
+  task cut_grant_reselect();
+    wr(REG_CTRL, 32'h0, OKAY);
+    wr(REG_BANK_CTRL, 32'h33, OKAY);
+    wr(REG_CTRL, 32'h1, OKAY);
+  endtask
+
+  // One round: a START P, a window W that waits for the end E of P's check and
+  // is cut off in E + 2 + offset, and Y on bank 0, admitted in E + 1 behind a
+  // switch whose boundary is Y's capture. Y's cutoff is y_cut cycles after
+  // E + 3, the BP start that the specification gives Y when the offset is 0.
+  task cut_grant_round(lbo_tb_case c1, lbo_tb_case c0, int lead, int offset, bit [255:0] syndrome,
+                       int y_cut, output lbo_tb_frame w, output lbo_tb_frame y);
+    lbo_tb_frame     p;
     int              d;
-    int              lead;
     longint unsigned t0;
     longint unsigned e_p;
-    longint unsigned tcy;
-    for (int delta = -1; delta <= 1; delta++) begin
-      if (delta == -1) begin
-        load_case(1, default_case(), c1);
-        if (aborted) return;
-        write_window(1, c1.n, c1.m / 4);
-        wr(REG_BANK_CTRL, 32'h32, OKAY);
-        load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0);
-        if (aborted) return;
-        wr(REG_BANK_CTRL, 32'h33, OKAY);
-        d = 300;
-        wr(REG_DELAY, d, OKAY);
-        wr(REG_CTRL, 32'h1, OKAY);
-        // lead of a window frame
-        p = window_frame(c1, 1);
-        t0 = now();
-        send(p);
-        lead = int'(p.t_last - t0);
-        drain();
-      end else begin
-        // back to bank 1
-        wr(REG_CTRL, 32'h0, OKAY);
-        wr(REG_BANK_CTRL, 32'h33, OKAY);
-        wr(REG_CTRL, 32'h1, OKAY);
-      end
-      t0  = now() + 100;
-      e_p = (t0 - 10) + longint'(d) + 16;
-      tcy = e_p + longint'(c0.sched_len) + 18 - longint'(d);
-      arm_switch(tcy);
-      p = window_frame(c1, 1);
-      p.capture_fixed = 1;
-      p.capture = t0 - 10;
-      send_decided_at(p, t0, lead);
-      w = window_frame(c1, 0);
-      w.capture_fixed = 1;
-      w.capture = e_p + 10 - longint'(d) + longint'(delta);
-      send_decided_at(w, e_p - 20, lead);
-      y = make_frame(c0, '0);
-      y.capture_fixed = 1;
-      y.capture = tcy;
-      send_decided_at(y, e_p - 1, lead);
-      drain();
-      wait_until(tcy + d + 20);
-      drain();
+    longint unsigned cut;
+    longint unsigned boundary;
+    d        = sb.delay;
+    t0       = now() + 100;
+    e_p      = (t0 - 10) + longint'(d) + longint'((c1.n + 63) / 64 + 1 + (c1.n + 7) / 8 + 6);
+    cut      = e_p + 2;
+    boundary = cut + 1 + longint'(y_cut) + 8 - longint'(d);
+    arm_switch(boundary);
+    p = window_frame(c1, 1);
+    p.capture_fixed = 1;
+    p.capture = t0 - 10;
+    send_decided_at(p, t0, lead);
+    w = window_frame(c1, 0);
+    w.capture_fixed = 1;
+    w.capture = cut + longint'(offset) + 8 - longint'(d);
+    send_decided_at(w, e_p - 20, lead);
+    y = make_frame(c0, syndrome);
+    y.capture_fixed = 1;
+    y.capture = boundary;
+    send_decided_at(y, e_p - 1, lead + c0.syndrome_beats() - c1.syndrome_beats());
+    expect_time("P decided", p.t_last, t0);
+    expect_time("W decided", w.t_last, e_p - 20);
+    expect_time("Y decided", y.t_last, e_p - 1);
+    drain();
+    wait_until(boundary + d + 20);
+    drain();
+    cut_grant_reselect();
+  endtask
+
+  // W is cut off before BP or in its first check pass, so it leaves with 0 iterations
+  task expect_cut_window(lbo_tb_frame w, string what);
+    int status;
+    int iters;
+    if (!sb.header_of.exists(w.job_id)) begin
+      sb.fail($sformatf("%s: window job %0d has no packet", what, w.job_id));
+      return;
     end
+    status = hdr_status(sb.header_of[w.job_id]);
+    iters  = hdr_iters(sb.header_of[w.job_id]);
+    if (status != 4 || iters != 0)
+      sb.fail($sformatf(
+              "%s: window job %0d status %0d iter %0d, the specification gives 4 and 0",
+              what,
+              w.job_id,
+              status,
+              iters
+              ));
+  endtask
+
+  function string offset_name(int offset);
+    return (offset < 0) ? "early" : (offset > 0) ? "late" : "on";
+  endfunction
+
+  task measure_cut_grant(string round, lbo_tb_frame y);
+    if (!sb.header_of.exists(y.job_id)) return;
+    measure({round, "_status"}, hdr_status(sb.header_of[y.job_id]));
+    measure({round, "_iterations"}, hdr_iters(sb.header_of[y.job_id]));
+  endtask
+
+  task expect_positive_priors(lbo_tb_case c);
+    for (int j = 0; j < c.n; j++)
+      if (c.prior[j] <= 0) begin
+        sb.fail($sformatf(
+                "prior of column %0d is %0d, the test needs positive priors", j, c.prior[j]));
+        aborted = 1;
+        return;
+      end
+  endtask
+
+  // Y has a zero syndrome and its cutoff at C_0 of the start c + 1, so BP converges
+  // only when Y starts at c.
+  task test_window_cut_grant();
+    lbo_tb_case  c1;
+    lbo_tb_case  c0;
+    lbo_tb_frame w;
+    lbo_tb_frame y;
+    int          lead;
+    cut_grant_banks(c1, c0, lead);
+    if (aborted) return;
+    expect_positive_priors(c0);
+    if (aborted) return;
+    for (int offset = -1; offset <= 1; offset++) begin
+      string round;
+      round = offset_name(offset);
+      cut_grant_round(c1, c0, lead, offset, '0, c0.sched_len + 7, w, y);
+      expect_cut_window(w, round);
+      expect_result(y, (offset < 0) ? 0 : 4, 0, '0, round);
+      measure_cut_grant(round, y);
+    end
+  endtask
+
+  // A syndrome on which BP fails, with hard decisions after k and k + 1 passes
+  // that differ where one can be found, so that a start a cycle early changes
+  // the correction as well as the iteration count.
+  function bit [255:0] cut_grant_syndrome(lbo_tb_case c, int k);
+    bit [ 255:0] s;
+    bit [4095:0] at_k;
+    bit [4095:0] at_next;
+    for (int tries = 0; tries < 40; tries++) begin
+      s = hard_syndrome(0, c);
+      void'(model_run(0, s, k, at_k, '0, '0));
+      void'(model_run(0, s, k + 1, at_next, '0, '0));
+      if (at_k != at_next) return s;
+    end
+    return s;
+  endfunction
+
+  // GRANT BEHIND A CUT WINDOW JOB, CUTOFF ON A VARIABLE PASS
+  // Y has a syndrome that BP does not solve, I = 2 and then 3, and its cutoff
+  // at V_k = S + (k + 1)(2L + 16) - 1 of the start S = c + 1. The pass ending
+  // at the cutoff is dropped, so Y leaves with k iterations and the hard
+  // decision of iteration k, and with k + 1 when W is cut off a cycle earlier.
+  task test_window_cut_grant_iter();
+    lbo_tb_case  c1;
+    lbo_tb_case  c0;
+    lbo_tb_frame w;
+    lbo_tb_frame y;
+    int          lead;
+    int          distinct;
+    distinct = 0;
+    for (int iters = 2; iters <= 3; iters++) begin
+      if (iters == 2) cut_grant_banks(c1, c0, lead, iters);
+      else load_case(0, (lbo_pkg::N_OSD == 64) ? "hgp" : default_case(), c0, iters);
+      if (aborted) return;
+      expect_positive_priors(c0);
+      if (aborted) return;
+      for (int k = 0; k < iters; k++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          bit    [ 255:0] s;
+          bit    [4095:0] hd;
+          bit    [4095:0] other;
+          int             passes;
+          string          round;
+          round  = $sformatf("i%0d_k%0d_%s", iters, k, offset_name(offset));
+          s      = cut_grant_syndrome(c0, k);
+          passes = (offset < 0) ? k + 1 : k;
+          void'(model_run(0, s, passes, hd, '0, '0));
+          void'(model_run(0, s, (offset < 0) ? k : k + 1, other, '0, '0));
+          if (hd != other) distinct++;
+          cut_grant_round(c1, c0, lead, offset, s, (k + 1) * (2 * c0.sched_len + 16) - 1, w, y);
+          expect_cut_window(w, round);
+          expect_result(y, 4, passes, hd, round);
+          measure_cut_grant(round, y);
+        end
+      end
+    end
+    measure("rounds_with_distinct_corrections", distinct);
   endtask
