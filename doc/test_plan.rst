@@ -1568,9 +1568,13 @@ a START that takes a K with a row at or      window_start_clear
 above SH', after the chain drained and
 admitted in its predecessor's check (two
 cycles in, in E and in E + 1)
-a plain job behind a window job whose        window_cut_grant (known failure)
+a plain job behind a window job whose        window_cut_grant
 cutoff falls in the cycle its BP would
 start, and that cutoff one cycle either side
+the same with the plain job's cutoff at the  window_cut_grant_iter
+end of its variable pass k, for a BP start
+one cycle after that cutoff, for every k
+below I = 2 and I = 3
 window banks among random disturbances       mixed
 ============================================ ==================================
 
@@ -1667,13 +1671,26 @@ window_start_clear    small,       the build's case with NC = N/2 and SH = M/4,
                                    its START takes such a K, because the START's
                                    own update shifts the other rows out and a
                                    missed clear would not show
-window_cut_grant      small        the build's case as a window bank (NC = N,
-                                   SH = M/4) on bank 1 and hgp on bank 0, with
-                                   D = 300: a START P, a window W waiting for P's
-                                   check end E and cut off in E + 1, E + 2 or
-                                   E + 3, and a plain job with a zero syndrome on
-                                   bank 0, behind a pending switch, admitted in
-                                   E + 1
+window_cut_grant      small,       the build's case as a window bank (NC = N,
+                      layout, full SH = M/4) on bank 1 and hgp (small build) or
+                                   the build's case on bank 0, with D = 300: a
+                                   START P, a window W waiting for P's check end
+                                   E and cut off in E + 1, E + 2 or E + 3, and a
+                                   plain job Y with a zero syndrome on bank 0,
+                                   behind a pending switch, admitted in E + 1,
+                                   with its cutoff at C_0 of the start E + 3. W
+                                   must leave with status 4 and 0 iterations,
+                                   and Y with status 0 when W is cut off in
+                                   E + 1 and status 4 otherwise
+window_cut_grant_iter small,       the rounds of window_cut_grant with bank 0 at
+                      layout, full I = 2 and then I = 3 and Y on a syndrome that
+                                   BP does not solve, chosen where the hard
+                                   decisions after k and k + 1 passes differ,
+                                   with its cutoff at V_k of the start E + 3
+                                   for each k below I (15 rounds). Y must leave
+                                   with status 4, k iterations and the hard
+                                   decision of iteration k, and with k + 1 when
+                                   W is cut off in E + 1
 full_latency_window   full         the circulant code of full_latency_large as
                                    a window bank (NC = N, SH = M/2): a START
                                    and two windows decoding a syndrome whose
@@ -1690,24 +1707,40 @@ Every window test of dv/tests/tests.txt passes on this tree with the job
 checker, and none is a known failure. The figures below come from runs of
 tools/run_tests.sh (seed 1):
 
-=================== ======= ==================================================
-test                build   result
-=================== ======= ==================================================
-full_latency_window full    K = 260 on the syndrome found, last merge at
-                            T_L + 8,911, and T_L + 8,942 with K = N_OSD.
-                            Complete with the cutoff one cycle after the last
-                            merge, partial on it, complete at D = 9,216,
-                            release error 0, three syndromes against raw xor K
-rate_window         full    6 windows at one per 10,240 cycles with D = 9,216
-                            and table writes into the other bank: no
-                            rejection, six complete sweeps, release error 0,
-                            six syndromes against raw xor K, 111 s build
-                            included
-window_large_delay  small   P = 524 and D = 1,112: two busy rejections and
-                            four of reason 14, then 8 windows at P = 571 with
-                            no rejection, 12 syndromes checked
-window_large_delay  layout  P = 748 and D = 1,560, the same counts
-=================== ======= ==================================================
+===================== ======= ==================================================
+test                  build   result
+===================== ======= ==================================================
+full_latency_window   full    K = 260 on the syndrome found, last merge at
+                              T_L + 8,911, and T_L + 8,942 with K = N_OSD.
+                              Complete with the cutoff one cycle after the last
+                              merge, partial on it, complete at D = 9,216,
+                              release error 0, three syndromes against raw xor K
+rate_window           full    6 windows at one per 10,240 cycles with D = 9,216
+                              and table writes into the other bank: no
+                              rejection, six complete sweeps, release error 0,
+                              six syndromes against raw xor K, 111 s build
+                              included
+window_large_delay    small   P = 524 and D = 1,112: two busy rejections and
+                              four of reason 14, then 8 windows at P = 571 with
+                              no rejection, 12 syndromes checked
+window_large_delay    layout  P = 748 and D = 1,560, the same counts
+window_cut_grant      small,  Y with status 0 when W is cut off in E + 1 and
+                      layout, status 4 in E + 2 and E + 3, 0 iterations each
+                      full    time, release error 0
+window_cut_grant_iter small,  Y with k + 1 iterations when W is cut off in E + 1
+                      layout, and k in E + 2 and E + 3, for k = 0 to I - 1 with
+                      full    I = 2 and 3. The corrections of k and k + 1
+                              passes differ in all 15 rounds, release error 0
+===================== ======= ==================================================
+
+Both tests were also run on a scratch copy of this tree with the sequencer
+as it was before the grant rule was mended, which started Y in the cutoff
+cycle of W. There both fail on every build in the rounds with W cut off in
+E + 2 and in no other round. window_cut_grant sees Y's header with status 0
+instead of 4, and RELEASED0 and RELEASED4 one off. window_cut_grant_iter sees
+Y with k + 1 iterations and the correction of iteration k + 1 in each of its
+five such rounds. The job checker reports a BP grant out of admission order
+and a busy BP engine in each of those rounds.
 
 Mixed disturbances
 ------------------
