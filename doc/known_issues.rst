@@ -184,18 +184,19 @@ Limitations
        minimum delay of -120 ps, that insertion delay plus a hold time of
        20 ps for the flops that capture them, so an output must hold until
        140 ps after the ideal edge. On the whole block (make pnr) the worst
-       hold slack at an output is +134.7 ps at the best corner and +343.9 ps
-       at the worst, and the worst on any path +8.0 ps. Unit by
+       hold slack at an output is +133.9 ps at the best corner and +345.3 ps
+       at the worst, and the worst on any path +6.9 ps. Unit by
        unit (make pnr-unit) the best-corner hold margins are 5.0 ps
-       (lbo_ingress, lbo_job_seq) to 15.2 ps (lbo_code_store), with
-       lbo_osd_engine at 7.9 ps. The layout's hold repair also delays paths
-       from the inputs, so the worst setup paths of the whole block run from
-       input ports through hold buffers, at +46.5 ps at the worst corner. The insertion
+       (lbo_ingress) to 15.2 ps (lbo_code_store), with lbo_job_seq at 5.9 ps
+       and lbo_osd_engine at 7.9 ps. The layout's hold repair also delays
+       paths from the inputs, so the worst setup paths of the whole block run
+       from input ports through hold buffers, at +205.4 ps at the worst
+       corner. The insertion
        delay, the capture hold time and these margins must be agreed with
        the integrator of the decoder chip.
    * - Setup margins at full size
-     - The full build of 4,096 columns meets 384 MHz by +30.0 ps by the
-       layout estimate and +37 ps with an ideal clock (make synth), against
+     - The full build of 4,096 columns meets 384 MHz by +28.5 ps by the
+       layout estimate and +66 ps with an ideal clock (make synth), against
        +21.2 ps and +86 ps at release 2.0, +58.2 ps and +134 ps at release 1.4, +59.1 ps and +73 ps at release
        1.3 and +11.7 ps and +25 ps at release 1.2. At release 1.4, alone, the
        tightest unit is lbo_osd_engine, +1.6 ps by the layout estimate and
@@ -207,14 +208,19 @@ Limitations
        where the two compares of the layer range fold to constants, so the
        range compares of the other lanes are timed only in the engine and in
        the full block. With an ideal clock the worst path runs from the
-       table port's AWADDR to the burst check of lbo_tbl_axi. The saved
-       netlist was also timed by itself with the same libraries and SDC, a
-       step that no make target runs. That timing took the full load of the
-       net from the sequencer's OSD bank flop through an inverter of 67 loads
-       to the address pins of the 32 bank-1 dense macros, and left that path
-       only a few picoseconds of slack, where the report inside synthesis
-       gives it over 700 ps. The full build is not laid out, so no buffer
-       repair runs on it.
+       table port's AWADDR to the chunk count of lbo_tbl_axi. The full build
+       is not laid out, so no buffer repair runs on it, and its netlist
+       breaks the cells' drive limits on many nets. A timing of the saved
+       netlist by itself with the same libraries and SDC and no wire load, a
+       step that no make target runs, counts 12,324 max-slew and 598
+       max-capacitance violations. Among them are the gates from the
+       sequencer's OSD bank flop to the address pins of the 32 bank-1 dense
+       macros (160 fF on an AO32x1 whose limit is 46 fF), whose delays that
+       timing extrapolates far beyond the cells' tables. It gives that path
+       +847 ps and the netlist's worst setup path +438 ps, and with an ideal
+       clock it misses hold at the correction port's outputs by 54.9 ps,
+       because the output minimum delay assumes the clock tree's insertion
+       delay. These figures are therefore estimates only.
    * - Layout of the whole block
      - make pnr lays out lbo_top of the 128 x 64 build whole and flat, and it
        routes and meets setup and hold at both corners after extraction. The
