@@ -131,16 +131,6 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
-   * - lbo_job_seq alone misses timing with an ideal clock
-     - make synth-unit UNIT=lbo_job_seq gives +32.4 ps by the layout
-       estimate and -103 ps with an ideal clock, from the i_adm_bank input,
-       which the unit-alone constraints start at 40 % of the period, through
-       the bank's prior and erasure selects to the hard-decision flops of a
-       slot. In the block the input is a flop of lbo_ingress, and make synth
-       meets (+7.7 ps and +108 ps). The OSD read bank and the carry bank now
-       come from flops of the sequencer, which removed the -421 ps of the
-       dense-image address fan-out from the full build and the -94 ps of the
-       carry shift from the unit.
    * - Reach leaves out window jobs
      - Every formal task of the job path but reach runs with WINDOW, START
        and PARAM5 free at its depth. Reach, the cover task at depth 47 on

@@ -199,7 +199,7 @@ named where a figure depends on it.
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes), every job-path task but reach with WINDOW, START and PARAM5 free. Release, ownership, release_step, fallback, memory and carry run abc bmc3; record, reach, carry_cover and the SECDED tasks run smtbmc, reach with the window tied off (see known issues). In the .ci/run of this tree: reach 1,048 s, ownership 483 s, memory 479 s, record 381 s, carry_cover 152 s, release 148 s, carry 58 s, release_step 44 s, fallback 38 s and the SECDED tasks 1 s each | `make formal` |
 | mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass on the RTL and mixed test of this tree, 200 of 200 event, phase, job-kind, chain and stop bins hit, among them 1,386 stops aimed from three cycles before to one cycle after a column-store write with the injection armed (689 cutoffs, 344 flushes and 353 steps), 502 s with 2 jobs beside other work; the scoreboard fails any packet that leaves off its cycle. Release 2.0: 200 of 200, and on the layout build 40 of 40 seeds (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`) with 112 of the 175 bins hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=2` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met: lbo_top, 2,397,769 cells, +28.5 ps by the layout estimate (a dense-image read through its SECDED decoder to the flag flops) and +66 ps with an ideal clock (the table port's AWADDR to the chunk count of lbo_tbl_axi), 695 s on 3 threads beside other work; release 2.0 gave +21.2 and +86 ps. The netlist breaks the drive limits of many nets, which no buffer repair fixes at this size (see known issues) | `make synth` |
-| full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +69.1 and +114, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +25.7 and +297, lbo_he_check +26.7 and +94, lbo_egress +39.3 and +65; missed with an ideal clock on unit input budgets: lbo_job_seq +32.4 and -103 (i_adm_bank to the slot hard decision), lbo_code_store +22.9 and -748 (see known issues). Only lbo_ingress and lbo_egress, the units whose logic changed with the collision reference, were run again on this tree | `make synth-unit` |
+| full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +69.1 and +114, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +25.7 and +297, lbo_he_check +26.7 and +94, lbo_egress +39.3 and +65, lbo_job_seq +21.0 and +84 (135,647 cells, both paths from input ports to o_err_valid); missed with an ideal clock on unit input budgets: lbo_code_store +22.9 and -748 (see known issues). Only lbo_ingress and lbo_egress, the units whose logic changed with the collision reference, and lbo_job_seq, whose BP grant changed, were run again on this tree | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 356,800 cells (17 RAM macros, all placed) in a core of 143,395 um²; 368,103 nets routed with none open and no router DRC violation; worst setup slack +205.4 ps (WC, from i_time_base through hold buffers to the time reference) and +811.7 ps (BC), worst hold slack +37.2 ps (WC) and +6.9 ps (BC, inside the tag pipeline of the sweep scorer), worst hold slack at an output +345.3 ps (WC) and +133.9 ps (BC) under the output minimum delay of -120 ps; routed netlist proved equal to its RTL; synthesis 117 s, layout 1,377 s and equivalence 338 s on 3 threads beside other work, on commit 48fe238, whose RTL is this tree's. No ECO or metal change was needed, and none is in the tree. Release 2.0, with an output minimum delay of 20 ps: +230.8 ps WC setup and +6.5 ps BC hold | `make pnr` |
 | layout of the 128 x 64 build, unit by unit, WC and BC corners | routed, no DRC, no negative slack, equivalent | all eight units with the output hold constraint of syn/lbo.sdc, each routed with no open net and no router DRC violation, every RAM macro placed, and each routed netlist proved equal to its RTL; the worst setup slack of every unit is at WC and its worst hold slack at BC: lbo_ingress 8,578 cells, setup +233.8 ps, hold +5.0 ps; lbo_regs 12,211 cells, +305.2 and +7.4 ps; lbo_code_store 63,966 cells (14 macros), +270.9 and +15.2 ps; lbo_bp_engine 81,692 cells, +213.3 and +8.9 ps; lbo_osd_engine 173,384 cells (3 macros), +136.3 and +7.9 ps, on commit 696629b, whose RTL is this tree's, its worst setup paths running from i_abort to the output ports under the unit's port budgets; lbo_time_ref 877 cells, +38.7 and +9.5 ps; lbo_job_seq 23,783 cells, +65.7 and +5.9 ps, on commit 48fe238, whose RTL is this tree's, its worst setup path running from i_bp_tag to o_err_valid under the unit's port budgets; lbo_egress 32,284 cells, +88.9 and +6.7 ps. The cells added since the last release are hold buffers on the outputs. The other six ran on commit 0c34a45, whose RTL of those units differs from this tree's only in assertion code and in the parentheses of one compare, and lbo_ingress again on d886a0c with the same figures. Wall time per unit on 2 threads beside other work, synthesis, layout and equivalence together: 104 s, 232 s, 302 s, 448 s, 232 s and 157 s, lbo_osd_engine 378 s and lbo_job_seq 271 s on 3 threads | `make pnr-unit FLOW_THREADS=2` |
 | gate-level checks, small build | smoke test passes, control outputs known after reset from X | small build of 128 x 32, 213,779 cells (41,620 registers), the smoke test passes on the netlist from X, and after a reset of 1 or 4 cycles every control output is low through reset, known in the first cycle after it and for 300 idle cycles, 8 of 8 checks; 157 s beside other work, on commit 48fe238, whose RTL is this tree's | `make gates` |
