@@ -2675,7 +2675,8 @@ void lbo_model_inject(unsigned long long t, unsigned data)
   if (!touches_cstore) return;
 
   /* Jobs whose column-store writes come after t are planned again. Only the last one can
-     be, because the engines it frees would move every later job. */
+     be, because the engines it frees would move every later job. A window job's update of K
+     follows its new correction, and no later job has taken K yet. */
   for (int x = 0; x < g.tm.job_count; x++) {
     job_t *j = &g.jobs[x];
     if (j->flushed || j->cs_last_write <= t) continue;
@@ -2686,6 +2687,7 @@ void lbo_model_inject(unsigned long long t, unsigned data)
       continue;
     }
     schedule_job(j);
+    window_commit(j);
     g.tm.bp_free = j->bp_out;
     g.tm.osd_free = j->osd_out;
   }
