@@ -17,6 +17,7 @@ module lbo_tb_cover_mixed
   logic             [MIX_CHAIN_EVENTS-1:0]          landed_chain = '0;
   logic             [MIX_STOP_KINDS-1:0][MIX_OFFSETS-1:0] landed_stop = '0;
   logic             [1:0][MIX_OFFSETS-1:0]          landed_stop_word = '0;  // full and part
+  logic             [MIX_GRANT_OFFSETS-1:0]         landed_grant = '0;
 
   // PREDICTED PHASES
   int                                               phases_now = 0;  // the cycle just handled
@@ -39,6 +40,7 @@ module lbo_tb_cover_mixed
   bit                                               refused_since_start = 1'b0;
   int                                               stops_prev[MIX_STOP_KINDS][MIX_OFFSETS];
   int                                               stop_words_prev[2][MIX_OFFSETS];
+  int                                               grants_prev[MIX_GRANT_OFFSETS];
 
   // A header or data beat on the port in the cycle just handled
   function automatic int port_phases();
@@ -155,7 +157,8 @@ module lbo_tb_cover_mixed
     cut_waiting_prev   = sb.window_cut_before_bp;
   endfunction
 
-  // Stops at column-store writes, which the test itself places and counts
+  // Stops at column-store writes and cutoffs at a grant, which the test itself places and
+  // counts
   function automatic void stop_events();
     for (int o = 0; o < MIX_OFFSETS; o++) begin
       for (int k = 0; k < MIX_STOP_KINDS; k++) begin
@@ -167,6 +170,10 @@ module lbo_tb_cover_mixed
         stop_words_prev[p][o]  = lbo_tb_mixed::landed_stop_word[p][o];
       end
     end
+    for (int o = 0; o < MIX_GRANT_OFFSETS; o++) begin
+      landed_grant[o] = lbo_tb_mixed::landed_grant[o] > grants_prev[o];
+      grants_prev[o]  = lbo_tb_mixed::landed_grant[o];
+    end
   endfunction
 
   always @(negedge clk) begin
@@ -177,6 +184,7 @@ module lbo_tb_cover_mixed
     landed_chain = '0;
     landed_stop = '0;
     landed_stop_word = '0;
+    landed_grant = '0;
     if (sb != null && lbo_tb_mixed::active) begin
       stop_events();
       phases_last  = phases_now;
@@ -291,6 +299,11 @@ module lbo_tb_cover_mixed
   `LBO_STOPS(full, landed_stop_word[MIX_WORD_FULL])
   `LBO_STOPS(part, landed_stop_word[MIX_WORD_PART])
 `undef LBO_STOPS
+
+  // Cutoffs of a waiting window job against the cycle its BP would start
+  c_cut_grant_before1 : cover property (@(posedge clk) landed_grant[0]);
+  c_cut_grant_on : cover property (@(posedge clk) landed_grant[1]);
+  c_cut_grant_after1 : cover property (@(posedge clk) landed_grant[2]);
 
 endmodule
 

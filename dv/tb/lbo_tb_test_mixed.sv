@@ -13,11 +13,12 @@ typedef enum int {
   MIX_TREADY,
   MIX_RESET,
   MIX_INJECT,
-  MIX_STOP
+  MIX_STOP,
+  MIX_CUT_GRANT
 } lbo_tb_mix_event_e;
 
 localparam int MIX_KINDS = 7;  // kinds with phase bins
-localparam int MIX_EVENTS = 8;
+localparam int MIX_EVENTS = 9;
 localparam int MIX_PH_WAIT = 0;
 localparam int MIX_PH_BP = 1;
 localparam int MIX_PH_ELIM = 2;
@@ -59,6 +60,10 @@ localparam int MIX_OFFSETS = 5;  // -3 to +1
 localparam int MIX_WORD_FULL = 0;
 localparam int MIX_WORD_PART = 1;
 
+// CUTOFF OF A WAITING WINDOW JOB AT ITS BP GRANT
+localparam int MIX_GRANT_FIRST = -1;  // cutoff less the cycle its BP would start
+localparam int MIX_GRANT_OFFSETS = 3;  // -1 to +1
+
 class lbo_tb_mixed;
 
   // LANDINGS, COUNTED BY THE COVER MODULE
@@ -69,6 +74,7 @@ class lbo_tb_mixed;
   static int landed_chain[MIX_CHAIN_EVENTS];
   static int landed_stop[MIX_STOP_KINDS][MIX_OFFSETS];
   static int landed_stop_word[2][MIX_OFFSETS];  // full and part word
+  static int landed_grant[MIX_GRANT_OFFSETS];
 
   lbo_tb_test t;
   lbo_tb_case code[2];
@@ -114,6 +120,9 @@ class lbo_tb_mixed;
   int stops_spoilt;  // aimed stops that missed their bin
   int offsets[2][$];  // offsets still to deal, for the first job and the second
   bit stop_arm_left;  // a stop event's arm may still be in force
+  int grant_frames;  // frames sent by the grant events
+  int grants_spoilt;  // grant events that missed their bin
+  int grant_offsets[$];  // offsets still to deal
 
   function new(lbo_tb_test t);
     this.t        = t;
@@ -134,7 +143,8 @@ class lbo_tb_mixed;
       MIX_TREADY:       return "tready";
       MIX_RESET:        return "reset";
       MIX_INJECT:       return "inject";
-      default:          return "stop";
+      MIX_STOP:         return "stop";
+      default:          return "cut_grant";
     endcase
   endfunction
 
@@ -198,7 +208,7 @@ class lbo_tb_mixed;
   function void read_knobs();
     int value;
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 40;
-    rate = '{10, 10, 10, 10, 15, 10, 50, 10};
+    rate = '{10, 10, 10, 10, 15, 10, 50, 10, 5};
     if ($value$plusargs("MIX_STEP_FORWARD=%d", value)) rate[MIX_STEP_FORWARD] = value;
     if ($value$plusargs("MIX_STEP_BACK=%d", value)) rate[MIX_STEP_BACK] = value;
     if ($value$plusargs("MIX_FLUSH=%d", value)) rate[MIX_FLUSH] = value;
@@ -207,6 +217,7 @@ class lbo_tb_mixed;
     if ($value$plusargs("MIX_RESET=%d", value)) rate[MIX_RESET] = value;
     if ($value$plusargs("MIX_INJECT=%d", value)) rate[MIX_INJECT] = value;
     if ($value$plusargs("MIX_STOP=%d", value)) rate[MIX_STOP] = value;
+    if ($value$plusargs("MIX_CUT_GRANT=%d", value)) rate[MIX_CUT_GRANT] = value;
     if (!$value$plusargs("MIX_WINDOW=%d", window_rate)) window_rate = 70;
   endfunction
 
@@ -283,7 +294,8 @@ class lbo_tb_mixed;
       MIX_TREADY:       drop_ready();
       MIX_RESET:        reset_block();
       MIX_INJECT:       inject();
-      default:          stop_at_write();
+      MIX_STOP:         stop_at_write();
+      default:          cut_at_grant();
     endcase
     performed[kind]++;
   endtask
@@ -829,6 +841,253 @@ class lbo_tb_mixed;
     landed_stop_word[part][index]++;
   endfunction
 
+  // CUTOFF OF A WAITING WINDOW JOB AT ITS BP GRANT
+  // Window job W waits for the check end E of its predecessor P. Plain job Y, on the other
+  // bank because it is captured at or after the boundary of a pending switch, is admitted in
+  // E + 1, so both wait for the BP engine in E + 2. W's cutoff falls at E + 2 plus an offset
+  // from -1 to +1, and Y may start BP only in the cycle after that cutoff. Y carries a zero
+  // syndrome, no erased column and confident readout values, which BP solves at check pass
+  // 0, and its own cutoff falls on that pass, so a start one cycle early changes its status.
+  // The event takes the step, table and frame locks, as the stop event does.
+  task cut_at_grant();
+    bit ok;
+    int delay;
+    step_lock.get();
+    table_lock.get();
+    frame_lock.get();
+    delay = t.sb.delay;
+    wait_idle(ok);
+    if (ok) window_banks(ok);
+    if (ok) grant_round(ok);
+    if (!ok) grants_spoilt++;
+    while (t.sb.pending && !t.sb.watchdog_fired) t.cycles(1);
+    wait_idle(ok);
+    t.wr(lbo_tb_test::REG_DELAY, delay);
+    frame_lock.put();
+    table_lock.put();
+    step_lock.put();
+  endtask
+
+  // D is written and the switch armed before P is sent, because D cannot be written while a
+  // switch is pending, so every time of the round is planned from P's capture. P's check
+  // ends at E = R_P + NB + ceil(N/8) + 7, which the model must confirm once P is admitted.
+  task automatic grant_round(output bit landed);
+    lbo_tb_case      window_code;
+    lbo_tb_case      plain_code;
+    lbo_tb_frame     p;
+    lbo_tb_frame     w;
+    lbo_tb_frame     y;
+    int              window_bank;
+    int              offset;
+    int              gap;
+    int              delay;
+    int              commit;
+    int              lead;
+    int              end_after_release;
+    int              resets_before;
+    longint unsigned flush_before;
+    longint unsigned send_p;
+    longint unsigned e_p;
+    longint unsigned cut_w;
+    longint unsigned r_w;
+    longint unsigned r_y;
+    longint unsigned b;
+    bit              ok;
+    logic            [1:0] resp;
+    landed        = 0;
+    window_bank   = t.sb.active_bank;
+    window_code   = code[window_bank];
+    plain_code    = code[1-window_bank];
+    offset        = deal_grant_offset();
+    p             = grant_window_frame(window_code, window_bank,
+                                       lbo_model_chain() == 0 || $urandom_range(1));
+    w             = grant_window_frame(window_code, window_bank, $urandom_range(3) == 0);
+    y             = zero_frame(plain_code, 1 - window_bank);
+    gap           = $urandom_range(8);
+    delay         = 40 + plain_code.sched_len + beats_of(p) + beats_of(w) + beats_of(y) + gap;
+    delay         = ($urandom_range(1) || full <= delay) ? delay + $urandom_range(40) :
+        $urandom_range(delay, full);
+    commit        = int'(t.sb.param5_word[window_bank][12:0]);
+    if (commit > window_code.n) commit = window_code.n;
+    end_after_release  = (commit + 63) / 64 + (window_code.n + 7) / 8 + 7;
+    resets_before = resets;
+    flush_before  = t.sb.last_flush_cycle_time;
+    t.wr(lbo_tb_test::REG_DELAY, delay);
+
+    // Plan and switch
+    sequence_lock.get();
+    send_p          = t.now() + 48;
+    p.capture_fixed = 1;
+    p.capture       = send_p - longint'($urandom_range(2, 10));
+    e_p             = p.capture + longint'(delay + end_after_release);
+    cut_w           = e_p + 2 + longint'(offset);
+    r_w             = cut_w + 8;
+    r_y             = cut_w + 1 + longint'(plain_code.sched_len + 7) + 8;
+    w.capture_fixed = 1;
+    w.capture       = r_w - longint'(delay);
+    y.capture_fixed = 1;
+    y.capture       = r_y - longint'(delay);
+    b               = y.capture - longint'($urandom_range(7 + plain_code.sched_len));
+    if (t.sb.verbose)
+      t.sb.note($sformatf("grant: offset %0d, D %0d, E %0d, W cut at %0d, Y released at %0d, B %0d",
+                          offset, delay, e_p, cut_w, r_y, b));
+    t.ctl.write(lbo_tb_test::REG_SWITCH_LO, b[31:0], resp);
+    t.ctl.write(lbo_tb_test::REG_SWITCH_HI, b[63:32], resp);
+    t.ctl.write(lbo_tb_test::REG_SWITCH_ARM, 1, resp);
+    sequence_lock.put();
+    t.cycles(2);
+    if (resp == 2'd0) mixed_switches++;
+    ok = resp == 2'd0 && t.sb.pending && t.sb.boundary == b && t.sb.delay == delay &&
+        r_y >= r_w + 1 + longint'((window_code.n + 63) / 64);
+
+    // P, then W and Y decided at their cycles
+    if (ok) begin
+      wait_for(send_p, ok);
+      if (ok) send_grant(p, ok);
+      lead = int'(p.t_last - send_p) - beats_of(p);
+    end
+    ok = ok && check_end(t.now()) == e_p;
+    if (ok) send_decided(w, e_p - 7 - longint'(beats_of(y) + gap), lead, ok);
+    if (ok) send_decided(y, e_p - 1, lead, ok);
+
+    // The model starts Y's BP in the cycle after W's cutoff and still has it in BP at its own
+    ok = ok && !(lbo_model_phases(cut_w) >> MIX_PH_BP & 1) &&
+        (lbo_model_phases(cut_w + 1) >> MIX_PH_BP & 1) &&
+        (lbo_model_phases(r_y - 9) >> MIX_PH_BP & 1);
+    if (ok) wait_for(r_y + 1, ok);
+    landed = ok && resets == resets_before && t.sb.last_flush_cycle_time == flush_before;
+    if (t.sb.verbose)
+      t.sb.note($sformatf("grant: offset %0d %s", offset, landed ? "landed" : "missed"));
+    if (landed) landed_grant[offset-MIX_GRANT_FIRST]++;
+  endtask
+
+  // The active bank with WINDOW set and the other bank without it. A bank of the wrong kind
+  // gets its PARAM3 again with WINDOW changed, and a switch with a short D makes the window
+  // bank active where it is not.
+  task automatic window_banks(output bit ok);
+    int bank;
+    ok = 1;
+    if (!t.sb.window_on[t.sb.active_bank]) begin
+      bank = 1 - t.sb.active_bank;
+      if (!t.sb.window_on[bank]) set_window(bank, 1, ok);
+      if (ok) switch_now(ok);
+    end
+    bank = 1 - t.sb.active_bank;
+    if (ok && t.sb.window_on[bank]) set_window(bank, 0, ok);
+    ok = ok && !t.sb.pending && t.sb.window_on[t.sb.active_bank] && !t.sb.window_on[bank] &&
+        t.sb.bank_valid[0] && t.sb.bank_valid[1];
+  endtask
+
+  // WINDOW set needs SOFT clear and a PARAM5 first, NC and SH drawn as for the passes
+  task automatic set_window(int bank, bit on, output bit ok);
+    bit   [63:0] words[$];
+    logic [ 1:0] resp;
+    ok = 0;
+    for (int tries = 0; tries < 50 && !bank_quiet(bank); tries++) t.cycles(20);
+    if (!bank_quiet(bank)) return;
+    if (on) begin
+      words = '{t.param5_of($urandom_range(1, lbo_pkg::N_MAX), $urandom_range(lbo_pkg::M_MAX))};
+      t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h20), words, resp);
+      if (!table_ok(bank, resp)) return;
+      words = '{(t.sb.param3_word[bank] & ~64'h1) | 64'h8};
+    end else begin
+      words = '{t.sb.param3_word[bank] & ~64'h8};
+    end
+    t.tbl.burst(table_addr(bank, lbo_pkg::TBL_PARAM_BASE + 'h10), words, resp);
+    if (!table_ok(bank, resp)) return;
+    t.cycles(1);
+    ok = 1;
+  endtask
+
+  function bit table_ok(int bank, logic [1:0] resp);
+    if (resp != 2'd0 && !t.tbl.reset_cut)
+      t.sb.fail($sformatf("table burst refused writing inactive bank %0d", bank));
+    return resp == 2'd0;
+  endfunction
+
+  // With no job in flight, so a short D lets it retire soon
+  task automatic switch_now(output bit ok);
+    longint unsigned       b;
+    logic            [1:0] resp;
+    t.wr(lbo_tb_test::REG_DELAY, 20);
+    sequence_lock.get();
+    b = t.now() + 30;
+    t.ctl.write(lbo_tb_test::REG_SWITCH_LO, b[31:0], resp);
+    t.ctl.write(lbo_tb_test::REG_SWITCH_HI, b[63:32], resp);
+    t.ctl.write(lbo_tb_test::REG_SWITCH_ARM, 1, resp);
+    sequence_lock.put();
+    ok = resp == 2'd0;
+    if (ok && bank_kind(0) != bank_kind(1)) mixed_switches++;
+    t.cycles(2);
+    while (t.sb.pending && !t.sb.watchdog_fired) t.cycles(1);
+    t.cycles(2);
+  endtask
+
+  // A window frame of one to three errors with its bank's erasure map
+  function lbo_tb_frame grant_window_frame(lbo_tb_case c, int bank, bit start);
+    lbo_tb_frame f;
+    f = t.make_frame(c, c.syndrome_of(c.random_error($urandom_range(1, 3))));
+    dress(f, c, bank);
+    f.start = start;
+    if (start) start_frames++;
+    return f;
+  endfunction
+
+  function lbo_tb_frame zero_frame(lbo_tb_case c, int bank);
+    lbo_tb_frame f;
+    f = t.make_frame(c, '0);
+    if (t.sb.erase_on[bank]) f.map_beats = c.correction_beats();
+    if (t.sb.soft_on[bank]) begin
+      f.soft_frame  = 1;
+      f.beats       = c.soft_beats();
+      f.soft_values = t.soft_values(c, '0, '0, 64, 127);
+    end
+    return f;
+  endfunction
+
+  function int beats_of(lbo_tb_frame f);
+    return f.beats + f.map_beats;
+  endfunction
+
+  task automatic send_grant(lbo_tb_frame f, output bit ok);
+    grant_frames++;
+    t.send(f);
+    t.cycles(2);
+    ok = !f.aborted && t.sb.last_job.job_id == f.job_id && t.sb.last_reason == 0;
+  endtask
+
+  // The source takes `lead` cycles and one more per beat after the header to the decision beat
+  task automatic send_decided(lbo_tb_frame f, longint unsigned decision, int lead, output bit ok);
+    bit reached;
+    wait_for(decision - longint'(lead + beats_of(f)), reached);
+    send_grant(f, ok);
+    ok = ok && reached && f.t_last == decision;
+  endtask
+
+  // Last cycle of the first H.e check from the time given, as the model plans it
+  function longint unsigned check_end(longint unsigned from);
+    longint unsigned x;
+    for (x = from; x < from + 100_000; x++) if (lbo_model_phases(x) >> MIX_PH_CHECK & 1) break;
+    while (lbo_model_phases(x + 1) >> MIX_PH_CHECK & 1) x++;
+    return x;
+  endfunction
+
+  function int deal_grant_offset();
+    if (grant_offsets.size() == 0) begin
+      for (int k = 0; k < MIX_GRANT_OFFSETS; k++)
+        grant_offsets.insert($urandom_range(k), MIX_GRANT_FIRST + k);
+    end
+    return grant_offsets.pop_front();
+  endfunction
+
+  static function string grant_name(int index);
+    case (index + MIX_GRANT_FIRST)
+      -1:      return "before1";
+      0:       return "on";
+      default: return "after1";
+    endcase
+  endfunction
+
   // One thread per kind takes its requests in turn. A negative request ends it.
   task event_thread(int kind);
     int request;
@@ -1288,6 +1547,15 @@ class lbo_tb_mixed;
     t.measure("stop_bins", (MIX_STOP_KINDS + 2) * MIX_OFFSETS);
     t.measure("stop_frames", stop_frames);
     t.measure("stops_spoilt", stops_spoilt);
+    hit = 0;
+    for (int o = 0; o < MIX_GRANT_OFFSETS; o++) begin
+      t.measure({"landed_cut_grant_", grant_name(o)}, landed_grant[o]);
+      if (landed_grant[o] > 0) hit++;
+    end
+    t.measure("grant_bins_hit", hit);
+    t.measure("grant_bins", MIX_GRANT_OFFSETS);
+    t.measure("grant_frames", grant_frames);
+    t.measure("grants_spoilt", grants_spoilt);
     t.measure("window_loads", window_loads);
     t.measure("start_frames", start_frames);
     t.measure("start_on_plain", start_on_plain);
