@@ -1575,6 +1575,9 @@ the same with the plain job's cutoff at the  window_cut_grant_iter
 end of its variable pass k, for a BP start
 one cycle after that cutoff, for every k
 below I = 2 and I = 3
+the same, among random disturbances, with    mixed (grant event)
+the window bank's kind, the plain bank's
+kind and D drawn at random
 window banks among random disturbances       mixed
 ============================================ ==================================
 
@@ -1794,12 +1797,16 @@ plusarg               default event
                               or a step and by the cutoff close to a
                               column-store write (see Stops at column-store
                               writes)
+``+MIX_CUT_GRANT``    5       three jobs of the event's own, a window job cut
+                              off around the cycle its BP would start with a
+                              plain job waiting behind it (see Cutoffs at a
+                              BP grant)
 ``+MIX_WINDOW``       70      PARAM3 loads without SOFT that also set WINDOW,
                               per 100 (not an event kind)
 ===================== ======= =================================================
 
-The defaults give each kind 4 events in a run of 40 frames, TREADY 6 and
-injections 20.
+The defaults give each kind 4 events in a run of 40 frames, TREADY 6,
+injections 20 and the grant event 2.
 Three events in four are aimed: the thread draws one of the eight phases
 below and asks the reference model for the first cycle, up to 4,000 cycles
 ahead, in which some job in flight is in that phase, and aims at a random cycle
@@ -2017,6 +2024,61 @@ test prints them as ``landed_stop_KIND_OFFSET`` with ``stop_bins_hit`` of 25,
 (stops that missed their bin, through a reset, another flush, an arm or a
 stop write that came late, or a second job whose elimination moved).
 
+Cutoffs at a BP grant
+~~~~~~~~~~~~~~~~~~~~~
+
+Both slots wait for the BP engine only behind a window job W that waits for
+its predecessor's check end E. When W's cutoff c falls in the cycle in which
+its BP would start, the grant at c does not happen and the job behind it may
+start only from c + 1. The random traffic seldom puts a second job behind such
+a W in time, and the grant event builds the case. It takes the step, table and
+frame locks, as the stop event does, waits until the model has no job in
+flight and then:
+
+* makes the active bank a window bank and the other bank a plain one. A bank
+  of the wrong kind gets its PARAM3 again with WINDOW changed (SOFT cleared,
+  after a random PARAM5, where WINDOW is set), and a switch with D = 20 makes
+  the window bank active where it is not.
+* writes a D of at least 40 + L plus the beats of the three frames, drawn up
+  to 40 above that or, half of the time, up to the full D, and arms a switch
+  to the plain bank, both before the first frame, because D cannot be written
+  while a switch is pending. Every time of the round is therefore planned
+  from the fixed capture time of the first frame, with
+  ``E = R + NB + ceil(N/8) + 7`` for a job whose check waits for no other.
+* sends a window job P (START where the chain is broken, else one time in
+  two) with one to three errors and, once the model confirms E, a window job W
+  (START one time in four) decided 7 to 15 cycles, plus the beats of the third
+  frame, before E, with its cutoff at E + 2 plus an offset of -1, 0 or +1.
+  The offsets are dealt from a shuffled deck of all three.
+* sends a plain job Y decided in E - 1, so that it is admitted in E + 1, with
+  a capture time at or after the switch boundary B and W's capture before it.
+  Y carries a zero syndrome, an empty erasure map on an ERASE bank and readout
+  values of 64 to 127 on a SOFT bank, which BP solves at check pass 0. Its D
+  puts its cutoff on that check pass (``c_Y = c + L + 8``), so a BP start one
+  cycle early turns its status from BP hard decision into BP converged.
+
+A round lands where the frames are admitted and decided in their planned
+cycles, the model shows no BP in W's cutoff cycle, Y's BP from the cycle after
+it and still in the cycle before Y's own cutoff, and no reset or flush came
+before Y's release. The outcome is checked through the model, as for every
+event. The test counts the landings by offset, and the cover module turns
+each count into a point:
+
+====================== =======================================================
+cover point            W's cutoff less the cycle its BP would start
+====================== =======================================================
+c_cut_grant_before1    -1, so W is cut off before the engine could take it
+c_cut_grant_on         0, the grant cycle itself
+c_cut_grant_after1     +1, so W starts BP and is cut off a cycle later
+====================== =======================================================
+
+Y starts BP in the cycle after W's cutoff in all three. The test prints them
+as ``landed_cut_grant_OFFSET`` with ``grant_bins_hit`` of 3, ``grant_frames``
+(frames that the grant events sent) and ``grants_spoilt`` (events that found
+no bank pair, missed a planned cycle or met a reset or a flush). The switches
+of the event also land in the switch bins of the phases. A younger window job
+would wait for W's own check end, so Y is always a plain job.
+
 Checks
 ~~~~~~
 
@@ -2163,8 +2225,39 @@ coverage (the eight small CI seeds and 16 to 95), run alone with the script's
 Verilator build, all passed and hit all 160 points of lbo_tb_cover_mixed.sv,
 the rarest c_stop_part_on in 7 cycles.
 
+With the grant event added, ``make test-mixed SEEDS=200 MIXED_JOBS=3`` on the
+small build passed on all 200 seeds in 19 min 34 s on a loaded machine and hit
+all 203 event and phase bins, the three grant bins among them. The 400 grant
+events sent 1,136 frames and landed 359 rounds, 114 at offset -1, 120 at 0 and
+125 at +1, each in as many seeds, and 41 missed their bin. The tree before the
+event passed on all 200 seeds and hit all 200 bins in 14 min 2 s. The eleven CI
+seeds pass with tools/run_tests.sh and land one or two rounds each. make
+coverage was not run with the event.
+
+To see that the event catches the fault that the grant mend removed, we ran it
+in a scratch copy against the sequencer and job checker from before the mend,
+which granted the younger job in W's cutoff cycle. ``make test-mixed SEEDS=50
+MIXED_JOBS=3`` there failed on 28 of the 50 seeds, exactly those with a landing
+at offset 0, and passed on the other 22. The scoreboard failed every one of
+them, and no assertion fired:
+
+* 27 seeds on Y's header, which carried status 0 (BP converged) where the
+  model gives 4 (BP hard decision). On 13 of them the RELEASED0 and RELEASED4
+  counters also differ at the end, and on 3 also MEM_CE.
+* Seed 18 on Y's memory flag, its error records and the UE capture, because
+  the early start let Y's BP read a schedule UE before its cutoff.
+
+The test without the event passed on all 50 seeds against that RTL and hit all
+200 bins.
+
 Earlier runs of the test found these faults of the testbench and the model,
 which are fixed:
+
+* The model kept the update of K that it made at a window job's admission when
+  a column-store arm planned that job again. A UE that turned the job's sweep
+  result into its OSD-0 fallback then left the next window job decoding with
+  the old K, while the block used the K of the released correction (small
+  seeds 3 and 16, once the grant event had changed their random draws).
 
 * The scoreboard gave a memory-error register write taken in a step cycle a
   time already on the new time base, which the model's move onto that base
@@ -2446,7 +2539,7 @@ verilator_coverage, and reports the files under rtl/ only:
   same file by the cover file's path, the word ``point``, the point's name and
   a reason. A waiver of a point that is hit or does not exist fails the run.
 
-One seed of the mixed test lands on a part of its 160 cover points, and the
+One seed of the mixed test lands on a part of its 163 cover points, and the
 rarest bins (an injection on a packet or on a waiting job) landed in 2 and 3
 of the first 45 small seeds in the simulator. The script therefore runs the
 mixed test on 80 further seeds, from the one after the highest listed seed
