@@ -331,8 +331,9 @@ Verification gaps
        outside it (make test-mixed), but it aims each event at a job phase,
        not at the exact cycles that the directed tests place.
    * - Phase bins of the mixed test need many seeds
-     - One seed hits a part of the 175 event, phase, job-kind and chain bins, and the
-       rarest landed in about one seed in 20 of a 100-seed run. make coverage
+     - One seed hits a part of the 203 event, phase, job-kind, chain, stop
+       and grant bins, and the rarest landed in about one seed in 20 of a
+       100-seed run. make coverage
        therefore runs the mixed test on 80 seeds beyond the listed ones and
        counts its bins with the other cover points. A change that makes a
        rare bin rarer can leave it unhit on these seeds, and make test-mixed
@@ -391,6 +392,14 @@ Verification gaps
        while a disarmed column-store arm is still the last one is reported
        as not placeable. The mixed test's injection event waits until the
        column-store arm of a stop event has been taken.
+   * - A backdoor upset does not update the model's K
+     - When a schedule or dense-image upset planted through the backdoor
+       makes the reference model plan a job again, the model keeps the update
+       of K that the job made when it was first planned. An upset that
+       changes the correction of a window job would leave the model's K for
+       the next window job stale. The upset tests (lbo_tb_test_upset.sv) run
+       no window bank, so no test meets this. A column-store injection, which
+       the mixed test aims at window jobs, updates K again.
    * - Memory-error reports outside the formal proofs
      - The job-path proofs give the engines' memory acts and the adjacency
        read flags to the solver, and prove the job outcomes of a UE (no
