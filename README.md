@@ -197,7 +197,7 @@ named where a figure depends on it.
 | RTL line and branch coverage, small build | 90 % | 100 % of lines (2,951) and of branches (940), 90 points excluded, and 280 of 280 cover points hit, among them the window, START, chain and stop points of the mixed test, over the 285 passing runs of 286 in the .ci/run of this tree (the known failure is not merged) | `make coverage` |
 | mutants | 30 rows, at most two waived | 222 rows, all run in the .ci/run of this tree: 203 killed, 17 survivors proved equivalent by their eqy proofs and M47 and M111 waived as before. M232 and M233 stand on the elimination's retire flag, which an abort clears. The rows M197 to M230 were drawn for the units of the window banks and the rounded scaling, and M231 (the carry clear of a START never set) was written with the test window_start_clear; M211 left the table with its line | `make mutants` |
 | formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes), every job-path task but reach with WINDOW, START and PARAM5 free. Release, ownership, release_step, fallback, memory and carry run abc bmc3; record, reach, carry_cover and the SECDED tasks run smtbmc, reach with the window tied off (see known issues). In the .ci/run of this tree: reach 1,048 s, ownership 483 s, memory 479 s, record 381 s, carry_cover 152 s, release 148 s, carry 58 s, release_step 44 s, fallback 38 s and the SECDED tasks 1 s each | `make formal` |
-| mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass on the RTL and mixed test of this tree, 200 of 200 event, phase, job-kind, chain and stop bins hit, among them 1,386 stops aimed from three cycles before to one cycle after a column-store write with the injection armed (689 cutoffs, 344 flushes and 353 steps), 502 s with 2 jobs beside other work; the scoreboard fails any packet that leaves off its cycle. Release 2.0: 200 of 200, and on the layout build 40 of 40 seeds (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`) with 112 of the 175 bins hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=2` |
+| mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass on the RTL and mixed test of this tree, 203 of 203 event, phase, job-kind, chain, stop and grant bins hit, among them 1,413 stops aimed from three cycles before to one cycle after a column-store write with the injection armed (699 cutoffs, 341 flushes and 373 steps) and 359 cutoffs of a window job aimed from one cycle before to one cycle after its BP grant with a plain job waiting behind it (114, 120 and 125), 1,174 s with 3 jobs beside other work; the scoreboard fails any packet that leaves off its cycle. Release 2.0: 200 of 200, and on the layout build 40 of 40 seeds (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`) with 112 of the 175 bins hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met: lbo_top, 2,397,769 cells, +28.5 ps by the layout estimate (a dense-image read through its SECDED decoder to the flag flops) and +66 ps with an ideal clock (the table port's AWADDR to the chunk count of lbo_tbl_axi), 695 s on 3 threads beside other work; release 2.0 gave +21.2 and +86 ps. The netlist breaks the drive limits of many nets, which no buffer repair fixes at this size (see known issues) | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +69.1 and +114, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +25.7 and +297, lbo_he_check +26.7 and +94, lbo_egress +39.3 and +65, lbo_job_seq +21.0 and +84 (135,647 cells, both paths from input ports to o_err_valid); missed with an ideal clock on unit input budgets: lbo_code_store +22.9 and -748 (see known issues). Only lbo_ingress and lbo_egress, the units whose logic changed with the collision reference, and lbo_job_seq, whose BP grant changed, were run again on this tree | `make synth-unit` |
 | layout of lbo_top, 128 x 64 build, whole and flat, WC and BC corners | every net routed, no router DRC violation, no negative slack after extraction, equivalent | 356,800 cells (17 RAM macros, all placed) in a core of 143,395 um²; 368,103 nets routed with none open and no router DRC violation; worst setup slack +205.4 ps (WC, from i_time_base through hold buffers to the time reference) and +811.7 ps (BC), worst hold slack +37.2 ps (WC) and +6.9 ps (BC, inside the tag pipeline of the sweep scorer), worst hold slack at an output +345.3 ps (WC) and +133.9 ps (BC) under the output minimum delay of -120 ps; routed netlist proved equal to its RTL; synthesis 117 s, layout 1,377 s and equivalence 338 s on 3 threads beside other work, on commit 48fe238, whose RTL is this tree's. No ECO or metal change was needed, and none is in the tree. Release 2.0, with an output minimum delay of 20 ps: +230.8 ps WC setup and +6.5 ps BC hold | `make pnr` |
