@@ -7,7 +7,7 @@ record bmc steady smt
 memory bmc split_mem aig
 reach cover split_reach smt
 carry bmc split_carry aig
-carry_cover cover split_carry smt
+carry_cover cover deep_carry smt
 
 [options]
 bmc: mode bmc
@@ -35,6 +35,7 @@ steady: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 lbo_cfg_pkg.sv lbo_pk
 split_own: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_mem: read_slang -D FORMAL -D SYNTHESIS -G WINDOW_FREE=1 -G SPLIT=20 -G DATA_FIXED=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_carry: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=20 -G DATA_FIXED=1 -G DEEP_FLUSH=1 -G WINDOW_FREE=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
+deep_carry: read_slang -D FORMAL -D SYNTHESIS -G REUSE=1 -G DATA_FIXED=1 -G DEEP_FLUSH=1 -G WINDOW_FREE=1 -G QUIET=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 split_reach: read_slang -D FORMAL -D SYNTHESIS -G SPLIT=24 -G QUIET=1 lbo_cfg_pkg.sv lbo_pkg.sv lbo_time_ref.sv lbo_ingress.sv lbo_slot_rec.sv lbo_carry.sv lbo_job_seq.sv lbo_he_check.sv lbo_egress.sv lbo_job_checker.sv lbo_job_formal.sv --top lbo_job_formal
 prep -top lbo_job_formal
 flatten

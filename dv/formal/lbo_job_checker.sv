@@ -1,7 +1,9 @@
 // Job-level reference checker of release, order, fallback and ownership.
 module lbo_job_checker
   import lbo_pkg::*;
-(
+#(
+    parameter bit WINDOW_COVER = 1  // proof covers of window jobs
+) (
     input logic                                     i_clk,
     input logic                                     i_rst_n,
     input logic        [    TIME_W-1:0]             i_time_base,
@@ -510,6 +512,21 @@ module lbo_job_checker
     osd_ue_take_r <= live && osd_take && i_osd_mem_ue && i_osd_done;
   end
 
+  // BP TURN OF A JOB CUT OFF AT ITS GRANT
+  // Both slots wait with the engine free, the older job may start and is cut
+  // off in that cycle, and the younger one stays waiting.
+  logic cut_turn;
+  logic cut_turn_r;
+  logic cut_turn_slot_r;
+
+  assign cut_turn = (&bp_wait_r) && !bp_held_r && carry_ready_r[older_r] && cut_now[older_r]
+      && !stop[!older_r];
+
+  always_ff @(posedge i_clk) begin
+    cut_turn_r <= live && cut_turn;
+    cut_turn_slot_r <= !older_r;
+  end
+
   // A job stopped in BP keeps its slot, with status BP hard decision, until
   // its header.
   always_comb begin
@@ -586,6 +603,12 @@ module lbo_job_checker
   a_mem_header : assert property (@(posedge i_clk) !live || p_mem_header);
   a_mem_egress_end : assert property (@(posedge i_clk) !live || p_mem_egress_end);
   a_carry_bp : assert property (@(posedge i_clk) !live || p_carry_bp);
+
+  // Only window jobs make both slots wait with the engine free.
+  if (WINDOW_COVER) begin : gen_window_cover
+    c_window_cut_grant : cover property (@(posedge i_clk) live && cut_turn_r && i_bp_start
+        && (i_bp_start_tag.slot == cut_turn_slot_r));
+  end
 `else
   // A simulator takes disable iff at its current value, which turns live on in the same tick
   // whose sampled values come from the last reset cycle. After a one-cycle reset the slots
@@ -716,6 +739,10 @@ module lbo_job_checker
     i_bp_start |-> !(carry_wait_r[i_bp_start_tag.slot] || carry_take_r[i_bp_start_tag.slot]))
   else $error("BP of window job %0h started before it took the carry",
               $sampled(job_id_r[i_bp_start_tag.slot]));
+
+  c_window_cut_grant :
+  cover property (@(posedge i_clk) disable iff (!checked)
+    cut_turn ##1 (i_bp_start && (i_bp_start_tag.slot == cut_turn_slot_r)));
 `endif
 
 endmodule

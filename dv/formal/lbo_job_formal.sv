@@ -626,7 +626,9 @@ module lbo_job_formal
   );
 
   // CHECKER
-  lbo_job_checker u_checker (
+  lbo_job_checker #(
+      .WINDOW_COVER(WINDOW_FREE)
+  ) u_checker (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time_base        (i_time_base),
