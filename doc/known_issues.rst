@@ -131,12 +131,17 @@ Open items
        by its H.e check, and its header) is reached only in the restricted
        deep environment, and the full environment is checked to step 20 to
        24. No unbounded proof was run.
+   * - make ci runs past half an hour
+     - The .ci/run of this tree took 2,867 s on 8 cores with nothing else
+       running, against the half hour that CI aims at. Its coverage step took
+       2,631 s. An earlier tree took 1,437 s, and the cause of the difference
+       was not analysed.
    * - Reach leaves out window jobs
      - Every formal task of the job path but reach runs with WINDOW, START
        and PARAM5 free at its depth. Reach, the cover task at depth 47 on
        smtbmc, keeps WINDOW tied to zero and PARAM5 at its reset value, so
        none of its covers is reached through a window job. It is the longest
-       task of make ci (1,048 s in the .ci/run of this tree) with the window
+       task of make ci (1,520 s in the .ci/run of this tree) with the window
        tied off, and on smtbmc the window-free release task was still in its
        last step after 30 minutes, so reach with the window free was not
        run. The window covers are reached by carry_cover at depth 34. The

@@ -143,11 +143,12 @@ longest tests of each build start first. Coverage builds its top-level
 testbench ahead of the unit testbenches, starts its mixed runs first, because
 they are its longest, and merges its data files in groups side by side. A
 failing step still fails `make ci`, after every other step has finished and
-printed its verdict. On a clean clone of commit a40cad4, which differs from
-this tree only in README and known-issues text, `.ci/run` passed every step in
-1,437 s (24 minutes) on 8 cores with an empty HOME and the system PATH,
-package installs included, with nothing else running on the machine. Its
-longest step is the coverage run.
+printed its verdict. On a clean clone of commit 24b7661, which differs from
+this tree only in README text, `.ci/run` passed every step in 2,867 s (48
+minutes) on 8 cores with an empty HOME and the system PATH, package installs
+included, with nothing else running on the machine. Its longest step is the
+coverage run, at 2,631 s. The same command on an earlier tree took 1,437 s,
+and the cause of the difference was not analysed.
 
 Six targets run outside CI. `make test-mixed SEEDS=200` runs the mixed
 disturbance test on 200 seeds of the small build (doc/test_plan.rst).
@@ -183,7 +184,7 @@ named where a figure depends on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| release error over every decode | 0 cycles | 0 cycles in all 400 passing top-level runs of make test on this tree and in its known failure, in the .ci/run of the Build and test section, among them the stop tests of the three builds (a cutoff, flush or step from four cycles before to one cycle after a column-store write), the spared-packet tests of the full build (a flush or a step in the header or a data beat of a 32-beat packet, and a window job whose gather outlasts its packet), every window test on the small and layout builds, and the mixed seeds of make test with window banks. Release 1.4 with large matrices: 0 over 4,330 packets in 320 tests | `make test` |
+| release error over every decode | 0 cycles | 0 cycles in all 406 top-level runs of make test on this tree, in the .ci/run of the Build and test section, among them the grant tests of the three builds (a window job cut off in the cycle its BP would start, with a plain job waiting behind it, and that cutoff one cycle either side), the stop tests of the three builds (a cutoff, flush or step from four cycles before to one cycle after a column-store write), the spared-packet tests of the full build (a flush or a step in the header or a data beat of a 32-beat packet, and a window job whose gather outlasts its packet), every window test on the small and layout builds, and the mixed seeds of make test with window banks. Release 1.4 with large matrices: 0 over 4,330 packets in 320 tests | `make test` |
 | BP iteration at L = 12 | at most 40 cycles | 40 cycles on the small, layout and full builds, with scaling schedules, erasure maps, soft jobs and layered jobs among the cases; 64 cycles at L = 24 (small) and 208 at L = 96 (full), as T_IT = 2L + 16 gives | `make test` (unit bp) |
 | worst-case latency, full build, N = 512, 32 iterations, lambda 16 | at most 3,072 cycles | the release 1.4 figures hold on every full_latency test: with OSD-CS 2,555 cycles on qc256 (K = 257) for hard frames, frames with a map and soft frames, and on a layered bank with G = 8; 2,557 in cluster mode; 2,822 with the exhaustive sweep at w = 4; the formula gives 2,586 at K = 512 | `make test` (full_latency, full_latency_erase, full_latency_soft, full_latency_layered, full_latency_cluster, full_latency_osde) |
 | worst-case latency, full build, N = 4,096, M = 256, L = 96, 32 iterations, lambda 16 | at most 9,216 cycles | the formula gives T_L + 8,942 at K = 512, which the tests check; full_latency_large's job (K = 258) completes its sweep at T_L + 8,911, and full_latency_window's window job (K = 260) at T_L + 8,911, and with D = 9,216 both are released complete | `make test` (full_latency_large, full_latency_window) |
@@ -194,9 +195,9 @@ named where a figure depends on it.
 | logical failures of the 4,096-column code, restricted OSD | reported, within 10 % of double as a target | full/hgp4096 at p = 0.001: 7,079 fixed against 6,978 double (1.014) with the rounded scaling of banks wider than N_OSD (8,211, 1.177, with the floor of release 1.4), and 6,933 for the double build with OSD over all 4,096 columns | `make lfr-large` |
 | logical failures of sliding windows, circuit-level noise, 20,000 shots per code | within 10 % of double precision | small/win_tiny (p = 0.006) 384 fixed against 379 double (1.013, its banks are wider than the small build's N_OSD of 64, so the scaling rounds), layout/win_surface3 (p = 0.005) 605 against 594 (1.019), 0.10 to 0.12 ms a shot | `make lfr` |
 | logical failures of sliding windows, full build | within 10 % of double precision | full/win_hgp (p = 0.004) 970 fixed against 945 double (1.026), full/win_qc32 (p = 0.007) 916 against 970 (0.944), full/win_qc64 (p = 0.006) 886 against 872 (1.016), with the scaling of these banks of more than 512 columns rounded; the double build with OSD over all N columns fails 929, 926 and 693 times; 37 to 144 ms a shot | `make lfr-large` |
-| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,951) and of branches (940), 90 points excluded, and 280 of 280 cover points hit, among them the window, START, chain and stop points of the mixed test, over the 285 passing runs of 286 in the .ci/run of this tree (the known failure is not merged) | `make coverage` |
-| mutants | 30 rows, at most two waived | 222 rows, all run in the .ci/run of this tree: 203 killed, 17 survivors proved equivalent by their eqy proofs and M47 and M111 waived as before. M232 and M233 stand on the elimination's retire flag, which an abort clears. The rows M197 to M230 were drawn for the units of the window banks and the rounded scaling, and M231 (the carry clear of a START never set) was written with the test window_start_clear; M211 left the table with its line | `make mutants` |
-| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes), every job-path task but reach with WINDOW, START and PARAM5 free. Release, ownership, release_step, fallback, memory and carry run abc bmc3; record, reach, carry_cover and the SECDED tasks run smtbmc, reach with the window tied off (see known issues). In the .ci/run of this tree: reach 1,048 s, ownership 483 s, memory 479 s, record 381 s, carry_cover 152 s, release 148 s, carry 58 s, release_step 44 s, fallback 38 s and the SECDED tasks 1 s each | `make formal` |
+| RTL line and branch coverage, small build | 90 % | 100 % of lines (2,951) and of branches (940), 90 points excluded, and 283 of 283 cover points hit, among them the window, START, chain, stop and grant points of the mixed test, over the 287 passing runs of 287 in the .ci/run of this tree | `make coverage` |
+| mutants | 30 rows, at most two waived | 223 rows, all run in the .ci/run of this tree: 204 killed, 17 survivors proved equivalent by their eqy proofs and M47 and M111 waived as before. M232 and M233 stand on the elimination's retire flag, which an abort clears, and M234, written by hand, puts back the BP grant to the younger job in the older job's cutoff cycle. The rows M197 to M230 were drawn for the units of the window banks and the rounded scaling, and M231 (the carry clear of a START never set) was written with the test window_start_clear; M211 left the table with its line | `make mutants` |
+| formal, job path and SECDED code, small build | proofs of release, order, fallback; every single error corrected and every double error flagged | 11 of 11 tasks pass at the depths of release 1.4 and carry at depth 34 (a window job's BP never starts before its predecessor's check has ended, software flushes), every job-path task but reach with WINDOW, START and PARAM5 free. Release, ownership, release_step, fallback, memory and carry run abc bmc3; record, reach, carry_cover and the SECDED tasks run smtbmc, reach with the window tied off (see known issues). Ownership checks the BP grant order with window jobs and fails at step 42 on the sequencer before its grant mend; carry_cover runs in the deep environment and reaches the cover of a window job cut off at its BP turn at step 33. In the .ci/run of this tree: reach 1,520 s, memory 863 s, ownership 796 s, carry_cover 753 s, record 550 s, release 280 s, carry 102 s, release_step 93 s, fallback 71 s and the SECDED tasks 2 s each | `make formal` |
 | mixed disturbances, small build, 200 seeds | every seed passes | 200 of 200 seeds pass on the RTL and mixed test of this tree, 203 of 203 event, phase, job-kind, chain, stop and grant bins hit, among them 1,413 stops aimed from three cycles before to one cycle after a column-store write with the injection armed (699 cutoffs, 341 flushes and 373 steps) and 359 cutoffs of a window job aimed from one cycle before to one cycle after its BP grant with a plain job waiting behind it (114, 120 and 125), 1,174 s with 3 jobs beside other work; the scoreboard fails any packet that leaves off its cycle. Release 2.0: 200 of 200, and on the layout build 40 of 40 seeds (`make test-mixed SEEDS=40 MIXED_BUILD=layout MIXED_JOBS=2`) with 112 of the 175 bins hit, the other 63 being those of banks wider than N_OSD, which that build cannot have. Release 1.4: 200 of 200 | `make test-mixed SEEDS=200 MIXED_JOBS=3` |
 | full-build timing at 384 MHz (2,604 ps) | no negative slack | met: lbo_top, 2,397,769 cells, +28.5 ps by the layout estimate (a dense-image read through its SECDED decoder to the flag flops) and +66 ps with an ideal clock (the table port's AWADDR to the chunk count of lbo_tbl_axi), 695 s on 3 threads beside other work; release 2.0 gave +21.2 and +86 ps. The netlist breaks the drive limits of many nets, which no buffer repair fixes at this size (see known issues) | `make synth` |
 | full-build timing of each unit alone, 40 % port budgets | no negative slack | layout estimate and ideal clock: lbo_cnp +79.4 and +132 ps, lbo_bp_router +146.6 and +200, lbo_bp_engine +105.5 and +229, lbo_osd_cs +123.9 and +252, lbo_cs_score +90.7 and +189, lbo_regs +90.1 and +327, lbo_mem_regs +351.7 and +384, lbo_ingress +69.1 and +114, lbo_tbl_axi +369.7 and +350, lbo_slot_rec +114.2 and +81, lbo_carry +25.7 and +297, lbo_he_check +26.7 and +94, lbo_egress +39.3 and +65, lbo_job_seq +21.0 and +84 (135,647 cells, both paths from input ports to o_err_valid); missed with an ideal clock on unit input budgets: lbo_code_store +22.9 and -748 (see known issues). Only lbo_ingress and lbo_egress, the units whose logic changed with the collision reference, and lbo_job_seq, whose BP grant changed, were run again on this tree | `make synth-unit` |
